@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.md to a copy of the repository and run its test.
+
+A mutant is killed when its catching test reports a failure. A build error,
+a missing result or a timeout is an error, never a kill. The catching test
+must pass on an unmutated copy first.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+COPIED = ("rtl", "dv", "Makefile")
+IGNORED = shutil.ignore_patterns("build", "sim_build", "__pycache__", "results.xml", "*.vcd", "*.fst")
+
+
+def read_list(path):
+    entries = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, rest = line.partition(" ")
+                entries[key] = rest.strip()
+    return entries
+
+
+def unquote(cell):
+    cell = cell.strip()
+    match = re.match(r"^(`+) ?(.*?) ?\1$", cell)
+    if match:
+        cell = match.group(2)
+    return cell.replace("\\|", "|")
+
+
+def read_table():
+    rows = []
+    for line in (HERE / "mutants.md").read_text().splitlines():
+        if not re.match(r"^\| *M\d+ ", line):
+            continue
+        cells = [cell.strip() for cell in re.split(r"(?<!\\)\|", line)[1:-1]]
+        mutant_id, unit, file, number, old, new, kind, test = cells
+        rows.append({"id": mutant_id, "unit": unit, "file": file, "line": int(number),
+                     "old": unquote(old), "new": unquote(new), "kind": kind, "test": test})
+    return rows
+
+
+def make_copy(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    for name in COPIED:
+        source = REPO / name
+        if source.is_dir():
+            shutil.copytree(source, folder / name, ignore=IGNORED)
+        elif source.is_file():
+            shutil.copy2(source, folder / name)
+
+
+def apply(folder, row):
+    path = folder / row["file"]
+    if not path.is_file():
+        return f"file {row['file']} is gone"
+    lines = path.read_text().split("\n")
+    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
+        return f"line {row['line']} no longer reads as recorded"
+    text = lines[row["line"] - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[row["line"] - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return None
+
+
+def failures_in(results):
+    """Number of failed test cases over all result files, None without any."""
+    if not results:
+        return None
+    failed = 0
+    for path in results:
+        try:
+            tree = ElementTree.parse(path)
+        except ElementTree.ParseError:
+            return None
+        for case in tree.iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                failed += 1
+    return failed
+
+
+def run_test(folder, test, seed, timeout):
+    """Return pass, fail or an error text for one test folder in a copy."""
+    # A test is a dv-relative folder, or folder:module for one top-level test module
+    test_path, _, module = test.partition(":")
+    test_dir = folder / "dv" / test_path
+    if not test or not test_dir.is_dir():
+        return f"error: no test folder dv/{test_path}"
+    env = dict(os.environ)
+    env.update({"SEED": str(seed), "COCOTB_RANDOM_SEED": str(seed),
+                "GV_BUILD_DIR": str(folder / "build"), "PYTHONDONTWRITEBYTECODE": "1"})
+    if module:
+        command = ["make", "-C", str(test_dir), "sim", "GV_BUILD=large",
+                   f"COCOTB_TEST_MODULES={module}"]
+    elif (test_dir / "Makefile").is_file():
+        command = ["make", "-C", str(test_dir)]
+    else:
+        command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", str(test_dir)]
+    with open(folder / "run.log", "w") as log:
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env,
+                                    cwd=test_dir, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "error: timeout"
+    results = list((folder / "build").rglob("*.xml")) + list(test_dir.rglob("results*.xml"))
+    failed = failures_in(results)
+    if failed is None:
+        return "error: no test results (build error?)"
+    if failed:
+        return "fail"
+    if result.returncode != 0:
+        return "error: test run failed without a failing test case"
+    return "pass"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default=str(REPO / "build" / "mutants"))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
+    parser.add_argument("ids", nargs="*", help="only these mutant ids")
+    args = parser.parse_args()
+
+    build_dir = Path(args.build_dir).resolve()
+    enabled = read_list(HERE / "enabled.txt")
+    waived = read_list(HERE / "waived.txt")
+    rows = [row for row in read_table()
+            if (args.all or row["unit"] in enabled) and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        print("mutants: no rows for the enabled units, nothing to run")
+        return 0
+
+    # Baseline: every catching test must pass without a mutant
+    def baseline(test):
+        folder = build_dir / ("base_" + test.replace("/", "_"))
+        make_copy(folder)
+        return test, run_test(folder, test, args.seed, args.timeout)
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        baselines = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
+
+    def mutant(row):
+        if baselines[row["test"]] != "pass":
+            return row, f"error: dv/{row['test']} fails without the mutant"
+        folder = build_dir / row["id"]
+        make_copy(folder)
+        problem = apply(folder, row)
+        if problem:
+            return row, f"error: {problem}"
+        outcome = run_test(folder, row["test"], args.seed, args.timeout)
+        return row, {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = list(pool.map(mutant, rows))
+
+    bad = 0
+    for row, outcome in outcomes:
+        note = ""
+        if outcome == "survived" and row["id"] in waived:
+            note = f" (waived: {waived[row['id']]})"
+        elif outcome != "killed":
+            bad += 1
+        print(f"mutants: {row['id']} {row['unit']:16} {row['kind']:7} {outcome}{note}")
+    killed = sum(outcome == "killed" for _, outcome in outcomes)
+    print(f"mutants: {killed} of {len(outcomes)} killed, {bad} survived or in error")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,139 @@
+// One-port RAM wrapper.
+// Arrays up to 4,096 bits are flops. Larger arrays are tiled from the one-port
+// fakeram7 macros when GV_ASAP7_MACROS is defined, using the macro shape with
+// the least total area. An access returns the data stored before a write in
+// the same cycle, and o_rdata holds until the next access.
+module gv_ram_1rw #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 64,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+`ifdef GV_ASAP7_MACROS
+  localparam int FLOP_LIMIT_BITS = 4096;
+  localparam bit USE_MACROS = (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
+
+  // Macro shapes: depth, width and area in square microns
+  localparam int SHAPES = 8;
+  localparam int SHAPE_DEPTH[SHAPES] = '{64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int SHAPE_WIDTH[SHAPES] = '{21, 25, 28, 64, 32, 34, 256, 39};
+  localparam int SHAPE_AREA[SHAPES] = '{56, 67, 75, 344, 344, 365, 2752, 3354};
+
+  // Least area first, then fewest tiles
+  function automatic int best_shape();
+    int best;
+    int best_area;
+    int best_tiles;
+    best = 0;
+    best_area = 0;
+    best_tiles = 0;
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      int tiles;
+      tiles = ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
+          ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]);
+      if ((shape == 0) || (tiles * SHAPE_AREA[shape] < best_area) ||
+          ((tiles * SHAPE_AREA[shape] == best_area) && (tiles < best_tiles))) begin
+        best = shape;
+        best_area = tiles * SHAPE_AREA[shape];
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
+  if (USE_MACROS) begin : g_macro
+
+    localparam int SHAPE = best_shape();
+    localparam int TILE_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int TILE_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int FULL_ADDR_W = TILE_ADDR_W + ROW_W;
+    localparam int PADDED_W = COLUMNS * TILE_WIDTH;
+
+    logic [FULL_ADDR_W-1:0] addr_full;
+    logic [ROW_W-1:0] row_sel;
+    logic [ROW_W-1:0] row_sel_r;
+    logic [PADDED_W-1:0] wdata_padded;
+    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
+    logic [PADDED_W-1:0] rdata_padded;
+
+    assign addr_full = FULL_ADDR_W'(i_addr);
+    assign row_sel = addr_full[FULL_ADDR_W-1-:ROW_W];
+    assign wdata_padded = PADDED_W'(i_wdata);
+
+    // Row select follows the access into the output cycle
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        row_sel_r <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        gv_ram_1rw_tile #(
+            .SHAPE(SHAPE),
+            .TILE_WIDTH(TILE_WIDTH),
+            .TILE_ADDR_W(TILE_ADDR_W)
+        ) u_tile (
+            .i_clk  (i_clk),
+            .i_en   (i_en && (row_sel == ROW_W'(row))),
+            .i_we   (i_we),
+            .i_addr (addr_full[TILE_ADDR_W-1:0]),
+            .i_wdata(wdata_padded[column*TILE_WIDTH+:TILE_WIDTH]),
+            .o_rdata(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    assign rdata_padded = row_rdata[row_sel_r];
+    assign o_rdata = rdata_padded[WIDTH-1:0];
+
+    if (PADDED_W > WIDTH) begin : g_pad
+      logic pad_unused;
+      assign pad_unused = ^rdata_padded[PADDED_W-1:WIDTH];
+    end
+
+  end else begin : g_flop
+
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        rdata_r <= mem[i_addr];
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
+  end
+
+`ifndef SYNTHESIS
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  else $error("address %0d out of range", i_addr);
+
+  a_control_known :
+  assert property (@(posedge i_clk) !$isunknown(i_en) && !(i_en && $isunknown(i_we)));
+`endif
+
+endmodule

@@ -1,0 +1,42 @@
+# ORFS configuration for Gavotte-CC on ASAP7
+
+GV_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+GV_BUILD ?= large
+GV_FILELIST := $(GV_REPO)/rtl/gv_$(GV_BUILD).f
+GV_MACRO_NAMES := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+
+# Sources and the BUILD parameter come from the build's file list
+gv_f_lines = $(shell sed -e 's://.*$$::' $(1))
+GV_SOURCES := $(filter-out -%,$(call gv_f_lines,$(GV_FILELIST)))
+GV_BUILD_VALUE := $(patsubst -GBUILD=%,%,$(filter -GBUILD=%,$(call gv_f_lines,$(GV_FILELIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= gv_top
+export DESIGN_NICKNAME = gavotte_cc_$(GV_BUILD)
+export VERILOG_FILES = $(addprefix $(GV_REPO)/rtl/,$(GV_SOURCES)) $(GV_REPO)/rtl/gv_ram_1rw_tile.sv
+export VERILOG_DEFINES = -D GV_ASAP7_MACROS
+export VERILOG_TOP_PARAMS ?= BUILD $(GV_BUILD_VALUE)
+export SDC_FILE = $(GV_REPO)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --relax-enum-conversions
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros
+export ADDITIONAL_LEFS = $(foreach macro,$(GV_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GV_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
