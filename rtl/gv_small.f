@@ -5,3 +5,7 @@ gv_ram_1r1w.sv
 gv_ram_1rw.sv
 gv_fifo.sv
 gv_timebase.sv
+gv_regs.sv
+gv_cmd.sv
+gv_rx_intake.sv
+gv_np.sv

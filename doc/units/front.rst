@@ -1,0 +1,214 @@
+Front end: registers, commands and receive intake
+=================================================
+
+The front end is where software and the packet parser meet the block. ``gv_regs`` is the APB4 slave
+that holds the configuration, status, interrupts, error capture and counters. ``gv_cmd`` runs one
+queue-pair command at a time and hands it to lane F as an ordered event. ``gv_rx_intake`` takes one
+receive event per cycle from the parser, stamps it, sorts it into CE marks and CNPs and passes those to
+lane F. ``gv_np`` is the 64-entry CNP request queue that lane F fills and the arbiter drains. The
+register map itself is in :doc:`../interface`, and this page explains how it is built.
+
+Register file
+-------------
+
+Reads and most writes complete in the first access cycle, so ``o_pready`` is high as soon as
+``i_penable`` is. The read data comes straight from a multiplexer on ``i_paddr``. Address bits 1:0
+are ignored. A write is merged with the current value of the register under ``i_pstrb`` (an
+unstrobed byte keeps its value), and the merged value is what the rules see and what is stored. Two
+registers act instead of store: for ``IRQ_STATUS`` and ``CMD`` an unstrobed byte counts as zero.
+
+Every write is checked against the configuration it would produce, and it is discarded with PSLVERR
+if that breaks a rule. We check only the rules that involve the register being written. The reset
+configuration breaks the sweep rule (``QP_COUNT * SWEEP_INTERVAL`` is far above the limit at
+``TB_SHIFT`` 4), and checking every rule on every write would lock out all writes until software had
+fixed it.
+
+.. list-table:: Write checks
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Written register
+     - Rule checked on the resulting configuration
+   * - ``TB_SHIFT``
+     - ``TB_SHIFT <= 10`` and the sweep rule
+   * - ``TIMER``, ``HOLDOFF``
+     - ``TIMER >= 1`` and ``HOLDOFF <= TIMER``
+   * - ``ALPHA_GAIN``
+     - ``ALPHA_GAIN <= 10``
+   * - ``RATE_MIN``, ``RATE_INIT``, ``RATE_MAX``
+     - ``1 <= RATE_MIN <= RATE_INIT <= RATE_MAX``
+   * - ``QP_COUNT``
+     - ``1 <= QP_COUNT <= 2^Q`` and the sweep rule
+   * - ``SWEEP_INTERVAL``
+     - ``SWEEP_INTERVAL >= 96`` and the sweep rule
+   * - ``BYTE_THRESH``, ``ALLOW_MIN``, ``QUANTUM[c]``
+     - At least 1
+   * - ``SLACK``
+     - Below 4,096
+   * - ``NODE_QUOTA[c]``
+     - At most the node count of the build
+   * - Static registers (0x040 to 0x068)
+     - No QP valid and no command busy
+   * - ``CMD``
+     - Opcode 1 to 5 and no command busy
+   * - Read-only registers, unmapped offsets
+     - Always PSLVERR
+
+The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
+product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
+``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for three cycles. The product
+is split into 16-bit halves. Because the limit is below 2^25, the check subtracts the low partial
+product from the limit and compares only the top nine bits of what is left with the middle partial
+sum. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
+``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because 256 * 96 equals ``3 * 2^13``
+exactly. Writing ``TB_SHIFT`` 0 first would fail.
+
+``CTRL.ENABLE`` has no rule and can be written at any time. The static registers are locked while
+``STATUS.QP_VALID_ANY`` is set or a command is busy. Busy here starts with the accepted write of
+``CMD``, so a static write right behind it is already refused.
+
+Status, interrupts and errors
+-----------------------------
+
+``IRQ_STATUS`` bits are set by events and cleared by writing ones. An event in the same cycle as the
+clear wins. ``o_irq`` is a flop that always equals ``|(IRQ_STATUS & IRQ_ENABLE)`` of the same cycle.
+
+.. list-table:: Event sources
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Bit
+     - ``IRQ_STATUS`` is set by
+     - ``STATUS`` shows
+   * - ``FATAL``
+     - The first cycle of ``i_fatal`` after reset
+     - Sticky until reset
+   * - ``CMD_DONE``
+     - Every command done pulse
+     - Not in ``STATUS`` (see ``CMD_STATUS``)
+   * - ``SWEEP_LATE``
+     - Every late-pass pulse from the sweeper
+     - Sticky until reset
+
+``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are loaded once, in the first cycle of ``i_fatal``,
+so a second error never overwrites the first.
+
+The counters take one ``cnt_ev_t`` strobe vector from each of ``CNT_SRC`` sources (a parameter set by
+``gv_top``). Each vector is registered once, and every counter then adds the number of sources that
+raised its field. A counter
+therefore shows an event two cycles after its strobe. The first field of ``cnt_ev_t`` is the counter at
+0x100, so counter ``k`` takes bit ``21 - k`` of each packed source vector.
+
+The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
+``ALPHA_GAIN`` and ``TIMER``, and both once in the first cycle after reset. The alpha tables and the
+timer reciprocal are therefore built for the reset values before software touches anything.
+``o_cfg.timer_recip`` is the reciprocal returned by ``gv_timer_recip`` and is not a register.
+
+Commands
+--------
+
+``gv_cmd`` is a small state machine, because commands arrive at APB rate. The register file takes
+the QPN and arguments with the accepted write of ``CMD`` and holds the start while ``i_init_busy`` is
+high, so a command written during initialisation starts when it ends. ``CMD_STATUS.BUSY`` covers that
+wait as well.
+
+.. list-table:: Command sequencing
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - What happens
+   * - ``CHECK``
+     - One cycle. A fatal error ends the command with ``FATAL``. Scrub goes to ``SCRUB`` if
+       ``CTRL.ENABLE`` is 0 and no QP is valid, else it ends with ``STATE``. A QPN at or above
+       ``QP_COUNT`` ends any other command with ``RANGE``. Create goes to ``TOMB``, the rest to
+       ``ISSUE``.
+   * - ``TOMB``
+     - Create only. We wait while ``i_tomb_hit`` is set for the QPN. The answer is registered
+       through this state, so lane F never sees a valid that depends on the tombstone CAM.
+   * - ``ISSUE``
+     - The event is presented to lane F. It is stamped from the timebase in the cycle lane F takes
+       it, and that stamp is kept for ``CMD_STAMP``.
+   * - ``WAIT``
+     - We wait for lane F's answer. ``CMD_ERR_STATE`` means "try again" (for example the tombstone
+       table is full at a destroy), and it sends us to ``RETRY``. Any other answer ends the command
+       with that code. A read keeps the returned context for ``CMD_DATA0`` to ``CMD_DATA4``.
+   * - ``RETRY``
+     - Eight cycles of back-off, then ``TOMB`` for a create or ``ISSUE`` otherwise. The retried event
+       gets a fresh stamp.
+   * - ``SCRUB``
+     - ``o_scrub_req`` is held until ``i_scrub_done``. ``i_scrub_err`` ends the scrub with
+       ``FATAL``, otherwise it ends with ``OK``.
+
+The done pulse and the end of busy come in the same cycle. ``CMD_STATUS.DONE`` also reads the pulse
+itself, so a read in that cycle never sees neither busy nor done.
+
+``gv_cmd`` counts the valid QPs: plus one for every create that ends with ``OK``, minus one for every
+destroy that ends with ``OK``. The count drives ``STATUS.QP_VALID_ANY`` and the scrub check. It
+assumes the backing store was scrubbed after reset. A stale context that software destroys without a
+scrub would otherwise take the count below zero, so the count stops at zero instead.
+
+A fatal error ends a command in any state with ``FATAL``, and a command presented to lane F but not
+yet taken is withdrawn. Lane F stops taking events after a fatal error, and without this a command
+would stay busy until reset.
+
+The modify rate check (``CMD_RATE`` within ``RATE_MIN`` to ``RATE_MAX``) is made in lane F, after
+the QP's validity, so a modify of an invalid QP answers ``INVAL`` whatever its rate.
+
+Receive intake
+--------------
+
+``gv_rx_intake`` accepts an event when ``i_rx_valid`` and ``o_rx_ready`` are both high, and stamps it
+with ``i_stamp`` and ``i_seq`` of that cycle. It sorts it as follows.
+
+.. list-table:: Classification, first match wins
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Event
+     - Result
+     - Counter strobe
+   * - QPN at or above ``QP_COUNT``
+     - Dropped
+     - ``rx_range_drop``
+   * - ``i_rx_cnp`` set
+     - CNP to lane F
+     - ``cnp_rx``
+   * - ``i_rx_ecn == 11``
+     - CE mark to lane F
+     - ``ce_rx``
+   * - Anything else
+     - Dropped
+     - ``rx_other``
+
+Every accepted event raises exactly one strobe, one cycle after acceptance. ``i_rx_tc`` and
+``i_rx_len`` are not used.
+
+The events for lane F go through a two-entry skid buffer. The head entry drives ``o_ev`` from a flop,
+and the second entry catches the event accepted in the cycle lane F stalls. The ready is
+
+``o_rx_ready = out_of_reset && !skid_full && cfg.enable && i_block_ready``
+
+where the first two terms are flops. While lane F takes an event every cycle, the skid entry stays
+empty and ``o_rx_ready`` never drops. A stall of lane F costs the parser one cycle per stalled cycle,
+after the skid entry has filled.
+
+CNP request queue
+-----------------
+
+``gv_np`` is a ``gv_fifo`` of 64 QPNs. Lane F pushes, and the arbiter pops the head through
+``o_req_valid`` and ``i_req_ready``. ``o_full`` is ``o_count == 64``, taken from the registered count
+only, and lane F uses it combinationally in the cycle it decides. A pop in the same cycle does not
+make room. For example, with 64 requests queued, a CE mark that wants a CNP in the cycle the arbiter
+takes the head is still counted as suppressed by a full queue, and the next mark finds 63 entries.
+
+Assertions
+----------
+
+Each module checks its own handshakes at the end of its file. ``gv_regs`` checks the APB protocol on
+both sides, that every configuration rule holds at all times, that static registers never change
+while a QP is valid, and that no counter steps by more than ``CNT_SRC``. ``gv_cmd`` checks that the
+event to lane F holds while it waits, that lane F answers only when asked, that a create is never
+presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_rx_intake``
+checks the parser's handshake, the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
+count against pushes and pops and that nothing is pushed into a full queue.

@@ -1,0 +1,874 @@
+// Register file: an APB4 slave holding the configuration, status, interrupt,
+// error capture, event counters and the command registers. Reads and most
+// writes complete without wait states, and a write is checked against the
+// rules of the configuration it would produce before it is kept. Writes that
+// touch the sweep rule take three wait states for its multiply.
+module gv_regs
+  import gv_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    parameter int CNT_SRC = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic        o_pready,
+    output logic [31:0] o_prdata,
+    output logic        o_pslverr,
+
+    // Configuration
+    output cfg_t        o_cfg,
+    output logic        o_cfg_j_written,
+    output logic        o_cfg_timer_written,
+    input  logic [31:0] i_timer_recip,
+    input  logic        i_init_busy,
+
+    // Counter events
+    input cnt_ev_t i_cnt_ev[CNT_SRC],
+
+    // Fatal error and sweep status
+    input logic                  i_fatal,
+    input logic [AXI_ADDR_W-1:0] i_fatal_addr,
+    input qpn_t                  i_fatal_qpn,
+    input logic                  i_fatal_write,
+    input logic [           1:0] i_fatal_resp,
+    input logic                  i_sweep_late,
+
+    // Command path
+    output logic           o_cmd_start,
+    output logic     [2:0] o_cmd_op,
+    output qpn_t           o_cmd_qpn,
+    output cmd_arg_t       o_cmd_arg,
+    input  logic           i_cmd_busy,
+    input  logic           i_cmd_done,
+    input  cmd_err_e       i_cmd_err,
+    input  ctx_t           i_cmd_ctx,
+    input  stamp_t         i_cmd_stamp,
+    input  logic           i_qp_valid_any,
+    input  logic           i_scrub_busy,
+
+    output logic o_irq
+);
+
+  // Build figures
+  localparam int QPN_BITS = qpn_bits(BUILD);
+  localparam int LINE_BITS = ceil_log2(cache_lines(BUILD));
+  localparam int POOL = node_count(BUILD);
+  localparam logic [QPN_W:0] QP_COUNT_MAX = (QPN_W + 1)'(1) << QPN_BITS;
+  localparam logic [31:0] TPB_RESET = (BUILD == BUILD_LARGE) ? 32'd12583 : 32'd50332;
+  localparam logic [31:0] ID_VALUE = 32'h4756_4343;
+  localparam int CNT_COUNT = $bits(cnt_ev_t);
+  localparam logic [5:0] CNT_LAST = 6'(CNT_COUNT - 1);
+  localparam int CNT_INC_W = ceil_log2(CNT_SRC + 1);
+  localparam int CTX_WORDS = (CTX_W + 31) / 32;
+  localparam logic [2:0] DATA_LAST = 3'(CTX_WORDS - 1);
+
+  // Byte addresses
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_BUILD = 12'h004;
+  localparam logic [11:0] ADDR_CTRL = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] ADDR_ERR_ADDR_LO = 12'h018;
+  localparam logic [11:0] ADDR_ERR_ADDR_HI = 12'h01C;
+  localparam logic [11:0] ADDR_ERR_INFO = 12'h020;
+  localparam logic [11:0] ADDR_TB_SHIFT = 12'h040;
+  localparam logic [11:0] ADDR_TIMER = 12'h044;
+  localparam logic [11:0] ADDR_ALPHA_GAIN = 12'h048;
+  localparam logic [11:0] ADDR_STAGE_F = 12'h04C;
+  localparam logic [11:0] ADDR_RATE_AI = 12'h050;
+  localparam logic [11:0] ADDR_RATE_HAI = 12'h054;
+  localparam logic [11:0] ADDR_RATE_MIN = 12'h058;
+  localparam logic [11:0] ADDR_RATE_MAX = 12'h05C;
+  localparam logic [11:0] ADDR_QP_COUNT = 12'h060;
+  localparam logic [11:0] ADDR_CTX_BASE_LO = 12'h064;
+  localparam logic [11:0] ADDR_CTX_BASE_HI = 12'h068;
+  localparam logic [11:0] ADDR_NP_INTERVAL = 12'h080;
+  localparam logic [11:0] ADDR_HOLDOFF = 12'h084;
+  localparam logic [11:0] ADDR_RATE_INIT = 12'h088;
+  localparam logic [11:0] ADDR_ALPHA_INIT = 12'h08C;
+  localparam logic [11:0] ADDR_BYTE_THRESH = 12'h090;
+  localparam logic [11:0] ADDR_TPB = 12'h094;
+  localparam logic [11:0] ADDR_SLACK = 12'h098;
+  localparam logic [11:0] ADDR_GRANT_BYTES = 12'h09C;
+  localparam logic [11:0] ADDR_ALLOW_MIN = 12'h0A0;
+  localparam logic [11:0] ADDR_CNP_TC = 12'h0A4;
+  localparam logic [11:0] ADDR_SWEEP_INTERVAL = 12'h0A8;
+  localparam logic [11:0] ADDR_QUANTUM = 12'h0C0;
+  localparam logic [11:0] ADDR_NODE_QUOTA = 12'h0E0;
+  localparam logic [11:0] ADDR_COUNTERS = 12'h100;
+  localparam logic [11:0] ADDR_CMD_QPN = 12'h200;
+  localparam logic [11:0] ADDR_CMD_ARG = 12'h204;
+  localparam logic [11:0] ADDR_CMD_RATE = 12'h208;
+  localparam logic [11:0] ADDR_CMD = 12'h20C;
+  localparam logic [11:0] ADDR_CMD_STATUS = 12'h210;
+  localparam logic [11:0] ADDR_CMD_DATA = 12'h220;
+  localparam logic [11:0] ADDR_CMD_STAMP = 12'h234;
+
+  // Rule limits
+  localparam logic [15:0] SLACK_LIMIT = 16'd4096;
+  localparam logic [3:0] ALPHA_GAIN_MAX = 4'd10;
+  localparam int SWEEP_LIMIT_W = 25;
+  localparam int SWEEP_LIMIT_SHIFT = 13;
+  localparam logic [2:0] OP_CREATE = 3'd1;
+  localparam logic [2:0] OP_SCRUB = 3'd5;
+
+  // Interrupt bits
+  localparam int IRQ_FATAL = 0;
+  localparam int IRQ_CMD_DONE = 1;
+  localparam int IRQ_SWEEP_LATE = 2;
+  localparam int IRQ_W = 3;
+
+  function automatic cfg_t cfg_reset();
+    cfg_t cfg;
+    cfg = '0;
+    cfg.tb_shift = 4'd4;
+    cfg.timer = 16'd64;
+    cfg.alpha_gain = 4'd4;
+    cfg.stage_f = 10'd5;
+    cfg.rate_ai = 20'h00400;
+    cfg.rate_hai = 20'h01000;
+    cfg.rate_min = 20'h00100;
+    cfg.rate_max = 20'hFFFFF;
+    cfg.qp_count = QP_COUNT_MAX;
+    cfg.np_interval = 16'd32;
+    cfg.holdoff = 16'd16;
+    cfg.rate_init = 20'hFFFFF;
+    cfg.alpha_init = 10'd1023;
+    cfg.byte_thresh = 24'h100000;
+    cfg.tpb = TPB_RESET;
+    cfg.grant_bytes = 16'd4096;
+    cfg.allow_min = 16'd64;
+    cfg.cnp_tc = 3'd7;
+    cfg.sweep_interval = 24'(SWEEP_INTERVAL_MIN);
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      cfg.quantum[tc] = 16'd4096;
+      cfg.node_quota[tc] = 13'(POOL);
+    end
+    return cfg;
+  endfunction
+
+  localparam cfg_t CFG_RESET = cfg_reset();
+
+  typedef enum logic {
+    APB_IDLE  = 1'b0,
+    APB_SWEEP = 1'b1
+  } apb_state_e;
+
+  // Stored state
+  apb_state_e apb_state_r;
+  apb_state_e apb_state_nxt;
+  logic [1:0] sweep_stage_r;
+  logic [1:0] sweep_stage_nxt;
+
+  cfg_t cfg_r;
+  cfg_t cfg_nxt;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_status_nxt;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_enable_nxt;
+  logic irq_r;
+  logic fatal_r;
+  logic sweep_late_r;
+  logic [AXI_ADDR_W-1:0] err_addr_r;
+  qpn_t err_qpn_r;
+  logic err_write_r;
+  logic [1:0] err_resp_r;
+
+  qpn_t cmd_qpn_r;
+  qpn_t cmd_qpn_nxt;
+  cmd_arg_t cmd_arg_r;
+  cmd_arg_t cmd_arg_nxt;
+  logic cmd_write;
+  logic cmd_pending_r;
+  logic cmd_pending_nxt;
+  logic cmd_start_r;
+  logic cmd_start_nxt;
+  logic [2:0] cmd_op_r;
+  logic [2:0] cmd_op_nxt;
+  qpn_t start_qpn_r;
+  qpn_t start_qpn_nxt;
+  cmd_arg_t start_arg_r;
+  cmd_arg_t start_arg_nxt;
+  logic cmd_done_r;
+  logic cmd_done_nxt;
+  logic cmd_busy;
+
+  logic boot_r;
+  logic j_written_r;
+  logic timer_written_r;
+
+  cnt_ev_t [CNT_SRC-1:0] cnt_ev_r;
+  logic [CNT_COUNT-1:0][31:0] counter_r;
+  logic [CNT_COUNT-1:0][CNT_INC_W-1:0] counter_inc;
+
+  // Access decode
+  logic access;
+  logic [11:0] addr;
+  logic in_quantum;
+  logic in_quota;
+  logic in_counters;
+  logic in_cmd_data;
+  logic [2:0] tc_index;
+  logic [4:0] counter_index;
+  logic [2:0] data_index;
+  logic mapped;
+  logic read_only;
+  logic is_static;
+  logic is_w1c;
+  logic touches_sweep;
+  logic [31:0] read_value;
+  logic [31:0] byte_mask;
+  logic [31:0] merged;
+  logic rule_fail;
+  logic cmd_fail;
+  logic write_fail;
+  logic static_locked;
+  logic write_wait;
+  logic [CTX_WORDS-1:0][31:0] cmd_ctx_words;
+
+  // Candidate configuration for the rules
+  tick_t cand_timer;
+  tick_t cand_holdoff;
+  rate_t cand_rate_min;
+  rate_t cand_rate_max;
+  rate_t cand_rate_init;
+  logic [QPN_W:0] cand_qp_count;
+  logic [23:0] cand_sweep;
+  logic [3:0] cand_tb_shift;
+
+  // Sweep rule pipeline
+  logic [11:0] pend_addr_r;
+  logic [31:0] pend_data_r;
+  logic [QPN_W:0] sweep_qp_r;
+  logic [23:0] sweep_interval_r;
+  logic [SWEEP_LIMIT_W-1:0] sweep_limit_r;
+  logic [31:0] prod_low_r;
+  logic [18:0] prod_qp_high_r;
+  logic [23:0] prod_sweep_high_r;
+  logic prod_top_r;
+  logic [SWEEP_LIMIT_W-1:0] limit_keep_r;
+  logic [32:0] headroom_r;
+  logic headroom_unused;
+  logic [24:0] prod_mid_r;
+  logic prod_top_keep_r;
+  logic sweep_pass;
+  logic sweep_last;
+
+  // Commit of one accepted write
+  logic commit;
+  logic [11:0] commit_addr;
+  logic [31:0] commit_data;
+
+  assign access = i_psel && i_penable && (apb_state_r == APB_IDLE);
+  assign addr = {i_paddr[11:2], 2'b00};
+  assign in_quantum = (addr[11:5] == ADDR_QUANTUM[11:5]);
+  assign in_quota = (addr[11:5] == ADDR_NODE_QUOTA[11:5]);
+  assign in_counters = (addr[11:8] == ADDR_COUNTERS[11:8]) && (addr[7:2] <= CNT_LAST);
+  assign in_cmd_data = (addr[11:5] == ADDR_CMD_DATA[11:5]) && (addr[4:2] <= DATA_LAST);
+  assign tc_index = addr[4:2];
+  assign counter_index = addr[6:2];
+  assign data_index = addr[4:2];
+  assign cmd_ctx_words = (CTX_WORDS * 32)'(i_cmd_ctx);
+
+  // Read values and register classes
+  always_comb begin
+    read_value = '0;
+    mapped = 1'b1;
+    read_only = 1'b0;
+    is_static = 1'b0;
+    is_w1c = 1'b0;
+    case (addr)
+      ADDR_ID: begin
+        read_value = ID_VALUE;
+        read_only  = 1'b1;
+      end
+      ADDR_BUILD: begin
+        read_value[4:0] = 5'(QPN_BITS);
+        read_value[8] = (BUILD == BUILD_LARGE);
+        read_value[23:16] = 8'(LINE_BITS);
+        read_only = 1'b1;
+      end
+      ADDR_CTRL: read_value[0] = cfg_r.enable;
+      ADDR_STATUS: begin
+        read_value[5:0] = {
+          sweep_late_r, i_scrub_busy, i_qp_valid_any, cmd_busy, fatal_r, i_init_busy
+        };
+        read_only = 1'b1;
+      end
+      ADDR_IRQ_STATUS: begin
+        read_value[IRQ_W-1:0] = irq_status_r;
+        is_w1c = 1'b1;
+      end
+      ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_r;
+      ADDR_ERR_ADDR_LO: begin
+        read_value = err_addr_r[31:0];
+        read_only  = 1'b1;
+      end
+      ADDR_ERR_ADDR_HI: begin
+        read_value[7:0] = err_addr_r[39:32];
+        read_only = 1'b1;
+      end
+      ADDR_ERR_INFO: begin
+        read_value[QPN_W-1:0] = err_qpn_r;
+        read_value[24] = err_write_r;
+        read_value[26:25] = err_resp_r;
+        read_only = 1'b1;
+      end
+      ADDR_TB_SHIFT: begin
+        read_value[3:0] = cfg_r.tb_shift;
+        is_static = 1'b1;
+      end
+      ADDR_TIMER: begin
+        read_value[15:0] = cfg_r.timer;
+        is_static = 1'b1;
+      end
+      ADDR_ALPHA_GAIN: begin
+        read_value[3:0] = cfg_r.alpha_gain;
+        is_static = 1'b1;
+      end
+      ADDR_STAGE_F: begin
+        read_value[TSTAGE_W-1:0] = cfg_r.stage_f;
+        is_static = 1'b1;
+      end
+      ADDR_RATE_AI: begin
+        read_value[RATE_W-1:0] = cfg_r.rate_ai;
+        is_static = 1'b1;
+      end
+      ADDR_RATE_HAI: begin
+        read_value[RATE_W-1:0] = cfg_r.rate_hai;
+        is_static = 1'b1;
+      end
+      ADDR_RATE_MIN: begin
+        read_value[RATE_W-1:0] = cfg_r.rate_min;
+        is_static = 1'b1;
+      end
+      ADDR_RATE_MAX: begin
+        read_value[RATE_W-1:0] = cfg_r.rate_max;
+        is_static = 1'b1;
+      end
+      ADDR_QP_COUNT: begin
+        read_value[QPN_W:0] = cfg_r.qp_count;
+        is_static = 1'b1;
+      end
+      ADDR_CTX_BASE_LO: begin
+        read_value = cfg_r.ctx_base[31:0];
+        is_static  = 1'b1;
+      end
+      ADDR_CTX_BASE_HI: begin
+        read_value[7:0] = cfg_r.ctx_base[39:32];
+        is_static = 1'b1;
+      end
+      ADDR_NP_INTERVAL: read_value[15:0] = cfg_r.np_interval;
+      ADDR_HOLDOFF: read_value[15:0] = cfg_r.holdoff;
+      ADDR_RATE_INIT: read_value[RATE_W-1:0] = cfg_r.rate_init;
+      ADDR_ALPHA_INIT: read_value[ALPHA_W-1:0] = cfg_r.alpha_init;
+      ADDR_BYTE_THRESH: read_value[BYTES_W-1:0] = cfg_r.byte_thresh;
+      ADDR_TPB: read_value = cfg_r.tpb;
+      ADDR_SLACK: read_value[15:0] = cfg_r.slack;
+      ADDR_GRANT_BYTES: read_value[15:0] = cfg_r.grant_bytes;
+      ADDR_ALLOW_MIN: read_value[ALLOW_W-1:0] = cfg_r.allow_min;
+      ADDR_CNP_TC: read_value[TC_W-1:0] = cfg_r.cnp_tc;
+      ADDR_SWEEP_INTERVAL: read_value[23:0] = cfg_r.sweep_interval;
+      ADDR_CMD_QPN: read_value[QPN_W-1:0] = cmd_qpn_r;
+      ADDR_CMD_ARG: begin
+        read_value[TC_W-1:0] = cmd_arg_r.tc;
+        read_value[8] = cmd_arg_r.set_tc;
+        read_value[9] = cmd_arg_r.set_rate;
+      end
+      ADDR_CMD_RATE: read_value[RATE_W-1:0] = cmd_arg_r.rate;
+      ADDR_CMD: ;
+      ADDR_CMD_STATUS: begin
+        read_value[0] = cmd_busy;
+        read_value[1] = cmd_done_r || i_cmd_done;
+        read_value[7:4] = i_cmd_err;
+        read_only = 1'b1;
+      end
+      ADDR_CMD_STAMP: begin
+        read_value = i_cmd_stamp;
+        read_only  = 1'b1;
+      end
+      default: begin
+        if (in_quantum) begin
+          read_value[15:0] = cfg_r.quantum[tc_index];
+        end else if (in_quota) begin
+          read_value[12:0] = cfg_r.node_quota[tc_index];
+        end else if (in_counters) begin
+          read_value = counter_r[counter_index];
+          read_only  = 1'b1;
+        end else if (in_cmd_data) begin
+          read_value = cmd_ctx_words[data_index];
+          read_only  = 1'b1;
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Byte merge: unselected bytes keep their value, except where a write acts
+  // rather than stores (W1C and CMD), where they count as zero.
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      byte_mask[lane*8+:8] = {8{i_pstrb[lane]}};
+    end
+  end
+
+  always_comb begin
+    if (is_w1c || (addr == ADDR_CMD)) begin
+      merged = i_pwdata & byte_mask;
+    end else begin
+      merged = (i_pwdata & byte_mask) | (read_value & ~byte_mask);
+    end
+  end
+
+  // Candidate values
+  assign cand_timer = (addr == ADDR_TIMER) ? merged[15:0] : cfg_r.timer;
+  assign cand_holdoff = (addr == ADDR_HOLDOFF) ? merged[15:0] : cfg_r.holdoff;
+  assign cand_rate_min = (addr == ADDR_RATE_MIN) ? merged[RATE_W-1:0] : cfg_r.rate_min;
+  assign cand_rate_max = (addr == ADDR_RATE_MAX) ? merged[RATE_W-1:0] : cfg_r.rate_max;
+  assign cand_rate_init = (addr == ADDR_RATE_INIT) ? merged[RATE_W-1:0] : cfg_r.rate_init;
+  assign cand_qp_count = (addr == ADDR_QP_COUNT) ? merged[QPN_W:0] : cfg_r.qp_count;
+  assign cand_sweep = (addr == ADDR_SWEEP_INTERVAL) ? merged[23:0] : cfg_r.sweep_interval;
+  assign cand_tb_shift = (addr == ADDR_TB_SHIFT) ? merged[3:0] : cfg_r.tb_shift;
+
+  // Rules, each checked only when the write touches one of its registers
+  always_comb begin
+    rule_fail = 1'b0;
+    touches_sweep = 1'b0;
+    case (addr)
+      ADDR_TB_SHIFT: begin
+        rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));
+        touches_sweep = 1'b1;
+      end
+      ADDR_TIMER, ADDR_HOLDOFF: begin
+        rule_fail = (cand_timer == '0) || (cand_holdoff > cand_timer);
+      end
+      ADDR_ALPHA_GAIN: rule_fail = (merged[3:0] > ALPHA_GAIN_MAX);
+      ADDR_RATE_MIN, ADDR_RATE_MAX, ADDR_RATE_INIT: begin
+        rule_fail = (cand_rate_min == '0) || (cand_rate_min > cand_rate_init) ||
+            (cand_rate_init > cand_rate_max);
+      end
+      ADDR_QP_COUNT: begin
+        rule_fail = (cand_qp_count == '0) || (cand_qp_count > QP_COUNT_MAX);
+        touches_sweep = 1'b1;
+      end
+      ADDR_BYTE_THRESH: rule_fail = (merged[BYTES_W-1:0] == '0);
+      ADDR_SLACK: rule_fail = (merged[15:0] >= SLACK_LIMIT);
+      ADDR_ALLOW_MIN: rule_fail = (merged[ALLOW_W-1:0] == '0);
+      ADDR_SWEEP_INTERVAL: begin
+        rule_fail = (cand_sweep < 24'(SWEEP_INTERVAL_MIN));
+        touches_sweep = 1'b1;
+      end
+      default: begin
+        if (in_quantum) rule_fail = (merged[15:0] == '0);
+        if (in_quota) rule_fail = (merged[12:0] > 13'(POOL));
+      end
+    endcase
+  end
+
+  // A command counts as busy from the accepted CMD write until its done pulse
+  assign cmd_busy = i_cmd_busy || cmd_pending_r || cmd_start_r;
+  assign static_locked = i_qp_valid_any || cmd_busy;
+  assign cmd_fail = (addr == ADDR_CMD) &&
+      (cmd_busy || (merged[2:0] < OP_CREATE) || (merged[2:0] > OP_SCRUB));
+  assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
+  assign write_wait = access && i_pwrite && mapped && !write_fail && touches_sweep;
+
+  // Sweep rule QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT). The 19 x 24
+  // product is split into 16-bit halves over two stages, and the limit stays
+  // below 2^25, so a middle partial sum of 2^9 or more fails outright.
+  always_ff @(posedge i_clk) begin
+    if (access) begin
+      pend_addr_r <= addr;
+      pend_data_r <= merged;
+      sweep_qp_r <= cand_qp_count;
+      sweep_interval_r <= cand_sweep;
+      sweep_limit_r <= SWEEP_LIMIT_W'(3) << (SWEEP_LIMIT_SHIFT + 32'(cand_tb_shift));
+    end
+
+    prod_low_r <= 32'(sweep_qp_r[15:0]) * 32'(sweep_interval_r[15:0]);
+    prod_qp_high_r <= 19'(sweep_qp_r[QPN_W:16]) * 19'(sweep_interval_r[15:0]);
+    prod_sweep_high_r <= 24'(sweep_qp_r[15:0]) * 24'(sweep_interval_r[23:16]);
+    prod_top_r <= (sweep_qp_r[QPN_W:16] != '0) && (sweep_interval_r[23:16] != '0);
+    limit_keep_r <= sweep_limit_r;
+
+    headroom_r <= {8'b0, limit_keep_r} - {1'b0, prod_low_r};
+    prod_mid_r <= 25'(prod_qp_high_r) + 25'(prod_sweep_high_r);
+    prod_top_keep_r <= prod_top_r;
+  end
+
+  // Only the sign and the bits at 2^16 and above decide the rule
+  assign headroom_unused = ^{headroom_r[31:25], headroom_r[15:0]};
+
+  assign sweep_pass = !prod_top_keep_r && !headroom_r[32] && (prod_mid_r[24:9] == '0) &&
+      (prod_mid_r[8:0] <= headroom_r[24:16]);
+
+  // APB sequencing
+  assign sweep_last = (apb_state_r == APB_SWEEP) && (sweep_stage_r == 2'd2);
+
+  always_comb begin
+    apb_state_nxt = apb_state_r;
+    sweep_stage_nxt = sweep_stage_r;
+    o_pready = 1'b0;
+    o_pslverr = 1'b0;
+    o_prdata = '0;
+    commit = 1'b0;
+    commit_addr = addr;
+    commit_data = merged;
+
+    case (apb_state_r)
+      APB_IDLE: begin
+        if (write_wait) begin
+          sweep_stage_nxt = '0;
+          apb_state_nxt   = APB_SWEEP;
+        end else if (access) begin
+          o_pready = 1'b1;
+          if (!mapped) begin
+            o_pslverr = 1'b1;
+          end else if (!i_pwrite) begin
+            o_prdata = read_value;
+          end else if (write_fail) begin
+            o_pslverr = 1'b1;
+          end else begin
+            commit = 1'b1;
+          end
+        end
+      end
+
+      // TB_SHIFT and QP_COUNT are static, so the lock is checked again here
+      APB_SWEEP: begin
+        sweep_stage_nxt = sweep_stage_r + 1'b1;
+        commit_addr = pend_addr_r;
+        commit_data = pend_data_r;
+        if (sweep_last) begin
+          commit = sweep_pass && !((pend_addr_r != ADDR_SWEEP_INTERVAL) && static_locked);
+          o_pready = 1'b1;
+          o_pslverr = !commit;
+          apb_state_nxt = APB_IDLE;
+        end
+      end
+
+      default: apb_state_nxt = APB_IDLE;
+    endcase
+  end
+
+  // Configuration update
+  always_comb begin
+    cfg_nxt = cfg_r;
+    irq_enable_nxt = irq_enable_r;
+    cmd_qpn_nxt = cmd_qpn_r;
+    cmd_arg_nxt = cmd_arg_r;
+    cmd_op_nxt = cmd_op_r;
+    if (commit) begin
+      case (commit_addr)
+        ADDR_CTRL: cfg_nxt.enable = commit_data[0];
+        ADDR_IRQ_ENABLE: irq_enable_nxt = commit_data[IRQ_W-1:0];
+        ADDR_TB_SHIFT: cfg_nxt.tb_shift = commit_data[3:0];
+        ADDR_TIMER: cfg_nxt.timer = commit_data[15:0];
+        ADDR_ALPHA_GAIN: cfg_nxt.alpha_gain = commit_data[3:0];
+        ADDR_STAGE_F: cfg_nxt.stage_f = commit_data[TSTAGE_W-1:0];
+        ADDR_RATE_AI: cfg_nxt.rate_ai = commit_data[RATE_W-1:0];
+        ADDR_RATE_HAI: cfg_nxt.rate_hai = commit_data[RATE_W-1:0];
+        ADDR_RATE_MIN: cfg_nxt.rate_min = commit_data[RATE_W-1:0];
+        ADDR_RATE_MAX: cfg_nxt.rate_max = commit_data[RATE_W-1:0];
+        ADDR_QP_COUNT: cfg_nxt.qp_count = commit_data[QPN_W:0];
+        ADDR_CTX_BASE_LO: cfg_nxt.ctx_base[31:SLOT_SHIFT] = commit_data[31:SLOT_SHIFT];
+        ADDR_CTX_BASE_HI: cfg_nxt.ctx_base[39:32] = commit_data[7:0];
+        ADDR_NP_INTERVAL: cfg_nxt.np_interval = commit_data[15:0];
+        ADDR_HOLDOFF: cfg_nxt.holdoff = commit_data[15:0];
+        ADDR_RATE_INIT: cfg_nxt.rate_init = commit_data[RATE_W-1:0];
+        ADDR_ALPHA_INIT: cfg_nxt.alpha_init = commit_data[ALPHA_W-1:0];
+        ADDR_BYTE_THRESH: cfg_nxt.byte_thresh = commit_data[BYTES_W-1:0];
+        ADDR_TPB: cfg_nxt.tpb = commit_data;
+        ADDR_SLACK: cfg_nxt.slack = commit_data[15:0];
+        ADDR_GRANT_BYTES: cfg_nxt.grant_bytes = commit_data[15:0];
+        ADDR_ALLOW_MIN: cfg_nxt.allow_min = commit_data[ALLOW_W-1:0];
+        ADDR_CNP_TC: cfg_nxt.cnp_tc = commit_data[TC_W-1:0];
+        ADDR_SWEEP_INTERVAL: cfg_nxt.sweep_interval = commit_data[23:0];
+        ADDR_CMD_QPN: cmd_qpn_nxt = commit_data[QPN_W-1:0];
+        ADDR_CMD_ARG: begin
+          cmd_arg_nxt.tc = commit_data[TC_W-1:0];
+          cmd_arg_nxt.set_tc = commit_data[8];
+          cmd_arg_nxt.set_rate = commit_data[9];
+        end
+        ADDR_CMD_RATE: cmd_arg_nxt.rate = commit_data[RATE_W-1:0];
+        ADDR_CMD: cmd_op_nxt = commit_data[2:0];
+        default: begin
+          if (commit_addr[11:5] == ADDR_QUANTUM[11:5]) begin
+            cfg_nxt.quantum[commit_addr[4:2]] = commit_data[15:0];
+          end
+          if (commit_addr[11:5] == ADDR_NODE_QUOTA[11:5]) begin
+            cfg_nxt.node_quota[commit_addr[4:2]] = commit_data[12:0];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Interrupt status: a new event wins over a clear in the same cycle
+  always_comb begin
+    irq_status_nxt = irq_status_r;
+    if (commit && (commit_addr == ADDR_IRQ_STATUS)) begin
+      irq_status_nxt = irq_status_r & ~commit_data[IRQ_W-1:0];
+    end
+    if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;
+    if (i_cmd_done) irq_status_nxt[IRQ_CMD_DONE] = 1'b1;
+    if (i_sweep_late) irq_status_nxt[IRQ_SWEEP_LATE] = 1'b1;
+  end
+
+  // Command start. The QPN and arguments are taken with the CMD write, and the
+  // start waits for the end of initialisation.
+  assign cmd_write = commit && (commit_addr == ADDR_CMD);
+
+  always_comb begin
+    cmd_pending_nxt = cmd_pending_r;
+    cmd_start_nxt   = 1'b0;
+    start_qpn_nxt   = start_qpn_r;
+    start_arg_nxt   = start_arg_r;
+    if (cmd_write) begin
+      cmd_pending_nxt = 1'b1;
+      start_qpn_nxt   = cmd_qpn_r;
+      start_arg_nxt   = cmd_arg_r;
+    end else if (cmd_pending_r && !i_init_busy) begin
+      cmd_pending_nxt = 1'b0;
+      cmd_start_nxt   = 1'b1;
+    end
+  end
+
+  // Command done flag, cleared by the next CMD write. Reads also see the pulse
+  // itself because busy has already dropped in that cycle.
+  always_comb begin
+    cmd_done_nxt = cmd_done_r;
+    if (cmd_write) cmd_done_nxt = 1'b0;
+    if (i_cmd_done) cmd_done_nxt = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apb_state_r <= APB_IDLE;
+      sweep_stage_r <= '0;
+      cfg_r <= CFG_RESET;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r <= 1'b0;
+      cmd_qpn_r <= '0;
+      cmd_arg_r <= '0;
+      cmd_pending_r <= 1'b0;
+      cmd_start_r <= 1'b0;
+      cmd_op_r <= '0;
+      start_qpn_r <= '0;
+      start_arg_r <= '0;
+      cmd_done_r <= 1'b0;
+      boot_r <= 1'b1;
+      j_written_r <= 1'b0;
+      timer_written_r <= 1'b0;
+    end else begin
+      apb_state_r <= apb_state_nxt;
+      sweep_stage_r <= sweep_stage_nxt;
+      cfg_r <= cfg_nxt;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      cmd_qpn_r <= cmd_qpn_nxt;
+      cmd_arg_r <= cmd_arg_nxt;
+      cmd_pending_r <= cmd_pending_nxt;
+      cmd_start_r <= cmd_start_nxt;
+      cmd_op_r <= cmd_op_nxt;
+      start_qpn_r <= start_qpn_nxt;
+      start_arg_r <= start_arg_nxt;
+      cmd_done_r <= cmd_done_nxt;
+      boot_r <= 1'b0;
+      // The tables are built once after reset with the reset values
+      j_written_r <= boot_r || (commit && (commit_addr == ADDR_ALPHA_GAIN));
+      timer_written_r <= boot_r || (commit && (commit_addr == ADDR_TIMER));
+    end
+  end
+
+  // Fatal capture, first error only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fatal_r <= 1'b0;
+      sweep_late_r <= 1'b0;
+      err_addr_r <= '0;
+      err_qpn_r <= '0;
+      err_write_r <= 1'b0;
+      err_resp_r <= '0;
+    end else begin
+      if (i_fatal) fatal_r <= 1'b1;
+      if (i_sweep_late) sweep_late_r <= 1'b1;
+      if (i_fatal && !fatal_r) begin
+        err_addr_r  <= i_fatal_addr;
+        err_qpn_r   <= i_fatal_qpn;
+        err_write_r <= i_fatal_write;
+        err_resp_r  <= i_fatal_resp;
+      end
+    end
+  end
+
+  // Event counters, fed through one register stage. The first cnt_ev_t field
+  // is the first counter, so counter k takes bit CNT_COUNT-1-k of the struct.
+  always_comb begin
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      counter_inc[index] = '0;
+      for (int source = 0; source < CNT_SRC; source++) begin
+        counter_inc[index] = counter_inc[index] + CNT_INC_W'(cnt_ev_r[source][CNT_COUNT-1-index]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_ev_r  <= '0;
+      counter_r <= '0;
+    end else begin
+      for (int source = 0; source < CNT_SRC; source++) begin
+        cnt_ev_r[source] <= i_cnt_ev[source];
+      end
+      for (int index = 0; index < CNT_COUNT; index++) begin
+        counter_r[index] <= counter_r[index] + 32'(counter_inc[index]);
+      end
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    o_cfg = cfg_r;
+    o_cfg.timer_recip = i_timer_recip;
+  end
+
+  assign o_cfg_j_written = j_written_r;
+  assign o_cfg_timer_written = timer_written_r;
+
+  assign o_cmd_start = cmd_start_r;
+  assign o_cmd_op = cmd_op_r;
+  assign o_cmd_qpn = start_qpn_r;
+  assign o_cmd_arg = start_arg_r;
+
+  assign o_irq = irq_r;
+
+  // Protection attributes are accepted and ignored
+  logic pprot_unused;
+  assign pprot_unused = ^i_pprot;
+
+`ifndef SYNTHESIS
+  typedef struct packed {
+    logic [3:0] tb_shift;
+    tick_t timer;
+    logic [3:0] alpha_gain;
+    tstage_t stage_f;
+    rate_t rate_ai;
+    rate_t rate_hai;
+    rate_t rate_min;
+    rate_t rate_max;
+    logic [QPN_W:0] qp_count;
+    logic [AXI_ADDR_W-1:0] ctx_base;
+  } static_cfg_t;
+
+  logic checked_q;
+  logic apb_wait_q;
+  logic valid_any_q;
+  logic [48:0] apb_q;
+  static_cfg_t static_cfg;
+  static_cfg_t static_cfg_q;
+  logic [CNT_COUNT-1:0][31:0] counter_q;
+
+  assign static_cfg = '{
+          tb_shift: cfg_r.tb_shift,
+          timer: cfg_r.timer,
+          alpha_gain: cfg_r.alpha_gain,
+          stage_f: cfg_r.stage_f,
+          rate_ai: cfg_r.rate_ai,
+          rate_hai: cfg_r.rate_hai,
+          rate_min: cfg_r.rate_min,
+          rate_max: cfg_r.rate_max,
+          qp_count: cfg_r.qp_count,
+          ctx_base: cfg_r.ctx_base
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checked_q   <= 1'b0;
+      apb_wait_q  <= 1'b0;
+      valid_any_q <= 1'b0;
+    end else begin
+      checked_q   <= 1'b1;
+      apb_wait_q  <= i_psel && i_penable && !o_pready;
+      valid_any_q <= i_qp_valid_any;
+    end
+    apb_q <= {i_paddr, i_pwrite, i_pwdata, i_pstrb};
+    static_cfg_q <= static_cfg;
+    counter_q <= counter_r;
+  end
+
+  // APB master behaviour
+  a_apb_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && !i_penable |=> i_psel && i_penable);
+  a_apb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   apb_wait_q |-> i_psel && i_penable &&
+                   ({i_paddr, i_pwrite, i_pwdata, i_pstrb} == apb_q));
+
+  // APB slave behaviour
+  a_ready_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
+  a_error_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
+  a_ready_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+
+  // Configuration rules that every accepted write keeps
+  a_cfg_rules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (cfg_r.tb_shift <= 4'(TB_SHIFT_MAX)) &&
+                   (cfg_r.alpha_gain <= ALPHA_GAIN_MAX) &&
+                   (cfg_r.timer != '0) && (cfg_r.holdoff <= cfg_r.timer) &&
+                   (cfg_r.rate_min != '0) && (cfg_r.rate_min <= cfg_r.rate_init) &&
+                   (cfg_r.rate_init <= cfg_r.rate_max) &&
+                   (cfg_r.qp_count != '0) && (cfg_r.qp_count <= QP_COUNT_MAX) &&
+                   (cfg_r.byte_thresh != '0) && (cfg_r.slack < SLACK_LIMIT) &&
+                   (cfg_r.allow_min != '0) &&
+                   (cfg_r.sweep_interval >= 24'(SWEEP_INTERVAL_MIN)) &&
+                   (cfg_r.ctx_base[SLOT_SHIFT-1:0] == '0));
+  for (genvar tc = 0; tc < TC_COUNT; tc++) begin : g_tc_rules
+    a_tc_rules :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (cfg_r.quantum[tc] != '0) && (cfg_r.node_quota[tc] <= 13'(POOL)));
+  end
+
+  // Static registers hold while a QP is valid
+  a_static_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   checked_q && valid_any_q |-> static_cfg == static_cfg_q);
+  a_static_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   commit && (commit_addr[11:8] == 4'h0) && (commit_addr >= ADDR_TB_SHIFT) &&
+                   (commit_addr <= ADDR_CTX_BASE_HI) |-> !static_locked);
+
+  // Command start
+  a_cmd_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_cmd_start |-> !i_cmd_busy && (o_cmd_op >= OP_CREATE) && (o_cmd_op <= OP_SCRUB));
+  a_cmd_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cmd_write |-> !i_cmd_busy && !cmd_pending_r && !cmd_start_r);
+
+  // Counters step by at most the number of sources
+  for (genvar index = 0; index < CNT_COUNT; index++) begin : g_counter_step
+    a_counter_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     checked_q |-> (counter_r[index] - counter_q[index]) <= 32'(CNT_SRC));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,212 @@
+// Receive intake: accepts one parser event per cycle, stamps and classifies it,
+// and forwards CE marks and CNPs for provisioned QPs to lane F. A CNP flag wins
+// over the ECN bits, an out-of-range QPN is dropped whatever its kind, and the
+// rest is counted and dropped. A two-entry skid buffer keeps both the ready to
+// the parser and the event to lane F registered without losing a cycle.
+module gv_rx_intake
+  import gv_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_LARGE,
+    localparam int QPN_BITS = qpn_bits(BUILD)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Parser events
+    input  logic                i_rx_valid,
+    output logic                o_rx_ready,
+    input  logic [QPN_BITS-1:0] i_rx_qpn,
+    input  logic [         1:0] i_rx_ecn,
+    input  logic                i_rx_cnp,
+    input  logic [    TC_W-1:0] i_rx_tc,
+    input  logic [        15:0] i_rx_len,
+
+    input stamp_t i_stamp,
+    input seq_t   i_seq,
+    input cfg_t   i_cfg,
+    input logic   i_block_ready,
+
+    // Events to lane F
+    output logic o_ev_valid,
+    input  logic i_ev_ready,
+    output fev_t o_ev,
+
+    // Second entry, so lane T can see every receive event not yet taken
+    output logic o_skid_valid,
+    output fev_t o_skid,
+
+    // Counter strobes
+    output logic o_cnt_ce_rx,
+    output logic o_cnt_cnp_rx,
+    output logic o_cnt_range_drop,
+    output logic o_cnt_other
+);
+
+  localparam logic [1:0] ECN_CE = 2'b11;
+
+  logic accept;
+  logic in_range;
+  logic is_cnp;
+  logic is_ce;
+  logic forward;
+  fev_t incoming;
+
+  logic live_r;
+  logic head_valid_r;
+  logic head_valid_nxt;
+  fev_t head_r;
+  fev_t head_nxt;
+  logic skid_valid_r;
+  logic skid_valid_nxt;
+  fev_t skid_r;
+  fev_t skid_nxt;
+  logic head_free;
+
+  logic cnt_ce_rx_r;
+  logic cnt_cnp_rx_r;
+  logic cnt_range_drop_r;
+  logic cnt_other_r;
+
+  // Acceptance
+  assign o_rx_ready = live_r && !skid_valid_r && i_cfg.enable && i_block_ready;
+  assign accept = i_rx_valid && o_rx_ready;
+
+  // Classification
+  assign in_range = {1'b0, QPN_W'(i_rx_qpn)} < i_cfg.qp_count;
+  assign is_cnp = i_rx_cnp;
+  assign is_ce = !i_rx_cnp && (i_rx_ecn == ECN_CE);
+  assign forward = accept && in_range && (is_cnp || is_ce);
+
+  always_comb begin
+    incoming = '0;
+    incoming.kind = is_cnp ? FEV_CNP : FEV_CE;
+    incoming.qpn = QPN_W'(i_rx_qpn);
+    incoming.stamp = i_stamp;
+    incoming.seq = i_seq;
+  end
+
+  // Skid buffer
+  assign head_free = !head_valid_r || i_ev_ready;
+
+  always_comb begin
+    head_valid_nxt = head_valid_r;
+    head_nxt = head_r;
+    skid_valid_nxt = skid_valid_r;
+    skid_nxt = skid_r;
+    if (head_free) begin
+      if (skid_valid_r) begin
+        head_valid_nxt = 1'b1;
+        head_nxt = skid_r;
+        skid_valid_nxt = 1'b0;
+      end else begin
+        head_valid_nxt = forward;
+        if (forward) head_nxt = incoming;
+      end
+    end else if (forward) begin
+      skid_valid_nxt = 1'b1;
+      skid_nxt = incoming;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+      head_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+      cnt_ce_rx_r <= 1'b0;
+      cnt_cnp_rx_r <= 1'b0;
+      cnt_range_drop_r <= 1'b0;
+      cnt_other_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+      head_valid_r <= head_valid_nxt;
+      skid_valid_r <= skid_valid_nxt;
+      cnt_ce_rx_r <= accept && in_range && is_ce;
+      cnt_cnp_rx_r <= accept && in_range && is_cnp;
+      cnt_range_drop_r <= accept && !in_range;
+      cnt_other_r <= accept && in_range && !is_cnp && !is_ce;
+    end
+  end
+
+  // Payload registers carry no control state
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+    skid_r <= skid_nxt;
+  end
+
+  assign o_ev_valid = head_valid_r;
+  assign o_ev = head_r;
+  assign o_skid_valid = skid_valid_r;
+  assign o_skid = skid_r;
+
+  assign o_cnt_ce_rx = cnt_ce_rx_r;
+  assign o_cnt_cnp_rx = cnt_cnp_rx_r;
+  assign o_cnt_range_drop = cnt_range_drop_r;
+  assign o_cnt_other = cnt_other_r;
+
+  // Class and length are not used by the congestion logic
+  logic rx_fields_unused;
+  logic cfg_unused;
+  assign rx_fields_unused = ^{i_rx_tc, i_rx_len};
+  assign cfg_unused = ^i_cfg;
+
+`ifndef SYNTHESIS
+  logic checked_q;
+  logic accept_q;
+  logic rx_wait_q;
+  logic ev_wait_q;
+  logic [QPN_BITS+TC_W+18:0] rx_payload;
+  logic [QPN_BITS+TC_W+18:0] rx_q;
+  fev_t ev_q;
+  logic [3:0] count_strobes;
+
+  assign rx_payload = {i_rx_qpn, i_rx_ecn, i_rx_cnp, i_rx_tc, i_rx_len};
+  assign count_strobes = {o_cnt_ce_rx, o_cnt_cnp_rx, o_cnt_range_drop, o_cnt_other};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checked_q <= 1'b0;
+      accept_q  <= 1'b0;
+      rx_wait_q <= 1'b0;
+      ev_wait_q <= 1'b0;
+    end else begin
+      checked_q <= 1'b1;
+      accept_q  <= accept;
+      rx_wait_q <= i_rx_valid && !o_rx_ready;
+      ev_wait_q <= o_ev_valid && !i_ev_ready;
+    end
+    rx_q <= rx_payload;
+    ev_q <= o_ev;
+  end
+
+  // Parser side handshake
+  a_rx_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rx_wait_q |-> i_rx_valid && (rx_payload == rx_q));
+  a_rx_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rx_ready |-> i_cfg.enable && i_block_ready);
+
+  // Lane F side handshake
+  a_ev_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ev_wait_q |-> o_ev_valid && (o_ev == ev_q));
+  a_ev_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ev_valid |-> o_ev.kind inside {FEV_CE, FEV_CNP});
+
+  // Skid buffer never overwritten
+  a_skid_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !skid_valid_r);
+  a_skid_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> head_valid_r);
+
+  // Exactly one counter per accepted event
+  a_one_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   checked_q |-> (count_strobes != '0) == accept_q);
+  a_count_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(count_strobes));
+`endif
+
+endmodule
