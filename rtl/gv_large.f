@@ -9,3 +9,7 @@ gv_regs.sv
 gv_cmd.sv
 gv_rx_intake.sv
 gv_np.sv
+gv_alpha_decay.sv
+gv_catchup.sv
+gv_rp_cut.sv
+gv_timer_recip.sv

@@ -1,0 +1,225 @@
+// Lane F reaction-point plug-in: catch-up, current alpha, and the cut on a CNP.
+// Every op is caught up to its stamp by gv_catchup while gv_alpha_decay looks up
+// decay^t_stage(alpha_cut) for the new t_stage. A CUT then sets rt = rc,
+// rc = max(RMIN, rc - (rc*alpha >> 11)) and the new alpha_cut, and restarts the
+// stage counts at the stamp.
+module gv_rp_cut
+  import gv_pkg::*;
+#(
+    parameter int TAG_W = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                i_valid,
+    input rp_op_e              i_op,
+    input rp_ctx_t             i_rp,
+    input tick_t               i_now,
+    input logic    [TAG_W-1:0] i_tag,
+    input cfg_t                i_cfg,
+
+    output logic                o_valid,
+    output rp_ctx_t             o_rp,
+    output alpha_t              o_alpha,
+    output logic    [TAG_W-1:0] o_tag,
+
+    output logic o_busy,
+    input  logic i_rebuild
+);
+
+  localparam int MUL_W = TICK_W + 1;
+  localparam int RSHIFT_W = 5;
+  localparam int AGE_PROD_W = TICK_W + MUL_W;
+  localparam int PROD_W = RATE_W + ALPHA_W;
+  localparam int CUT_SHIFT = ALPHA_W + 1;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    rp_op_e op;
+    tick_t now;
+  } ride_t;
+
+  // Catch-up to the stamp
+  ride_t ride;
+  logic caught_valid;
+  rp_ctx_t caught_rp;
+  ride_t caught_ride;
+
+  assign ride = '{tag: i_tag, op: i_op, now: i_now};
+
+  gv_catchup #(
+      .TAG_W($bits(ride_t))
+  ) u_catchup (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_rp   (i_rp),
+      .i_now  (i_now),
+      .i_tag  (ride),
+      .i_cfg  (i_cfg),
+      .o_valid(caught_valid),
+      .o_rp   (caught_rp),
+      .o_tag  (caught_ride)
+  );
+
+  // New t_stage for the alpha lookup. The alpha tables need it four cycles
+  // before catch-up ends, so k is computed here a second time.
+  logic [MUL_W-1:0] recip_mul;
+  logic [RSHIFT_W-1:0] recip_shift;
+  tick_t age_r;
+  tstage_t stage1_r;
+  tstage_t stage2_r;
+  tick_t k_r;
+  logic [AGE_PROD_W-1:0] age_prod;
+  logic [MUL_W-1:0] k_wide;
+  logic [TICK_W:0] stage_sum;
+  tstage_t stage_new;
+
+  assign recip_mul   = i_cfg.timer_recip[MUL_W-1:0];
+  assign recip_shift = i_cfg.timer_recip[MUL_W+:RSHIFT_W];
+
+  always_ff @(posedge i_clk) begin
+    age_r <= i_now - i_rp.t_ref;
+    stage1_r <= i_rp.t_stage;
+    stage2_r <= stage1_r;
+    k_r <= k_wide[TICK_W-1:0];
+  end
+
+  assign age_prod = AGE_PROD_W'(age_r) * AGE_PROD_W'(recip_mul);
+  assign k_wide = age_prod[TICK_W+:MUL_W] >> recip_shift;
+  assign stage_sum = (TICK_W + 1)'(stage2_r) + (TICK_W + 1)'(k_r);
+
+  logic unused;
+  assign unused = ^{age_prod[TICK_W-1:0], k_wide[MUL_W-1]};
+  assign stage_new = (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
+      stage_sum[TSTAGE_W-1:0];
+
+  // Current alpha, ready with the caught-up context
+  alpha_t alpha;
+
+  gv_alpha_decay u_alpha (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rebuild(i_rebuild),
+      .i_gain   (i_cfg.alpha_gain),
+      .o_busy   (o_busy),
+      .i_valid  (i_valid),
+      .i_alpha  (i_rp.alpha_cut),
+      .i_stage  (stage_new),
+      .o_alpha  (alpha)
+  );
+
+  // Multiply stage
+  logic mul_valid_r;
+  rp_ctx_t mul_rp_r;
+  ride_t mul_ride_r;
+  alpha_t mul_alpha_r;
+  alpha_t mul_alpha_cut_r;
+  logic [PROD_W-1:0] mul_prod_r;
+  rate_t mul_headroom_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_valid_r <= 1'b0;
+    end else begin
+      mul_valid_r <= caught_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_rp_r <= caught_rp;
+    mul_ride_r <= caught_ride;
+    mul_alpha_r <= alpha;
+    mul_alpha_cut_r <= alpha_cut_update(alpha, i_cfg.alpha_gain);
+    mul_prod_r <= PROD_W'(caught_rp.rc) * PROD_W'(alpha);
+    mul_headroom_r <= caught_rp.rc - i_cfg.rate_min;
+  end
+
+  // Cut stage
+  rate_t   drop;
+  rate_t   rc_cut;
+  rp_ctx_t result;
+
+  assign drop   = rate_t'(mul_prod_r >> CUT_SHIFT);
+  assign rc_cut = (drop > mul_headroom_r) ? i_cfg.rate_min : (mul_rp_r.rc - drop);
+
+  always_comb begin
+    result = mul_rp_r;
+    if (mul_ride_r.op == RP_OP_CUT) begin
+      result.rt = mul_rp_r.rc;
+      result.rc = rc_cut;
+      result.alpha_cut = mul_alpha_cut_r;
+      result.t_stage = '0;
+      result.b_stage = '0;
+      result.byte_count = '0;
+      result.t_ref = mul_ride_r.now;
+    end
+  end
+
+  logic out_valid_r;
+  rp_ctx_t out_rp_r;
+  alpha_t out_alpha_r;
+  logic [TAG_W-1:0] out_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= mul_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_rp_r <= result;
+    out_alpha_r <= mul_alpha_r;
+    out_tag_r <= mul_ride_r.tag;
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_rp = out_rp_r;
+  assign o_alpha = out_alpha_r;
+  assign o_tag = out_tag_r;
+
+  if (CUT_PATH_LAT != CATCHUP_LAT + 2) begin : g_latency_check
+    $error("gv_rp_cut adds two stages to catch-up");
+  end
+
+`ifndef SYNTHESIS
+  logic [CUT_PATH_LAT:0] settled_r;
+  logic [CUT_PATH_LAT-1:0] order_in_r;
+  logic order_in;
+
+  assign order_in = (i_cfg.rate_min <= i_rp.rc) && (i_rp.rc <= i_rp.rt) &&
+      (i_rp.rt <= i_cfg.rate_max);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) settled_r <= '0;
+    else settled_r <= {settled_r[CUT_PATH_LAT-1:0], 1'b1};
+    order_in_r <= {order_in_r[CUT_PATH_LAT-2:0], order_in};
+  end
+
+  a_no_issue_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !o_busy);
+
+  a_valid_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   settled_r[CUT_PATH_LAT] |-> (o_valid == $past(
+      i_valid, CUT_PATH_LAT
+  )));
+
+  // RMIN <= rc <= rt <= RMAX after a cut or catch-up when it held before
+  a_rate_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && order_in_r[CUT_PATH_LAT-1] |->
+                   (i_cfg.rate_min <= o_rp.rc) && (o_rp.rc <= o_rp.rt) &&
+                   (o_rp.rt <= i_cfg.rate_max));
+
+  // Both copies of the stage count agree
+  a_stage_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   caught_valid |-> (caught_rp.t_stage == $past(
+      stage_new, CATCHUP_LAT - 2
+  )));
+`endif
+
+endmodule
