@@ -13,3 +13,6 @@ gv_alpha_decay.sv
 gv_catchup.sv
 gv_rp_cut.sv
 gv_timer_recip.sv
+gv_ctx_wb.sv
+gv_ctx_miss.sv
+gv_order_queue.sv

@@ -1,0 +1,202 @@
+Miss handling, write-back and the ordering queue
+================================================
+
+Every context that is not in the cache is fetched by ``gv_ctx_miss``, and every event that has to
+wait for one is kept in order by ``gv_order_queue``. The lanes see one unit: ``gv_ctx_cache``
+instantiates ``gv_ctx_miss``, which contains the ordering queue and the write-back path
+(``gv_ctx_wb``). The unit owns the whole AXI4 master port to the backing store.
+
+We keep 72 miss slots. Slots 0 to 63 are the event MSHRs and slots 64 to 71 are the sweeper fetch
+slots. Both builds have the same 72 slots, because the miss rate they are sized for (one miss every
+10 cycles over 1 us of memory latency) does not depend on the number of QPs. A slot holds a QPN, a
+state and one list in the ordering queue. The QPNs of all active slots form a CAM, and that CAM is
+what the lanes query on every lookup.
+
+Normal operation
+----------------
+
+A lane looks up the tags and the CAM in the same cycle. An event whose line is resident and whose
+QPN is not in the CAM goes ahead in the lane. Every other event is parked: the lane presents it on
+the park port, and the unit then does one of three things in that cycle.
+
+.. list-table:: What a park does
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Action
+   * - QPN in the CAM
+     - The event is appended to that slot's list.
+   * - Not in the CAM, line not resident
+     - A free slot is taken (a sweep slot for a sweeper visit, an event MSHR otherwise), the event
+       starts its list and the context is read from ``CTX_BASE + QPN*32``.
+   * - Not in the CAM, line resident
+     - A free slot is taken and its list replays at once, without AXI. This covers an event that
+       waited between its lookup and its park while the QPN's list drained.
+
+The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context goes
+into a four-entry fill queue and is offered to the lanes on the fill port. The lanes install it and,
+in the same cycle, may hand over the context they replaced. From the next cycle on the list replays.
+A list hands out only its head, one event at a time, on the replay stream of the lane the event came
+from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
+both streams: it moves to the other stream only after the lane has taken everything it was given.
+
+The slot and its CAM entry stay active until the list is empty and every replayed event has been
+taken. Until then new events for that QPN keep parking behind the list, so none can overtake a
+replay. The lanes must not evict a line whose QPN hits the CAM. The sweeper slots work the same way,
+with the sweeper visit as the first event of their list.
+
+Here is an example with two events for QPN 7, which is not resident. A CNP (lane F) parks at cycle
+100 and takes slot 3, which issues its AR. A completion (lane T) for QPN 7 looks up at cycle 104,
+finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes install it at cycle 700,
+the CNP leaves on stream 0 at cycle 701 or later, and the completion leaves on stream 1 once lane F
+has taken the CNP. Slot 3 frees after lane T takes the completion.
+
+Write-back
+----------
+
+The lanes hand every valid victim to the unit (we keep no dirty bit). A victim takes one of 56 write
+slots, is queued for the AW and W channels as one beat with AWID = 72 + write slot, and holds its
+slot until its BRESP. The write queue is four deep. The fill port is only offered while a write slot
+and queue space are free, so a victim can always be taken.
+
+A QPN that was just evicted may miss again before its write has completed. When a new miss slot is
+taken, its QPN is compared with the write slots. On a match the miss slot waits, registered as that
+write's waiter, and its AR is issued only after the BRESP. So a read never returns data older than
+the last write-back of that QPN. The write slots are not part of the lanes' CAM, because a QPN in the
+write-back buffer is never resident, so its lookups miss and park anyway.
+
+The 56 write slots match the 64 MSHRs in steady state (each fill evicts one line, and writes see the
+same latency as reads). BREADY is always high after reset.
+
+The ordering queue
+------------------
+
+The event store has 256 entries of ``PARK_W`` bits in a ``gv_ram_1r1w``, with the links in a second
+``gv_ram_1r1w`` and the lane of each entry in flops. Each of the 72 lists has a head, a tail and a
+count in flops. An append writes the payload and the link of the old tail in the same cycle. Free
+entries come from a counter after reset and later from a free FIFO, so nothing has to be cleared at
+reset. Replay is a three-cycle pipeline: a round-robin pick over the lists that may replay, a read
+of the payload and link, and a push into a four-deep output FIFO per stream. A list can be picked
+again three cycles after its last pick, and the store as a whole replays one event per cycle.
+
+We size the store for the 64 MSHRs with about four events each. Each lane has 64 entries of its own
+and the two lanes share the other 128. A lane whose own entries and the shared part are used up is
+back-pressured on the park port (the port's ready is low for that lane only). So one lane's misses
+can never take the last entries from the other lane. An append can land on a list whose last entry
+is being picked in the same cycle. The new entry then becomes the head directly, because the link of
+the old head is not read again.
+
+Errors, scrub and reset
+-----------------------
+
+Any RRESP or BRESP other than OKAY is fatal. The first one is latched with its QPN, whether it was a
+write, and the response code, and one cycle later ``o_fatal`` rises with the slot address. All five
+fatal outputs are valid from that cycle and stay until reset. After the error the park port stays
+low, so no new miss is accepted. A fill that is already offered stays offered until the lanes take
+it, because lane T may have it in its install pipe. Fills not yet offered are dropped and later read
+data is discarded, so every outstanding response is still taken. The top level closes the block's
+ports.
+
+A scrub request writes zero beats to slots 0 to ``QP_COUNT - 1`` through the write slots, so up to 56
+writes are in flight. ``o_scrub_done`` pulses once every write has its BRESP. If a fatal error occurs
+during a scrub, the scrub stops and ``o_scrub_done`` pulses with ``o_scrub_err``.
+
+During reset every ready and valid of the unit is low, and all slots, lists and write slots are free
+after it. The first park can be accepted in the second cycle after reset ends. AXI responses to
+requests issued before a reset must not reach the unit, which is why the interconnect is reset with
+the block.
+
+Ports
+-----
+
+Only the ports between the unit and the lanes are listed. The AXI ports are those of ``gv_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cam_qpn[CAM_PORTS]``, ``o_cam_hit``
+     - in, out
+     - A slot is active for the QPN (combinational from registered state)
+   * - ``i_park_valid``, ``o_park_ready``
+     - in, out
+     - Park request, taken when both are high. The request is decided again every cycle from that
+       cycle's lookups and may change or be withdrawn before it is taken.
+   * - ``i_park_lane``
+     - in
+     - 0 for lane F, 1 for lane T
+   * - ``i_park_resident``
+     - in
+     - The line is in the tags in this cycle
+   * - ``i_park_sweep``
+     - in
+     - A sweeper visit, which takes a sweep slot when it starts a list
+   * - ``i_park_qpn``, ``i_park_ev[PARK_W]``
+     - in
+     - QPN and the event, returned unchanged on replay
+   * - ``o_fill_valid``, ``i_fill_ready``
+     - out, in
+     - Fill offer and install
+   * - ``o_fill_qpn``, ``o_fill_ctx``, ``o_fill_sweep``
+     - out
+     - The fetched context, and whether a sweep slot fetched it
+   * - ``i_evict_valid``, ``i_evict_qpn``, ``i_evict_ctx``
+     - in
+     - Victim of the install. Only in the cycle of the fill handshake.
+   * - ``o_rpl_valid[2]``, ``i_rpl_ready[2]``, ``o_rpl_ev[2]``
+     - out, in, out
+     - Replay streams, index = lane
+   * - ``i_scrub_req``, ``o_scrub_done``, ``o_scrub_err``
+     - in, out, out
+     - Scrub start pulse, end pulse, and error with the end
+   * - ``o_fatal``, ``o_fatal_addr``, ``o_fatal_qpn``, ``o_fatal_write``, ``o_fatal_resp``
+     - out
+     - Sticky fatal error and its capture
+   * - ``o_idle``
+     - out
+     - No slot, write, fill or read address in flight
+
+The lanes must keep taking replays while their park is refused. The store only frees entries
+through replays, so a lane that stops its replay stream while it waits on the park port can
+deadlock.
+
+Verification
+------------
+
+The unit testbench of the ordering queue (``dv/unit/order_queue``) checks the queue against a model
+of the list rules at full size and at 4 lists and 16 entries. The model checks on every cycle that
+replays leave each list in append order on the right stream, that a list drains exactly when the
+model says it has nothing left, and that a lane below its reserve is never refused. The tests cover
+random traffic, one lane flooding the store, a list appended to on every cycle while it replays, a
+reset in mid-traffic with an append in the first cycle after, and the replay rate.
+
+The miss unit testbench (``dv/unit/ctx_miss``) puts a lane stand-in with a small cache and an AXI
+store with random latency, out-of-order responses and error injection around ``gv_ctx_miss``. Every
+event changes its context, so a fill that returned stale data, an event that ran out of order or a
+lost write-back shows up as a wrong context. The store also flags a read that overtakes a write to
+the same slot and any reuse of an ID in flight.
+
+``dv/formal/order_queue`` runs SymbiYosys on the queue with 2 lists, 4 entries, a reserve of 1 and
+one-deep output FIFOs. Events are numbered per list, and the harness asserts that replays come out
+in that order on their own stream, that a list drains only after every event was replayed, and that
+a lane below its reserve is never refused. The proof is bounded. The same properties are concurrent
+assertions in the RTL and run in every simulation.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``dv/unit/order_queue`` (both sizes)
+     - 7 tests pass in each, 0.98 replays per cycle over a burst at full size
+   * - ``dv/unit/ctx_miss``
+     - 9 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
+   * - ``dv/formal/order_queue`` bmc
+     - No failure up to depth 14
+   * - ``dv/formal/order_queue`` cover
+     - Every cover reached by step 11

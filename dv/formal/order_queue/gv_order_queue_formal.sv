@@ -1,0 +1,162 @@
+// Ordering queue proof harness: numbered events per list, checked as they replay
+module gv_order_queue_formal #(
+    parameter int LISTS = 2,
+    parameter int ENTRIES = 4,
+    parameter int RESERVE = 1,
+    parameter int OUT_DEPTH = 1,
+    localparam int LIST_W = $clog2(LISTS),
+    localparam int SERIAL_W = 4,
+    localparam int PARK_W = SERIAL_W + LIST_W + 1,
+    localparam int PENDING_W = $clog2(ENTRIES + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_append_valid,
+    input logic i_append_lane,
+    input logic [LIST_W-1:0] i_append_list,
+    input logic i_append_new,
+    input logic [LISTS-1:0] i_go,
+    input logic [1:0] i_rpl_ready
+);
+
+  typedef struct packed {
+    logic [SERIAL_W-1:0] serial;
+    logic [LIST_W-1:0]   list;
+    logic                lane;
+  } event_t;
+
+  logic [1:0] share_ok;
+  logic [1:0] rpl_valid;
+  logic [1:0][PARK_W-1:0] rpl_ev;
+  logic [LISTS-1:0] done;
+  logic empty;
+
+  // Harness state
+  // Set by the first reset; the solver starts every trace in reset
+  logic started_r = 1'b0;
+  logic [LISTS-1:0] live_r;
+  logic [LISTS-1:0] go_r;
+  logic [SERIAL_W-1:0] appended_r[LISTS];
+  logic [SERIAL_W-1:0] replayed_r[LISTS];
+  logic [PENDING_W-1:0] pending_r[2];
+  event_t append_ev;
+  event_t head[2];
+  logic [1:0] taken;
+
+  assign append_ev.serial = appended_r[i_append_list];
+  assign append_ev.list   = i_append_list;
+  assign append_ev.lane   = i_append_lane;
+
+  gv_order_queue #(
+      .PARK_W   (PARK_W),
+      .LISTS    (LISTS),
+      .ENTRIES  (ENTRIES),
+      .RESERVE  (RESERVE),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_append_valid(i_append_valid),
+      .i_append_lane (i_append_lane),
+      .i_append_list (i_append_list),
+      .i_append_new  (i_append_new),
+      .i_append_ev   (append_ev),
+      .o_share_ok    (share_ok),
+      .i_go          (i_go),
+      .o_rpl_valid   (rpl_valid),
+      .i_rpl_ready   (i_rpl_ready),
+      .o_rpl_ev      (rpl_ev),
+      .o_done        (done),
+      .o_empty       (empty)
+  );
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      head[l]  = event_t'(rpl_ev[l]);
+      taken[l] = rpl_valid[l] && i_rpl_ready[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b1;
+      live_r <= '0;
+      go_r <= '0;
+      for (int s = 0; s < LISTS; s++) begin
+        appended_r[s] <= '0;
+        replayed_r[s] <= '0;
+      end
+      pending_r[0] <= '0;
+      pending_r[1] <= '0;
+    end else begin
+      for (int s = 0; s < LISTS; s++) begin
+        if (i_append_valid && (i_append_list == LIST_W'(s))) begin
+          appended_r[s] <= appended_r[s] + 1'b1;
+          live_r[s] <= 1'b1;
+        end
+        if (i_go[s]) go_r[s] <= 1'b1;
+        if (done[s]) begin
+          live_r[s] <= 1'b0;
+          go_r[s]   <= 1'b0;
+        end
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (taken[l]) replayed_r[head[l].list] <= replayed_r[head[l].list] + 1'b1;
+        pending_r[l] <= pending_r[l] + PENDING_W'(i_append_valid && (i_append_lane == 1'(l)))
+            - PENDING_W'(taken[l]);
+      end
+    end
+  end
+
+  // Environment: the miss unit's side of the protocol
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (i_append_valid) begin
+      assume (int'(i_append_list) < LISTS);
+      assume (share_ok[i_append_lane]);
+      assume (i_append_new == !live_r[i_append_list]);
+    end
+    for (int s = 0; s < LISTS; s++) begin
+      if (i_go[s]) begin
+        assume ((live_r[s] && !go_r[s]) ||
+                (i_append_valid && i_append_new && (i_append_list == LIST_W'(s))));
+      end
+    end
+  end
+
+  // Properties
+  always_ff @(posedge i_clk) begin
+    if (started_r && i_rst_n) begin
+      for (int l = 0; l < 2; l++) begin
+        if (rpl_valid[l]) begin
+          // Replays leave in append order on their own lane, only after the fill is in
+          assert (head[l].lane == 1'(l));
+          assert (int'(head[l].list) < LISTS);
+          assert (go_r[head[l].list]);
+          assert (head[l].serial == replayed_r[head[l].list]);
+          assert (replayed_r[head[l].list] != appended_r[head[l].list]);
+        end
+      end
+      // A list never has events out on both streams
+      if (rpl_valid == 2'b11) assert (head[0].list != head[1].list);
+      for (int s = 0; s < LISTS; s++) begin
+        // Nothing lost: a list drains only when every event was replayed
+        if (done[s]) assert (appended_r[s] == replayed_r[s]);
+        if (done[s]) assert (go_r[s]);
+      end
+      // Each lane keeps its reserve
+      for (int l = 0; l < 2; l++) begin
+        if (int'(pending_r[l]) < RESERVE) assert (share_ok[l]);
+      end
+      if (empty) assert ((pending_r[0] == '0) && (pending_r[1] == '0));
+
+      // Reachability: a list drains after two replays, both streams move at once, both lanes
+      // are full, and an entry is reused
+      cover (done[0] && (replayed_r[0] >= 2));
+      cover (taken[0] && taken[1]);
+      cover ((share_ok == 2'b00) && (pending_r[0] != '0));
+      cover (taken[1] && (int'(appended_r[0]) + int'(appended_r[1]) > ENTRIES));
+    end
+  end
+
+endmodule

@@ -1,0 +1,565 @@
+// Miss handling for the context cache. Every parked event looks its QPN up among 64 event MSHRs and
+// 8 sweep fetch slots: a hit appends the event to that slot's list, a miss allocates a slot that
+// reads the context over AXI (ARID = slot index) once any write-back of the same QPN has completed.
+// The returned beat is offered as a fill, the victim goes to the write-back path, and the slot
+// then replays its list and stays in the CAM until the list has drained.
+module gv_ctx_miss
+  import gv_pkg::*;
+#(
+    parameter int PARK_W = $bits(tev_t),
+    parameter int CAM_PORTS = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // Pending lookups
+    input  qpn_t [CAM_PORTS-1:0] i_cam_qpn,
+    output logic [CAM_PORTS-1:0] o_cam_hit,
+
+    // Park an event
+    input  logic              i_park_valid,
+    output logic              o_park_ready,
+    input  logic              i_park_lane,
+    input  logic              i_park_resident,
+    input  logic              i_park_sweep,
+    input  qpn_t              i_park_qpn,
+    input  logic [PARK_W-1:0] i_park_ev,
+
+    // Fill and victim
+    output logic o_fill_valid,
+    input  logic i_fill_ready,
+    output qpn_t o_fill_qpn,
+    output ctx_t o_fill_ctx,
+    output logic o_fill_sweep,
+    input  logic i_evict_valid,
+    input  qpn_t i_evict_qpn,
+    input  ctx_t i_evict_ctx,
+
+    // Replay streams
+    output logic [1:0]             o_rpl_valid,
+    input  logic [1:0]             i_rpl_ready,
+    output logic [1:0][PARK_W-1:0] o_rpl_ev,
+
+    // Scrub
+    input  logic i_scrub_req,
+    output logic o_scrub_done,
+    output logic o_scrub_err,
+
+    // Fatal error capture
+    output logic                  o_fatal,
+    output logic [AXI_ADDR_W-1:0] o_fatal_addr,
+    output qpn_t                  o_fatal_qpn,
+    output logic                  o_fatal_write,
+    output logic [           1:0] o_fatal_resp,
+    output logic                  o_idle,
+
+    // AXI4 master
+    output logic [    AXI_ID_W-1:0] o_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [             7:0] o_axi_awlen,
+    output logic [             2:0] o_axi_awsize,
+    output logic [             1:0] o_axi_awburst,
+    output logic                    o_axi_awlock,
+    output logic [             3:0] o_axi_awcache,
+    output logic [             2:0] o_axi_awprot,
+    output logic                    o_axi_awvalid,
+    input  logic                    i_axi_awready,
+    output logic [  AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_DATA_W/8-1:0] o_axi_wstrb,
+    output logic                    o_axi_wlast,
+    output logic                    o_axi_wvalid,
+    input  logic                    i_axi_wready,
+    input  logic [    AXI_ID_W-1:0] i_axi_bid,
+    input  logic [             1:0] i_axi_bresp,
+    input  logic                    i_axi_bvalid,
+    output logic                    o_axi_bready,
+    output logic [    AXI_ID_W-1:0] o_axi_arid,
+    output logic [  AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [             7:0] o_axi_arlen,
+    output logic [             2:0] o_axi_arsize,
+    output logic [             1:0] o_axi_arburst,
+    output logic                    o_axi_arlock,
+    output logic [             3:0] o_axi_arcache,
+    output logic [             2:0] o_axi_arprot,
+    output logic                    o_axi_arvalid,
+    input  logic                    i_axi_arready,
+    input  logic [    AXI_ID_W-1:0] i_axi_rid,
+    input  logic [  AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [             1:0] i_axi_rresp,
+    input  logic                    i_axi_rlast,
+    input  logic                    i_axi_rvalid,
+    output logic                    o_axi_rready
+);
+
+
+  localparam int SLOTS = EVENT_MSHRS + SWEEP_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int FILL_DEPTH = 4;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  // Slot states
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_WAIT_WB = 3'd1;
+  localparam logic [2:0] SLOT_AR = 3'd2;
+  localparam logic [2:0] SLOT_READ = 3'd3;
+  localparam logic [2:0] SLOT_FILL = 3'd4;
+  localparam logic [2:0] SLOT_LIVE = 3'd5;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  typedef struct packed {
+    slot_t slot;
+    ctx_t  ctx;
+  } fill_t;
+
+  function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
+                                                         qpn_t qpn);
+    logic [AXI_ADDR_W-SLOT_SHIFT-1:0] upper;
+    upper = base + (AXI_ADDR_W - SLOT_SHIFT)'(qpn);
+    return {upper, SLOT_SHIFT'(0)};
+  endfunction
+
+  // Lowest set bit within [low, high]
+  function automatic slot_t lowest_in(logic [SLOTS-1:0] request, int low, int high);
+    slot_t result;
+    result = '0;
+    for (int s = high; s >= low; s--) begin
+      if (request[s]) result = slot_t'(s);
+    end
+    return result;
+  endfunction
+
+  // Any bit set within [low, high]
+  function automatic logic any_in(logic [SLOTS-1:0] request, int low, int high);
+    logic result;
+    result = 1'b0;
+    for (int s = low; s <= high; s++) result |= request[s];
+    return result;
+  endfunction
+
+  // First set bit at or after a start index, wrapping
+  function automatic slot_t first_from(logic [SLOTS-1:0] request, slot_t start);
+    logic [SLOTS-1:0] upper;
+    for (int s = 0; s < SLOTS; s++) upper[s] = request[s] && (s >= int'(start));
+    return (upper != '0) ? lowest_in(upper, 0, SLOTS - 1) : lowest_in(request, 0, SLOTS - 1);
+  endfunction
+
+  // Slot table
+  logic [2:0] state_r[SLOTS];
+  qpn_t qpn_r[SLOTS];
+  logic [SLOTS-1:0] active;
+  logic [SLOTS-1:0] idle_slot;
+  logic run_r;
+
+  // Park
+  logic [SLOTS-1:0] park_match;
+  logic park_hit;
+  slot_t park_slot;
+  logic have_event_slot;
+  logic have_sweep_slot;
+  slot_t new_slot;
+  logic park_fire;
+  logic alloc;
+  slot_t append_list;
+  logic [1:0] share_ok;
+
+  // Order queue
+  logic [SLOTS-1:0] go;
+  logic [SLOTS-1:0] done;
+  logic queue_empty;
+
+  // Write-back path
+  logic wb_lookup_hit;
+  logic wb_wait;
+  logic wb_release_valid;
+  slot_t wb_release_slot;
+  logic wb_evict_ready;
+  logic wb_err_valid;
+  qpn_t wb_err_qpn;
+  logic [1:0] wb_err_resp;
+  logic wb_idle;
+
+  // Read address pipeline
+  logic [SLOTS-1:0] ar_request;
+  slot_t ar_ptr_r;
+  logic pick_valid_r;
+  slot_t pick_slot_r;
+  qpn_t pick_qpn_r;
+  logic ar_valid_r;
+  slot_t ar_slot_r;
+  logic [AXI_ADDR_W-1:0] ar_addr_r;
+  logic ar_advance;
+  logic ar_pick;
+  slot_t ar_pick_slot;
+
+  // Read data and fills
+  logic r_fire;
+  slot_t r_slot;
+  logic r_error;
+  fill_t fill_wdata;
+  fill_t fill_rdata;
+  logic fill_full;
+  logic fill_empty;
+  logic [$clog2(FILL_DEPTH+1)-1:0] fill_count;
+  logic fill_fire;
+  logic fill_held_r;
+  logic fill_drop;
+
+  // Error capture
+  logic captured_r;
+  qpn_t captured_qpn_r;
+  logic captured_write_r;
+  logic [1:0] captured_resp_r;
+  logic fatal_r;
+  logic [AXI_ADDR_W-1:0] fatal_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) run_r <= 1'b0;
+    else run_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fill_held_r <= 1'b0;
+    else fill_held_r <= o_fill_valid && !i_fill_ready;
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      active[s] = (state_r[s] != SLOT_FREE);
+      idle_slot[s] = (state_r[s] == SLOT_FREE);
+      ar_request[s] = (state_r[s] == SLOT_AR);
+    end
+  end
+
+  // Pending lookups
+  always_comb begin
+    for (int p = 0; p < CAM_PORTS; p++) begin
+      o_cam_hit[p] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (active[s] && (qpn_r[s] == i_cam_qpn[p])) o_cam_hit[p] = 1'b1;
+      end
+    end
+  end
+
+  // Park lookup and slot allocation
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      park_match[s] = active[s] && (qpn_r[s] == i_park_qpn);
+    end
+    park_hit = (park_match != '0);
+    park_slot = lowest_in(park_match, 0, SLOTS - 1);
+    have_event_slot = any_in(idle_slot, 0, EVENT_MSHRS - 1);
+    have_sweep_slot = any_in(idle_slot, EVENT_MSHRS, SLOTS - 1);
+    new_slot = i_park_sweep ? lowest_in(idle_slot, EVENT_MSHRS, SLOTS - 1) :
+        lowest_in(idle_slot, 0, EVENT_MSHRS - 1);
+  end
+
+  assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] &&
+      (park_hit || (i_park_sweep ? have_sweep_slot : have_event_slot));
+  assign park_fire = i_park_valid && o_park_ready;
+  assign alloc = park_fire && !park_hit;
+  assign append_list = park_hit ? park_slot : new_slot;
+  assign wb_wait = alloc && !i_park_resident && wb_lookup_hit;
+
+  // Replay starts once the fill is installed, or at once when the context is already resident
+  always_comb begin
+    go = '0;
+    if (fill_fire) go[fill_rdata.slot] = 1'b1;
+    if (alloc && i_park_resident) go[new_slot] = 1'b1;
+  end
+
+  gv_order_queue #(
+      .PARK_W(PARK_W),
+      .LISTS (SLOTS)
+  ) u_order_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_append_valid(park_fire),
+      .i_append_lane (i_park_lane),
+      .i_append_list (append_list),
+      .i_append_new  (alloc),
+      .i_append_ev   (i_park_ev),
+      .o_share_ok    (share_ok),
+      .i_go          (go),
+      .o_rpl_valid   (o_rpl_valid),
+      .i_rpl_ready   (i_rpl_ready),
+      .o_rpl_ev      (o_rpl_ev),
+      .o_done        (done),
+      .o_empty       (queue_empty)
+  );
+
+  // Read address: pick a slot, then form the address
+  assign ar_advance = pick_valid_r && (!ar_valid_r || i_axi_arready);
+  assign ar_pick = (ar_request != '0) && (!pick_valid_r || ar_advance);
+  assign ar_pick_slot = first_from(ar_request, ar_ptr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      ar_valid_r <= 1'b0;
+      ar_ptr_r <= '0;
+    end else begin
+      if (ar_pick) begin
+        pick_valid_r <= 1'b1;
+        ar_ptr_r <= (ar_pick_slot == slot_t'(SLOTS - 1)) ? '0 : ar_pick_slot + 1'b1;
+      end else if (ar_advance) begin
+        pick_valid_r <= 1'b0;
+      end
+      if (ar_advance) ar_valid_r <= 1'b1;
+      else if (i_axi_arready) ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_pick) begin
+      pick_slot_r <= ar_pick_slot;
+      pick_qpn_r  <= qpn_r[ar_pick_slot];
+    end
+    if (ar_advance) begin
+      ar_slot_r <= pick_slot_r;
+      ar_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], pick_qpn_r);
+    end
+  end
+
+  assign o_axi_arid = AXI_ID_W'(ar_slot_r);
+  assign o_axi_araddr = ar_addr_r;
+  assign o_axi_arlen = 8'd0;
+  assign o_axi_arsize = 3'(SLOT_SHIFT);
+  assign o_axi_arburst = 2'b01;
+  assign o_axi_arlock = 1'b0;
+  assign o_axi_arcache = 4'b0011;
+  assign o_axi_arprot = 3'b000;
+  assign o_axi_arvalid = ar_valid_r;
+
+  // Read data into the fill queue
+  assign o_axi_rready = run_r && (!fill_full || captured_r);
+  assign r_fire = i_axi_rvalid && o_axi_rready;
+  assign r_slot = slot_t'(i_axi_rid);
+  assign r_error = r_fire && (i_axi_rresp != RESP_OKAY);
+  assign fill_wdata.slot = r_slot;
+  assign fill_wdata.ctx = slot_to_ctx(i_axi_rdata);
+
+  gv_fifo #(
+      .WIDTH($bits(fill_t)),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (r_fire && !r_error && !captured_r),
+      .i_wdata(fill_wdata),
+      .o_full (fill_full),
+      .i_pop  (fill_fire || fill_drop),
+      .o_rdata(fill_rdata),
+      .o_empty(fill_empty),
+      .o_count(fill_count)
+  );
+
+  // Fill offer, held back until the write-back path can take the victim.
+  // Lane T takes a fill into its pipe before the handshake, so a fill once
+  // offered stays offered after a fatal error. Fills not yet offered are then
+  // dropped and read data is no longer queued, so responses are still taken.
+  assign o_fill_valid = run_r && !fill_empty && wb_evict_ready && (!captured_r || fill_held_r);
+  assign fill_drop = captured_r && !fill_held_r && !fill_empty;
+  assign o_fill_qpn = qpn_r[fill_rdata.slot];
+  assign o_fill_ctx = fill_rdata.ctx;
+  assign o_fill_sweep = (int'(fill_rdata.slot) >= EVENT_MSHRS);
+  assign fill_fire = o_fill_valid && i_fill_ready;
+
+  gv_ctx_wb #(
+      .SLOTS  (SLOTS),
+      .ID_BASE(SLOTS)
+  ) u_wb (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx_base     (i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT]),
+      .i_qp_count     (i_cfg.qp_count),
+      .i_stop         (captured_r),
+      .o_evict_ready  (wb_evict_ready),
+      .i_evict_valid  (i_evict_valid),
+      .i_evict_qpn    (i_evict_qpn),
+      .i_evict_ctx    (i_evict_ctx),
+      .i_lookup_qpn   (i_park_qpn),
+      .o_lookup_hit   (wb_lookup_hit),
+      .i_wait_valid   (wb_wait),
+      .i_wait_slot    (new_slot),
+      .o_release_valid(wb_release_valid),
+      .o_release_slot (wb_release_slot),
+      .i_scrub_req    (i_scrub_req),
+      .o_scrub_done   (o_scrub_done),
+      .o_scrub_err    (o_scrub_err),
+      .o_err_valid    (wb_err_valid),
+      .o_err_qpn      (wb_err_qpn),
+      .o_err_resp     (wb_err_resp),
+      .o_idle         (wb_idle),
+      .o_axi_awid     (o_axi_awid),
+      .o_axi_awaddr   (o_axi_awaddr),
+      .o_axi_awvalid  (o_axi_awvalid),
+      .i_axi_awready  (i_axi_awready),
+      .o_axi_wdata    (o_axi_wdata),
+      .o_axi_wvalid   (o_axi_wvalid),
+      .i_axi_wready   (i_axi_wready),
+      .i_axi_bid      (i_axi_bid),
+      .i_axi_bresp    (i_axi_bresp),
+      .i_axi_bvalid   (i_axi_bvalid),
+      .o_axi_bready   (o_axi_bready)
+  );
+
+  assign o_axi_awlen   = 8'd0;
+  assign o_axi_awsize  = 3'(SLOT_SHIFT);
+  assign o_axi_awburst = 2'b01;
+  assign o_axi_awlock  = 1'b0;
+  assign o_axi_awcache = 4'b0011;
+  assign o_axi_awprot  = 3'b000;
+  assign o_axi_wstrb   = '1;
+  assign o_axi_wlast   = 1'b1;
+
+  // Slot state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) state_r[s] <= SLOT_FREE;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc && (new_slot == slot_t'(s))) begin
+          if (i_park_resident) state_r[s] <= SLOT_LIVE;
+          else if (wb_lookup_hit) state_r[s] <= SLOT_WAIT_WB;
+          else state_r[s] <= SLOT_AR;
+        end else if (wb_release_valid && (wb_release_slot == slot_t'(s))) begin
+          state_r[s] <= SLOT_AR;
+        end else if (ar_pick && (ar_pick_slot == slot_t'(s))) begin
+          state_r[s] <= SLOT_READ;
+        end else if (r_fire && !r_error && (r_slot == slot_t'(s))) begin
+          state_r[s] <= SLOT_FILL;
+        end else if (fill_fire && (fill_rdata.slot == slot_t'(s))) begin
+          state_r[s] <= SLOT_LIVE;
+        end else if (done[s]) begin
+          state_r[s] <= SLOT_FREE;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) qpn_r[new_slot] <= i_park_qpn;
+  end
+
+  // Fatal error capture, first error only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      captured_r <= 1'b0;
+      captured_qpn_r <= '0;
+      captured_write_r <= 1'b0;
+      captured_resp_r <= RESP_OKAY;
+      fatal_r <= 1'b0;
+      fatal_addr_r <= '0;
+    end else begin
+      if (!captured_r && r_error) begin
+        captured_r <= 1'b1;
+        captured_qpn_r <= qpn_r[r_slot];
+        captured_write_r <= 1'b0;
+        captured_resp_r <= i_axi_rresp;
+      end else if (!captured_r && wb_err_valid) begin
+        captured_r <= 1'b1;
+        captured_qpn_r <= wb_err_qpn;
+        captured_write_r <= 1'b1;
+        captured_resp_r <= wb_err_resp;
+      end
+      if (captured_r && !fatal_r) begin
+        fatal_r <= 1'b1;
+        fatal_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], captured_qpn_r);
+      end
+    end
+  end
+
+  assign o_fatal = fatal_r;
+  assign o_fatal_addr = fatal_addr_r;
+  assign o_fatal_qpn = captured_qpn_r;
+  assign o_fatal_write = captured_write_r;
+  assign o_fatal_resp = captured_resp_r;
+  assign o_idle = (idle_slot == '1) && queue_empty && fill_empty && wb_idle && !pick_valid_r &&
+      !ar_valid_r;
+
+  // Configuration fields this unit does not use
+  logic cfg_unused;
+  assign cfg_unused = ^i_cfg;
+
+`ifndef SYNTHESIS
+  logic [SLOTS-1:0] read_in_flight_q;
+  logic duplicate_qpn;
+  int fill_slots;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_in_flight_q <= '0;
+    end else begin
+      if (o_axi_arvalid && i_axi_arready) read_in_flight_q[ar_slot_r] <= 1'b1;
+      if (r_fire) read_in_flight_q[r_slot] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    fill_slots = 0;
+    for (int s = 0; s < SLOTS; s++) fill_slots += int'(state_r[s] == SLOT_FILL);
+    duplicate_qpn = 1'b0;
+    for (int a = 0; a < SLOTS; a++) begin
+      for (int b = a + 1; b < SLOTS; b++) begin
+        if (active[a] && active[b] && (qpn_r[a] == qpn_r[b])) duplicate_qpn = 1'b1;
+      end
+    end
+  end
+
+  // AXI read handshakes and IDs
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_arid
+  ) && $stable(
+      o_axi_araddr
+  ));
+  a_arid_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && i_axi_arready |-> !read_in_flight_q[ar_slot_r] &&
+      (state_r[ar_slot_r] == SLOT_READ));
+  a_rid_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_fire |-> (int'(i_axi_rid) < SLOTS) && read_in_flight_q[r_slot] &&
+      (state_r[r_slot] == SLOT_READ));
+  a_rlast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> i_axi_rlast);
+
+  // Park, fill and victim handshakes
+  a_fill_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill_qpn
+  ) && $stable(
+      o_fill_ctx
+  ));
+  a_evict_with_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> fill_fire);
+  a_fill_slot_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fill_empty |-> state_r[fill_rdata.slot] == SLOT_FILL);
+
+  // Slot table invariants
+  a_qpn_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate_qpn);
+  a_release_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wb_release_valid |-> state_r[wb_release_slot] == SLOT_WAIT_WB);
+  a_fill_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_count) == fill_slots);
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    a_done_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) done[s] |-> state_r[s] == SLOT_LIVE);
+    a_replay_after_install :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        go[s] |-> (state_r[s] == SLOT_FILL) || (alloc && (new_slot == slot_t'(s))));
+  end
+  a_fatal_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fatal |=> o_fatal);
+  a_fatal_stops_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fatal |-> !o_park_ready);
+`endif
+
+endmodule
