@@ -1,0 +1,143 @@
+Gavotte-CC microarchitecture
+============================
+
+Gavotte-CC keeps one 159-bit context per QP in a backing store behind AXI and works on it in a 4-way
+set-associative cache. Two pipelines, which we call lanes, share that cache so that one feedback event
+and one transmit event can be applied in every cycle. Lane F takes receive events (CE marks and CNPs)
+and commands. Lane T takes completions, doorbells and sweeper visits. A two-level timing wheel holds
+one scheduler node per busy QP, and an arbiter turns eligible nodes and queued CNP requests into
+transfers to the transmit engine. The behaviour at the ports is defined in :doc:`interface`. This page
+explains how the block is built, and the unit pages below go into each part.
+
+.. code-block:: text
+
+    rx events --> gv_rx_intake --+                         +--> gv_np (CNP queue) ---+
+                                 |   lane F                |                         |
+    APB --> gv_regs --> gv_cmd --+--> NP path ------------+                         v
+                                 |   cut queue --> gv_rp_cut --> RP banks      gv_tc_arb --> o_cnp_*
+                                 |                                               ^    |
+    completions -----------------+   lane T main: gv_catchup, byte step,         |    +---> o_gnt_*
+    doorbells -------------------+   gv_pacer --> RP, TX banks --> gv_wheel -----+
+    gv_sweeper ------------------+   lane T light: doorbells, fills, evictions     ^
+                                                                                  i_xoff
+                  gv_ctx_tags   gv_ctx_arrays   gv_ctx_miss (MSHRs, write-back, AXI)
+                                                gv_order_queue (per-QP miss lists)
+
+Storage
+-------
+
+The context is split by the lane that needs each part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Contents
+     - Width per line
+     - Readers and writers
+   * - NP line
+     - ``t_last_cnp``, ``np_stale``, and a hold-off copy (``t_cut``, ``cut_live``)
+     - 34 bits
+     - Lane F reads and writes it every cycle. A second copy serves the sweeper and evictions.
+   * - RP
+     - ``rc``, ``rt``, ``alpha_cut``, ``t_stage``, ``b_stage``, ``byte_count``, ``t_ref``
+     - 104 bits
+     - Four banks, one per way. Cuts from lane F and the lane T main slot.
+   * - TX
+     - ``state``, ``incarnation``, ``tc``, ``t_next``
+     - 38 bits
+     - Four banks, one per way. Lane T main and light slots.
+
+The hold-off copy lets lane F decide whether a CNP is ignored without touching the RP banks. It is
+derived from ``t_ref`` and ``t_stage`` when a line is filled and is never written back, so it costs
+nothing in the per-QP budget. The copy is exact because ``HOLDOFF <= TIMER``: once a timer firing
+has happened after a cut, the age of the cut is at least ``TIMER`` and the hold-off test fails anyway.
+The sweeper clears ``cut_live`` for old cuts so the 16-bit age never wraps back into the window.
+
+Lanes
+-----
+
+Lane F handles one event per cycle and never waits for lane T. A CE mark reads the NP line, decides,
+and writes it back in a loop of one cycle, with forwarding so that the same QP can take a mark every
+cycle. A CNP makes its hold-off decision on the same loop. A handled CNP writes the hold-off copy at
+once, so the next CNP of that QP already sees the cut, and then joins a short cut queue. The cut queue
+issues into the cut unit once every older lane T event has issued and no older write to the line is
+pending. Only handled CNPs and commands touch the RP banks, so a flood of ignored CNPs cannot starve
+lane T.
+
+Lane T has a main slot for completions and sweeper visits and a light slot for doorbells, fills and
+evictions. The main slot catches the RP fields up, applies the byte step, writes the RP bank early and
+the TX bank after the pacer. A lane T operation whose line has an older write pending stalls at issue.
+The stall is bounded by the length of the cut path and never reaches the receive side.
+
+Ordering
+--------
+
+Every event carries a sequence number from the cycle of its acceptance and the port it came through.
+Per QP, the lanes issue in sequence order. Misses send the event to the ordering queue, where each
+missing QPN has a list in arrival order. While the list is not empty, later events of that QPN append
+to it, so a replay is never overtaken. The queue holds only events that wait for a fill. There are no
+lists for busy lines or for scheduler nodes, so a paused class or a long computation can never fill it.
+
+Scheduling
+----------
+
+A QP holds one scheduler node from the doorbell that makes it busy until the completion that makes it
+idle. The grant carries the node's tag and the completion echoes it, so a completion always finds its
+node and never waits for a free one. A doorbell that finds no node for its class is handed back to the
+transmit engine, which retries it. This keeps a paused class from holding any QP but its own.
+
+Protocol models
+---------------
+
+Two Murphi models were checked before the cache RTL was written. ``make model`` builds and runs them
+(rumur, then the C compiler at ``-O2 -mcx16``), each under a five-minute limit, outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size checked
+     - States
+   * - ``dv/model/gv_cache.m``: misses, fills, evictions, write-back with the BRESP wait, the ordering
+       queue and its replays, create and destroy
+     - 3 QPNs in one set of one way, 2 MSHRs and a sweep slot, a write-back buffer of one, 5 events
+     - 1.4 million
+   * - ``dv/model/gv_lanes.m``: lane F and lane T cycle by cycle, with the write scoreboard, forwarding,
+       the cut queue and bank booking
+     - 2 QPNs in one bank, cut queue of 2, write distances shortened to 3, 2, 4 and 1 cycles, 4 events
+     - 0.9 million
+
+Both check ownership (one current copy of a context), data (a version count per QPN that no copy may
+lose), per-QP order and deadlock. Each rule below was confirmed by switching it off in the model and
+getting a counterexample, and the RTL keeps every one of them.
+
+* A lookup waits while the other lane's lookup holds an older event of the same QPN. Otherwise a
+  sweep visit held at lookup for a free fetch slot is overtaken by a CE of its QP.
+* A QPN found only in the write-back buffer allocates an MSHR that waits for the BRESP. Appending
+  it to a list instead deadlocks, because nothing would ever fetch it.
+* A lane T operation waits for older cuts and commands of its QP from the moment they are accepted,
+  not only while they sit in the cut queue.
+* The NP loop forwards the write of the previous cycle. Without it, the second of two back-to-back
+  CE marks reads a stale ``t_last_cnp``.
+* Lane F takes a CE whatever the cut-queue credits, so queued cuts never hold CE marks.
+* Writes of different distances to one bank are booked at issue. Otherwise a completion and a
+  doorbell three cycles apart write the same TX bank in one cycle.
+* A read waits for the BRESP of its QPN, a victim has no operation in a lane, no MSHR and no queued
+  replays, and a dirty victim is written back. Removing any of these loses data or deadlocks.
+
+The models leave out values (they track versions), the hold-off path, the sweeper's NP writes, misses
+in the lanes model, and any bound on waiting. Starvation freedom is therefore checked only by the
+RTL assertions and the tests.
+
+Unit pages
+----------
+
+.. toctree::
+   :maxdepth: 1
+
+   units/front
+   units/rp
+   units/cache
+   units/memory
+   units/tx
