@@ -1,0 +1,407 @@
+Gavotte-CC top-level test plan
+==============================
+
+The top-level tests drive ``gv_top`` through its ports only and check every result against a
+transaction-level reference model written from the interface specification. The model applies each
+accepted event with its own stamp, in port order, and steps every recovery-timer and byte firing one
+at a time. It keeps time in absolute ticks, so it needs neither the 16-bit wrap nor the sweeper, and
+the block must match it whenever the sweeper keeps every stored tick within half the wrap.
+
+Environment
+-----------
+
+The testbench is cocotb with pyuvm on Verilator, in ``dv/tb`` (environment and model) and
+``dv/tests`` (tests). One coroutine runs each clock cycle. It drives the stream inputs after the
+rising edge, samples every handshake in the read-only phase, and passes the transfers to the model in
+the specification's order: outputs first, then receive event, completion and doorbell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - Job
+   * - ``gv_model.py``
+     - Reference model: registers and write rules, counters, per-QP context, NP decisions, cuts,
+       stepwise recovery, pacing bounds, node and grant bookkeeping, command placement by
+       ``CMD_STAMP``
+   * - ``gv_regmap.py``
+     - Register map, reset values and rules
+   * - ``gv_env.py``
+     - Bench (clock, reset, streams, port monitor, AXI watch), APB agent on cocotbext-apb, backing
+       store on cocotbext-axi with latency and error injection, helpers for commands and draining
+   * - ``gv_engine.py``
+     - Transmit engine (grants to whole packets, completions after a random latency, doorbells when
+       work reaches an empty queue, re-post of handed-back doorbells) and the RED bottleneck
+   * - ``test_gv_model.py``
+     - pytest self-checks of the model against the specification's worked examples
+
+The engine fixes the more-work flag when it serves a grant, and work that reaches an empty queue
+posts a doorbell at once. So a doorbell can overtake the completion that said no work remained,
+which is the case the BUSY_DB state exists for.
+
+Outputs are checked for a held offer (valid and payload stable until taken) and for X after reset.
+While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o_db_ready`` and
+``o_cpl_ready`` must be low. The reset check starts one cycle into the reset, because outputs only
+change on the edge that samples ``i_rst_n`` low. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
+high in the same cycle. AXI requests must be single 32-byte INCR beats inside the context slots.
+
+What the model checks
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Context read-back
+     - Every field bit-exact against the model caught up to the command's stamp, except
+       ``t_next`` (within the accumulated pacer tolerance, or raised by the sweeper up to
+       ``now - SLACK``) and ``np_stale`` (may be set by the sweeper once the age reaches
+       ``NP_INTERVAL``)
+   * - CNP requests
+     - Per QP, the exact number predicted from the CE marks, none unasked for. With
+       ``i_cnp_ready`` held low the block may hold 64 or 65 requests (the arbiter's output stage
+       holds one), so the 65th requesting mark is left open until the queue drains
+   * - Grants
+     - QP BUSY with a node of this incarnation, class as scheduled, allowance between the values
+       for the stored and the caught-up ``rc`` (doorbell) or exact (completion), not presented
+       before the due cycle minus the pacing tolerance, not newly presented from the fourth cycle after
+       its class's ``i_xoff`` bit was sampled high (while the bit stays high), and in
+       ``TxOneQp`` within 16 cycles of the due cycle
+   * - Completions
+     - Tag of the outstanding grant, stray only for a destroyed incarnation
+   * - Hand-backs
+     - Only when the class quota or the pool is surely exhausted; near the edge the outcome is left
+       open and taken from the ports
+   * - Counters
+     - Every counter except hits, misses, evictions and sweeps equals the model at quiescence, and
+       the two counter equations hold
+   * - Rates
+     - ``RATE_MIN <= rc <= rt <= RATE_MAX`` after every model step and in every read-back
+
+Events of a QP accepted while one of its commands is open are held and applied on the side of the
+command that ``CMD_STAMP`` gives. A test that leaves an outcome to timing (a CNP queue near full
+while it drains, a doorbell for a QP whose previous outcome is open) fails as a test defect.
+
+Running
+-------
+
+``make -C dv/tests`` runs the regression on both builds (``make large`` and ``make small`` run one).
+``run_suite.py`` compiles the two builds at once and then runs every test in its own simulator
+process, as many at a time as there are cores (``SUITE_JOBS``), longest first by the durations of
+the last run. An RTL assertion stops the simulator, so in one shared process it would fail every
+later test of the module. The tests keep the model compiled at the start even if the RTL changes
+during the run. Per-test logs go to ``$(GV_BUILD_DIR)/suite/<build>/logs``.
+``make -C dv/tests sim COCOTB_TEST_MODULES=test_cmd`` still runs one module in one process. Every
+log names the cycle of each command start, and ``GV_TRACE=1`` adds every stream transfer at the
+ports with its cycle. The long measurement runs are ``make -C dv/tests measure``.
+``pytest dv/tb/test_gv_model.py`` checks the model alone. All seeds are fixed (``SEED``, default 1).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Stimulus and check
+     - Module
+   * - ``RegResetValues``
+     - Every register reads its reset value after initialisation
+     - ``test_regs``
+   * - ``RegUnmapped``
+     - Every unmapped word gives PSLVERR on read and write
+     - ``test_regs``
+   * - ``RegAccess``
+     - Read-only writes fail, random values on every RW register, byte strobes, address bits 1:0,
+       bad opcodes
+     - ``test_regs``
+   * - ``RegRules``
+     - Each rule at its edge and one past it, sweep rule ordering
+     - ``test_regs``
+   * - ``RegStatic``
+     - Static writes with no QP, with a valid QP, during a busy scrub
+     - ``test_regs``
+   * - ``CmdScrub``
+     - Slots 0 to ``QP_COUNT - 1`` at a nonzero ``CTX_BASE`` zeroed, guards untouched, refusals
+     - ``test_cmd``
+   * - ``CmdLifecycle``
+     - Create, read, modify, destroy, every error code, incarnation toggling, ``CMD_DONE`` interrupt
+     - ``test_cmd``
+   * - ``CmdBusy``
+     - ``CMD`` while busy gives PSLVERR, DONE cleared by the next start
+     - ``test_cmd``
+   * - ``CmdOrderByStamp``
+     - Receive bursts meeting reads and modifies of their QP
+     - ``test_cmd``
+   * - ``NpStormOneQp``, ``NpStormManyQps``
+     - CE every cycle on one QP; random CE, CNP and other events over 32 QPs with invalid and
+       out-of-range QPNs and CNP back-pressure
+     - ``test_np``
+   * - ``NpQueueFull``
+     - ``i_cnp_ready`` held low, 100 requesting marks: 64 or 65 held and the rest suppressed, counter
+       equation, no QP over its own marks, exactly the held requests after the drain, queue usable
+       after
+     - ``test_np``
+   * - ``NpTwoMarksBackToBack``
+     - Bursts of CE marks of one QP in consecutive cycles
+     - ``test_np``
+   * - ``RpCutGain0``, ``RpCutGain4``, ``RpCutGain10``
+     - CNPs at random gaps, some inside the hold-off, read-back after each
+     - ``test_rp``
+   * - ``RpHoldoffZero``
+     - Two CNPs of one QP one and two cycles apart both cut
+     - ``test_rp``
+   * - ``RpRateFloor``
+     - Cuts down to ``RATE_MIN``, recovery up to ``RATE_MAX``
+     - ``test_rp``
+   * - ``RpCatchUpFastToAdditive``
+     - One catch-up across fast recovery, additive increase and the cap; ``t_stage`` saturation
+     - ``test_rp``
+   * - ``RpCatchUpAdditiveToHyper``
+     - Byte firings lift ``b_stage``, then one catch-up across additive, hyper and the cap
+     - ``test_rp``
+   * - ``TxOneQp``, ``TxManyQps``
+     - Paced grants for one QP; 64 QPs with random work, rates, latencies and back-pressure
+     - ``test_tx``
+   * - ``TxDoorbellOvertakes``
+     - Work added right after each grant, completion latency 30 to 40 cycles
+     - ``test_tx``
+   * - ``TxZeroBytes``
+     - A grant that finds no work
+     - ``test_tx``
+   * - ``TxQuotaHandBack``
+     - Six QPs on a quota of two in a paused class, another class keeps granting
+     - ``test_tx``
+   * - ``TxDestroyWhileWaiting``
+     - Destroy with the node due far ahead; the create waits for the node to reach the arbiter
+     - ``test_tx``
+   * - ``TxDestroyInFlight``
+     - Destroy between grant and completion; stray completion releases the create
+     - ``test_tx``
+   * - ``TxDestroyCreatePaused``
+     - Destroy, create, destroy, create with the nodes in a paused class
+     - ``test_tx``
+   * - ``TxPauseWhileDue``
+     - Class paused for 3,000 cycles while its nodes fall due; pause of ``CNP_TC``
+     - ``test_tx``
+   * - ``TxDwrrShares``
+     - Three backlogged classes with quanta 1:2:4 at a narrow grant port
+     - ``test_tx``
+   * - ``TxCnpNextToCompletion``
+     - CNPs two cycles before to two cycles after each completion of their QP
+     - ``test_tx``
+   * - ``ResetFirstCycleAccess``
+     - APB read and write in the first cycle after reset; a command during initialisation
+     - ``test_reset``
+   * - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetShortPulses``
+     - Reset with traffic and grants out, with AXI writes outstanding, and one-cycle pulses
+     - ``test_reset``
+   * - ``ResetInitTime``
+     - ``INIT_BUSY`` clears within 8,192 cycles at power-up and after a reset in operation
+     - ``test_reset``
+   * - ``ErrFillResponse``, ``ErrWriteResponse``
+     - SLVERR on a fill and on a scrub write: capture, interrupt, no events taken, commands FATAL
+     - ``test_errors``
+   * - ``PerfRxFourQps``, ``PerfRxManyQps``
+     - Receive event every cycle over 4 and 512 resident QPs, no back-pressure
+     - ``test_perf``
+   * - ``PerfGrantRate``
+     - 96 backlogged QPs, 64-byte grants, CNP flood: no cycle without a grant offer while the model
+       holds a node that has been eligible for 16 cycles. The grant rate is logged
+     - ``test_perf``
+   * - ``PerfPacingLine1K``, ``PerfPacingLine64``, ``PerfPacingTenth``
+     - Pacing within 1% at the line rate (1 KB and 64 B) and at 10%, short runs
+     - ``test_perf``
+   * - ``PerfCnpLatency``
+     - CNPs against a backlogged QP at the line rate, idle and busy line; at most one grant after
+       the CNP keeps the old allowance
+     - ``test_perf``
+   * - ``PerfIdlePastWrap``
+     - ``TB_SHIFT`` 0, a QP idle for 70,000 cycles, then CE, CNP and a doorbell
+     - ``test_perf``
+   * - ``MissEvictTraffic``
+     - Small build, 1,280 QPs on 1,024 lines, sweep rule at its limit, slow store. Receive events
+       are spread out (half the cycles idle), because marks held behind misses would otherwise
+       leave the CNP queue's fill level to timing
+     - ``test_miss``
+   * - ``LoopTwoSenders``
+     - Small build, closed loop through a RED port with 200 cycles of feedback delay. The two
+       shares of the port over the last third of the run must lie within 0.1 of each other and add
+       up to at least 0.7. The same loop on the reference model alone gives 0.40 and 0.40
+     - ``test_loop``
+   * - ``MeasurePacing``, ``MeasureRxThroughput``, ``MeasureSinglePacketMessages``
+     - 2,000 packets at 1%, 10%, 50% and 100% (64 B and 1 KB); 4,096 resident QPs; single-packet
+       messages over 4,096 QPs
+     - ``test_measure`` (``make measure``)
+
+Requirement targets and corner cases
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target or case
+     - Tests
+   * - Lazy catch-up equals the stepwise model
+     - Every read-back, most directly ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
+   * - No event lost, duplicated or reordered per QP
+     - Model checks in every test, under misses in ``MissEvictTraffic``
+   * - Counter equations
+     - ``check_counters`` at the end of every traffic test
+   * - Rate bounds
+     - Every read-back, ``RpRateFloor``
+   * - Receive throughput (4 to 4,096 QPs)
+     - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``
+   * - One grant per cycle
+     - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
+   * - CNP latency
+     - ``PerfCnpLatency``
+   * - Pacing accuracy
+     - ``PerfPacing*``, ``MeasurePacing``
+   * - CNP for a context being written back
+     - ``MissEvictTraffic``
+   * - Catch-up over all three phases
+     - ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
+   * - QP idle past the wrap
+     - ``PerfIdlePastWrap``
+   * - Class paused while its slots expire
+     - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``
+   * - QP destroyed with events pending
+     - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``CmdOrderByStamp``
+   * - Full CNP queue
+     - ``NpQueueFull``
+   * - Closed loop
+     - ``LoopTwoSenders``
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Case
+     - Tests
+   * - 1
+     - ``TxCnpNextToCompletion``, ``TxDoorbellOvertakes``, ``RpHoldoffZero``, ``CmdOrderByStamp``
+   * - 2
+     - ``TxDestroyInFlight``, ``TxDestroyCreatePaused``
+   * - 3, 14
+     - ``TxQuotaHandBack``
+   * - 4
+     - Only random: CE storms in ``NpStormOneQp`` and ``NpStormManyQps`` with the sweeper running
+   * - 5, 12
+     - ``PerfCnpLatency``
+   * - 6
+     - ``RegStatic``
+   * - 7
+     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``
+   * - 8, 11
+     - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
+   * - 9, 17
+     - ``PerfIdlePastWrap``, ``MissEvictTraffic``
+   * - 10
+     - ``PerfPacingLine1K``, ``PerfPacingLine64``
+   * - 13
+     - ``TxDoorbellOvertakes``
+   * - 15
+     - ``PerfIdlePastWrap``
+   * - 16
+     - ``PerfRxFourQps``, ``PerfRxManyQps``
+   * - 18
+     - ``PerfGrantRate`` (CNP flood during the measurement)
+
+Cover points
+------------
+
+Each cover point below is hit by the named test by construction. The run does not yet collect
+functional coverage, so a changed test could drop one without notice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Feature
+     - Points
+   * - Registers
+     - Every address read and written, each rule at edge and past edge, strobes, static in all
+       three conditions
+   * - Commands
+     - Each opcode, each error code, busy write, DONE clear, stamps inside the window with events
+       of the same QP before and after
+   * - NP
+     - Request, interval, full, invalid, range drop, other, consecutive marks
+   * - RP
+     - Handled, hold-off, invalid, gains 0, 4 and 10, floor, cap, each phase, phase change inside one
+       catch-up, ``t_stage`` saturation
+   * - Transmit states
+     - IDLE to BUSY, BUSY to BUSY_DB, BUSY_DB with a no-work completion, zero bytes, hand-back,
+       stray, tombstone freed by the arbiter and by a completion
+   * - Arbiter
+     - Pause of a data class, pause of ``CNP_TC``, DWRR with three classes
+   * - Reset and errors
+     - Reset in traffic, in a scrub, one-cycle pulse, first-cycle access, fill and write errors
+
+Status
+------
+
+The table gives the result of the regression on the integrated design (both builds, seed 1). The
+failure cases are numbered in the verification failure list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Test
+     - Result
+   * - ``TxOneQp``
+     - Fails, case 5 (first grant about 19 cycles after its doorbell)
+   * - ``PerfGrantRate``
+     - Fails, case 6 (grant port idle under a CNP flood while nodes wait)
+   * - ``RegResetValues``, ``RegUnmapped``, ``RegAccess``, ``RegRules``, ``RegStatic``,
+       ``CmdScrub``, ``CmdLifecycle``, ``CmdBusy``, ``CmdOrderByStamp``, ``NpStormOneQp``,
+       ``NpStormManyQps``, ``NpQueueFull``, ``NpTwoMarksBackToBack``, ``RpCutGain0``,
+       ``RpCutGain4``, ``RpCutGain10``, ``RpHoldoffZero``, ``RpRateFloor``,
+       ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``, ``TxManyQps``,
+       ``TxDoorbellOvertakes``, ``TxZeroBytes``, ``TxQuotaHandBack``, ``TxDestroyWhileWaiting``,
+       ``TxDestroyInFlight``, ``TxDestroyCreatePaused``, ``TxPauseWhileDue``, ``TxDwrrShares``,
+       ``TxCnpNextToCompletion``, ``ResetFirstCycleAccess``, ``ResetMidTraffic``, ``ResetMidScrub``,
+       ``ResetShortPulses``, ``ResetInitTime``, ``ErrFillResponse``, ``ErrWriteResponse``,
+       ``PerfRxFourQps``, ``PerfRxManyQps``, ``PerfPacingLine1K``, ``PerfPacingLine64``,
+       ``PerfPacingTenth``, ``PerfCnpLatency``, ``PerfIdlePastWrap``, ``MissEvictTraffic``,
+       ``LoopTwoSenders``
+     - Pass
+   * - Long ``LoopTwoSenders`` (``make measure``)
+     - Pass (shares 0.431 and 0.409)
+   * - ``MeasureRxThroughput`` (``make measure``)
+     - Pass (no stall over 4,096 QPs)
+   * - ``MeasurePacing`` (``make measure``)
+     - 1% point passed (ratio 1.00000). The run then stopped on a rule order in the test, which is
+       fixed, and the other points were not run again
+   * - ``MeasureSinglePacketMessages`` (``make measure``)
+     - Fails, not analysed (0.906 grants per cycle against a required 0.95)
+   * - Model self-checks (``test_gv_model.py``, 10 checks)
+     - Pass
+
+The regression takes about seven minutes of wall time on eight cores, both compiles included, on
+a shared machine (load average about 10). It uses about 18 minutes of CPU time. The longest tests
+are ``MissEvictTraffic`` (1,280 creates) and ``PerfIdlePastWrap`` (70,000 idle cycles).
+
+Known gaps
+----------
+
+* The sweeper's race with a CE mark (review case 4) is only reached by random traffic.
+* A write-back error is injected on a scrub write, not on an eviction.
+* The pacing runs measure from the first grant that comes at least twice ``SLACK`` ticks after the
+  first one. The first completion may raise ``t_next`` to ``now - SLACK``, and the catch-up that
+  follows is allowed.
+* The grant throughput check counts a node as eligible from its due time or from the doorbell or
+  completion that scheduled it, whichever is later. The time the block needs to accept a
+  completion is not bounded by the specification, so a throttled completion port is logged
+  (completion stalls) but does not fail the test.
+* Hits, misses, evictions and sweep visits are checked for presence, not predicted.

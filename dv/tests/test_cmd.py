@@ -1,0 +1,165 @@
+"""Commands: scrub, create, modify, read and destroy, their errors, and ordering by CMD_STAMP."""
+
+import random
+
+import pyuvm
+
+from gv_env import SLOT_BYTES, GvTest
+from gv_regmap import (
+    ERR_ARG,
+    ERR_EXISTS,
+    ERR_INVAL,
+    ERR_OK,
+    ERR_RANGE,
+    ERR_STATE,
+    IRQ_CMD_DONE,
+    OP_READ,
+    OP_SCRUB,
+)
+
+
+def expect(env, what, seen, wanted):
+    if seen != wanted:
+        env.bench.fail(f"{what}: error code {seen}, expected {wanted}")
+
+
+@pyuvm.test()
+class CmdScrub(GvTest):
+    """Scrub zeroes exactly slots 0 to QP_COUNT - 1 at CTX_BASE and refuses when not allowed."""
+
+    async def body(self):
+        env = self.env
+        store = env.bench.store
+        base = 0x40000
+        count = 96
+        await env.configure(QP_COUNT=count, TB_SHIFT=2, CTX_BASE_LO=base)
+        rng = random.Random(3)
+        for slot in range(-2, count + 2):
+            store.write(base + slot * SLOT_BYTES, rng.randbytes(SLOT_BYTES))
+        guard_low = store.read(base - SLOT_BYTES, SLOT_BYTES)
+        guard_high = store.read(base + count * SLOT_BYTES, SLOT_BYTES)
+        expect(env, "scrub", await env.scrub(), ERR_OK)
+        for slot in range(count):
+            if store.slot(base + slot * SLOT_BYTES):
+                env.bench.fail(f"slot {slot} not zero after scrub")
+                break
+        if store.read(base - SLOT_BYTES, SLOT_BYTES) != guard_low:
+            env.bench.fail("scrub wrote below CTX_BASE")
+        if store.read(base + count * SLOT_BYTES, SLOT_BYTES) != guard_high:
+            env.bench.fail("scrub wrote past slot QP_COUNT - 1")
+        writes = {addr for _, addr in env.bench.axi_writes}
+        if len(writes) != count:
+            env.bench.fail(f"scrub wrote {len(writes)} distinct slots, expected {count}")
+
+        # Refused while enabled or while a QP is valid
+        await env.configure(CTRL=1)
+        expect(env, "scrub while enabled", await env.scrub(), ERR_STATE)
+        await env.configure(CTRL=0)
+        expect(env, "create", await env.create(3), ERR_OK)
+        expect(env, "scrub with a valid QP", await env.scrub(), ERR_STATE)
+        expect(env, "destroy", await env.destroy(3), ERR_OK)
+        expect(env, "scrub", await env.scrub(), ERR_OK)
+
+
+@pyuvm.test()
+class CmdLifecycle(GvTest):
+    """Create, read, modify and destroy with every error code and incarnation toggling."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=64)
+        await env.configure(CTRL=0)
+        await env.configure(RATE_INIT=0x40000, ALPHA_INIT=700, RATE_MAX=0xF0000, CTRL=1)
+        for qpn, tc in ((0, 0), (1, 3), (63, 7), (17, 5)):
+            expect(env, f"create {qpn}", await env.create(qpn, tc=tc), ERR_OK)
+        expect(env, "create existing", await env.create(1), ERR_EXISTS)
+        expect(env, "create out of range", (await env.command(1, 64))[0], ERR_RANGE)
+        expect(env, "read out of range", (await env.command(OP_READ, 100))[0], ERR_RANGE)
+        expect(env, "read never created", (await env.read_qp(5))[0], ERR_INVAL)
+
+        # Modify: rate in range, rate out of range, class change, invalid QP
+        expect(env, "modify rate", await env.modify(1, rate=0x30000), ERR_OK)
+        expect(env, "modify class", await env.modify(1, tc=6), ERR_OK)
+        expect(env, "modify both", await env.modify(17, tc=2, rate=0x100), ERR_OK)
+        expect(env, "modify low rate", await env.modify(0, rate=0xFF), ERR_ARG)
+        expect(env, "modify high rate", await env.modify(0, rate=0xF0001), ERR_ARG)
+        expect(env, "modify invalid", await env.modify(9, rate=0x30000), ERR_INVAL)
+
+        # Recovery runs while we wait, and each read is caught up to its stamp
+        await env.cycles(300)
+        for qpn in (0, 1, 63, 17):
+            await env.read_qp(qpn)
+
+        # Destroy, read the stored context, create again with the other incarnation
+        expect(env, "destroy", await env.destroy(63), ERR_OK)
+        expect(env, "destroy again", await env.destroy(63), ERR_INVAL)
+        expect(env, "read destroyed", (await env.read_qp(63))[0], ERR_INVAL)
+        for _ in range(3):
+            expect(env, "create again", await env.create(63, tc=4), ERR_OK)
+            expect(env, "destroy again", await env.destroy(63), ERR_OK)
+        expect(env, "create again", await env.create(63, tc=4), ERR_OK)
+        await env.read_qp(63)
+
+        # Command-done interrupt
+        await env.apb.write("IRQ_STATUS", 0x7)
+        await env.apb.write("IRQ_ENABLE", IRQ_CMD_DONE)
+        await env.read_qp(0)
+        irq_status = await env.apb.read("IRQ_STATUS", check=False)
+        if not irq_status & IRQ_CMD_DONE:
+            env.bench.fail(f"IRQ_STATUS.CMD_DONE not set after a command ({irq_status:#x})")
+        if int(env.bench.dut.o_irq.value) != 1:
+            env.bench.fail("o_irq low with CMD_DONE pending and enabled")
+        await env.apb.write("IRQ_STATUS", IRQ_CMD_DONE)
+        await env.cycles(2)
+        if int(env.bench.dut.o_irq.value) != 0:
+            env.bench.fail("o_irq high after IRQ_STATUS was cleared")
+        irq_status = await env.apb.read("IRQ_STATUS", check=False)
+        if irq_status & IRQ_CMD_DONE:
+            env.bench.fail("IRQ_STATUS.CMD_DONE not cleared by writing one")
+
+
+@pyuvm.test()
+class CmdBusy(GvTest):
+    """A second command while one is busy gives PSLVERR and DONE clears at the next start."""
+
+    async def body(self):
+        env = self.env
+        await env.configure(TB_SHIFT=10, QP_COUNT=8192)
+        await env.start_command(OP_SCRUB)
+        status = await env.apb.read("CMD_STATUS", check=False)
+        if status & 0x3 != 0x1:
+            env.bench.fail(f"CMD_STATUS {status:#x} during a scrub, expected BUSY without DONE")
+        await env.apb.write("CMD", OP_READ, expect_error=True)
+        err, _ = await env.finish_command(OP_SCRUB, limit=100000)
+        expect(env, "scrub", err, ERR_OK)
+        await env.start_command(OP_SCRUB)
+        status = await env.apb.read("CMD_STATUS", check=False)
+        if status & 0x3 != 0x1:
+            env.bench.fail(f"CMD_STATUS {status:#x} right after a new start, expected BUSY without DONE")
+        await env.finish_command(OP_SCRUB, limit=100000)
+
+
+@pyuvm.test()
+class CmdOrderByStamp(GvTest):
+    """Receive events meeting reads and modifies of their QP are ordered by CMD_STAMP."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=16, timer=8)
+        await env.configure(NP_INTERVAL=2, HOLDOFF=0)
+        for qpn in range(4):
+            await env.create(qpn)
+        rng = random.Random(11)
+        for round_index in range(12):
+            qpn = round_index % 4
+            for _ in range(rng.randint(5, 30)):
+                ecn, cnp = rng.choice(((3, 0), (3, 0), (0, 1), (1, 0)))
+                env.send_rx(qpn, ecn=ecn, cnp=cnp)
+            if round_index % 3 == 2:
+                await env.modify(qpn, rate=rng.randint(0x1000, 0xFFFFF))
+            else:
+                await env.read_qp(qpn)
+        await env.drain()
+        for qpn in range(4):
+            await env.read_qp(qpn)
+        await env.check_counters()

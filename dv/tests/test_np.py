@@ -1,0 +1,134 @@
+"""Notification point: CE marks, suppression, the CNP queue and receive-event classes."""
+
+import random
+
+import pyuvm
+
+from gv_env import GvTest
+
+
+async def read_all(env, qpns):
+    for qpn in qpns:
+        await env.read_qp(qpn)
+
+
+@pyuvm.test()
+class NpStormOneQp(GvTest):
+    """A CE every cycle on one QP gives exactly one request per suppression interval."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=16)
+        await env.configure(NP_INTERVAL=5)
+        await env.create(2)
+        env.bench.cnp_ready.set(0.6, burst=4)
+        for _ in range(1500):
+            env.send_rx(2, ecn=3)
+        await env.drain()
+        requests = sum(1 for _, qpn in env.bench.cnp_out if qpn == 2)
+        # 1,500 cycles at 4 cycles a tick is about 375 ticks, one request per 5 ticks
+        assert 60 <= requests <= 80, requests
+        await read_all(env, [2])
+        await env.check_counters()
+
+
+@pyuvm.test()
+class NpStormManyQps(GvTest):
+    """Random CE, CNP and other events over 32 QPs, some invalid, with CNP back-pressure."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=64)
+        await env.configure(NP_INTERVAL=24)
+        valid = list(range(0, 32))
+        for qpn in valid:
+            await env.create(qpn, tc=qpn % 8)
+        env.bench.cnp_ready.set(0.7, burst=3)
+        env.bench.rx.gap = 0.2
+        rng = random.Random(5)
+        for _ in range(4000):
+            qpn = rng.choice(valid) if rng.random() < 0.9 else rng.randrange(32, 80)
+            kind = rng.random()
+            if kind < 0.7:
+                env.send_rx(qpn, ecn=3, tc=rng.randrange(8), length=rng.randrange(64, 4096))
+            elif kind < 0.75:
+                env.send_rx(qpn, cnp=1)
+            else:
+                env.send_rx(qpn, ecn=rng.randrange(3))
+        await env.drain(limit=40000)
+        await read_all(env, valid)
+        await env.check_counters()
+        assert env.model.counters["CE_SUPP_INVALID"] > 0
+        assert env.model.counters["RX_RANGE_DROP"] > 0
+        assert env.model.counters["CE_SUPP_INTERVAL"] > 0
+
+
+@pyuvm.test()
+class NpQueueFull(GvTest):
+    """With i_cnp_ready held low the block holds 64 or 65 requests and suppresses the rest."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=16)
+        await env.configure(NP_INTERVAL=0)
+        for qpn in range(10):
+            await env.create(qpn)
+        env.bench.cnp_ready.set(0.0)
+        env.model.cnp_ready_low = True
+        for index in range(100):
+            env.send_rx(index % 10, ecn=3)
+        await env.cycles(400)
+
+        # Counters while held
+        seen = await env.read_counters()
+        held = seen["CE_RX"] - seen["CE_SUPP_FULL"]
+        if seen["CE_RX"] != 100 or seen["CNP_SENT"] != 0 or held not in (64, 65):
+            env.bench.fail(f"full queue: CE_RX {seen['CE_RX']} CE_SUPP_FULL {seen['CE_SUPP_FULL']} "
+                           f"CNP_SENT {seen['CNP_SENT']}, expected 100 marks with 64 or 65 held")
+        if seen["CE_SUPP_INTERVAL"] or seen["CE_SUPP_INVALID"]:
+            env.bench.fail(f"marks suppressed by interval or as invalid: {seen}")
+        await read_all(env, range(10))
+
+        # Drain: exactly the held requests come out, none beyond a QP's own marks
+        env.model.cnp_ready_low = False
+        env.bench.cnp_ready.set(1.0)
+        await env.drain()
+        sent = len(env.bench.cnp_out)
+        if sent != held:
+            env.bench.fail(f"{sent} CNP requests after the queue drained, {held} were held")
+        for qpn in range(10):
+            count = sum(1 for _, out in env.bench.cnp_out if out == qpn)
+            if count > 10:
+                env.bench.fail(f"QP {qpn} got {count} CNP requests from 10 marks")
+        await env.check_counters()
+        await read_all(env, range(10))
+
+        # The queue is usable again
+        for index in range(20):
+            env.send_rx(index % 10, ecn=3)
+        await env.drain()
+        await env.check_counters()
+        if len(env.bench.cnp_out) != sent + 20:
+            env.bench.fail(f"{len(env.bench.cnp_out) - sent} requests for 20 marks after the drain")
+
+
+@pyuvm.test()
+class NpTwoMarksBackToBack(GvTest):
+    """Two CE marks of one QP in consecutive cycles: the second sees the first's request."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=16)
+        await env.configure(NP_INTERVAL=3)
+        for qpn in range(4):
+            await env.create(qpn)
+        rng = random.Random(9)
+        for _ in range(60):
+            qpn = rng.randrange(4)
+            for _ in range(rng.randint(1, 4)):
+                env.send_rx(qpn, ecn=3)
+            for _ in range(rng.randint(0, 24)):
+                env.send_rx(15, ecn=1)
+        await env.drain()
+        await read_all(env, range(4))
+        await env.check_counters()

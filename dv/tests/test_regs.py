@@ -1,0 +1,214 @@
+"""Register file: reset values, access types, PSLVERR, write rules and static registers."""
+
+import random
+
+import pyuvm
+
+from gv_env import GvTest
+from gv_regmap import COUNTERS, ERR_OK, OP_SCRUB
+
+
+@pyuvm.test()
+class RegResetValues(GvTest):
+    """Every mapped register reads its reset value once initialisation is over."""
+
+    async def body(self):
+        env = self.env
+        checked = 0
+        for reg in env.model.regmap.regs:
+            if reg.name in ("STATUS", "IRQ_STATUS"):
+                value = await env.apb.read(reg.name, check=False)
+                if value != 0:
+                    env.bench.fail(f"{reg.name} reads {value:#x} after initialisation, expected 0")
+                continue
+            expected = reg.reset if reg.access != "WO" else 0
+            value = await env.apb.read(reg.name, check=False)
+            if value != expected:
+                env.bench.fail(f"{reg.name} reads {value:#x} after reset, expected {expected:#x}")
+            checked += 1
+        assert checked > 70
+        if int(env.bench.dut.o_irq.value) != 0:
+            env.bench.fail("o_irq high after reset")
+
+
+@pyuvm.test()
+class RegUnmapped(GvTest):
+    """Unmapped addresses give PSLVERR on read and write and change nothing."""
+
+    async def body(self):
+        env = self.env
+        holes = env.model.regmap.unmapped_addresses()
+        assert len(holes) > 900
+        for addr in holes:
+            await env.apb.read(addr)
+            record = await env.apb.write(addr, 0xFFFFFFFF)
+            assert record["expected_error"]
+        for reg in env.model.regmap.regs:
+            await env.apb.read(reg.name)
+
+
+@pyuvm.test()
+class RegAccess(GvTest):
+    """Read-only writes fail, RW registers keep the written fields, strobes select bytes."""
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(7)
+        model = env.model
+        for reg in model.regmap.regs:
+            if reg.access == "RO":
+                before = await env.apb.read(reg.name, check=False)
+                record = await env.apb.write(reg.name, ~before & 0xFFFFFFFF)
+                assert record["expected_error"]
+                after = await env.apb.read(reg.name, check=False)
+                if reg.name not in ("STATUS", "CMD_STATUS") and after != before:
+                    env.bench.fail(f"write to read-only {reg.name} changed it: {before:#x} -> {after:#x}")
+        # Random values on the dynamic and command registers; the model applies the rules
+        dynamic = [r for r in model.regmap.regs if r.access == "RW" and r.name != "CTRL"]
+        for _ in range(3):
+            for reg in dynamic:
+                for value in (0xFFFFFFFF, 0, rng.getrandbits(32)):
+                    await env.apb.write(reg.name, value)
+                    await env.apb.read(reg.name)
+        # Byte strobes: only strobed lanes change
+        host = env.bench.host
+        addr = model.regmap.addr("CMD_RATE")
+        await env.apb.write("CMD_RATE", 0x12345)
+        for strobe, data in ((0x1, 0xFFFFFFAA), (0x2, 0xFFFFBBFF), (0x4, 0xFF0CFFFF), (0x8, 0x77000000)):
+            await host.write(addr, data, strb=strobe)
+            record = env.bench.apb_done.popleft()
+            if record["error"]:
+                env.bench.fail(f"strobed write {strobe:#x} to CMD_RATE gave PSLVERR")
+            await env.apb.read("CMD_RATE")
+        # Address bits 1:0 are ignored
+        for offset in (1, 2, 3):
+            await env.bench.host.read(model.regmap.addr("ID") + offset)
+            record = env.bench.apb_done.popleft()
+            if record["error"] or record["data"] != 0x47564343:
+                env.bench.fail(f"ID at offset {offset} read {record['data']:#x}, error {record['error']}")
+        # Writing CMD reads back zero and a bad opcode fails
+        for op in (0, 6, 7):
+            record = await env.apb.write("CMD", op)
+            assert record["expected_error"]
+        await env.apb.read("CMD")
+
+
+RULE_CASES = [
+    ("TB_SHIFT", 11, True),
+    ("TB_SHIFT", 10, False),
+    ("TIMER", 0, True),
+    ("HOLDOFF", 65, True),
+    ("HOLDOFF", 64, False),
+    ("TIMER", 63, True),
+    ("TIMER", 200, False),
+    ("ALPHA_GAIN", 11, True),
+    ("ALPHA_GAIN", 10, False),
+    ("RATE_MIN", 0, True),
+    ("RATE_INIT", 0x80000, False),
+    ("RATE_MIN", 0x80001, True),
+    ("RATE_MIN", 0x80000, False),
+    ("RATE_INIT", 0x7FFFF, True),
+    ("RATE_MAX", 0x7FFFF, True),
+    ("RATE_MAX", 0x80000, False),
+    ("RATE_INIT", 0x80001, True),
+    ("RATE_MAX", 0xFFFFF, False),
+    ("RATE_MIN", 0x100, False),
+    ("BYTE_THRESH", 0, True),
+    ("BYTE_THRESH", 1, False),
+    ("SLACK", 4096, True),
+    ("SLACK", 4095, False),
+    ("ALLOW_MIN", 0, True),
+    ("ALLOW_MIN", 1, False),
+    ("QUANTUM3", 0, True),
+    ("QUANTUM3", 1, False),
+    ("NODE_QUOTA5", 0x1FFF, True),
+    ("NODE_QUOTA5", 0, False),
+    ("QP_COUNT", 0, True),
+    # The reset QP_COUNT breaks the sweep rule, so it is lowered first
+    ("SWEEP_INTERVAL", 200, True),
+    ("QP_COUNT", 1024, False),
+    ("SWEEP_INTERVAL", 95, True),
+    ("SWEEP_INTERVAL", 384, False),
+    ("TB_SHIFT", 4, False),
+    ("QP_COUNT", 1025, True),
+    ("TB_SHIFT", 3, True),
+    ("SWEEP_INTERVAL", 96, False),
+    ("TB_SHIFT", 0, True),
+    ("TB_SHIFT", 2, False),
+]
+
+
+@pyuvm.test()
+class RegRules(GvTest):
+    """Each write rule rejects a breaking value and accepts its edge value."""
+
+    async def body(self):
+        env = self.env
+        for name, value, fails in RULE_CASES:
+            record = await env.apb.write(name, value, expect_error=fails)
+            await env.apb.read(name)
+        top = 1 << env.model.figures["qpn_bits"]
+        await env.apb.write("TB_SHIFT", 10)
+        await env.apb.write("QP_COUNT", top + 1, expect_error=True)
+        await env.apb.write("QP_COUNT", top, expect_error=(top * 96 > 3 << 23))
+        await env.apb.read("QP_COUNT")
+
+
+STATIC_VALUES = {
+    "TB_SHIFT": 3,
+    "TIMER": 32,
+    "ALPHA_GAIN": 5,
+    "STAGE_F": 3,
+    "RATE_AI": 0x800,
+    "RATE_HAI": 0x2000,
+    "RATE_MIN": 0x200,
+    "RATE_MAX": 0xFFFFF,
+    "QP_COUNT": 32,
+    "CTX_BASE_LO": 0x1000,
+    "CTX_BASE_HI": 0,
+}
+
+
+@pyuvm.test()
+class RegStatic(GvTest):
+    """Static registers fail while a QP is valid or a command is busy, and work otherwise."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=64)
+        for name, value in STATIC_VALUES.items():
+            await env.apb.write(name, value, expect_error=False)
+            await env.apb.read(name)
+        await env.configure(QP_COUNT=64, TB_SHIFT=2, TIMER=8, CTX_BASE_LO=0)
+        assert await env.create(5) == ERR_OK
+        status = await env.apb.read("STATUS", check=False)
+        if not status & 0x8:
+            env.bench.fail(f"STATUS.QP_VALID_ANY clear with a valid QP ({status:#x})")
+        for name, value in STATIC_VALUES.items():
+            await env.apb.write(name, value, expect_error=True)
+            await env.apb.read(name)
+        # Dynamic registers stay writable
+        await env.apb.write("NP_INTERVAL", 7, expect_error=False)
+        await env.apb.write("HOLDOFF", 3, expect_error=False)
+        assert await env.destroy(5) == ERR_OK
+        status = await env.apb.read("STATUS", check=False)
+        if status & 0x8:
+            env.bench.fail(f"STATUS.QP_VALID_ANY set with no valid QP ({status:#x})")
+        await env.apb.write("STAGE_F", 9, expect_error=False)
+
+        # A long scrub keeps the command busy while a static write arrives
+        await env.configure(CTRL=0, TB_SHIFT=10, QP_COUNT=4096, SWEEP_INTERVAL=96)
+        record = await env.apb.write("CMD", OP_SCRUB)
+        assert not record["expected_error"]
+        await env.apb.write("ALPHA_GAIN", 2, expect_error=True)
+        await env.apb.write("CMD", OP_SCRUB, expect_error=True)
+        status = await env.apb.read("STATUS", check=False)
+        if not status & 0x4:
+            env.bench.fail(f"STATUS.CMD_BUSY clear during a scrub ({status:#x})")
+        await env.finish_command(OP_SCRUB, limit=100000)
+        await env.apb.write("ALPHA_GAIN", 2, expect_error=False)
+        # Commands and sweeper visits are events too, so only the cache counters may move
+        counters = await env.read_counters()
+        for name in COUNTERS:
+            if name not in ("CACHE_HITS", "CACHE_MISSES", "EVICTIONS", "SWEEP_VISITS") and counters[name]:
+                env.bench.fail(f"{name} is {counters[name]} with no traffic")

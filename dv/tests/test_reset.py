@@ -1,0 +1,215 @@
+"""Reset alone, in mid-traffic and mid-scrub, and register access in the first cycle after it."""
+
+import random
+
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from gv_env import GvTest, read_int
+from gv_regmap import ERR_INVAL, ERR_OK, OP_READ, OP_SCRUB
+
+
+class FirstCycleAccess:
+    """Drives one APB access whose setup phase is the first cycle out of reset."""
+
+    def __init__(self, bench, addr, write=0, data=0):
+        self.bench = bench
+        self.addr = addr
+        self.write = write
+        self.data = data
+        self.state = "setup"
+        self.first_cycle = None
+        self.result = None
+
+    def drive(self, cycle):
+        dut = self.bench.dut
+        if self.state == "setup":
+            self.first_cycle = cycle
+            dut.i_psel.value = 1
+            dut.i_penable.value = 0
+            dut.i_paddr.value = self.addr
+            dut.i_pwrite.value = self.write
+            dut.i_pwdata.value = self.data
+            dut.i_pstrb.value = 0xF
+            self.state = "access"
+        elif self.state == "access":
+            dut.i_penable.value = 1
+            self.state = "wait"
+        elif self.state == "wait" and self.result is not None:
+            # The APB host drives PWRITE only for writes, so leave the bus as it expects
+            dut.i_psel.value = 0
+            dut.i_penable.value = 0
+            dut.i_pwrite.value = 0
+            dut.i_pwdata.value = 0
+            dut.i_paddr.value = 0
+            dut.i_pstrb.value = 0
+            self.state = "done"
+
+    def sample(self, cycle):
+        dut = self.bench.dut
+        if self.state == "wait" and read_int(dut.i_penable) and read_int(dut.o_pready):
+            self.result = (read_int(dut.o_prdata), read_int(dut.o_pslverr), cycle)
+
+
+async def reset_with_access(test, addr, write=0, data=0):
+    env = test.env
+    bench = env.bench
+    access = FirstCycleAccess(bench, addr, write, data)
+    bench.assert_reset(6)
+    while not bench.in_reset:
+        await RisingEdge(bench.dut.i_clk)
+    bench.drive_hooks.append(access.drive)
+    bench.listeners.append(access.sample)
+    for _ in range(40):
+        await RisingEdge(bench.dut.i_clk)
+        if access.state == "done":
+            break
+    bench.drive_hooks.remove(access.drive)
+    bench.listeners.remove(access.sample)
+    bench.apb_done.popleft()
+    if access.first_cycle != 0:
+        bench.fail(f"first-cycle access started at count {access.first_cycle}")
+    if access.result is None:
+        bench.fail("access in the first cycle after reset did not complete")
+        env.check()
+    return access.result
+
+
+@pyuvm.test()
+class ResetFirstCycleAccess(GvTest):
+    """A read and a write in the first cycle after reset complete and see reset state."""
+
+    async def body(self):
+        env = self.env
+        await env.configure(TIMER=100, NP_INTERVAL=9)
+        data, error, _ = await reset_with_access(self, env.model.regmap.addr("TIMER"))
+        if error or data != 64:
+            env.bench.fail(f"first-cycle read of TIMER gave {data} (PSLVERR {error}), expected 64")
+        data, error, _ = await reset_with_access(self, env.model.regmap.addr("NP_INTERVAL"), 1, 77)
+        if error:
+            env.bench.fail("first-cycle write of NP_INTERVAL gave PSLVERR")
+        await env.apb.read("NP_INTERVAL")
+        # A command written during initialisation starts once it is over
+        env.bench.assert_reset(4)
+        while not env.bench.in_reset:
+            await RisingEdge(env.bench.dut.i_clk)
+        while env.bench.in_reset:
+            await RisingEdge(env.bench.dut.i_clk)
+        err, _ = await env.command(OP_READ, 0, limit=20000)
+        if err != ERR_INVAL:
+            env.bench.fail(f"read during initialisation ended with {err}, expected INVAL")
+        await env.wait_ready()
+        await self.standard_setup(qp_count=16)
+        await env.create(1)
+        env.check()
+
+
+@pyuvm.test()
+class ResetMidTraffic(GvTest):
+    """Reset with receive and transmit traffic in flight, then scrub and run again."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = random.Random(41)
+        for round_index in range(2):
+            await self.standard_setup(qp_count=32, timer=16)
+            await env.configure(NP_INTERVAL=4, HOLDOFF=2)
+            for qpn in range(16):
+                await env.create(qpn, tc=qpn % 8)
+                env.engine.configure(qpn, packet=512)
+            env.engine.latency = (5, 60)
+            for _ in range(600):
+                env.send_rx(rng.randrange(40), ecn=rng.choice((3, 3, 1)), cnp=int(rng.random() < 0.2))
+            for qpn in range(16):
+                env.engine.add_work(bench.cycle, qpn, packets=30)
+            await env.cycles(300 + 200 * round_index)
+            bench.assert_reset(3 + round_index)
+            while not bench.in_reset:
+                await RisingEdge(bench.dut.i_clk)
+            await env.wait_ready()
+            for name in ("CTRL", "TIMER", "NP_INTERVAL", "CE_RX", "GRANTS", "CMD_STATUS"):
+                await env.apb.read(name)
+        await self.standard_setup(qp_count=32, timer=16)
+        for qpn in range(8):
+            await env.create(qpn)
+            env.engine.add_work(bench.cycle, qpn, packets=10)
+            env.send_rx(qpn, ecn=3)
+        await env.drain(limit=40000)
+        await env.check_counters()
+        for qpn in range(8):
+            await env.read_qp(qpn)
+
+
+@pyuvm.test()
+class ResetMidScrub(GvTest):
+    """Reset while a scrub has AXI writes outstanding, then a clean scrub and traffic."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        bench.store.latency = (5, 40)
+        await env.configure(TB_SHIFT=10, QP_COUNT=4096)
+        await env.start_command(OP_SCRUB)
+        await env.cycles(500)
+        bench.assert_reset(2)
+        while not bench.in_reset:
+            await RisingEdge(bench.dut.i_clk)
+        await env.wait_ready()
+        await self.standard_setup(qp_count=64)
+        assert await env.create(10) == ERR_OK
+        env.send_rx(10, ecn=3)
+        env.send_rx(10, cnp=1)
+        await env.drain()
+        await env.check_counters()
+        await env.read_qp(10)
+
+
+@pyuvm.test()
+class ResetShortPulses(GvTest):
+    """One-cycle resets while idle leave the block in its reset state each time."""
+
+    async def body(self):
+        env = self.env
+        for _ in range(5):
+            await env.configure(NP_INTERVAL=123, CTRL=1)
+            env.bench.assert_reset(1)
+            while not env.bench.in_reset:
+                await RisingEdge(env.bench.dut.i_clk)
+            await env.wait_ready()
+            await env.apb.read("NP_INTERVAL")
+            await env.apb.read("CTRL")
+        await self.standard_setup(qp_count=16)
+        assert await env.create(1) == ERR_OK
+
+
+INIT_CYCLES = 8192
+
+
+@pyuvm.test()
+class ResetInitTime(GvTest):
+    """INIT_BUSY clears within 8,192 cycles of reset, at power-up and after a reset in operation."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        for when in ("power-up", "reset in operation"):
+            if when != "power-up":
+                await env.configure(CTRL=1, NP_INTERVAL=5)
+                await env.cycles(20)
+                bench.assert_reset(3)
+                while not bench.in_reset:
+                    await RisingEdge(bench.dut.i_clk)
+                bench.init_busy_seen = -1
+                await env.wait_ready()
+
+            # A STATUS read completing at cycle c shows the state of cycle c - 1
+            last_busy = bench.init_busy_seen
+            if last_busy < 0:
+                bench.fail(f"STATUS.INIT_BUSY never read as set after {when}")
+            elif last_busy > INIT_CYCLES + 1:
+                bench.fail(f"STATUS.INIT_BUSY still set at cycle {last_busy} after {when}, "
+                           f"limit {INIT_CYCLES}")
+            env.check()
+        await env.apb.read("CTRL")
+        await env.apb.read("NP_INTERVAL")
