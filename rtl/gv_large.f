@@ -1,6 +1,7 @@
 // Gavotte-CC large build sources
 -GBUILD=1
 gv_pkg.sv
+gv_cache_pkg.sv
 gv_ram_1r1w.sv
 gv_ram_1rw.sv
 gv_fifo.sv
@@ -11,8 +12,18 @@ gv_rx_intake.sv
 gv_np.sv
 gv_alpha_decay.sv
 gv_catchup.sv
+gv_cut_path.sv
 gv_rp_cut.sv
 gv_timer_recip.sv
+gv_ctx_tags.sv
+gv_ctx_arrays.sv
+gv_ctx_hazard.sv
+gv_bank_sched.sv
+gv_lane_f.sv
+gv_lane_t_light.sv
+gv_lane_t.sv
+gv_park_arb.sv
 gv_ctx_wb.sv
 gv_ctx_miss.sv
 gv_order_queue.sv
+gv_ctx_cache.sv

@@ -1,0 +1,317 @@
+Context cache and lanes
+=======================
+
+The context cache holds the working copy of every resident QP context and runs the two lanes that
+change it. Lane F takes receive events and commands, and lane T takes completions, sweeper visits
+and doorbells. Both lanes read and write the same lines, so most of this page is about how they
+share the arrays without losing an update or applying two events of one QP out of order. Misses go
+to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins ``gv_rp_cut``,
+``gv_catchup`` and ``gv_pacer`` (see :doc:`rp` and :doc:`tx`).
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Job
+   * - ``gv_ctx_cache``
+     - Wrapper: tags, arrays, both lanes, the miss unit and the plug-ins
+   * - ``gv_cache_pkg``
+     - Line index, order key and the views the lanes exchange
+   * - ``gv_ctx_tags``
+     - Tags, one copy per lookup port, and the clear walk after reset
+   * - ``gv_ctx_arrays``
+     - NP array (two copies, two side entries), RP and TX arrays in four banks
+   * - ``gv_bank_sched``
+     - Read and write ports of the RP and TX banks, reserved at issue
+   * - ``gv_ctx_hazard``
+     - Order and scoreboard checks for every issuing slot, victim checks for fills
+   * - ``gv_park_arb``
+     - Park queues of the three lookup slots and the single park port
+   * - ``gv_lane_f``
+     - Lane F input, lookup, NP read, CE and CNP decisions
+   * - ``gv_cut_path``
+     - Lane F RP path: cut queue, cuts and commands through ``gv_rp_cut``
+   * - ``gv_lane_t``
+     - Lane T main slot: completions and sweeper visits
+   * - ``gv_lane_t_light``
+     - Lane T light slot: doorbells, fills and evictions
+
+Lines, tags and arrays
+----------------------
+
+A QPN maps to a set by folding its upper bits onto its lower bits (``set = qpn[low] ^ qpn[high]``),
+so QPs with consecutive numbers land in different sets. A line is addressed by its way and set, and
+the way is also the bank of the RP and TX arrays. The tag is the upper part of the QPN, and the QPN
+of any tag can be rebuilt from its tag and set, which the victim choice needs.
+
+.. list-table:: Arrays (large build; the small build has a quarter of the sets)
+   :header-rows: 1
+   :widths: 18 22 20 40
+
+   * - Array
+     - Word
+     - Organisation
+     - Users
+   * - Tags
+     - 4 ways of {valid, 8-bit tag}
+     - 1,024 sets, 3 copies
+     - Each lookup slot reads its own copy; only fills write, all copies at once
+   * - NP
+     - {qp_valid, np_line_t}, 35 bits
+     - 4,096 lines, 2 copies
+     - Copy 1 read by lane F, copy 2 by sweeps and evictions; one write port
+   * - RP
+     - ``rp_ctx_t``, 124 bits
+     - 4 banks of 1,024
+     - Cut path, main slot, doorbells (rc) and fills
+   * - TX
+     - ``tx_ctx_t``, 38 bits
+     - 4 banks of 1,024
+     - Commands, main slot, doorbells and fills
+
+The NP word carries a copy of the QP's validity (``qp_valid``) so that lane F can decide a CE or CNP
+from the NP array alone. Only commands and fills change it, and it always equals
+``state != INVALID`` in the TX array (an assertion in the cut path checks this for every command).
+
+The NP array has a single write port and lane F may use it in every cycle. Fills and sweeps
+therefore post their NP updates into two side entries, which land in a cycle without a lane F
+write. Every NP reader forwards from them, so a posted update is visible at once. A lane F write to
+the line drops a pending entry, because lane F wrote a value that already included it.
+
+Lane F
+------
+
+Lane F takes one event per cycle: a replay from the miss unit first, then a command, then a receive
+event. Past its compare stage nothing in lane F stalls.
+
+.. list-table:: Lane F stages (cycle 0 is the cycle the event is taken)
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 0
+     - Input choice, tag read of the event's set
+   * - 1
+     - Compare with the tags (and the installs of cycles 0 and 1), CAM and park-queue check. A hit
+       continues, anything else is parked.
+   * - 2
+     - NP read (copy 1)
+   * - 3
+     - Decide with forwarding, NP write, CNP request push, cut queue push
+
+The decision uses ``gv_pkg::np_wants_cnp`` for a CE and ``gv_pkg::in_holdoff`` for a CNP. A handled
+CNP writes the hold copy ``{t_cut = now, cut_live = 1}`` in cycle 3, so the next CNP of the same QP
+already sees the cut in flight. Forwarding closes the one-cycle loop: the value read in cycle 2 is
+replaced by the NP write of cycle 2 when it hits the same line, and pending side entries win over
+both. A QP can take a CE in every cycle.
+
+Lane F waits in its compare stage in one case only: while a fill is about to evict the event's
+line. It refuses a new CNP when fewer cut queue entries are free than CNPs and commands are ahead of
+cycle 3 (a CE never needs one), and it refuses every new event while a command runs, while its park
+queue has fewer than two free entries, and during reset and the alpha table build.
+
+Cut path
+--------
+
+Handled CNPs and commands wait in an 8-entry cut queue. Each of the first four entries may issue
+when every older lane T event of its QP has issued, no older write to its line is pending, and no
+older queue entry belongs to the same QP. The oldest such entry goes first.
+
+.. list-table:: Cut path stages (issue is cycle 4 at the earliest)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Work
+   * - issue
+     - RP read (and TX read for a command)
+   * - issue + 1
+     - ``gv_rp_cut`` takes the line (op CUT, or CATCHUP for a command)
+   * - issue + 9
+     - Result: RP write for a cut; for a command the whole context is applied, written back and
+       answered on ``o_cmd_rsp``
+
+An idle line therefore has its new rate written 13 cycles after lane F took the CNP. The unit test
+measures this figure.
+
+A command is stamped in the cycle lane F takes it, so it is taken only once the intake has handed
+over every receive event it holds (they are older), and ``o_rx_hold`` keeps the intake from taking
+new ones until the answer. The command reads the NP line in cycle 3, follows any sweep update to
+that line while it waits, and applies create, modify, destroy or read at the result stage. A
+destroy of a busy QP inserts a tombstone in the same cycle, and answers ``CMD_ERR_STATE`` without
+any change when the table is full. A modify of a valid QP whose ``SET_RATE`` rate lies outside
+``RATE_MIN`` to ``RATE_MAX`` answers ``CMD_ERR_ARG`` and writes nothing. The range check is
+registered in the cycle after the command is taken, well before its result stage.
+
+Lane T main slot
+----------------
+
+Completions and sweeper visits enter the main slot, replays first. After the lookup an operation
+waits in a four-entry issue window. The oldest entry that passes its checks issues, but never ahead
+of an older entry of its own QP. After the issue every stage is fixed.
+
+.. list-table:: Main slot stages (p is cycles after the issue)
+   :header-rows: 1
+   :widths: 12 88
+
+   * - p
+     - Work
+   * - 0
+     - RP and TX read (and NP copy 2 for a sweep)
+   * - 1
+     - Stray check, ``gv_catchup`` starts; a sweep ages its NP line and posts the side entry
+   * - 2
+     - A sweep raises a ``t_next`` older than now - SLACK
+   * - 7 to 9
+     - Byte step after the catch-up: add, compare and recovery (one add per stage)
+   * - 10
+     - RP write, ``gv_pacer`` starts with the new rc
+   * - 17
+     - TX write, wheel re-insert (queued) or node free, tombstone clear for a stray
+
+A sweep ignores an NP time that lies after its own stamp. That happens when a younger lane F event
+wrote the line first, and without the check the wrapped age would set ``np_stale`` for the older
+CE that still has to come.
+
+Lane T light slot
+-----------------
+
+Doorbells enter the light slot, and so do fills, which the miss unit offers on the fill port.
+
+.. list-table:: Doorbell stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - d
+     - Work
+   * - 0
+     - Issue: RP read (for rc) and TX read
+   * - 1
+     - State decision; for an IDLE QP a node is taken from the wheel; first half of rc x GRANT_BYTES
+   * - 2
+     - TX write (BUSY or BUSY_DB); a doorbell without a node goes to the return queue
+   * - 3
+     - Allowance ``max(ALLOW_MIN, rc * GRANT_BYTES >> 20)`` and the first insert
+
+A doorbell uses the stored rc without a catch-up, because the light slot has no catch-up unit.
+
+A fill takes a snapshot of its set's tags in its compare stage and picks a victim way: a free way
+first, otherwise the next one in rotation. Free ways are searched from the rotation as well, so the
+QPs of a lightly used cache spread over the four banks instead of all landing in bank 0, where lane T
+and the cut path would share one port. The victim must not be held by any operation past its
+lookup, by an event in a compare stage or a park queue, or by a miss slot (the fourth CAM port). A
+refused way is marked and the next one is tried. When all four are refused the fill leaves the
+slot and is taken again later, so that the replays which release pinned lines can pass it.
+
+Once a victim passes, its NP, RP and TX words are read in the same cycle, and one cycle later the
+fill commits. The tag changes, the victim context goes to the miss unit on ``i_evict_*``, the new
+RP and TX words are written and the NP word is posted as a side entry. While a fill holds a
+candidate, every compare stage with that QPN waits, so no new operation can start on the line. A
+fill that has waited 16 cycles stops new lane T events and commands until it commits. Receive
+events are never stopped for a fill.
+
+Bank ports
+----------
+
+Every slot asks the bank scheduler for its ports in its issue cycle. Reads happen at once, and
+writes are booked for a fixed number of cycles later in a table per bank and array.
+
+.. list-table:: Write offsets after the issue
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Operation
+     - RP write
+     - TX write
+   * - Cut, command
+     - 9
+     - 9 (command)
+   * - Completion, sweep
+     - 10
+     - 17
+   * - Doorbell
+     -
+     - 2
+   * - Fill
+     - 1
+     - 1
+
+Lane F goes first, except that the main slot goes first after it has waited two cycles and the
+light slot after four. The booking means that no two writes ever meet on one bank port, which an
+assertion checks for every bank.
+
+Order and the scoreboard
+------------------------
+
+Every event carries its acceptance key: the sequence number of its acceptance cycle and the port
+rank (receive < completion < doorbell < sweep < command). Keys are compared modulo the 12-bit wrap,
+so an event of a QP must not stay parked for more than 2,048 cycles. An operation issues only when
+all of these hold.
+
+* No older event of its QP is still before its issue in another slot, including the two receive
+  events the intake may hold.
+* No older cut or command of its line is still queued (for lane T operations).
+* No write to its line is pending in any pipeline. The views of all stages serve as the
+  scoreboard, and a stage stays pending until the cycle after its write.
+* A sweep also waits for older CEs of its QP, because its NP update must not reach them.
+
+The parks follow the same order. The oldest park queue head goes first, and only after every older
+event of its QP in another slot has passed its own lookup. An event whose QP has a parked event
+waiting in any queue parks behind it, so the miss unit builds each list in acceptance order. A
+parked event remembers whether its line was resident at its lookup, and the park queues set that
+flag on every entry of a QPN at the QPN's fill handshake. Otherwise an entry that reaches the miss
+unit after the list has drained would start a second read of a resident context.
+
+Reset
+-----
+
+After reset the tags are cleared by a walk over all sets. ``o_init_busy`` stays high during the walk
+and while ``gv_rp_cut`` builds its alpha tables, and every input ready of the cache is low
+meanwhile. After ``o_fatal`` the inputs stay closed as well.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/cache`` runs every test on the small build and the miss, command and
+thrash tests again on the large build. It plays the intake
+(with its skid entry), ``gv_cmd``, the wheel and the transmit engine, and keeps the backing store in
+a cocotbext-axi RAM, with random stalls in one test. A Python model in ``cache_model.py`` applies the
+accepted events of every QP in key order, one timer or byte firing at a time, and predicts the CNP
+requests, the wheel inserts, frees and returns, the tombstone traffic, the command answers and the
+final contexts, which the tests read back. The pacer's ``t_next`` is compared within the pacer's
+tolerance (its interval saturates at half the stamp wrap) and taken over from each insert that
+shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
+sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
+queue and no free nodes, back-to-back cuts with HOLDOFF 0, and the throughput figures below.
+
+.. list-table:: Measured in ``test_resident_throughput`` (64 resident QPs, 2,000 cycles)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - CNPs among receive events
+     - Completions taken
+     - Cycles with a receive event refused
+   * - 0 %
+     - 1,872
+     - 0
+   * - 2 %
+     - 1,836
+     - 0
+   * - 5 %
+     - 1,773
+     - 0
+   * - 20 %
+     - 1,427
+     - 66
+
+Known limitations
+-----------------
+
+* Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
+  few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
+  holds its line for nine cycles against that QP's completions.
+* Every victim is written back; there is no dirty bit.
+* A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
+* Lane F waits for a fill only when the fill has chosen the event's own line as victim.

@@ -1,0 +1,24 @@
+// Context cache unit sources
+../../../rtl/gv_pkg.sv
+../../../rtl/gv_cache_pkg.sv
+../../../rtl/gv_ram_1r1w.sv
+../../../rtl/gv_ram_1rw.sv
+../../../rtl/gv_fifo.sv
+../../../rtl/gv_allowance.sv
+../../../rtl/gv_alpha_decay.sv
+../../../rtl/gv_catchup.sv
+../../../rtl/gv_rp_cut.sv
+../../../rtl/gv_pacer.sv
+../../../rtl/gv_ctx_wb.sv
+../../../rtl/gv_order_queue.sv
+../../../rtl/gv_ctx_miss.sv
+../../../rtl/gv_ctx_tags.sv
+../../../rtl/gv_ctx_arrays.sv
+../../../rtl/gv_bank_sched.sv
+../../../rtl/gv_park_arb.sv
+../../../rtl/gv_ctx_hazard.sv
+../../../rtl/gv_lane_f.sv
+../../../rtl/gv_cut_path.sv
+../../../rtl/gv_lane_t.sv
+../../../rtl/gv_lane_t_light.sv
+../../../rtl/gv_ctx_cache.sv

@@ -1,0 +1,711 @@
+"""Context cache unit tests: resident and missing contexts, both lanes, commands.
+
+The testbench plays the intake, gv_cmd, the wheel and the transmit engine, keeps
+the backing store in a cocotbext-axi RAM, and checks every QP's outputs and
+final context against cache_model.
+"""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.axi import AxiBus, AxiRam
+
+from cache_model import (CMD_OK, CMD_RSP, CNT, CTX, FEV, FEV_CE, FEV_CNP, FEV_CREATE,
+                         FEV_DESTROY, FEV_MODIFY, FEV_READ, NODE, RANK, Config, Event, Model,
+                         stamp_before)
+
+SLOT_BYTES = 32
+
+# Build figures, set from the DUT's port widths in setup()
+BUILD = {"qpn_bits": 14, "set_bits": 8, "node_bits": 10}
+
+
+def use_build(dut):
+    large = len(dut.i_cpl_tag) == 12
+    BUILD.update(qpn_bits=18 if large else 14, set_bits=10 if large else 8,
+                 node_bits=len(dut.i_cpl_tag))
+
+
+def qpn_in_set(set_index, upper):
+    """QPN whose fold lands in the given set (set = low ^ upper)."""
+    return (upper << BUILD["set_bits"]) | (set_index ^ upper)
+
+
+def field(signal, index, width):
+    return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
+
+
+class CacheTb:
+    def __init__(self, dut, cfg, seed=1):
+        self.dut = dut
+        self.cfg = cfg
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.events = []
+        self.rx_queue = []
+        self.rx_head = None
+        self.rx_skid = None
+        self.cmd_queue = []
+        self.cmd_head = None
+        self.cpl_queue = []
+        self.db_queue = []
+        self.sweep_queue = []
+        self.cnp_out = {}
+        self.lane_t_out = {}
+        self.responses = []
+        self.counts = {name: 0 for name, _ in CNT.fields}
+        self.free_tags = list(range(1 << BUILD["node_bits"]))
+        self.node_of_tag = {}
+        self.grantable = []
+        self.granted = set()
+        self.cnp_full = 0
+        self.alloc_ok = 1
+        self.ins_ready_prob = 1.0
+        self.dbr_ready_prob = 1.0
+        self.hold_seen = 0
+        self.max_rx_wait = 0
+        trace = os.environ.get("CACHE_TRACE")
+        self.trace_qpn = int(trace, 0) if trace else None
+
+    # Set-up
+    async def start(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "axi"), dut.i_clk, dut.i_rst_n,
+                          reset_active_level=False, size=(1 << BUILD["qpn_bits"]) * SLOT_BYTES)
+        for interface in (self.ram.write_if, self.ram.read_if):
+            interface.log.setLevel("WARNING")
+        packed, width = self.cfg.packed()
+        assert width == len(dut.i_cfg), f"cfg width {width} != {len(dut.i_cfg)}"
+        dut.i_cfg.value = packed
+        for name in ("i_rx_ev_valid", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
+                     "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
+                     "i_rx_ev", "i_cmd_ev", "i_cpl_qpn", "i_cpl_tag", "i_cpl_incarnation",
+                     "i_cpl_tc", "i_cpl_bytes", "i_cpl_more", "i_db_qpn", "i_sweep_qpn",
+                     "i_alloc_tag"):
+            getattr(dut, name).value = 0
+        dut.i_alloc_ok.value = 1
+        dut.i_ins_ready.value = 3
+        dut.i_dbr_ready.value = 1
+        self.drive_time()
+        dut.i_rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            self.drive_time()
+        dut.i_rst_n.value = 1
+        cocotb.start_soon(self.run())
+        while True:
+            await RisingEdge(dut.i_clk)
+            if not int(dut.o_init_busy.value):
+                break
+
+    def stamp(self, cycle=None):
+        cycle = self.cycle if cycle is None else cycle
+        shift = self.cfg.tb_shift
+        tick = (cycle >> shift) & 0xFFFF
+        frac = ((cycle & ((1 << shift) - 1)) << (16 - shift)) & 0xFFFF
+        return (tick << 16) | frac
+
+    def key(self, rank, cycle=None):
+        cycle = self.cycle if cycle is None else cycle
+        return (cycle, RANK[rank])
+
+    def drive_time(self):
+        self.dut.i_stamp.value = self.stamp()
+        self.dut.i_seq.value = self.cycle & 0xFFF
+
+    # Per-cycle driver and monitor
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            self.drive_time()
+            self.drive()
+            await ReadOnly()
+            self.sample()
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        # The intake: a head and a skid entry, each stamped when it was taken
+        if self.rx_head is None and self.rx_skid is not None:
+            self.rx_head, self.rx_skid = self.rx_skid, None
+        if self.rx_skid is None and self.rx_queue and not self.hold_seen:
+            kind, qpn = self.rx_queue.pop(0)
+            if self.rx_head is None:
+                self.rx_head = (kind, qpn, self.cycle)
+            else:
+                self.rx_skid = (kind, qpn, self.cycle)
+        for entry, data, valid in ((self.rx_head, dut.i_rx_ev, dut.i_rx_ev_valid),
+                                   (self.rx_skid, dut.i_rx_skid, dut.i_rx_skid_valid)):
+            if entry is not None:
+                kind, qpn, cycle = entry
+                data.value = FEV.pack({"kind": kind, "qpn": qpn, "stamp": self.stamp(cycle),
+                                       "seq": cycle & 0xFFF})
+            valid.value = int(entry is not None)
+
+        # Commands are stamped in the cycle they are taken
+        if self.cmd_head is None and self.cmd_queue:
+            self.cmd_head = self.cmd_queue.pop(0)
+        if self.cmd_head is not None:
+            op, qpn, args = self.cmd_head
+            dut.i_cmd_ev.value = FEV.pack({"kind": op, "qpn": qpn, "stamp": self.stamp(),
+                                           "seq": self.cycle & 0xFFF, **args})
+        dut.i_cmd_ev_valid.value = int(self.cmd_head is not None)
+
+        if self.cpl_queue:
+            qpn, tag, inc, tc, nbytes, more = self.cpl_queue[0]
+            dut.i_cpl_qpn.value = qpn
+            dut.i_cpl_tag.value = tag
+            dut.i_cpl_incarnation.value = inc
+            dut.i_cpl_tc.value = tc
+            dut.i_cpl_bytes.value = nbytes
+            dut.i_cpl_more.value = more
+        dut.i_cpl_valid.value = int(bool(self.cpl_queue))
+        if self.db_queue:
+            dut.i_db_qpn.value = self.db_queue[0]
+        dut.i_db_valid.value = int(bool(self.db_queue))
+        if self.sweep_queue:
+            dut.i_sweep_qpn.value = self.sweep_queue[0]
+        dut.i_sweep_valid.value = int(bool(self.sweep_queue))
+
+        dut.i_cnp_full.value = self.cnp_full
+        dut.i_alloc_ok.value = int(self.alloc_ok and bool(self.free_tags))
+        dut.i_alloc_tag.value = self.free_tags[0] if self.free_tags else 0
+        ins_ready = 0
+        for port in range(2):
+            if rng.random() < self.ins_ready_prob:
+                ins_ready |= 1 << port
+        dut.i_ins_ready.value = ins_ready
+        dut.i_dbr_ready.value = int(rng.random() < self.dbr_ready_prob)
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        self.hold_seen = int(dut.o_rx_hold.value)
+        if int(dut.i_rx_ev_valid.value) and int(dut.o_rx_ev_ready.value):
+            kind, qpn, first = self.rx_head
+            self.max_rx_wait = max(self.max_rx_wait, cycle - first)
+            name = "ce" if kind == FEV_CE else "cnp"
+            self.events.append(Event((first, RANK["rx"]), name, qpn, self.stamp(first),
+                                     {"full": 0}))
+            self.rx_head = None
+        if int(dut.i_cmd_ev_valid.value) and int(dut.o_cmd_ev_ready.value):
+            op, qpn, args = self.cmd_head
+            self.events.append(Event(self.key("cmd"), "cmd", qpn, self.stamp(),
+                                     {"op": op, **args}))
+            self.cmd_head = None
+        if int(dut.i_cpl_valid.value) and int(dut.o_cpl_ready.value):
+            qpn, tag, inc, tc, nbytes, more = self.cpl_queue.pop(0)
+            self.events.append(Event(self.key("cpl"), "cpl", qpn, self.stamp(),
+                                     {"tag": tag, "incarnation": inc, "bytes": nbytes,
+                                      "more": more}))
+        if int(dut.i_db_valid.value) and int(dut.o_db_ready.value):
+            qpn = self.db_queue.pop(0)
+            self.events.append(Event(self.key("db"), "db", qpn, self.stamp(),
+                                     {"no_node": int(not self.alloc_ok)}))
+        if int(dut.i_sweep_valid.value) and int(dut.o_sweep_ready.value):
+            qpn = self.sweep_queue.pop(0)
+            self.events.append(Event(self.key("sweep"), "sweep", qpn, self.stamp()))
+
+        # Outputs
+        if int(dut.o_cnp_push.value):
+            self.cnp_out.setdefault(int(dut.o_cnp_qpn.value), []).append(cycle)
+        if int(dut.o_alloc_valid.value) and int(dut.i_alloc_ok.value):
+            self.free_tags.pop(0)
+        for port in range(2):
+            if (int(dut.o_ins_valid.value) >> port) & 1 and (int(dut.i_ins_ready.value) >> port) & 1:
+                node = NODE.unpack(field(dut.o_ins_node, port, NODE.width))
+                tag = field(dut.o_ins_tag, port, BUILD["node_bits"])
+                self.node_of_tag[tag] = node
+                self.grantable.append(tag)
+                entry = ("insert", tag, node) if port == 0 else ("insert_db", tag, node)
+                self.lane_t_out.setdefault(node["qpn"], []).append(entry)
+        if int(dut.o_free_valid.value):
+            tag = int(dut.o_free_tag.value)
+            node = self.node_of_tag.pop(tag)
+            self.granted.discard(tag)
+            self.free_tags.append(tag)
+            self.lane_t_out.setdefault(node["qpn"], []).append(("free", tag))
+        if int(dut.o_tomb_clr_valid.value):
+            self.lane_t_out.setdefault(int(dut.o_tomb_clr_qpn.value), []).append(
+                ("tomb_clr", int(dut.o_tomb_clr_inc.value)))
+        if int(dut.o_tomb_ins_valid.value):
+            self.lane_t_out.setdefault(int(dut.o_tomb_ins_qpn.value), []).append(
+                ("tomb_ins", int(dut.o_tomb_ins_inc.value)))
+        if int(dut.o_dbr_valid.value) and int(dut.i_dbr_ready.value):
+            self.lane_t_out.setdefault(int(dut.o_dbr_qpn.value), []).append(("return",))
+        if int(dut.o_cmd_rsp_valid.value):
+            rsp = CMD_RSP.unpack(int(dut.o_cmd_rsp.value))
+            self.responses.append((rsp["err"], CTX.unpack(rsp["ctx"])))
+        for port in ("o_cnt_f", "o_cnt_t", "o_cnt_l"):
+            value = CNT.unpack(int(getattr(dut, port).value))
+            for name, bit in value.items():
+                self.counts[name] += bit
+        assert not int(dut.o_fatal.value), "fatal error in the miss unit"
+        if self.trace_qpn is not None:
+            self.trace_internal(cycle)
+
+    # Transmit engine: grant inserted nodes and answer with completions
+    def grant_some(self, more_prob=0.5, prob=0.3):
+        if self.grantable and self.rng.random() < prob:
+            tag = self.grantable.pop(self.rng.randrange(len(self.grantable)))
+            node = self.node_of_tag[tag]
+            nbytes = self.rng.randint(0, node["allowance"])
+            more = int(self.rng.random() < more_prob)
+            self.granted.add(tag)
+            self.cpl_queue.append((node["qpn"], tag, node["incarnation"], node["tc"], nbytes,
+                                   more))
+
+    def stall_memory(self, busy=0.3):
+        """Random pauses on every AXI channel of the backing store."""
+        def pauses():
+            while True:
+                yield self.rng.random() < busy
+        for channel in (self.ram.read_if.ar_channel, self.ram.read_if.r_channel,
+                        self.ram.write_if.aw_channel, self.ram.write_if.w_channel,
+                        self.ram.write_if.b_channel):
+            channel.set_pause_generator(pauses())
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.i_clk)
+
+    async def command(self, op, qpn, **args):
+        before = len(self.responses)
+        self.cmd_queue.append((op, qpn, args))
+        for _ in range(5000):
+            await RisingEdge(self.dut.i_clk)
+            if len(self.responses) > before:
+                return self.responses[before]
+        raise AssertionError(f"command {op} on QPN {qpn:#x} got no response")
+
+    async def drain(self, limit=20000):
+        """Finish every grant with no more work and wait for quiet lanes."""
+        for _ in range(limit):
+            await RisingEdge(self.dut.i_clk)
+            while self.grantable:
+                tag = self.grantable.pop(0)
+                node = self.node_of_tag[tag]
+                self.granted.add(tag)
+                self.cpl_queue.append((node["qpn"], tag, node["incarnation"], node["tc"],
+                                       self.rng.randint(0, node["allowance"]), 0))
+            busy = (self.rx_queue or self.rx_head or self.rx_skid or self.cpl_queue or self.db_queue
+                    or self.sweep_queue or self.cmd_queue or self.cmd_head or self.node_of_tag)
+            if not busy:
+                await self.cycles(60)
+                if not self.grantable and not self.node_of_tag:
+                    return
+        cache = self.dut.u_cache
+        state = {
+            "rx": (len(self.rx_queue), self.rx_head, self.rx_skid), "cpl": self.cpl_queue[:3],
+            "db": self.db_queue[:3], "sweep": self.sweep_queue[:3],
+            "cmd": (self.cmd_queue[:2], self.cmd_head), "nodes": len(self.node_of_tag),
+            "f_compare": int(cache.u_lane_f.compare_valid_r.value),
+            "cmd_block": int(cache.u_lane_f.cmd_block_r.value),
+            "cmd_parked": int(cache.u_lane_f.cmd_parked_r.value),
+            "cut_count": int(cache.u_cut_path.count_r.value),
+            "main_compare": int(cache.u_lane_t.compare_valid_r.value),
+            "main_window": int(cache.u_lane_t.window_valid_r.value),
+            "light_compare": int(cache.u_lane_light.compare_valid_r.value),
+            "light_issue": int(cache.u_lane_light.issue_valid_r.value),
+            "fill_state": int(cache.u_lane_light.fill_state_r.value),
+            "fill_valid": int(cache.fill_valid.value),
+            "park_valid": int(cache.park_valid.value), "park_ready": int(cache.park_ready.value),
+            "rpl_valid": int(cache.rpl_valid.value), "rpl_ready": int(cache.rpl_ready.value),
+            "mem_idle": int(self.dut.o_mem_idle.value),
+        }
+        self.dut._log.error(f"drain timeout: {state}")
+        raise AssertionError("lanes did not drain")
+
+    # Checking
+    def check(self, qpns):
+        model = Model(self.cfg)
+        errors = []
+        cursor = {}
+        for ev in sorted(self.events, key=lambda event: event.key):
+            model.apply(ev)
+            self.compare_lane_t(model, ev.qpn, cursor, errors)
+        for qpn in set(model.cnp) | set(self.cnp_out):
+            expected = len(model.cnp.get(qpn, []))
+            seen = len(self.cnp_out.get(qpn, []))
+            if expected != seen:
+                errors.append(f"QPN {qpn:#x}: {seen} CNP requests, model {expected}")
+        for qpn in set(self.lane_t_out) | set(model.lane_t):
+            if len(self.lane_t_out.get(qpn, [])) != cursor.get(qpn, 0):
+                errors.append(f"QPN {qpn:#x}: {len(self.lane_t_out.get(qpn, []))} lane T "
+                              f"outputs, model {cursor.get(qpn, 0)}")
+        if len(model.responses) != len(self.responses):
+            errors.append(f"{len(self.responses)} responses, model {len(model.responses)}")
+        for (qpn, op, err, ctx), (got_err, got) in zip(model.responses, self.responses):
+            if err != got_err:
+                errors.append(f"QPN {qpn:#x} op {op}: error {got_err}, model {err}")
+                continue
+            want = ctx.as_dict()
+            for name in want:
+                if name == "t_next":
+                    diff = (got[name] - want[name]) & 0xFFFFFFFF
+                    diff = min(diff, 0x100000000 - diff)
+                    if diff > ctx.slop:
+                        errors.append(f"QPN {qpn:#x} op {op}: t_next {got[name]:#x}, "
+                                      f"model {want[name]:#x}")
+                elif got[name] != want[name]:
+                    errors.append(f"QPN {qpn:#x} op {op}: {name} {got[name]:#x}, model "
+                                  f"{want[name]:#x}")
+        for name, value in model.counts.items():
+            if self.counts[name] != value:
+                errors.append(f"counter {name}: {self.counts[name]}, model {value}")
+        lookups = sum(1 for ev in self.events if ev.kind in ("ce", "cnp", "cmd", "cpl", "db",
+                                                              "sweep"))
+        if self.counts["cache_hit"] + self.counts["cache_miss"] != lookups:
+            errors.append(f"hits {self.counts['cache_hit']} + misses "
+                          f"{self.counts['cache_miss']} != {lookups} events")
+        for error in errors[:40]:
+            self.dut._log.error(error)
+        if errors and os.environ.get("CACHE_TRACE"):
+            self.trace(int(os.environ["CACHE_TRACE"], 0))
+        assert not errors, f"{len(errors)} mismatches"
+
+    def compare_lane_t(self, model, qpn, cursor, errors):
+        expected = model.lane_t.get(qpn, [])
+        seen = self.lane_t_out.get(qpn, [])
+        position = cursor.get(qpn, 0)
+        while position < len(expected):
+            want = expected[position]
+            if position >= len(seen):
+                errors.append(f"QPN {qpn:#x}: missing lane T output {want[0]}")
+                position += 1
+                continue
+            got = seen[position]
+            ctx = model.get(qpn)
+            if want[0] != got[0]:
+                errors.append(f"QPN {qpn:#x}: lane T output {got[0]}, model {want[0]}")
+            elif want[0] == "insert":
+                _, tag, tc, inc, allow, t_next, slop = want
+                node = got[2]
+                if (got[1], node["tc"], node["incarnation"], node["allowance"]) != (tag, tc, inc,
+                                                                                   allow):
+                    errors.append(f"QPN {qpn:#x}: insert {got[1]} {node}, model {want}")
+                if not self.near(node["due"], t_next, slop):
+                    errors.append(f"QPN {qpn:#x}: due {node['due']:#x}, model {t_next:#x}")
+                ctx.t_next, ctx.slop = node["due"], 0
+            elif want[0] == "insert_db":
+                _, tc, inc, allow, due, slop = want
+                node = got[2]
+                if (node["tc"], node["incarnation"], node["allowance"]) != (tc, inc, allow):
+                    errors.append(f"QPN {qpn:#x}: doorbell insert {node}, model {want}")
+                if not self.near(node["due"], due, slop):
+                    errors.append(f"QPN {qpn:#x}: doorbell due {node['due']:#x}, model {due:#x}")
+                if stamp_before(due, ctx.t_next) or due == ctx.t_next:
+                    ctx.t_next, ctx.slop = node["due"], 0
+            elif want != got:
+                errors.append(f"QPN {qpn:#x}: lane T output {got}, model {want}")
+            position += 1
+        cursor[qpn] = position
+
+    def trace_internal(self, cycle):
+        cache = self.dut.u_cache
+        if int(cache.evict_valid.value) and int(cache.evict_qpn.value) == self.trace_qpn:
+            ctx = CTX.unpack(int(cache.evict_ctx.value))
+            self.dut._log.info(f"cycle {cycle} evict {ctx}")
+        if int(cache.fill_ready.value) and int(cache.fill_qpn.value) == self.trace_qpn:
+            ctx = CTX.unpack(int(cache.fill_ctx.value))
+            self.dut._log.info(f"cycle {cycle} fill {ctx}")
+
+    def trace(self, qpn):
+        """Print one QP's accepted events and lane T outputs for debugging."""
+        for ev in sorted(self.events, key=lambda event: event.key):
+            if ev.qpn == qpn:
+                self.dut._log.info(f"event {ev.key} {ev.kind} {ev.args}")
+        for entry in self.lane_t_out.get(qpn, []):
+            self.dut._log.info(f"output {entry}")
+        self.dut._log.info(f"cnp pushes at {self.cnp_out.get(qpn, [])}")
+
+    @staticmethod
+    def near(got, want, slop):
+        diff = (got - want) & 0xFFFFFFFF
+        return min(diff, 0x100000000 - diff) <= slop
+
+
+async def setup(dut, cfg=None, seed=1):
+    seed += int(os.environ.get("CACHE_SEED", "0")) * 1000
+    use_build(dut)
+    dut._log.info(f"build: {BUILD}")
+    cfg = cfg or Config()
+    cfg.qp_count = 1 << BUILD["qpn_bits"]
+    tb = CacheTb(dut, cfg, seed)
+    await tb.start()
+    return tb
+
+
+@cocotb.test()
+async def test_create_read(dut):
+    """Create QPs that miss, read them back, destroy one, and check the errors."""
+    tb = await setup(dut)
+    qpns = [3, 0x155, 0x2AA, qpn_in_set(7, 1), qpn_in_set(7, 2)]
+    for qpn in qpns:
+        err, _ = await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+        assert err == CMD_OK
+    await tb.command(FEV_CREATE, qpns[0], tc=1)
+    await tb.cycles(40)
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    await tb.command(FEV_DESTROY, qpns[1])
+    await tb.command(FEV_READ, qpns[1])
+    await tb.command(FEV_MODIFY, qpns[2], set_rate=1, rate=0x8000, set_tc=1, tc=5)
+    await tb.command(FEV_READ, qpns[2])
+    await tb.command(FEV_READ, (1 << BUILD["qpn_bits"]) - 1)
+    tb.check(qpns)
+
+
+@cocotb.test()
+async def test_notification_point(dut):
+    """CE and CNP streams on a few resident QPs, back to back on one QP as well."""
+    tb = await setup(dut, seed=2)
+    qpns = [5, 9, 0x101, 0x1234]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=2)
+    for _ in range(600):
+        qpn = tb.rng.choice(qpns + [0x777])
+        kind = FEV_CNP if tb.rng.random() < 0.3 else FEV_CE
+        tb.rx_queue.append((kind, qpn))
+    tb.rx_queue.extend([(FEV_CE, 5)] * 40 + [(FEV_CNP, 9)] * 40)
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    assert tb.max_rx_wait <= 3, f"receive events waited {tb.max_rx_wait} cycles"
+
+
+@cocotb.test()
+async def test_transmit_loop(dut):
+    """Doorbells, grants and completions in a closed loop with sweeps and CNPs."""
+    tb = await setup(dut, Config(byte_thresh=6000, slack=4), seed=3)
+    qpns = [qpn_in_set(set_index, 3) for set_index in range(6)] + [11, 12]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for step in range(3000):
+        if tb.rng.random() < 0.2:
+            tb.db_queue.append(tb.rng.choice(qpns))
+        if tb.rng.random() < 0.05:
+            tb.rx_queue.append((FEV_CNP, tb.rng.choice(qpns)))
+        if step % 97 == 0:
+            tb.sweep_queue.append(tb.rng.choice(qpns))
+        tb.grant_some()
+        await RisingEdge(dut.i_clk)
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+
+
+@cocotb.test()
+async def test_misses_and_evictions(dut):
+    """Twenty QPs over three sets: every lane misses, fills evict, replays keep order."""
+    tb = await setup(dut, Config(byte_thresh=5000, holdoff=4), seed=4)
+    qpns = [qpn_in_set(set_index, upper) for set_index in (1, 2, 3)
+            for upper in range(1, 8)][:20]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for step in range(4000):
+        roll = tb.rng.random()
+        if roll < 0.25:
+            kind = FEV_CNP if tb.rng.random() < 0.3 else FEV_CE
+            tb.rx_queue.append((kind, tb.rng.choice(qpns)))
+        elif roll < 0.35:
+            tb.db_queue.append(tb.rng.choice(qpns))
+        elif roll < 0.37:
+            tb.sweep_queue.append(tb.rng.choice(qpns))
+        if step % 500 == 250:
+            qpn = tb.rng.choice(qpns)
+            tb.cmd_queue.append((FEV_MODIFY, qpn, {"set_rate": 1, "rate": 0x20000}))
+        tb.grant_some(more_prob=0.4)
+        await RisingEdge(dut.i_clk)
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    assert tb.counts["eviction"] > 0, "no eviction happened"
+
+
+@cocotb.test()
+async def test_destroy_busy(dut):
+    """Destroy a QP with a grant out: tombstone, stray completion, create again."""
+    tb = await setup(dut, seed=5)
+    qpn = 0x42
+    await tb.command(FEV_CREATE, qpn, tc=4)
+    tb.db_queue.append(qpn)
+    await tb.cycles(60)
+    assert tb.grantable, "doorbell did not schedule the QP"
+    tag = tb.grantable.pop(0)
+    node = tb.node_of_tag[tag]
+    await tb.command(FEV_DESTROY, qpn)
+    tb.cpl_queue.append((qpn, tag, node["incarnation"], node["tc"], 100, 1))
+    await tb.cycles(60)
+    await tb.command(FEV_CREATE, qpn, tc=4)
+    tb.db_queue.append(qpn)
+    tb.rx_queue.append((FEV_CE, qpn))
+    await tb.drain()
+    await tb.command(FEV_READ, qpn)
+    tb.check([qpn])
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Full CNP queue, no free nodes and a slow wheel."""
+    tb = await setup(dut, seed=6)
+    qpns = [21, 22, 23]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn)
+    tb.cnp_full = 1
+    tb.alloc_ok = 0
+    for qpn in qpns:
+        tb.rx_queue.append((FEV_CE, qpn))
+        tb.db_queue.append(qpn)
+    await tb.cycles(100)
+    for ev in tb.events:
+        if ev.kind == "ce":
+            ev.args["full"] = 1
+    tb.cnp_full = 0
+    tb.alloc_ok = 1
+    tb.ins_ready_prob = 0.3
+    tb.dbr_ready_prob = 0.3
+    for step in range(1500):
+        if tb.rng.random() < 0.3:
+            tb.db_queue.append(tb.rng.choice(qpns))
+        tb.grant_some(more_prob=0.6, prob=0.5)
+        await RisingEdge(dut.i_clk)
+    tb.ins_ready_prob = 1.0
+    tb.dbr_ready_prob = 1.0
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+
+
+@cocotb.test()
+async def test_resident_throughput(dut):
+    """Resident contexts: receive events every cycle and completions at full rate."""
+    tb = await setup(dut, Config(byte_thresh=20000, holdoff=16), seed=7)
+    cnp_share = float(os.environ.get("CACHE_CNP_SHARE", "0.02"))
+    qpns = list(range(1, 65))
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for qpn in qpns:
+        tb.db_queue.append(qpn)
+    await tb.cycles(200)
+
+    # One idle-line CNP: cycles from lane F acceptance to the RP write
+    cut_path = dut.u_cache.u_cut_path
+    tb.rx_queue.append((FEV_CNP, 64))
+    start = None
+    latency = None
+    for _ in range(100):
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if start is None and tb.events and tb.events[-1].kind == "cnp":
+            start = tb.events[-1].key[0]
+        if start is not None and int(cut_path.o_rp_we.value):
+            latency = tb.cycle - start
+            break
+    assert latency is not None, "cut never written"
+    dut._log.info(f"CNP acceptance to RP write: {latency} cycles")
+
+    window = 2000
+    first = len(tb.events)
+    blocked = 0
+    stalls = {}
+    for _ in range(window):
+        if len(tb.rx_queue) < 2:
+            kind = FEV_CNP if tb.rng.random() < cnp_share else FEV_CE
+            tb.rx_queue.append((kind, tb.rng.choice(qpns)))
+        while len(tb.cpl_queue) < 2 and tb.grantable:
+            tb.grant_some(more_prob=0.98, prob=1.0)
+        if tb.rng.random() < 0.2:
+            tb.db_queue.append(tb.rng.choice(qpns))
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if int(dut.i_rx_ev_valid.value) and not int(dut.o_rx_ev_ready.value):
+            blocked += 1
+        if os.environ.get("CACHE_STALLS"):
+            lane_f = dut.u_cache.u_lane_f
+            lane_t = dut.u_cache.u_lane_t
+            waiting = int(lane_t.window_valid_r.value) != 0
+            for name, value in (("no_cut_room", not int(lane_f.cut_room.value)),
+                                ("main_idle", waiting and not int(lane_t.issue.value)),
+                                ("cut_idle", int(dut.u_cache.u_cut_path.count_r.value) != 0
+                                 and not int(dut.u_cache.u_cut_path.pop.value))):
+                if value:
+                    stalls[name] = stalls.get(name, 0) + 1
+    taken = tb.events[first:]
+    receive = sum(1 for ev in taken if ev.kind in ("ce", "cnp"))
+    completions = sum(1 for ev in taken if ev.kind == "cpl")
+    dut._log.info(f"{window} cycles: {receive} receive events, {completions} completions, "
+                  f"receive blocked {blocked} cycles")
+    if stalls:
+        dut._log.info(f"stall cycles {stalls}")
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    assert blocked == 0, f"receive events back-pressured for {blocked} cycles"
+    assert completions >= 0.9 * window, f"only {completions} completions in {window} cycles"
+
+
+@cocotb.test()
+async def test_set_thrash(dut):
+    """Sixteen QPs in one set and eight in another, slow memory, destroy and create."""
+    tb = await setup(dut, Config(byte_thresh=4000, holdoff=2, np_interval=8), seed=8)
+    tb.stall_memory(0.4)
+    qpns = [qpn_in_set(9, upper) for upper in range(1, 17)]
+    qpns += [qpn_in_set(10, upper) for upper in range(1, 9)]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for step in range(5000):
+        roll = tb.rng.random()
+        if roll < 0.3:
+            kind = FEV_CNP if tb.rng.random() < 0.3 else FEV_CE
+            tb.rx_queue.append((kind, tb.rng.choice(qpns)))
+        elif roll < 0.45:
+            tb.db_queue.append(tb.rng.choice(qpns))
+        elif roll < 0.48:
+            tb.sweep_queue.append(tb.rng.choice(qpns))
+        if step % 400 == 200:
+            qpn = tb.rng.choice(qpns)
+            tb.cmd_queue.append((FEV_DESTROY, qpn, {}))
+            tb.cmd_queue.append((FEV_CREATE, qpn, {"tc": 3}))
+        if step % 700 == 100:
+            tb.cmd_queue.append((FEV_READ, tb.rng.choice(qpns), {}))
+        tb.grant_some(more_prob=0.5)
+        await RisingEdge(dut.i_clk)
+    await tb.drain(limit=40000)
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    assert tb.counts["eviction"] > 50, "too few evictions"
+
+
+@cocotb.test()
+async def test_back_to_back_cuts(dut):
+    """HOLDOFF 0: every CNP of one QP cuts, back to back and between its completions."""
+    tb = await setup(dut, Config(holdoff=0, byte_thresh=3000, rate_min=0x10), seed=9)
+    qpn = 0x33
+    await tb.command(FEV_CREATE, qpn, tc=1)
+    tb.db_queue.append(qpn)
+    await tb.cycles(40)
+    tb.rx_queue.extend([(FEV_CNP, qpn)] * 24)
+    for step in range(600):
+        if step % 50 == 0:
+            tb.rx_queue.extend([(FEV_CNP, qpn)] * 4)
+        tb.grant_some(more_prob=0.9, prob=0.5)
+        await RisingEdge(dut.i_clk)
+    await tb.drain()
+    await tb.command(FEV_READ, qpn)
+    tb.check([qpn])
+    assert tb.counts["cnp_handled"] >= 70, f"only {tb.counts['cnp_handled']} cuts"

@@ -1,0 +1,140 @@
+// Context cache internal types: lines, order keys and the views the lanes share
+package gv_cache_pkg;
+  import gv_pkg::*;
+
+  // Largest set index over both builds; the small build leaves the top bits zero
+  localparam int SET_MAX_W = 10;
+  localparam int WAY_W = 2;
+
+  typedef struct packed {
+    logic [WAY_W-1:0]     way;
+    logic [SET_MAX_W-1:0] set;
+  } line_t;
+
+  // Same-cycle rank of the ports: receive < completion < doorbell < sweep < command
+  localparam int RANK_W = 3;
+  localparam logic [RANK_W-1:0] RANK_RX = 3'd0;
+  localparam logic [RANK_W-1:0] RANK_CPL = 3'd1;
+  localparam logic [RANK_W-1:0] RANK_DB = 3'd2;
+  localparam logic [RANK_W-1:0] RANK_SWEEP = 3'd3;
+  localparam logic [RANK_W-1:0] RANK_CMD = 3'd4;
+
+  typedef struct packed {
+    seq_t              seq;
+    logic [RANK_W-1:0] rank;
+  } key_t;
+
+  // Acceptance order of two events, modulo the sequence wrap
+  function automatic logic key_older(key_t first, key_t second);
+    seq_t distance;
+    distance = second.seq - first.seq;
+    if (distance == '0) return first.rank < second.rank;
+    return !distance[SEQ_W-1];
+  endfunction
+
+  function automatic key_t fev_key(fev_kind_e kind, seq_t seq);
+    key_t key;
+    key.seq  = seq;
+    key.rank = ((kind == FEV_CE) || (kind == FEV_CNP)) ? RANK_RX : RANK_CMD;
+    return key;
+  endfunction
+
+  function automatic key_t tev_key(tev_kind_e kind, seq_t seq);
+    key_t key;
+    key.seq = seq;
+    case (kind)
+      TEV_CPL: key.rank = RANK_CPL;
+      TEV_DB:  key.rank = RANK_DB;
+      default: key.rank = RANK_SWEEP;
+    endcase
+    return key;
+  endfunction
+
+  // NP array word: the lane F copy of the QP validity beside the NP line
+  typedef struct packed {
+    logic     qp_valid;
+    np_line_t line;
+  } np_entry_t;
+
+  localparam int NP_ENTRY_W = $bits(np_entry_t);
+
+  // Parked event record, wide enough for either lane's event
+  localparam int PARK_W = ($bits(tev_t) > $bits(fev_t)) ? $bits(tev_t) : $bits(fev_t);
+
+  typedef struct packed {
+    logic              lane;
+    logic              resident;
+    logic              sweep;
+    qpn_t              qpn;
+    key_t              key;
+    logic [PARK_W-1:0] ev;
+  } park_t;
+
+  // Event not yet issued, for cross-slot order checks
+  typedef struct packed {
+    logic valid;
+    qpn_t qpn;
+    key_t key;
+  } order_view_t;
+
+  // Operation past its lookup that still holds its line
+  typedef struct packed {
+    logic  valid;
+    line_t line;
+    logic  rp_pending;
+    logic  tx_pending;
+  } line_view_t;
+
+  // Queued cut or command, older than some lane T events and younger than others
+  typedef struct packed {
+    logic  valid;
+    line_t line;
+    key_t  key;
+  } cut_view_t;
+
+  // NP array write or side entry, as seen by readers that forward
+  typedef struct packed {
+    logic      valid;
+    line_t     line;
+    np_entry_t entry;
+  } np_write_t;
+
+  // Newest NP value for a line read a cycle ago: pending side entries are
+  // younger than anything in the array, the write of the read cycle comes next
+  function automatic np_entry_t np_forward(np_entry_t raw, line_t line, np_write_t last_write,
+                                           np_write_t fill_entry, np_write_t sweep_entry);
+    np_entry_t result;
+    result = raw;
+    if (last_write.valid && (last_write.line == line)) result = last_write.entry;
+    if (fill_entry.valid && (fill_entry.line == line)) result = fill_entry.entry;
+    if (sweep_entry.valid && (sweep_entry.line == line)) result = sweep_entry.entry;
+    return result;
+  endfunction
+
+  // Bank port requests of one issuing slot; writes come a fixed number of
+  // cycles after the issue
+  localparam int OFFSET_W = 5;
+
+  typedef struct packed {
+    logic                valid;
+    logic [WAY_W-1:0]    bank;
+    logic                rp_read;
+    logic                tx_read;
+    logic                np2_read;
+    logic                rp_write;
+    logic [OFFSET_W-1:0] rp_offset;
+    logic                tx_write;
+    logic [OFFSET_W-1:0] tx_offset;
+  } bank_req_t;
+
+  function automatic line_view_t line_view(logic valid, line_t line, logic rp_pending,
+                                           logic tx_pending);
+    line_view_t view;
+    view.valid = valid;
+    view.line = line;
+    view.rp_pending = rp_pending;
+    view.tx_pending = tx_pending;
+    return view;
+  endfunction
+
+endpackage

@@ -1,0 +1,217 @@
+// Cross-slot order and hazard checks of the context cache. An operation may
+// issue when no older event of its QP is still ahead of issue in another
+// slot and no older write to its line is pending; the victim of a fill must
+// not be held by any operation or parked event.
+module gv_ctx_hazard
+  import gv_pkg::*;
+  import gv_cache_pkg::*;
+#(
+    parameter int CUT_DEPTH = 8,
+    parameter int CUT_STAGES = 9,
+    parameter int MAIN_STAGES = 17,
+    parameter int LIGHT_STAGES = 2,
+    parameter int MAIN_WINDOW = 4,
+    parameter int CUT_LOOKAHEAD = 4
+) (
+    // Lane F front and cut path
+    input order_view_t [              2:0] i_f_issue_views,
+    input order_view_t [              2:0] i_f_ce_views,
+    input line_view_t  [              1:0] i_f_line_views,
+    input order_view_t                     i_rx_head,
+    input order_view_t                     i_rx_skid,
+    input order_view_t [CUT_LOOKAHEAD-1:0] i_cut_heads,
+    input line_t       [CUT_LOOKAHEAD-1:0] i_cut_head_lines,
+    input logic        [CUT_LOOKAHEAD-1:0] i_cut_head_cmd,
+    input cut_view_t   [    CUT_DEPTH-1:0] i_cut_views,
+    input line_view_t  [    CUT_DEPTH-1:0] i_cut_queue_lines,
+    input line_view_t  [   CUT_STAGES-1:0] i_cut_pipe_lines,
+
+    // Lane T main slot: compare stage and a two-entry issue window
+    input order_view_t [MAIN_WINDOW:0] i_main_views,
+    input line_t [MAIN_WINDOW-1:0] i_main_window_lines,
+    input logic [MAIN_WINDOW-1:0] i_main_window_sweep,
+    input line_view_t [MAIN_STAGES:0] i_main_lines,
+
+    // Lane T light slot
+    input order_view_t [           1:0] i_light_issue_views,
+    input line_t                        i_light_line,
+    input line_view_t  [LIGHT_STAGES:0] i_light_lines,
+
+    // Victim candidate
+    input  logic  i_victim_valid,
+    input  qpn_t  i_victim_qpn,
+    input  line_t i_victim_line,
+    input  logic  i_victim_parked,
+    output logic  o_victim_busy,
+    output logic  o_victim_held,
+
+    // Compare stages: a replay there holds its line, the others wait for the install
+    input  logic [2:0] i_compare_busy,
+    input  qpn_t [2:0] i_compare_qpn,
+    output logic [2:0] o_victim_wait,
+
+    output logic [CUT_LOOKAHEAD-1:0] o_cut_ok,
+    output logic [  MAIN_WINDOW-1:0] o_main_ok,
+    output logic                     o_light_ok
+);
+
+  function automatic logic older_same_qp(order_view_t other, order_view_t self);
+    return self.valid && other.valid && (other.qpn == self.qpn) && key_older(other.key, self.key);
+  endfunction
+
+  // Write pending on a line; the TX part only counts when the reader needs TX
+  function automatic logic pending_on(line_view_t view, line_t line, logic with_tx);
+    return view.valid && (view.line == line) && (view.rp_pending || (with_tx && view.tx_pending));
+  endfunction
+
+  // Cut path: older lane T events of the QP first, then wait for the line
+  always_comb begin
+    for (int slot = 0; slot < CUT_LOOKAHEAD; slot++) begin
+      order_view_t head;
+      line_t line;
+      logic cmd;
+      head = i_cut_heads[slot];
+      line = i_cut_head_lines[slot];
+      cmd = i_cut_head_cmd[slot];
+      o_cut_ok[slot] = head.valid;
+      for (int view = 0; view <= MAIN_WINDOW; view++) begin
+        if (older_same_qp(i_main_views[view], head)) o_cut_ok[slot] = 1'b0;
+      end
+      for (int view = 0; view < 2; view++) begin
+        if (older_same_qp(i_light_issue_views[view], head)) o_cut_ok[slot] = 1'b0;
+      end
+      for (int stage = 0; stage < CUT_STAGES; stage++) begin
+        if (pending_on(i_cut_pipe_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
+      end
+      for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
+        if (pending_on(i_main_lines[stage], line, cmd)) o_cut_ok[slot] = 1'b0;
+      end
+      for (int stage = 1; stage <= LIGHT_STAGES; stage++) begin
+        if (cmd && pending_on(i_light_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
+      end
+    end
+  end
+
+  // Lane T issue: shared part for both slots
+  function automatic logic lane_t_clear(
+      order_view_t self, line_t line, order_view_t [2:0] f_views, order_view_t rx_head,
+      order_view_t rx_skid, cut_view_t [CUT_DEPTH-1:0] cuts, line_view_t [CUT_STAGES-1:0] cut_pipe,
+      line_view_t [MAIN_STAGES:0] main_lines, line_view_t [LIGHT_STAGES:0] light_lines);
+    logic clear;
+    clear = self.valid;
+    for (int view = 0; view < 3; view++) begin
+      if (older_same_qp(f_views[view], self)) clear = 1'b0;
+    end
+    if (older_same_qp(rx_head, self)) clear = 1'b0;
+    if (older_same_qp(rx_skid, self)) clear = 1'b0;
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      if (cuts[slot].valid && (cuts[slot].line == line) && key_older(
+              cuts[slot].key, self.key
+          )) begin
+        clear = 1'b0;
+      end
+    end
+    for (int stage = 0; stage < CUT_STAGES; stage++) begin
+      if (pending_on(cut_pipe[stage], line, 1'b1)) clear = 1'b0;
+    end
+    for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
+      if (pending_on(main_lines[stage], line, 1'b1)) clear = 1'b0;
+    end
+    for (int stage = 1; stage <= LIGHT_STAGES; stage++) begin
+      if (pending_on(light_lines[stage], line, 1'b1)) clear = 1'b0;
+    end
+    return clear;
+  endfunction
+
+  always_comb begin
+    for (int entry = 0; entry < MAIN_WINDOW; entry++) begin
+      o_main_ok[entry] = lane_t_clear(
+        i_main_views[entry+1],
+        i_main_window_lines[entry],
+        i_f_issue_views,
+        i_rx_head,
+        i_rx_skid,
+        i_cut_views,
+        i_cut_pipe_lines,
+        i_main_lines,
+        i_light_lines
+      );
+
+      // A sweep's NP update must not reach an older CE of its QP
+      for (int view = 0; view < 3; view++) begin
+        if (i_main_window_sweep[entry] && older_same_qp(i_f_ce_views[view], i_main_views[entry+1]))
+          o_main_ok[entry] = 1'b0;
+      end
+      for (int view = 0; view < 2; view++) begin
+        if (older_same_qp(i_light_issue_views[view], i_main_views[entry+1])) begin
+          o_main_ok[entry] = 1'b0;
+        end
+      end
+    end
+    o_light_ok = lane_t_clear(
+      i_light_issue_views[1],
+      i_light_line,
+      i_f_issue_views,
+      i_rx_head,
+      i_rx_skid,
+      i_cut_views,
+      i_cut_pipe_lines,
+      i_main_lines,
+      i_light_lines
+    );
+    for (int view = 0; view <= MAIN_WINDOW; view++) begin
+      if (older_same_qp(i_main_views[view], i_light_issue_views[1])) o_light_ok = 1'b0;
+    end
+  end
+
+  // Victim in use
+  // Victim held by an operation past its lookup; a compare-stage event or a
+  // parked one also refuses the victim before its read
+  always_comb begin
+    o_victim_busy = o_victim_held || i_victim_parked;
+    for (int port = 0; port < 3; port++) begin
+      if (i_compare_busy[port] && (i_compare_qpn[port] == i_victim_qpn)) o_victim_busy = 1'b1;
+    end
+  end
+
+  always_comb begin
+    o_victim_held = 1'b0;
+    for (int view = 0; view < 2; view++) begin
+      if (i_f_line_views[view].valid && (i_f_line_views[view].line == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      if (i_cut_queue_lines[slot].valid && (i_cut_queue_lines[slot].line == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+    for (int stage = 0; stage < CUT_STAGES; stage++) begin
+      if (i_cut_pipe_lines[stage].valid && (i_cut_pipe_lines[stage].line == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < MAIN_WINDOW; entry++) begin
+      if (i_main_views[entry+1].valid && (i_main_window_lines[entry] == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+    for (int stage = 0; stage <= MAIN_STAGES; stage++) begin
+      if (i_main_lines[stage].valid && (i_main_lines[stage].line == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+    for (int stage = 0; stage <= LIGHT_STAGES; stage++) begin
+      if (i_light_lines[stage].valid && (i_light_lines[stage].line == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < 3; port++) begin
+      o_victim_wait[port] = i_victim_valid && (i_compare_qpn[port] == i_victim_qpn);
+    end
+  end
+
+endmodule

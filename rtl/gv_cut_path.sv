@@ -1,0 +1,441 @@
+// Lane F RP path. Handled CNPs and commands wait in a short queue and issue
+// in order into gv_rp_cut once every older lane T event of their QP has
+// issued and no older write to their line is pending. A cut writes its result
+// back to the RP bank; a command runs a catch-up, applies itself to the whole
+// context, writes it back and answers gv_cmd in the same cycle.
+module gv_cut_path
+  import gv_pkg::*;
+  import gv_cache_pkg::*;
+#(
+    parameter int CUT_DEPTH = 8,
+    parameter int LOOKAHEAD = 4,
+    localparam int PICK_W = $clog2(LOOKAHEAD),
+    localparam int FREE_W = $clog2(CUT_DEPTH + 1),
+    localparam int CUT_TAG_W = 1 + $bits(line_t),
+    localparam int WRITE_OFFSET = 1 + CUT_PATH_LAT
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // From lane F
+    input  logic                   i_push,
+    input  fev_t                   i_push_ev,
+    input  line_t                  i_push_line,
+    input  np_entry_t              i_push_np,
+    input  np_write_t              i_np_sweep,
+    output logic      [FREE_W-1:0] o_free,
+
+    // Issue
+    output order_view_t [LOOKAHEAD-1:0] o_head_views,
+    output line_t       [LOOKAHEAD-1:0] o_head_lines,
+    output logic        [LOOKAHEAD-1:0] o_head_cmd,
+    input  logic        [LOOKAHEAD-1:0] i_order_ok,
+    output bank_req_t                   o_bank_req,
+    input  logic                        i_grant,
+
+    // RP and TX banks
+    output logic    o_rp_re,
+    output line_t   o_rp_rline,
+    input  rp_ctx_t i_rp_rdata,
+    output logic    o_tx_re,
+    output line_t   o_tx_rline,
+    input  tx_ctx_t i_tx_rdata,
+    output logic    o_rp_we,
+    output line_t   o_rp_wline,
+    output rp_ctx_t o_rp_wdata,
+    output logic    o_tx_we,
+    output line_t   o_tx_wline,
+    output tx_ctx_t o_tx_wdata,
+    output np_write_t o_np_write,
+
+    // gv_rp_cut
+    output logic                    o_cut_valid,
+    output rp_op_e                  o_cut_op,
+    output rp_ctx_t                 o_cut_rp,
+    output tick_t                   o_cut_now,
+    output logic    [CUT_TAG_W-1:0] o_cut_tag,
+    input  logic                    i_cut_valid,
+    input  rp_ctx_t                 i_cut_rp,
+    input  logic    [CUT_TAG_W-1:0] i_cut_tag,
+    input  logic                    i_cut_busy,
+
+    // Tombstones
+    output logic o_tomb_ins_valid,
+    output qpn_t o_tomb_ins_qpn,
+    output logic o_tomb_ins_inc,
+    input  logic i_tomb_full,
+
+    // Command answer
+    output logic     o_cmd_rsp_valid,
+    output cmd_rsp_t o_cmd_rsp,
+
+    // Views
+    output cut_view_t  [   CUT_DEPTH-1:0] o_cut_views,
+    output line_view_t [   CUT_DEPTH-1:0] o_queue_line_views,
+    output line_view_t [WRITE_OFFSET-1:0] o_pipe_line_views
+);
+
+  typedef struct packed {
+    logic  valid;
+    fev_t  ev;
+    line_t line;
+  } entry_t;
+
+  typedef struct packed {
+    logic  cmd;
+    line_t line;
+    tick_t now;
+  } pipe_t;
+
+  function automatic logic is_command(fev_kind_e kind);
+    return (kind != FEV_CE) && (kind != FEV_CNP);
+  endfunction
+
+  // Queue in acceptance order, oldest at index 0. The first LOOKAHEAD entries
+  // may issue out of order, but never ahead of an older entry of their QP.
+  entry_t [CUT_DEPTH-1:0] queue_r;
+  entry_t [CUT_DEPTH-1:0] queue_nxt;
+  logic [FREE_W-1:0] count_r;
+  logic pop;
+  logic [PICK_W-1:0] pick;
+  logic [LOOKAHEAD-1:0] ready;
+  entry_t head;
+  logic head_cmd;
+
+  always_comb begin
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      ready[slot] = queue_r[slot].valid && i_order_ok[slot] && !i_cut_busy;
+      for (int older = 0; older < slot; older++) begin
+        if (queue_r[older].valid && (queue_r[older].ev.qpn == queue_r[slot].ev.qpn)) begin
+          ready[slot] = 1'b0;
+        end
+      end
+    end
+    pick = '0;
+    for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin
+      if (ready[slot]) pick = PICK_W'(slot);
+    end
+  end
+
+  assign head = queue_r[pick];
+  assign head_cmd = is_command(head.ev.kind);
+
+  always_comb begin
+    queue_nxt = queue_r;
+    if (pop) begin
+      for (int slot = 0; slot < CUT_DEPTH - 1; slot++) begin
+        if (slot >= int'(pick)) queue_nxt[slot] = queue_r[slot+1];
+      end
+      queue_nxt[CUT_DEPTH-1] = '0;
+    end
+    if (i_push) begin
+      queue_nxt[count_r-FREE_W'(pop)].valid = 1'b1;
+      queue_nxt[count_r-FREE_W'(pop)].ev = i_push_ev;
+      queue_nxt[count_r-FREE_W'(pop)].line = i_push_line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_r <= '0;
+      count_r <= '0;
+    end else begin
+      queue_r <= queue_nxt;
+      count_r <= count_r + FREE_W'(i_push) - FREE_W'(pop);
+    end
+  end
+
+  assign o_free = FREE_W'(CUT_DEPTH) - count_r;
+
+  // Issue
+  always_comb begin
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      o_head_views[slot].valid = queue_r[slot].valid;
+      o_head_views[slot].qpn = queue_r[slot].ev.qpn;
+      o_head_views[slot].key = fev_key(queue_r[slot].ev.kind, queue_r[slot].ev.seq);
+      o_head_lines[slot] = queue_r[slot].line;
+      o_head_cmd[slot] = is_command(queue_r[slot].ev.kind);
+    end
+
+    o_bank_req = '0;
+    o_bank_req.valid = ready[pick];
+    o_bank_req.bank = head.line.way;
+    o_bank_req.rp_read = 1'b1;
+    o_bank_req.tx_read = head_cmd;
+    o_bank_req.rp_write = 1'b1;
+    o_bank_req.rp_offset = OFFSET_W'(WRITE_OFFSET);
+    o_bank_req.tx_write = head_cmd;
+    o_bank_req.tx_offset = OFFSET_W'(WRITE_OFFSET);
+  end
+
+  assign pop = o_bank_req.valid && i_grant;
+  assign o_rp_re = pop;
+  assign o_rp_rline = head.line;
+  assign o_tx_re = pop && head_cmd;
+  assign o_tx_rline = head.line;
+
+  // Delay line beside gv_rp_cut, stage 1 is the cycle after the issue
+  logic  [WRITE_OFFSET:1] pipe_valid_r;
+  pipe_t [WRITE_OFFSET:1] pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[WRITE_OFFSET-1:1], pop};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_r[1].cmd  <= head_cmd;
+    pipe_r[1].line <= head.line;
+    pipe_r[1].now  <= head.ev.stamp.tick;
+    for (int stage = 2; stage <= WRITE_OFFSET; stage++) pipe_r[stage] <= pipe_r[stage-1];
+  end
+
+  assign o_cut_valid = pipe_valid_r[1];
+  assign o_cut_op = pipe_r[1].cmd ? RP_OP_CATCHUP : RP_OP_CUT;
+  assign o_cut_rp = i_rp_rdata;
+  assign o_cut_now = pipe_r[1].now;
+  assign o_cut_tag = {pipe_r[1].cmd, pipe_r[1].line};
+
+  // Command in flight (lane F admits one at a time)
+  fev_t cmd_ev_r;
+  np_entry_t cmd_np_r;
+  rp_ctx_t cmd_rp_r;
+  tx_ctx_t cmd_tx_r;
+
+  // An older sweep can age the NP line while the command waits, so the
+  // command follows sweep updates of its line
+  logic cmd_waiting_r;
+  line_t cmd_line_r;
+
+  // Modify rate check. We register it to keep the compare off the write
+  // path, which is safe because a command spends CUT_PATH_LAT cycles in the pipe.
+  logic cmd_rate_bad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_waiting_r <= 1'b0;
+    end else if (i_push && is_command(i_push_ev.kind)) begin
+      cmd_waiting_r <= 1'b1;
+    end else if (pipe_valid_r[WRITE_OFFSET] && pipe_r[WRITE_OFFSET].cmd) begin
+      cmd_waiting_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push && is_command(i_push_ev.kind)) begin
+      cmd_ev_r   <= i_push_ev;
+      cmd_np_r   <= i_push_np;
+      cmd_line_r <= i_push_line;
+    end else if (cmd_waiting_r && i_np_sweep.valid && (i_np_sweep.line == cmd_line_r)) begin
+      cmd_np_r <= i_np_sweep.entry;
+    end
+    cmd_rate_bad_r <= cmd_ev_r.arg.set_rate && ((cmd_ev_r.arg.rate < i_cfg.rate_min) ||
+        (cmd_ev_r.arg.rate > i_cfg.rate_max));
+    if (pipe_valid_r[1] && pipe_r[1].cmd) begin
+      cmd_rp_r <= i_rp_rdata;
+      cmd_tx_r <= i_tx_rdata;
+    end
+  end
+
+  // Results
+  pipe_t done;
+  logic done_valid;
+  logic cut_done;
+  logic cmd_done;
+  logic qp_valid;
+  logic qp_busy;
+  ctx_t stored;
+  ctx_t caught;
+  ctx_t result;
+  np_entry_t np_result;
+  cmd_err_e err;
+  logic write_rp;
+  logic write_tx;
+  logic write_np;
+
+  assign done = pipe_r[WRITE_OFFSET];
+  assign done_valid = pipe_valid_r[WRITE_OFFSET];
+  assign cut_done = done_valid && !done.cmd;
+  assign cmd_done = done_valid && done.cmd;
+  assign qp_valid = (cmd_tx_r.state != QP_INVALID);
+  assign qp_busy = (cmd_tx_r.state == QP_BUSY) || (cmd_tx_r.state == QP_BUSY_DB);
+
+  always_comb begin
+    stored.np = cmd_np_r.line.np;
+    stored.rp = cmd_rp_r;
+    stored.tx = cmd_tx_r;
+    caught = stored;
+    caught.rp = i_cut_rp;
+    result = caught;
+    np_result = cmd_np_r;
+    err = CMD_OK;
+    write_rp = 1'b0;
+    write_tx = 1'b0;
+    write_np = 1'b0;
+    o_tomb_ins_valid = 1'b0;
+
+    case (cmd_ev_r.kind)
+      FEV_CREATE: begin
+        if (qp_valid) begin
+          err = CMD_ERR_EXISTS;
+        end else begin
+          result.np.t_last_cnp = '0;
+          result.np.np_stale = 1'b1;
+          result.rp.rc = i_cfg.rate_init;
+          result.rp.rt = i_cfg.rate_init;
+          result.rp.alpha_cut = i_cfg.alpha_init;
+          result.rp.t_stage = '0;
+          result.rp.b_stage = '0;
+          result.rp.byte_count = '0;
+          result.rp.t_ref = cmd_ev_r.stamp.tick;
+          result.tx.state = QP_IDLE;
+          result.tx.incarnation = !cmd_tx_r.incarnation;
+          result.tx.tc = cmd_ev_r.arg.tc;
+          result.tx.t_next = cmd_ev_r.stamp;
+          np_result.qp_valid = 1'b1;
+          np_result.line.np = result.np;
+          np_result.line.hold.t_cut = cmd_ev_r.stamp.tick;
+          np_result.line.hold.cut_live = 1'b1;
+          write_rp = 1'b1;
+          write_tx = 1'b1;
+          write_np = 1'b1;
+        end
+      end
+      FEV_MODIFY: begin
+        if (!qp_valid) begin
+          err = CMD_ERR_INVAL;
+          result = stored;
+        end else if (cmd_rate_bad_r) begin
+          err = CMD_ERR_ARG;
+          result = stored;
+        end else begin
+          if (cmd_ev_r.arg.set_rate) begin
+            result.rp.rc = cmd_ev_r.arg.rate;
+            result.rp.rt = cmd_ev_r.arg.rate;
+          end
+          if (cmd_ev_r.arg.set_tc) result.tx.tc = cmd_ev_r.arg.tc;
+          write_rp = 1'b1;
+          write_tx = 1'b1;
+        end
+      end
+      FEV_DESTROY: begin
+        result = stored;
+        if (!qp_valid) begin
+          err = CMD_ERR_INVAL;
+        end else if (qp_busy && i_tomb_full) begin
+          err = CMD_ERR_STATE;
+        end else begin
+          o_tomb_ins_valid = cmd_done && qp_busy;
+          result.tx.state = QP_INVALID;
+          np_result.qp_valid = 1'b0;
+          write_tx = 1'b1;
+          write_np = 1'b1;
+        end
+      end
+      default: begin
+        if (!qp_valid) begin
+          err = CMD_ERR_INVAL;
+          result = stored;
+        end
+      end
+    endcase
+  end
+
+  // Write-back
+  assign o_rp_we = cut_done || (cmd_done && write_rp);
+  assign o_rp_wline = done.line;
+  assign o_rp_wdata = done.cmd ? result.rp : i_cut_rp;
+  assign o_tx_we = cmd_done && write_tx;
+  assign o_tx_wline = done.line;
+  assign o_tx_wdata = result.tx;
+
+  always_comb begin
+    o_np_write.valid = cmd_done && write_np;
+    o_np_write.line  = done.line;
+    o_np_write.entry = np_result;
+  end
+
+  assign o_tomb_ins_qpn  = cmd_ev_r.qpn;
+  assign o_tomb_ins_inc  = cmd_tx_r.incarnation;
+  assign o_cmd_rsp_valid = cmd_done;
+  assign o_cmd_rsp.err   = err;
+  assign o_cmd_rsp.ctx   = result;
+
+  // Views
+  always_comb begin
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      o_cut_views[slot].valid = queue_r[slot].valid;
+      o_cut_views[slot].line = queue_r[slot].line;
+      o_cut_views[slot].key = fev_key(queue_r[slot].ev.kind, queue_r[slot].ev.seq);
+      o_queue_line_views[slot] = line_view(queue_r[slot].valid, queue_r[slot].line, 1'b1,
+                                           is_command(queue_r[slot].ev.kind));
+    end
+    for (int stage = 1; stage <= WRITE_OFFSET; stage++) begin
+      o_pipe_line_views[stage-1] =
+          line_view(pipe_valid_r[stage], pipe_r[stage].line, 1'b1, pipe_r[stage].cmd);
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, head.valid};
+
+`ifndef SYNTHESIS
+  // Fixed latency of the plug-in
+  a_cut_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cut_valid == done_valid)
+  else $error("gv_rp_cut result out of step");
+
+  a_cut_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_valid |-> i_cut_tag == {done.cmd, done.line});
+
+  a_queue_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (count_r != FREE_W'(CUT_DEPTH)) || pop)
+  else $error("cut queue overflow");
+
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= CUT_DEPTH);
+
+  logic command_queued;
+  always_comb begin
+    command_queued = 1'b0;
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      if (queue_r[slot].valid && is_command(queue_r[slot].ev.kind)) command_queued = 1'b1;
+    end
+  end
+
+  // Lane F admits one command at a time
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push && is_command(
+      i_push_ev.kind
+  ) |-> !command_queued);
+
+  // Cuts of one QP leave the queue in acceptance order
+  a_qp_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop |-> ready[pick] && (pick == '0 || !queue_r[0].valid || (queue_r[0].ev.qpn != head.ev.qpn)));
+
+  // The lane F copy of the validity matches the TX state
+  a_np_valid_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_done |-> cmd_np_r.qp_valid == qp_valid)
+  else $error("NP validity of QPN %0h disagrees with its state", cmd_ev_r.qpn);
+
+  // Only created QPs have a valid state; a cut never reaches an invalid one
+  a_rate_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_done |-> (i_cut_rp.rc >= i_cfg.rate_min) && (i_cut_rp.rc <= i_cut_rp.rt)
+      && (i_cut_rp.rt <= i_cfg.rate_max))
+  else $error("cut result breaks the rate bounds");
+
+  a_modify_rate_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_done && (cmd_ev_r.kind == FEV_MODIFY) && cmd_ev_r.arg.set_rate && write_rp |->
+      (result.rp.rc >= i_cfg.rate_min) && (result.rp.rt <= i_cfg.rate_max))
+  else $error("modify of QPN %0h leaves its rate out of bounds", cmd_ev_r.qpn);
+`endif
+
+endmodule

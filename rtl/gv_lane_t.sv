@@ -1,0 +1,705 @@
+// Lane T main slot: completions and sweeper visits, one per cycle. After the
+// lookup an operation waits at issue until its line has no older write
+// pending and no older event of its QP is still ahead in another slot; from
+// then on it runs at fixed latency: catch-up, byte step, early RP write,
+// pacer, late TX write, and the wheel re-insert or free at the end.
+module gv_lane_t
+  import gv_pkg::*;
+  import gv_cache_pkg::*;
+#(
+    parameter int NODE_BITS = 12,
+    localparam int RP_WRITE = CATCHUP_LAT + 4,
+    localparam int TX_WRITE = RP_WRITE + PACER_LAT,
+    localparam int INSERT_DEPTH = 32,
+    parameter int WINDOW = 4,
+    localparam int STAGE_TAG_W = 1 + $bits(line_t),
+    localparam int PICK_W = $clog2(WINDOW)
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input cfg_t   i_cfg,
+    input stamp_t i_stamp,
+    input seq_t   i_seq,
+
+    input logic i_block,
+    input logic i_fill_block,
+
+    // Completions, sweeper visits and replays
+    input  logic                   i_cpl_valid,
+    output logic                   o_cpl_ready,
+    input  qpn_t                   i_cpl_qpn,
+    input  logic   [NODE_BITS-1:0] i_cpl_tag,
+    input  logic                   i_cpl_incarnation,
+    input  tc_t                    i_cpl_tc,
+    input  bytes_t                 i_cpl_bytes,
+    input  logic                   i_cpl_more,
+    input  logic                   i_sweep_valid,
+    output logic                   o_sweep_ready,
+    input  qpn_t                   i_sweep_qpn,
+    input  logic                   i_rpl_valid,
+    output logic                   o_rpl_ready,
+    input  tev_t                   i_rpl_ev,
+
+    // Tag lookup and pending CAM
+    output logic  o_look_en,
+    output qpn_t  o_look_qpn,
+    input  logic  i_hit,
+    input  line_t i_line,
+    output qpn_t  o_cam_qpn,
+    input  logic  i_cam_hit,
+
+    // Park
+    input  logic        i_must_park,
+    input  logic        i_victim_wait,
+    input  logic  [2:0] i_park_free,
+    output logic        o_park_push,
+    output park_t       o_park,
+
+    // Issue
+    output order_view_t [WINDOW-1:0] o_window_views,
+    output line_t       [WINDOW-1:0] o_window_lines,
+    output logic        [WINDOW-1:0] o_window_sweep,
+    input  logic        [WINDOW-1:0] i_order_ok,
+    output bank_req_t                o_bank_req,
+    input  logic                     i_grant,
+
+    // Arrays
+    output logic      o_rp_re,
+    output line_t     o_rp_rline,
+    input  rp_ctx_t   i_rp_rdata,
+    output logic      o_tx_re,
+    output line_t     o_tx_rline,
+    input  tx_ctx_t   i_tx_rdata,
+    output logic      o_rp_we,
+    output line_t     o_rp_wline,
+    output rp_ctx_t   o_rp_wdata,
+    output logic      o_tx_we,
+    output line_t     o_tx_wline,
+    output tx_ctx_t   o_tx_wdata,
+    output logic      o_np2_re,
+    output line_t     o_np2_line,
+    input  np_entry_t i_np2_data,
+    input  np_write_t i_np_last,
+    input  np_write_t i_np_fill_entry,
+    input  np_write_t i_np_sweep_entry,
+    output np_write_t o_np_sweep,
+
+    // gv_catchup
+    output logic                      o_catch_valid,
+    output rp_ctx_t                   o_catch_rp,
+    output tick_t                     o_catch_now,
+    output logic    [STAGE_TAG_W-1:0] o_catch_tag,
+    input  logic                      i_catch_valid,
+    input  rp_ctx_t                   i_catch_rp,
+    input  logic    [STAGE_TAG_W-1:0] i_catch_tag,
+
+    // gv_pacer
+    output logic                     o_pace_valid,
+    output rate_t                    o_pace_rc,
+    output stamp_t                   o_pace_t_next,
+    output bytes_t                   o_pace_bytes,
+    output stamp_t                   o_pace_now,
+    output logic   [STAGE_TAG_W-1:0] o_pace_tag,
+    input  logic                     i_pace_valid,
+    input  stamp_t                   i_pace_t_next,
+    input  allow_t                   i_pace_allowance,
+    input  logic   [STAGE_TAG_W-1:0] i_pace_tag,
+
+    // Wheel
+    output logic                   o_ins_valid,
+    input  logic                   i_ins_ready,
+    output node_t                  o_ins_node,
+    output logic   [NODE_BITS-1:0] o_ins_tag,
+    output logic                   o_free_valid,
+    output logic   [NODE_BITS-1:0] o_free_tag,
+    output logic                   o_cpl_corr_valid,
+    output tc_t                    o_cpl_corr_tc,
+    output logic   [NODE_BITS-1:0] o_cpl_corr_tag,
+    output bytes_t                 o_cpl_corr_bytes,
+    output logic                   o_tomb_clr_valid,
+    output qpn_t                   o_tomb_clr_qpn,
+    output logic                   o_tomb_clr_inc,
+
+    // Views
+    output logic                     o_compare_busy,
+    output order_view_t              o_compare_view,
+    output order_view_t [  WINDOW:0] o_issue_views,
+    output line_view_t  [TX_WRITE:0] o_line_views,
+
+    output cnt_ev_t o_cnt
+);
+
+  typedef struct packed {
+    logic  valid;
+    logic  replay;
+    tev_t  ev;
+    line_t line;
+  } front_t;
+
+  typedef struct packed {
+    logic    sweep;
+    logic    live;
+    line_t   line;
+    tev_t    ev;
+    tx_ctx_t tx;
+  } stage_t;
+
+  typedef struct packed {
+    rp_ctx_t          rp;
+    logic             cpl;
+    logic [BYTES_W:0] sum;
+    logic [RATE_W:0]  raised_ai;
+    logic [RATE_W:0]  raised_hai;
+    logic             t_past;
+    bstage_t          b_next;
+    logic             b_past_next;
+  } step1_t;
+
+  typedef struct packed {
+    rp_ctx_t          rp;
+    logic             cpl;
+    logic             fire;
+    logic [BYTES_W:0] count;
+    logic [RATE_W:0]  rt_capped;
+    bstage_t          b_next;
+  } step2_t;
+
+  localparam int INSERT_W = $bits(node_t) + NODE_BITS;
+  localparam int INSERT_COUNT_W = $clog2(INSERT_DEPTH + 1);
+  localparam int CATCH_STAGE = 1 + CATCHUP_LAT;
+
+  front_t compare_r;
+  front_t incoming;
+  logic compare_valid_r;
+  front_t [WINDOW-1:0] window_r;
+  logic [WINDOW-1:0] window_valid_r;
+  logic [TX_WRITE:1] stage_valid_r;
+  stage_t [TX_WRITE:1] stage_r;
+  logic issue;
+  logic [PICK_W-1:0] pick;
+  front_t chosen;
+
+  // Compare stage
+  logic compare_hold;
+  logic compare_park;
+  logic compare_pass;
+  logic issue_free;
+
+  // The window takes a new entry when one is free after this cycle's issue
+  assign issue_free = !window_valid_r[WINDOW-1] || issue;
+
+  always_comb begin
+    compare_hold = 1'b0;
+    compare_park = 1'b0;
+    compare_pass = 1'b0;
+    if (compare_valid_r) begin
+      if (compare_r.replay) begin
+        compare_pass = issue_free;
+        compare_hold = !issue_free;
+      end else if (i_victim_wait) begin
+        compare_hold = 1'b1;
+      end else if (!i_hit || i_cam_hit || i_must_park) begin
+        compare_park = 1'b1;
+      end else begin
+        compare_pass = issue_free;
+        compare_hold = !issue_free;
+      end
+    end
+  end
+
+  // Input: replays first, then completions, then sweeper visits
+  logic can_take;
+  logic new_ok;
+  tev_t cpl_ev;
+  tev_t sweep_ev;
+
+  assign can_take = !compare_valid_r || !compare_hold;
+  assign new_ok = !i_block && !i_fill_block && can_take && (i_park_free >= 3'd2);
+  assign o_rpl_ready = !i_block && can_take;
+  assign o_cpl_ready = new_ok && !i_rpl_valid;
+  assign o_sweep_ready = new_ok && !i_rpl_valid && !i_cpl_valid;
+
+  always_comb begin
+    cpl_ev = '0;
+    cpl_ev.kind = TEV_CPL;
+    cpl_ev.qpn = i_cpl_qpn;
+    cpl_ev.stamp = i_stamp;
+    cpl_ev.seq = i_seq;
+    cpl_ev.tag = 12'(i_cpl_tag);
+    cpl_ev.bytes = i_cpl_bytes;
+    cpl_ev.more = i_cpl_more;
+    cpl_ev.incarnation = i_cpl_incarnation;
+    cpl_ev.tc = i_cpl_tc;
+    sweep_ev = '0;
+    sweep_ev.kind = TEV_SWEEP;
+    sweep_ev.qpn = i_sweep_qpn;
+    sweep_ev.stamp = i_stamp;
+    sweep_ev.seq = i_seq;
+
+    incoming = '0;
+    if (i_rpl_valid && o_rpl_ready) begin
+      incoming.valid = 1'b1;
+      incoming.replay = 1'b1;
+      incoming.ev = i_rpl_ev;
+    end else if (i_cpl_valid && o_cpl_ready) begin
+      incoming.valid = 1'b1;
+      incoming.ev = cpl_ev;
+    end else if (i_sweep_valid && o_sweep_ready) begin
+      incoming.valid = 1'b1;
+      incoming.ev = sweep_ev;
+    end
+  end
+
+  assign o_look_en = compare_hold || incoming.valid;
+  assign o_look_qpn = compare_hold ? compare_r.ev.qpn : incoming.ev.qpn;
+  assign o_cam_qpn = compare_r.ev.qpn;
+
+  // Class correction for every completion taken at the port
+  assign o_cpl_corr_valid = i_cpl_valid && o_cpl_ready;
+  assign o_cpl_corr_tc = i_cpl_tc;
+  assign o_cpl_corr_tag = i_cpl_tag;
+  assign o_cpl_corr_bytes = i_cpl_bytes;
+
+  always_comb begin
+    o_park = '0;
+    o_park.lane = 1'b1;
+    o_park.resident = i_hit;
+    o_park.sweep = (compare_r.ev.kind == TEV_SWEEP);
+    o_park.qpn = compare_r.ev.qpn;
+    o_park.key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
+    o_park.ev = PARK_W'(compare_r.ev);
+  end
+
+  assign o_park_push = compare_park;
+
+  // Issue window: the oldest ready entry goes first, and an entry never
+  // passes an older one of its own QP
+  logic [WINDOW-1:0] is_sweep;
+  logic [WINDOW-1:0] ready;
+  logic insert_room;
+  logic [WINDOW-1:0] sweep_room;
+  logic [INSERT_COUNT_W-1:0] insert_count;
+  logic [INSERT_COUNT_W-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      in_flight = in_flight + INSERT_COUNT_W'(window_valid_r[entry]);
+    end
+    for (int stage = 1; stage <= TX_WRITE; stage++) begin
+      in_flight = in_flight + INSERT_COUNT_W'(stage_valid_r[stage]);
+    end
+  end
+
+  assign insert_room = ({1'b0, insert_count} + {1'b0, in_flight}) < (INSERT_COUNT_W + 1)'(INSERT_DEPTH);
+
+  always_comb begin
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      is_sweep[entry] = (window_r[entry].ev.kind == TEV_SWEEP);
+      sweep_room[entry] = !is_sweep[entry]
+          || (!i_np_sweep_entry.valid && !(stage_valid_r[1] && stage_r[1].sweep));
+      ready[entry] = window_valid_r[entry] && i_order_ok[entry] && insert_room && sweep_room[entry];
+      for (int older = 0; older < entry; older++) begin
+        if (window_valid_r[older] && (window_r[older].ev.qpn == window_r[entry].ev.qpn)) begin
+          ready[entry] = 1'b0;
+        end
+      end
+      o_window_views[entry].valid = window_valid_r[entry];
+      o_window_views[entry].qpn = window_r[entry].ev.qpn;
+      o_window_views[entry].key = tev_key(window_r[entry].ev.kind, window_r[entry].ev.seq);
+      o_window_lines[entry] = window_r[entry].line;
+      o_window_sweep[entry] = is_sweep[entry];
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    for (int entry = WINDOW - 1; entry >= 0; entry--) begin
+      if (ready[entry]) pick = PICK_W'(entry);
+    end
+  end
+
+  assign chosen = window_r[pick];
+
+  always_comb begin
+    o_bank_req = '0;
+    o_bank_req.valid = ready[pick];
+    o_bank_req.bank = chosen.line.way;
+    o_bank_req.rp_read = 1'b1;
+    o_bank_req.tx_read = 1'b1;
+    o_bank_req.np2_read = is_sweep[pick];
+    o_bank_req.rp_write = 1'b1;
+    o_bank_req.rp_offset = OFFSET_W'(RP_WRITE);
+    o_bank_req.tx_write = 1'b1;
+    o_bank_req.tx_offset = OFFSET_W'(TX_WRITE);
+  end
+
+  assign issue = o_bank_req.valid && i_grant;
+  assign o_rp_re = issue;
+  assign o_rp_rline = chosen.line;
+  assign o_tx_re = issue;
+  assign o_tx_rline = chosen.line;
+  assign o_np2_re = issue && is_sweep[pick];
+  assign o_np2_line = chosen.line;
+
+  // Window update: drop the issued entry, keep the age order, append behind
+  front_t arriving;
+  logic [WINDOW-1:0] kept_valid;
+  front_t [WINDOW-1:0] kept;
+  logic [PICK_W:0] kept_count;
+
+  always_comb begin
+    arriving = compare_r;
+    arriving.line = i_line;
+    kept_valid = window_valid_r;
+    kept = window_r;
+    if (issue) begin
+      for (int entry = 0; entry < WINDOW - 1; entry++) begin
+        if (entry >= int'(pick)) begin
+          kept_valid[entry] = window_valid_r[entry+1];
+          kept[entry] = window_r[entry+1];
+        end
+      end
+      kept_valid[WINDOW-1] = 1'b0;
+    end
+    kept_count = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      kept_count = kept_count + (PICK_W + 1)'(kept_valid[entry]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compare_valid_r <= 1'b0;
+      window_valid_r  <= '0;
+    end else begin
+      if (!compare_hold) compare_valid_r <= incoming.valid;
+      window_valid_r <= kept_valid;
+      if (compare_pass) window_valid_r[kept_count[PICK_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!compare_hold) begin
+      compare_r <= incoming;
+    end
+    window_r <= kept;
+    if (compare_pass) window_r[kept_count[PICK_W-1:0]] <= arriving;
+  end
+
+  // Fixed-latency stages
+  stage_t first;
+  logic   stray;
+
+  assign stray = (i_tx_rdata.state != QP_BUSY && i_tx_rdata.state != QP_BUSY_DB)
+      || (i_tx_rdata.incarnation != stage_r[1].ev.incarnation);
+
+  always_comb begin
+    first = stage_r[1];
+    first.tx = i_tx_rdata;
+    first.live = 1'b0;
+    if (stage_r[1].sweep) begin
+      first.live = (i_tx_rdata.state != QP_INVALID);
+    end else begin
+      first.live = !stray;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[TX_WRITE-1:1], issue};
+    end
+  end
+
+  // Sweeps raise a stale t_next to now - SLACK a cycle after the read
+  stamp_t floor_stamp;
+  logic [31:0] floor_distance;
+  logic floor_raise;
+
+  assign floor_stamp = {stage_r[2].ev.stamp.tick - i_cfg.slack, stage_r[2].ev.stamp.frac};
+  assign floor_distance = floor_stamp - stage_r[2].tx.t_next;
+  assign floor_raise = (floor_distance != '0) && !floor_distance[31];
+
+  always_ff @(posedge i_clk) begin
+    stage_r[1].sweep <= is_sweep[pick];
+    stage_r[1].live <= 1'b0;
+    stage_r[1].line <= chosen.line;
+    stage_r[1].ev <= chosen.ev;
+    stage_r[1].tx <= '0;
+    stage_r[2] <= first;
+    for (int stage = 3; stage <= TX_WRITE; stage++) stage_r[stage] <= stage_r[stage-1];
+    if (stage_r[2].sweep && floor_raise) stage_r[3].tx.t_next <= floor_stamp;
+  end
+
+  // Catch-up
+  assign o_catch_valid = stage_valid_r[1];
+  assign o_catch_rp = i_rp_rdata;
+  assign o_catch_now = stage_r[1].ev.stamp.tick;
+  assign o_catch_tag = {stage_r[1].sweep, stage_r[1].line};
+
+  // Sweep NP update: age out the hold copy and saturate the CNP age
+  np_entry_t np_seen;
+  np_entry_t np_aged;
+  tick_t sweep_now;
+
+  assign sweep_now = stage_r[1].ev.stamp.tick;
+  assign np_seen = np_forward(
+      i_np2_data, stage_r[1].line, i_np_last, i_np_fill_entry, i_np_sweep_entry
+  );
+
+  // A younger lane F event may already have written the line; its time then
+  // lies after the sweep's stamp and the age wraps, so such a field is left alone.
+  tick_t cut_age;
+  tick_t cnp_age;
+
+  assign cut_age = tick_age(sweep_now, np_seen.line.hold.t_cut);
+  assign cnp_age = tick_age(sweep_now, np_seen.line.np.t_last_cnp);
+
+  always_comb begin
+    np_aged = np_seen;
+    if (np_seen.line.hold.cut_live && !cut_age[TICK_W-1] && (cut_age >= i_cfg.holdoff)) begin
+      np_aged.line.hold.cut_live = 1'b0;
+    end
+    if (!np_seen.line.np.np_stale && !cnp_age[TICK_W-1] && (cnp_age >= i_cfg.np_interval)) begin
+      np_aged.line.np.np_stale = 1'b1;
+    end
+    o_np_sweep.valid = stage_valid_r[1] && stage_r[1].sweep && np_seen.qp_valid
+        && (np_aged != np_seen);
+    o_np_sweep.line = stage_r[1].line;
+    o_np_sweep.entry = np_aged;
+  end
+
+  // Byte step, three stages after the catch-up
+  step1_t step1_nxt;
+  step1_t step1_r;
+  step2_t step2_nxt;
+  step2_t step2_r;
+  rp_ctx_t step3_nxt;
+  logic step3_half;
+  rp_ctx_t step3_r;
+  bytes_t thresh_less_one_r;
+
+  always_ff @(posedge i_clk) begin
+    thresh_less_one_r <= i_cfg.byte_thresh - 1'b1;
+  end
+
+  always_comb begin
+    rp_ctx_t caught;
+    caught = i_catch_rp;
+    step1_nxt.rp = caught;
+    step1_nxt.cpl = !stage_r[CATCH_STAGE].sweep;
+    step1_nxt.sum = {1'b0, caught.byte_count} + {1'b0, stage_r[CATCH_STAGE].ev.bytes};
+    step1_nxt.raised_ai = {1'b0, caught.rt} + {1'b0, i_cfg.rate_ai};
+    step1_nxt.raised_hai = {1'b0, caught.rt} + {1'b0, i_cfg.rate_hai};
+    step1_nxt.t_past = (caught.t_stage > i_cfg.stage_f);
+    step1_nxt.b_next = (caught.b_stage == bstage_t'(BSTAGE_MAX)) ? caught.b_stage
+        : caught.b_stage + 1'b1;
+    step1_nxt.b_past_next = (tstage_t'(step1_nxt.b_next) > i_cfg.stage_f);
+  end
+
+  always_comb begin
+    logic [BYTES_W+1:0] over;
+    logic [RATE_W:0] raised;
+    over = {1'b0, step1_r.sum} - {2'b0, i_cfg.byte_thresh};
+    step2_nxt.rp = step1_r.rp;
+    step2_nxt.cpl = step1_r.cpl;
+    step2_nxt.fire = step1_r.cpl && !over[BYTES_W+1];
+    step2_nxt.count = step2_nxt.fire ? over[BYTES_W:0] : step1_r.sum;
+    if (step1_r.t_past && step1_r.b_past_next) begin
+      raised = step1_r.raised_hai;
+    end else if (step1_r.t_past || step1_r.b_past_next) begin
+      raised = step1_r.raised_ai;
+    end else begin
+      raised = {1'b0, step1_r.rp.rt};
+    end
+    step2_nxt.rt_capped = (raised > {1'b0, i_cfg.rate_max}) ? {1'b0, i_cfg.rate_max} : raised;
+    step2_nxt.b_next = step1_r.b_next;
+  end
+
+  always_comb begin
+    logic [  RATE_W:0] sum;
+    logic [RATE_W-1:0] mean;
+    sum = {1'b0, step2_r.rp.rc} + step2_r.rt_capped;
+    mean = sum[RATE_W:1];
+    step3_half = sum[0];
+    step3_nxt = step2_r.rp;
+    if (step2_r.fire) begin
+      step3_nxt.rc = mean;
+      step3_nxt.rt = rate_t'(step2_r.rt_capped);
+      step3_nxt.b_stage = step2_r.b_next;
+    end
+    if (step2_r.cpl) begin
+      step3_nxt.byte_count = (step2_r.count > {1'b0, thresh_less_one_r}) ? thresh_less_one_r
+          : bytes_t'(step2_r.count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step1_r <= step1_nxt;
+    step2_r <= step2_nxt;
+    step3_r <= step3_nxt;
+  end
+
+  // Bit 0 of the rate sum is the dropped half
+  logic unused_half;
+  assign unused_half = step3_half;
+
+  // Early RP write and pacer
+  stage_t rp_stage;
+  logic   rp_valid;
+
+  assign rp_stage = stage_r[RP_WRITE];
+  assign rp_valid = stage_valid_r[RP_WRITE];
+  assign o_rp_we = rp_valid && rp_stage.live;
+  assign o_rp_wline = rp_stage.line;
+  assign o_rp_wdata = step3_r;
+
+  assign o_pace_valid = rp_valid;
+  assign o_pace_rc = step3_r.rc;
+  assign o_pace_t_next = rp_stage.tx.t_next;
+  assign o_pace_bytes = rp_stage.ev.bytes;
+  assign o_pace_now = rp_stage.ev.stamp;
+  assign o_pace_tag = {rp_stage.sweep, rp_stage.line};
+
+  // Late TX write and the wheel
+  stage_t last;
+  logic last_valid;
+  logic busy_after;
+  tx_ctx_t tx_after;
+  node_t node;
+  logic insert_push;
+  logic insert_empty;
+  logic insert_full;
+  logic [INSERT_W-1:0] insert_head;
+
+  assign last = stage_r[TX_WRITE];
+  assign last_valid = stage_valid_r[TX_WRITE];
+  assign busy_after = last.ev.more || (last.tx.state == QP_BUSY_DB);
+
+  always_comb begin
+    tx_after = last.tx;
+    if (!last.sweep) begin
+      tx_after.t_next = i_pace_t_next;
+      tx_after.state  = busy_after ? QP_BUSY : QP_IDLE;
+    end
+    node.qpn = last.ev.qpn;
+    node.tc = last.tx.tc;
+    node.incarnation = last.tx.incarnation;
+    node.allowance = i_pace_allowance;
+    node.due = i_pace_t_next;
+  end
+
+  assign o_tx_we = last_valid && last.live;
+  assign o_tx_wline = last.line;
+  assign o_tx_wdata = tx_after;
+
+  assign insert_push = last_valid && !last.sweep && last.live && busy_after;
+  assign o_free_valid = last_valid && !last.sweep && !(last.live && busy_after);
+  assign o_free_tag = NODE_BITS'(last.ev.tag);
+  assign o_tomb_clr_valid = last_valid && !last.sweep && !last.live;
+  assign o_tomb_clr_qpn = last.ev.qpn;
+  assign o_tomb_clr_inc = last.ev.incarnation;
+
+  gv_fifo #(
+      .WIDTH(INSERT_W),
+      .DEPTH(INSERT_DEPTH)
+  ) u_insert (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (insert_push),
+      .i_wdata({node, NODE_BITS'(last.ev.tag)}),
+      .o_full (insert_full),
+      .i_pop  (o_ins_valid && i_ins_ready),
+      .o_rdata(insert_head),
+      .o_empty(insert_empty),
+      .o_count(insert_count)
+  );
+
+  assign o_ins_valid = !insert_empty;
+  assign {o_ins_node, o_ins_tag} = insert_head;
+
+  // Counters
+  always_comb begin
+    o_cnt = '0;
+    o_cnt.completion = i_cpl_valid && o_cpl_ready;
+    o_cnt.sweep_visit = i_sweep_valid && o_sweep_ready;
+    o_cnt.cache_hit = compare_pass && !compare_r.replay;
+    o_cnt.cache_miss = compare_park;
+    o_cnt.cpl_stray = last_valid && !last.sweep && !last.live;
+  end
+
+  // Views
+  assign o_compare_busy = compare_valid_r;
+
+  always_comb begin
+    o_compare_view.valid = compare_valid_r && !compare_r.replay;
+    o_compare_view.qpn = compare_r.ev.qpn;
+    o_compare_view.key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
+    o_issue_views[0].valid = compare_valid_r;
+    o_issue_views[0].qpn = compare_r.ev.qpn;
+    o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
+    o_issue_views[WINDOW:1] = o_window_views;
+    o_line_views[0] = line_view(1'b0, window_r[0].line, 1'b0, 1'b0);
+    for (int stage = 1; stage <= TX_WRITE; stage++) begin
+      o_line_views[stage] =
+          line_view(stage_valid_r[stage], stage_r[stage].line, stage <= RP_WRITE, 1'b1);
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, chosen.valid, chosen.replay, compare_r.valid};
+
+`ifndef SYNTHESIS
+  // Window entries stay packed at the low indexes
+  a_window_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((window_valid_r + 1'b1) & window_valid_r) == '0);
+
+  a_replay_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compare_valid_r && compare_r.replay |-> i_hit)
+  else $error("lane T replay of QPN %0h missed", compare_r.ev.qpn);
+
+  a_catch_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_catch_valid == stage_valid_r[CATCH_STAGE]);
+
+  a_catch_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_catch_valid |-> i_catch_tag == {stage_r[CATCH_STAGE].sweep, stage_r[CATCH_STAGE].line});
+
+  a_pace_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pace_valid == last_valid);
+
+  a_pace_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pace_valid |-> i_pace_tag == {last.sweep, last.line});
+
+  a_insert_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_push |-> !insert_full)
+  else $error("main slot insert queue overflow");
+
+  a_rate_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rp_we |-> (o_rp_wdata.rc >= i_cfg.rate_min) && (o_rp_wdata.rc <= o_rp_wdata.rt)
+      && (o_rp_wdata.rt <= i_cfg.rate_max))
+  else $error("lane T result breaks the rate bounds");
+
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) compare_park |-> i_park_free != '0);
+
+  a_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_cpl_valid, i_sweep_valid, i_rpl_valid}
+  ));
+
+  a_cpl_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(
+      i_cpl_qpn
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,227 @@
+// Park queues of the three lookup slots and the single park port to the miss
+// unit. The oldest head goes first, and only once no older event of its QP is
+// still ahead of its own lookup in another slot, so every QP's list is built
+// in acceptance order. The queues are searched by QPN every cycle: a lookup
+// whose QP has an event waiting here parks behind it, and a line whose QP has
+// one is not evicted.
+module gv_park_arb
+  import gv_pkg::*;
+  import gv_cache_pkg::*;
+#(
+    parameter  int SLOTS   = 3,
+    parameter  int DEPTH   = 4,
+    parameter  int QUERIES = 4,
+    localparam int FREE_W  = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic  [SLOTS-1:0]             i_push,
+    input  park_t [SLOTS-1:0]             i_park,
+    output logic  [SLOTS-1:0][FREE_W-1:0] o_free,
+
+    input  qpn_t [QUERIES-1:0] i_query_qpn,
+    output logic [QUERIES-1:0] o_query_hit,
+
+    // Fill handshake of the miss unit
+    input logic i_fill_done,
+    input qpn_t i_fill_qpn,
+
+    // Events still ahead of their lookup
+    input order_view_t [SLOTS-1:0] i_compare_views,
+    input order_view_t             i_rx_head,
+    input order_view_t             i_rx_skid,
+
+    // Park port of the miss unit
+    output logic              o_park_valid,
+    input  logic              i_park_ready,
+    output logic              o_park_lane,
+    output logic              o_park_resident,
+    output logic              o_park_sweep,
+    output qpn_t              o_park_qpn,
+    output logic [PARK_W-1:0] o_park_ev
+);
+
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int PTR_W = $clog2(DEPTH);
+
+  park_t [SLOTS-1:0][DEPTH-1:0] queue_r;
+  logic [SLOTS-1:0][DEPTH-1:0] valid_r;
+  logic [SLOTS-1:0][COUNT_W-1:0] count_r;
+  logic [SLOTS-1:0] pop;
+  logic holding_r;
+  logic [SLOT_W-1:0] held_r;
+
+  // Oldest head
+  logic [SLOT_W-1:0] oldest;
+  logic any_head;
+  logic eligible;
+  logic [SLOT_W-1:0] chosen;
+
+  always_comb begin
+    oldest   = '0;
+    any_head = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (valid_r[slot][0]) begin
+        if (!any_head || key_older(queue_r[slot][0].key, queue_r[oldest][0].key)) begin
+          oldest = SLOT_W'(slot);
+        end
+        any_head = 1'b1;
+      end
+    end
+  end
+
+  qpn_t head_qpn;
+  key_t head_key;
+  logic head_lane;
+
+  assign head_qpn  = queue_r[oldest][0].qpn;
+  assign head_key  = queue_r[oldest][0].key;
+  assign head_lane = queue_r[oldest][0].lane;
+
+  always_comb begin
+    eligible = any_head;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if ((SLOT_W'(slot) != oldest) && i_compare_views[slot].valid
+          && (i_compare_views[slot].qpn == head_qpn)
+          && key_older(
+              i_compare_views[slot].key, head_key
+          )) begin
+        eligible = 1'b0;
+      end
+    end
+
+    // Lane T events must not overtake receive events of their QP still in the intake
+    if (head_lane && i_rx_head.valid && (i_rx_head.qpn == head_qpn) && key_older(
+            i_rx_head.key, head_key
+        )) begin
+      eligible = 1'b0;
+    end
+    if (head_lane && i_rx_skid.valid && (i_rx_skid.qpn == head_qpn) && key_older(
+            i_rx_skid.key, head_key
+        )) begin
+      eligible = 1'b0;
+    end
+  end
+
+  assign chosen = holding_r ? held_r : oldest;
+  assign o_park_valid = holding_r || eligible;
+  assign o_park_lane = queue_r[chosen][0].lane;
+  assign o_park_resident = queue_r[chosen][0].resident;
+  assign o_park_sweep = queue_r[chosen][0].sweep;
+  assign o_park_qpn = queue_r[chosen][0].qpn;
+  assign o_park_ev = queue_r[chosen][0].ev;
+
+  always_comb begin
+    pop = '0;
+    pop[chosen] = o_park_valid && i_park_ready;
+  end
+
+  // Entries parked before their QP's fill installed still say not resident.
+  // We mark them at the fill handshake, else one that reaches the miss unit
+  // after the QP's list has drained would start a second fetch.
+  park_t [SLOTS-1:0][DEPTH-1:0] queue_now;
+  park_t [SLOTS-1:0] park_now;
+
+  always_comb begin
+    queue_now = queue_r;
+    park_now  = i_park;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (i_fill_done && (queue_r[slot][entry].qpn == i_fill_qpn)) begin
+          queue_now[slot][entry].resident = 1'b1;
+        end
+      end
+      if (i_fill_done && (i_park[slot].qpn == i_fill_qpn)) park_now[slot].resident = 1'b1;
+    end
+  end
+
+  // Queues, head at index 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      count_r <= '0;
+      holding_r <= 1'b0;
+      held_r <= '0;
+    end else begin
+      holding_r <= o_park_valid && !i_park_ready;
+      held_r <= chosen;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [DEPTH-1:0] valid_nxt;
+        valid_nxt = valid_r[slot];
+        if (pop[slot]) valid_nxt = valid_nxt >> 1;
+        if (i_push[slot]) valid_nxt[PTR_W'(count_r[slot]-COUNT_W'(pop[slot]))] = 1'b1;
+        valid_r[slot] <= valid_nxt;
+        count_r[slot] <= count_r[slot] + COUNT_W'(i_push[slot]) - COUNT_W'(pop[slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (pop[slot]) begin
+        for (int entry = 0; entry < DEPTH - 1; entry++) begin
+          queue_r[slot][entry] <= queue_now[slot][entry+1];
+        end
+      end else begin
+        queue_r[slot] <= queue_now[slot];
+      end
+      if (i_push[slot]) queue_r[slot][PTR_W'(count_r[slot]-COUNT_W'(pop[slot]))] <= park_now[slot];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_free[slot] = FREE_W'(DEPTH) - FREE_W'(count_r[slot]);
+    end
+  end
+
+  // QPN search
+  always_comb begin
+    for (int query = 0; query < QUERIES; query++) begin
+      o_query_hit[query] = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          if (valid_r[slot][entry] && (queue_r[slot][entry].qpn == i_query_qpn[query])) begin
+            o_query_hit[query] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_check
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_push[slot] |-> (32'(count_r[slot]) < DEPTH) || pop[slot])
+    else $error("park queue %0d overflow", slot);
+
+    // Each queue keeps acceptance order
+    a_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_push[slot] && (count_r[slot] != '0)
+        |-> key_older(
+        queue_r[slot][PTR_W'(count_r[slot]-1'b1)].key, i_park[slot].key
+    ));
+  end
+
+  a_resident_after_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_park_valid && i_fill_done && (o_park_qpn == i_fill_qpn) |=>
+      !o_park_valid || (o_park_qpn != $past(
+      o_park_qpn
+  )) || o_park_resident)
+  else $error("parked event of QPN %0h not resident after its fill", o_park_qpn);
+
+  a_park_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_park_valid && !i_park_ready |=> o_park_valid && $stable(
+      o_park_qpn
+  ) && $stable(
+      o_park_ev
+  ));
+`endif
+
+endmodule
