@@ -27,3 +27,13 @@ gv_ctx_wb.sv
 gv_ctx_miss.sv
 gv_order_queue.sv
 gv_ctx_cache.sv
+gv_allowance.sv
+gv_pacer.sv
+gv_node_pool.sv
+gv_slot_lists.sv
+gv_ready_lists.sv
+gv_wheel_cursor.sv
+gv_tombstones.sv
+gv_wheel.sv
+gv_tc_arb.sv
+gv_sweeper.sv

@@ -1,0 +1,551 @@
+Transmit path: pacer, wheel, arbiter and sweeper
+================================================
+
+The transmit path turns paced QPs into grants. Lane T calls ``gv_pacer`` on every completion to get
+the QP's next eligible time and the allowance of its next grant. A BUSY QP holds one scheduler node
+in ``gv_wheel``, which keeps the node in a two-level timing wheel until it is due and then appends it
+to the ready list of its traffic class. ``gv_tc_arb`` picks one transfer per cycle from the CNP
+request queue and the ready-list heads, ``gv_tombstones`` marks the nodes of destroyed QPs, and
+``gv_sweeper`` walks all QPNs in the background.
+
+.. code-block:: text
+
+    lane T --alloc/insert/free--> gv_wheel: insert FIFOs -> placement -> level 1 --cascade--+
+                                            |                                            |
+                                            +-------------> level 0 <--------------------+
+                                                             | cursor, expiry walk
+                                                             v
+                                      ready lists -> head buffers --> gv_tc_arb --> o_gnt_*
+                                                                        ^   ^  |
+                                      gv_np CNP queue ------------------+   |  +--> o_cnp_*
+                                      gv_tombstones (head check) -----------+
+
+Pacer
+-----
+
+``gv_pacer`` takes one operation per cycle and returns it ``PACER_LAT`` (7) cycles later, with no
+stall. It computes
+
+``t_next = max(t_next, now - SLACK) + interval``, with ``interval = floor(bytes * TPB * 2^12 / rc)``
+
+in units of 2^-16 tick. This is the interface formula ``bytes * TPB * 2^20 / rc`` with ``TPB`` read as
+Q8.24 and ``rc`` as a fraction of 2^20. The maximum uses the modular stamp order. We normalize the
+three operands so that each has its leading one at the top, look up a 12-bit reciprocal seed of ``rc``
+from a 128-entry table, refine it with one Newton step and multiply everything together from partial
+products of at most 16 by 16 bits (the two Newton products are 20 by 12). The exponent is tracked
+beside the mantissas and applied by a shifter in the last stage.
+
+.. list-table:: Pacer stages
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Leading-one detection and shift of ``rc`` and ``bytes``, ``now - SLACK``. ``TPB`` is normalized
+       in a register in the background.
+   * - 2
+     - Seed lookup, the three partial products of ``bytes * TPB``, base selection
+   * - 3
+     - ``d = rc * seed`` (20 by 12), sum of the ``bytes * TPB`` partial products
+   * - 4
+     - ``y = seed * (2 - d)``, where the one's complement of ``d`` stands in for ``2 - d``
+   * - 5
+     - Three partial products of the quotient
+   * - 6
+     - Quotient sum
+   * - 7
+     - Shift by the exponent, saturate, add to the base
+
+Every truncation rounds down and the Newton step approaches ``1/rc`` from below, so the interval is
+never above the exact value. It is at most 2^-14 relative plus one LSB below it (in the unit test
+the largest shortfall beyond the LSB is 0.28 of 2^-14). An interval of 2^31 or more saturates at
+``0x7FFF_FFFF``, just under 2^15 ticks, to keep ``t_next`` within half the stamp wrap. A zero byte
+count or zero ``TPB`` gives a zero interval, and ``rc = 0`` is taken as 1. ``TPB`` passes through a
+register, so an operation uses the ``TPB`` of the cycle before it was issued.
+
+The allowance ``max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20)`` comes from ``gv_allowance``, a two-cycle
+pipeline without handshake that lane T's light slot can also use for doorbells. The product is split
+into a 16 by 16 and a 4 by 16 partial product, and the comparison with ``ALLOW_MIN`` runs beside the
+final add.
+
+.. list-table:: gv_pacer ports (plus ``i_clk``, ``i_rst_n``, ``i_cfg``)
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_valid``, ``i_tag[TAG_W]``
+     - in
+     - Operation and an opaque tag returned with it
+   * - ``i_rc``, ``i_bytes``, ``i_t_next``, ``i_now``
+     - in
+     - Current rate, bytes of the completion, stored ``t_next``, stamp of the completion
+   * - ``o_valid``, ``o_tag``
+     - out
+     - The operation, ``PACER_LAT`` cycles later
+   * - ``o_t_next``, ``o_allowance``
+     - out
+     - New ``t_next`` and the allowance for ``i_rc``
+
+Nodes and the pool
+------------------
+
+A node is identified by its tag. Its payload (QPN, class, incarnation, allowance and due stamp) is
+written when the node is inserted, into one copy per reader, so no array is read by two units. The
+pool hands out tags 0 to N-1 in order after reset and then reuses tags from a free FIFO.
+``o_alloc_ok`` is combinational on ``i_alloc_tc``: a node is available when the pool has one and the
+class holds fewer than ``NODE_QUOTA[tc]`` nodes. The class charged for a node is recorded at
+allocation and credited back when the node returns, so a class change of the QP in between cannot
+unbalance the counts. A returned node counts against its class for two more cycles.
+
+Nodes return on ``i_free`` (lane T) and by discard (arbiter). A discarded node waits in a 4-entry
+FIFO for a cycle without ``i_free_valid``, because the free FIFO takes one push per cycle.
+
+Wheel time and placement
+------------------------
+
+The wheel runs on its own cycle count, which matches the timebase. An inserted node's due stamp is
+turned into a wheel cycle: the stamp difference ``due - now`` is shifted right by
+``16 - TB_SHIFT`` and rounded up, then added to the current cycle. The node is therefore eligible in
+the first cycle whose stamp is not before its due stamp.
+
+Level 0 has 2,048 slots of one cycle each, two pages of one 1,024-cycle period, so that it can hold
+the cursor's period and the next one. Level 1 has 1,024 slots of one period (1,024 cycles) each. Every
+slot holds a FIFO list of nodes. The cursor walks level 0 and the cascade moves the next period's
+level-1 slot into level 0 before the cursor gets there. A node is placed by the distance ``e`` of its
+due period from the cursor's period:
+
+.. list-table:: Placement
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Due time
+     - Destination
+   * - Before the cursor
+     - The cursor's own slot (released right after the nodes already there)
+   * - ``e`` = 0 or 1
+     - Level-0 slot ``due mod 2048``
+   * - ``2 <= e <= 1024``
+     - Level-1 slot ``(due >> 10) mod 1024``
+   * - ``e > 1024``
+     - Level-1 slot of period ``cursor + 1024``, the slot cascaded last. When it is cascaded, the node
+       is placed again by the same rule.
+
+For example, with the cursor at cycle 5,000 (period 4), a node due at cycle 9,300 has ``e = 5`` and goes
+to level-1 slot 9. When the cursor enters period 8 the cascade moves it to level-0 slot
+9,300 mod 2,048 = 1,108 (page 1, offset 84), and the cursor releases it in cycle 9,300.
+
+A slot list is appended at its tail. The cursor and the cascade take a slot's whole list at once (a
+take), which empties the slot, and then walk the detached chain one node per cycle. A push into a slot
+in the cycle of its take starts a new list, so a chain never changes once it is taken.
+
+Cursor
+------
+
+The cursor stands on one level-0 slot. In every cycle it takes that slot if it is occupied and the
+chain queue has room, and then moves on unless a node is being pushed into it. It moves to the nearest
+of these stops: the next occupied slot in its 32-slot word, the first slot of the next occupied word,
+the current cycle, or a slot that is being pushed this cycle. It never passes the current cycle. At the
+end of a period it waits until the cascade of the next period is done and then enters it.
+
+Taken chains wait in a 4-entry queue in slot order. The expiry walk reads one node per cycle from the
+level-0 link array and the class copy and appends it to its class's ready list. Nodes therefore leave
+level 0 in due order, and nodes due in the same cycle leave in the order they were placed.
+
+Cascade
+-------
+
+While the cursor is in period ``p``, the cascade works on the level-1 slot of period ``p + 1``. It
+takes the slot when it is occupied, walks the chain one node per cycle through the level-1 link array
+and the due copy, and places each node again: into level 0 (page of ``p + 1``) or, for a parked
+node, back into level 1. The cascade has priority on both push ports. An insertion that needs the
+same port waits in its FIFO. The slot of ``p + 1`` never receives pushes while the cursor is in ``p``,
+so one take per period empties it.
+
+The take and the first chain read cost two cycles before the first node moves, and the cursor may
+enter the period while the last node is still being pushed, because that push lands on a slot at or
+after the cursor's first stop. A period whose level-1 slot holds ``n`` nodes is therefore cascaded in
+about ``n + 2`` cycles. At 1,024 cycles per period this is hidden unless a single period holds more
+than about 1,020 level-1 nodes.
+
+Reads and writes per cycle
+--------------------------
+
+All arrays are ``gv_ram_1r1w`` wrappers with one read and one write port. The table lists which
+operation uses which port. In the steady state of a loaded wheel every node is inserted into level 1,
+cascaded, expired and popped, and the four operations of one cycle use different ports.
+
+.. list-table:: Array ports per operation (R read, W write)
+   :header-rows: 1
+   :widths: 22 13 15 15 15 20
+
+   * - Array (entries x bits, large build)
+     - Insertion
+     - Cascade move
+     - Expiry step
+     - Grant pop
+     - Per cycle
+   * - Level-1 head (1,024 x 12)
+     - W (empty slot)
+     - R (take)
+     -
+     -
+     - 1 R, 1 W
+   * - Level-1 tail, push copy (1,024 x 12)
+     - R, W
+     -
+     -
+     -
+     - 1 R, 1 W
+   * - Level-1 tail, take copy (1,024 x 12)
+     - W
+     - R (take)
+     -
+     -
+     - 1 R, 1 W
+   * - Level-1 link (4,096 x 12)
+     - W (next cycle)
+     - R (walk)
+     -
+     -
+     - 1 R, 1 W
+   * - Due copy (4,096 x 26)
+     - W
+     - R (walk)
+     -
+     -
+     - 1 R, 1 W
+   * - Level-0 head (2,048 x 12)
+     -
+     - W (empty slot)
+     - R (take)
+     -
+     - 1 R, 1 W
+   * - Level-0 tail, push copy (2,048 x 12)
+     -
+     - R, W
+     -
+     -
+     - 1 R, 1 W
+   * - Level-0 tail, take copy (2,048 x 12)
+     -
+     - W
+     - R (take)
+     -
+     - 1 R, 1 W
+   * - Level-0 link (4,096 x 12)
+     -
+     - W (next cycle)
+     - R (walk)
+     -
+     - 1 R, 1 W
+   * - Class copy (4,096 x 3)
+     - W
+     -
+     - R (walk)
+     -
+     - 1 R, 1 W
+   * - Ready link (4,096 x 12)
+     -
+     -
+     - W (append)
+     - R (refill)
+     - 1 R, 1 W
+   * - Arbiter payload (4,096 x 35)
+     - W
+     -
+     -
+     - R (refill)
+     - 1 R, 1 W
+   * - Allowance copy (4,096 x 16)
+     - W
+     -
+     -
+     -
+     - completion R
+
+The level-0 arrays also take insertions whose due time is within the cursor's period or the next. An
+insertion and a cascade move then compete for the level-0 push port, and the insertion waits. Their
+sum is bounded by the expiry rate, so this costs no throughput in the steady state, but an insertion
+can be delayed while a large level-1 slot is cascaded. The node class array (written at allocation,
+read at return) and the free FIFO sit in ``gv_node_pool``.
+
+Ready lists
+-----------
+
+Each class has a FIFO list in the ready link array (head, tail and count in flops) and a 4-entry head
+buffer of flops that holds the arbiter payload of its first nodes. One refill per cycle moves a list
+head into its buffer, reading the link and the arbiter payload. A class whose buffer is nearly empty
+is refilled first, then the others in turn. A class popped in every cycle keeps two or more entries
+buffered, so the arbiter can pop one node per cycle from one class. The arbiter can also pop a grant
+and a discard from two different classes in the same cycle.
+
+Arbiter
+-------
+
+``gv_tc_arb`` has one output register that holds either a CNP request or a grant until it is taken,
+so ``o_gnt_valid`` and ``o_cnp_valid`` are never high together and the payload is stable while valid.
+A new transfer is loaded when the register is empty or being taken. A grant already in the register
+stays presented even if its class is paused afterwards, and a class paused at cycle ``t`` is not
+loaded from cycle ``t`` on.
+
+A queued CNP request is loaded first unless ``i_xoff[CNP_TC]`` is set. Otherwise the classes share by
+deficit round robin. A class is eligible when it has a ready head, is not paused and its head is not
+tombstoned. Each class has a signed deficit.
+
+* A grant goes to the first eligible class with a positive deficit, searching from the class granted
+  last, so a class keeps the turn while its deficit is positive.
+* When no eligible class has a positive deficit, every eligible class earns its quantum in that cycle
+  (a round), and the grant goes to the first eligible class whose deficit is positive after the round.
+  If none is, that cycle has no grant.
+* A grant charges the head's allowance. A completion adds ``allowance - bytes`` (``o_corr_delta`` of the
+  wheel, two cycles after ``i_cpl``).
+* A class with no node in its ready list or buffer has its deficit held at zero, so it neither keeps
+  credit nor debt. A paused class earns nothing in a round.
+* Deficits saturate at +-2^25.
+
+The flags that the decision uses for the next cycle (deficit positive, and positive after a round)
+are computed from parallel sums of the same terms, so no adder waits on another. A cycle without a
+grant only happens when a quantum is smaller than the allowance that drove the class negative.
+
+A head whose ``{qpn, incarnation}`` matches a tombstone is discarded in any class, paused or not, the
+lowest such class first. The discard frees the node, clears the tombstone and does not use the output
+register.
+
+Tombstones
+----------
+
+``gv_tombstones`` holds 16 entries of ``{qpn, incarnation}``. Lane F inserts one when it destroys a
+BUSY QP (``o_full`` makes it wait), ``gv_cmd`` queries by QPN before a create, and two clear ports
+serve lane T's stray completions and the arbiter's discards. Because a create waits while a
+tombstone of its QPN exists, no two entries ever share a QPN.
+
+The ready heads are not compared with the table in every cycle, which would take 128 comparators.
+Instead the wheel marks each node in a head buffer as dead or alive. A node is checked against the
+table (one lookup port) and against a tombstone inserted in the same cycle when it enters its head
+buffer, and every inserted tombstone is compared with the 32 buffered nodes. A node still in a
+level or in a ready list cannot be at a head, so it is checked when it gets there. The insert
+therefore goes to both ``gv_tombstones`` and ``gv_wheel``.
+
+Sweeper
+-------
+
+``gv_sweeper`` offers QPN 0 to ``QP_COUNT - 1`` in a loop on a valid/ready port while ``CTRL.ENABLE``
+is set. The next visit is offered ``SWEEP_INTERVAL`` cycles after the previous one was accepted, so a
+visit that lane T holds up delays the rest of the pass rather than bunching visits. A pass is timed
+from the acceptance of the last QPN to the next one, and ``o_sweep_late`` pulses once when a pass
+passes ``3 * 2^(13 + TB_SHIFT)`` cycles. Disabling the block restarts the sweep at QPN 0.
+
+Ports
+-----
+
+.. list-table:: gv_wheel ports (plus ``i_clk``, ``i_rst_n``, ``i_cfg``)
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_now``
+     - in
+     - Current stamp from ``gv_timebase``
+   * - ``i_alloc_valid``, ``i_alloc_tc``, ``o_alloc_ok``, ``o_alloc_tag``
+     - in/out
+     - Combinational allocation. The tag is taken when valid and ok are both high.
+   * - ``i_ins_valid[2]``, ``i_ins_node[2]``, ``i_ins_tag[2]``, ``o_ins_ready[2]``
+     - in/out
+     - Insertion, port 0 for lane T's main slot and port 1 for its light slot. Each port has a
+       4-entry FIFO. Ready is low in reset and while the FIFO is full.
+   * - ``i_free_valid``, ``i_free_tag``
+     - in
+     - Node returned to the pool, always accepted
+   * - ``i_cpl_valid``, ``i_cpl_tc``, ``i_cpl_tag``, ``i_cpl_bytes``
+     - in
+     - Accepted completion, for the deficit correction
+   * - ``o_corr_valid``, ``o_corr_tc``, ``o_corr_delta``
+     - out
+     - ``allowance - bytes`` of that completion, to the arbiter
+   * - ``o_head_*[8]``, ``o_class_backlog[8]``
+     - out
+     - Ready heads (valid, QPN, incarnation, allowance, tag, dead) and classes with any ready node
+   * - ``i_tomb_ins_valid``, ``i_tomb_ins_qpn``, ``i_tomb_ins_incarnation``
+     - in
+     - Tombstone insert, the same signals as at ``gv_tombstones``
+   * - ``o_tomb_check_qpn``, ``o_tomb_check_incarnation``, ``i_tomb_check_hit``
+     - out/in
+     - Lookup of the node entering a head buffer
+   * - ``i_grant_pop``, ``i_grant_tc``, ``i_discard_pop``, ``i_discard_tc``, ``o_discard_ready``
+     - in/out
+     - Pops from the arbiter. A discarded node returns to the pool.
+
+.. list-table:: gv_tc_arb ports (plus ``i_clk``, ``i_rst_n``, ``i_cfg``)
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_xoff[8]``
+     - in
+     - Per-class pause from the MAC
+   * - ``i_cnp_req_valid``, ``i_cnp_req_qpn``, ``o_cnp_req_ready``
+     - in/out
+     - Head of the CNP request queue, popped when it is loaded
+   * - ``i_head_*[8]``, ``i_class_backlog[8]``, ``i_head_dead[8]``
+     - in
+     - Ready heads from the wheel, with their tombstone marks
+   * - ``o_grant_pop``, ``o_grant_tc``, ``o_discard_pop``, ``o_discard_tc``, ``i_discard_ready``
+     - out/in
+     - Pops to the wheel
+   * - ``o_tomb_clr_valid``, ``o_tomb_clr_qpn``, ``o_tomb_clr_incarnation``
+     - out
+     - Tombstone of a discarded head
+   * - ``i_corr_valid``, ``i_corr_tc``, ``i_corr_delta``
+     - in
+     - Deficit correction from the wheel
+   * - ``o_gnt_*``, ``i_gnt_ready``, ``o_cnp_valid``, ``o_cnp_qpn``, ``i_cnp_ready``
+     - out/in
+     - The two output streams, as at the top level
+   * - ``o_cnt_grant``, ``o_cnt_cnp_sent``
+     - out
+     - One pulse per transfer taken
+
+.. list-table:: gv_tombstones and gv_sweeper ports (plus ``i_clk``, ``i_rst_n``)
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_ins_valid``, ``i_ins_qpn``, ``i_ins_incarnation``, ``o_full``
+     - in/out
+     - Insert at a destroy. ``o_full`` is also high in reset.
+   * - ``i_query_qpn``, ``o_query_hit``
+     - in/out
+     - Any entry for the QPN, for a create
+   * - ``i_clr_valid[2]``, ``i_clr_qpn[2]``, ``i_clr_incarnation[2]``
+     - in
+     - Clears, port 0 from stray completions and port 1 from the arbiter
+   * - ``i_check_qpn``, ``i_check_incarnation``, ``o_check_hit``
+     - in/out
+     - Lookup for the wheel's head buffers
+   * - ``o_visit_valid``, ``o_visit_qpn``, ``i_visit_ready``
+     - out/in
+     - Sweeper visits (``gv_sweeper``, with ``i_cfg``)
+   * - ``o_sweep_late``
+     - out
+     - One-cycle pulse per late pass
+
+The allocation, discard and arbiter outputs stay low in reset and in the cycle in which it ends.
+
+Insertion to placement takes six cycles. A node due in the future is presented eight cycles after
+its due cycle when nothing competes, and a node inserted after its due time is presented 13 cycles
+after it was accepted at its insert port.
+
+Verification
+------------
+
+The unit testbenches drive the wheel, tombstones and arbiter together (``dv/unit/wheel``) and the
+pacer alone (``dv/unit/pacer``). The bench plays lane T and the transmit engine and checks every
+grant against the rules: no grant before the due cycle, the payload of the node, no node overtaken in
+its class by one inserted at least 16 cycles later with a later due cycle, no grant from a paused
+class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares come from the quanta.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Result
+   * - Pacer rate sweep, 1% to 100% in 1% steps, 9 byte counts
+     - All within tolerance, worst shortfall 0.28 of 2^-14
+   * - Pacer random operands, 9,000 ops over 6 configurations
+     - All within tolerance, allowance exact
+   * - Pacer chained completions at 6 rates
+     - Summed intervals within 2^-14 of the exact sum
+   * - Alone latency, 14 due offsets
+     - 8 cycles from the due cycle, 13 from a late insertion
+   * - 4,096 QPs, intervals 3,000 to 4,500 cycles
+     - 1.000 grants per cycle
+   * - DWRR shares, quanta 2:4:8:6, engine ready half the time
+     - Within 0.001 of the quantum shares
+   * - DWRR with completion bytes from 512 to 5,596
+     - Byte shares within 0.001
+   * - Pause and resume
+     - No grant while paused, no node lost, normal share after resume
+   * - Quota 5 in a paused class
+     - Exactly 5 nodes held, the rest handed back
+   * - Tombstones
+     - Two heads of a paused class discarded, a node destroyed in level 1 discarded at the head,
+       a stray completion clears its tombstone
+   * - Reset in mid-traffic, then traffic from the first cycle
+     - Clean restart, first allocation refused in that cycle
+   * - Small wheel (32 slots a level): due times up to 30 horizons ahead, stamp wrap
+     - All on time
+   * - Small wheel, all 256 nodes through level 1
+     - 0.999 grants per cycle
+   * - Sweeper order, spacing, enable and late flag
+     - All as specified
+
+The proof harness ``dv/formal/wheel`` tracks four nodes of two classes with ghost state and checks
+at the ready heads: every head is a queued node of its class (nothing invented or duplicated), no
+head is early, no head has overtaken a node of its class that was inserted more than 10 cycles
+earlier with an earlier due cycle, the pool hands out free nodes only, and every queued node
+reaches a head within ``PROGRESS`` cycles of its due cycle or its insertion, whichever is later
+(nothing lost), while the arbiter pops eagerly. SymbiYosys runs it as a bounded proof
+(``wheel.sby``) with 4 slots a level, due times from 4 cycles behind to 20 ahead (all four
+placements, parking included) and ``PROGRESS`` 20. The same properties run as concurrent SVA in
+Verilator (``make -C dv/unit/wheel VARIANT=sva sva``) under random legal stimulus for 200,000
+cycles, at 4 slots a level with ``PROGRESS`` 20 and at 8 slots a level with ``PROGRESS`` 40, with due
+times up to 120 cycles ahead (several horizons).
+
+Size
+----
+
+These figures come from a plain Yosys synthesis to its generic gate library (2-input gates, muxes
+and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out. They show
+where the logic goes rather than the final cell count.
+
+.. list-table:: Generic gates, large build
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Unit
+     - Gates
+     - Largest parts
+   * - ``gv_wheel``
+     - 46,900
+     - Level-0 occupancy (2,048 flops with push and take decoders), level 1 (1,024), cursor search,
+       head buffers
+   * - ``gv_pacer``
+     - 14,700
+     - Ten partial-product multipliers
+   * - ``gv_tc_arb``
+     - 6,400
+     - Deficit sums
+   * - ``gv_tombstones``
+     - 4,400
+     - Four lookup and clear ports over 16 entries
+   * - ``gv_sweeper``
+     - 500
+     -
+
+With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles of 128 x 64 bits, because a
+4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused. The tiles' read
+multiplexers add about 11,700 gates.
+
+Limitations
+-----------
+
+* A period whose level-1 slot holds more than about 1,020 nodes takes longer to cascade than the
+  cursor takes to cross the period before it, so releases fall behind by the excess. The grant rate
+  only suffers when the ready lists run dry meanwhile.
+* Insertion and the cascade share the level-0 and level-1 push ports, so an insertion can wait while a
+  large slot is cascaded. The insert FIFOs then fill and lane T sees ``o_ins_ready`` low.
+* A discarded node returns to the pool only in a cycle without ``i_free_valid``.
+* The design has not been through synthesis yet. The paths we expect to be longest are the deficit
+  update in ``gv_tc_arb`` (tombstone compare, class pick and a four-input sum), the push stage of the
+  wheel (placement, port choice and the level-0 occupancy lookup) and the pointer chases, where a
+  link RAM's read data is the next read address.

@@ -1,0 +1,4 @@
+// Pacer unit testbench sources
+../../../rtl/gv_pkg.sv
+../../../rtl/gv_allowance.sv
+../../../rtl/gv_pacer.sv

@@ -1,0 +1,3 @@
+// Sweeper unit testbench sources
+../../../rtl/gv_pkg.sv
+../../../rtl/gv_sweeper.sv

@@ -1,0 +1,345 @@
+"""Transmit scheduler: wheel timing and order, DWRR, pause, quota, tombstones, throughput."""
+
+import random
+
+import cocotb
+
+from tx_bench import TC_COUNT, Bench, Qp
+
+
+async def drain(bench, limit):
+    """Wait until every QP with finite work is done and the wheel is empty."""
+    done = await bench.wait_until(
+        lambda: all(not qp.busy for qp in bench.qps.values()) and not bench.alloc_requests,
+        limit)
+    bench.check()
+    assert done, f"{bench.outstanding_count()} nodes still waiting"
+
+
+def shares(bench, start, classes):
+    totals = {tc: 0 for tc in classes}
+    for cycle, _, tc, allowance in bench.grant_log:
+        if cycle >= start and tc in totals:
+            totals[tc] += allowance
+    whole = sum(totals.values())
+    return {tc: totals[tc] / whole for tc in classes}
+
+
+@cocotb.test()
+async def test_light_load_timing(dut):
+    """Intervals from a few cycles to beyond level 0: never early, on time, in due order."""
+    bench = Bench(dut, tb_shift=4, seed=1)
+    await bench.start()
+    rng = random.Random(2)
+    for qpn in range(48):
+        interval = rng.choice([rng.randint(1, 60), rng.randint(100, 1500), rng.randint(2100, 9000)])
+        qp = bench.add_qp(Qp(qpn, qpn % TC_COUNT, interval, work=8))
+        bench.doorbell(qp, due_cycle=rng.randint(0, 3000))
+    await drain(bench, 200000)
+    assert sum(qp.grants for qp in bench.qps.values()) == 48 * 8
+    late = sorted(bench.late)
+    dut._log.info("release to grant: median %d, max %d cycles", late[len(late) // 2], late[-1])
+    assert late[-1] <= 40, "a due node waited although the output was free"
+
+
+@cocotb.test()
+async def test_alone_latency(dut):
+    """One node at a time: presented within 16 cycles of its due time or of its insertion."""
+    bench = Bench(dut, tb_shift=4, seed=27)
+    await bench.start()
+    qp = bench.add_qp(Qp(1, 3, 0, work=1))
+    for offset in (-300, -1, 0, 1, 7, 40, 900, 1030, 2100, 5000, 20000, 3, 2047, 2048):
+        qp.grants = 0
+        bench.doorbell(qp, due_cycle=bench.cycle + 20 + offset)
+        assert await bench.wait_until(lambda: qp.grants == 1 and not qp.busy, 80000)
+        await bench.wait(5)
+    bench.check()
+    dut._log.info("lateness per node: %s", bench.late)
+    assert max(bench.late) <= 16
+
+
+@cocotb.test()
+async def test_same_slot_burst(dut):
+    """Many nodes due in the same cycle, in the cursor slot and in the next period."""
+    bench = Bench(dut, tb_shift=0, seed=3)
+    await bench.start()
+    for qpn in range(200):
+        qp = bench.add_qp(Qp(qpn, qpn % 3, 1500 + (qpn % 2) * 1024, work=4))
+        bench.doorbell(qp, due_cycle=900)
+    await drain(bench, 100000)
+    assert sum(qp.grants for qp in bench.qps.values()) == 800
+
+
+@cocotb.test()
+async def test_throughput_4096(dut):
+    """4,096 QPs with intervals beyond level 0 keep one grant per cycle."""
+    bench = Bench(dut, tb_shift=4, seed=5, cpl_latency=3)
+    await bench.start()
+    rng = random.Random(6)
+    for qpn in range(4096):
+        qp = bench.add_qp(Qp(qpn, qpn % TC_COUNT, rng.randint(3000, 4500)))
+        bench.doorbell(qp, due_cycle=rng.randint(0, 4000))
+    await bench.wait(16000)
+    start = bench.cycle
+    first = len(bench.grant_cycles)
+    await bench.wait(8000)
+    rate = (len(bench.grant_cycles) - first) / (bench.cycle - start)
+    bench.check()
+    dut._log.info("grant rate %.4f per cycle", rate)
+    assert rate >= 0.99, f"grant rate {rate:.3f}"
+
+
+@cocotb.test()
+async def test_dwrr_shares(dut):
+    """Backlogged classes share bytes in proportion to their quanta."""
+    quantum = [2048, 4096, 8192, 6144, 4096, 4096, 4096, 4096]
+    bench = Bench(dut, tb_shift=2, seed=7, quantum=quantum, grant_ready=0.5)
+    await bench.start()
+    rng = random.Random(8)
+    classes = [0, 1, 2, 3]
+    for qpn in range(128):
+        tc = classes[qpn % 4]
+        bench.doorbell(bench.add_qp(Qp(qpn, tc, 0, allowance=rng.choice([1024, 2048, 4096]))))
+    await bench.wait(3000)
+    start = bench.cycle
+    await bench.wait(12000)
+    bench.check()
+    measured = shares(bench, start, classes)
+    whole = sum(quantum[tc] for tc in classes)
+    for tc in classes:
+        expected = quantum[tc] / whole
+        dut._log.info("class %d share %.4f expected %.4f", tc, measured[tc], expected)
+        assert abs(measured[tc] - expected) < 0.02, f"class {tc}"
+
+
+@cocotb.test()
+async def test_dwrr_corrections(dut):
+    """Completion bytes differ from the allowance: shares follow the bytes sent."""
+    quantum = [4096, 12288, 8192, 4096, 4096, 4096, 4096, 4096]
+    bench = Bench(dut, tb_shift=2, seed=9, quantum=quantum, grant_ready=0.5)
+    await bench.start()
+    rng = random.Random(10)
+    classes = [0, 1, 2]
+    for qpn in range(96):
+        tc = classes[qpn % 3]
+        qp = Qp(qpn, tc, 0, allowance=4096,
+                bytes_fn=lambda qp, r=rng: r.randint(512, 4096 + 1500))
+        bench.doorbell(bench.add_qp(qp))
+    await bench.wait(3000)
+    before = {qpn: qp.bytes for qpn, qp in bench.qps.items()}
+    await bench.wait(15000)
+    bench.check()
+    sent = {tc: 0 for tc in classes}
+    for qpn, qp in bench.qps.items():
+        sent[qp.tc] += qp.bytes - before[qpn]
+    whole = sum(sent.values())
+    total_quantum = sum(quantum[tc] for tc in classes)
+    for tc in classes:
+        expected = quantum[tc] / total_quantum
+        dut._log.info("class %d byte share %.4f expected %.4f", tc, sent[tc] / whole, expected)
+        assert abs(sent[tc] / whole - expected) < 0.03
+
+
+@cocotb.test()
+async def test_pause_resume(dut):
+    """A paused class keeps its nodes, is skipped, and earns no credit while paused."""
+    quantum = [4096] * TC_COUNT
+    bench = Bench(dut, tb_shift=3, seed=11, quantum=quantum, grant_ready=0.5)
+    await bench.start()
+    for qpn in range(96):
+        bench.doorbell(bench.add_qp(Qp(qpn, qpn % 3, 0, allowance=4096)))
+    await bench.wait(2000)
+    bench.set_xoff(1, True)
+    paused_at = bench.cycle
+    await bench.wait(4000)
+    waiting = len(bench.outstanding[1])
+    assert waiting > 0, "nothing waited in the paused class"
+    bench.set_xoff(1, False)
+    resumed = bench.cycle
+    await bench.wait(6000)
+    bench.check()
+    # No drop: every class-1 QP was granted again after the pause
+    for qp in bench.qps.values():
+        if qp.tc == 1:
+            assert any(cycle > resumed and qpn == qp.qpn for cycle, qpn, _, _ in
+                       bench.grant_log), f"qpn {qp.qpn} lost"
+    # No extra credit: right after the resume class 1 gets its normal third
+    early = shares(bench, resumed, [0, 1, 2])
+    dut._log.info("after resume %s, paused %d cycles", early, resumed - paused_at)
+    assert early[1] < 1 / 3 + 0.02
+
+
+@cocotb.test()
+async def test_pause_while_expiring(dut):
+    """Slots of a paused class expire while it is paused: order and timing hold on resume."""
+    bench = Bench(dut, tb_shift=4, seed=12)
+    await bench.start()
+    rng = random.Random(13)
+    bench.set_xoff(5, True)
+    for qpn in range(64):
+        qp = bench.add_qp(Qp(qpn, 5 if qpn < 40 else 6, rng.randint(50, 3000), work=3))
+        bench.doorbell(qp, due_cycle=rng.randint(10, 3000))
+    await bench.wait(5000)
+    assert not any(tc == 5 for _, _, tc, _ in bench.grant_log)
+    bench.set_xoff(5, False)
+    await drain(bench, 100000)
+
+
+@cocotb.test()
+async def test_quota(dut):
+    """A class never holds more nodes than its quota; others are unaffected."""
+    quota = [4096] * TC_COUNT
+    quota[2] = 5
+    bench = Bench(dut, tb_shift=3, seed=14, quota=quota)
+    await bench.start()
+    bench.set_xoff(2, True)
+    for qpn in range(12):
+        bench.doorbell(bench.add_qp(Qp(qpn, 2, 0, work=1)))
+    for qpn in range(12, 40):
+        bench.doorbell(bench.add_qp(Qp(qpn, 4, 30, work=5)))
+    await bench.wait(2000)
+    busy = sum(1 for qp in bench.qps.values() if qp.tc == 2 and qp.busy)
+    assert busy == 5, f"{busy} class-2 nodes held"
+    assert bench.returned > 0
+    bench.set_xoff(2, False)
+    await drain(bench, 50000)
+    assert all(qp.grants == 1 for qp in bench.qps.values() if qp.tc == 2)
+
+
+@cocotb.test()
+async def test_tombstones(dut):
+    """Tombstoned heads are discarded in a paused class; stray completions clear theirs."""
+    bench = Bench(dut, tb_shift=3, seed=15, grant_ready=1.0, cpl_latency=40)
+    await bench.start()
+    bench.set_xoff(3, True)
+    victims = []
+    for qpn in range(6):
+        qp = bench.add_qp(Qp(qpn, 3, 0, work=2))
+        bench.doorbell(qp, due_cycle=100 + qpn)
+        victims.append(qp)
+    await bench.wait(400)
+    assert len(bench.outstanding[3]) == 6
+    # The first two in line are destroyed: both leave while the class is paused
+    bench.destroy(victims[0])
+    await bench.wait(1)
+    bench.destroy(victims[1])
+    await bench.wait(50)
+    bench.check()
+    assert bench.discards == 2
+    assert not victims[0].busy and not victims[1].busy
+    for qp in victims[:2]:
+        dut.i_tomb_query_qpn.value = qp.qpn
+        await bench.wait(1)
+        assert not int(dut.o_tomb_hit.value), "tombstone left behind"
+    # Destroy between grant and completion: the stray completion clears it
+    stray = bench.add_qp(Qp(50, 0, 0, work=5))
+    bench.doorbell(stray)
+    assert await bench.wait_until(lambda: stray.grants == 1, 200)
+    bench.destroy(stray)
+    await bench.wait(2)
+    dut.i_tomb_query_qpn.value = 50
+    await bench.wait(1)
+    assert int(dut.o_tomb_hit.value)
+    await bench.wait(60)
+    assert not int(dut.o_tomb_hit.value)
+    assert not stray.busy
+    # Destroyed while still in level 1: checked when it enters its head buffer
+    far = bench.add_qp(Qp(61, 3, 0, work=2))
+    bench.doorbell(far, due_cycle=bench.cycle + 3000)
+    assert await bench.wait_until(lambda: far.tag is not None and far.tag in
+                                  bench.outstanding[3], 100)
+    await bench.wait(20)
+    bench.destroy(far)
+    await bench.wait(3200)
+    bench.check()
+    # It waits behind the live nodes of the paused class until it reaches the head
+    assert bench.discards == 2 and far.busy
+    bench.set_xoff(3, False)
+    await bench.wait(500)
+    bench.check()
+    assert bench.discards == 3 and not far.busy and far.grants == 0
+    assert all(qp.grants == 2 for qp in victims[2:])
+    assert victims[0].grants == 0 and victims[1].grants == 0
+
+
+@cocotb.test()
+async def test_cnp_priority(dut):
+    """CNP requests go first unless their class is paused; one transfer per cycle."""
+    bench = Bench(dut, tb_shift=2, seed=16, cnp_tc=7)
+    await bench.start()
+    for qpn in range(40):
+        bench.doorbell(bench.add_qp(Qp(qpn, qpn % 4, 0)))
+    await bench.wait(500)
+    bench.cnp_requests.extend(range(1000, 1020))
+    await bench.wait(30)
+    assert len(bench.cnp_sent) == 20
+    first = bench.cnp_sent[0][0]
+    # Back to back: no grant between them
+    assert bench.cnp_sent[-1][0] - first == 19
+    bench.set_xoff(7, True)
+    bench.cnp_requests.extend(range(2000, 2010))
+    grants_before = len(bench.grant_log)
+    await bench.wait(200)
+    assert len(bench.cnp_sent) == 20
+    assert len(bench.grant_log) - grants_before > 150
+    bench.set_xoff(7, False)
+    await bench.wait(20)
+    assert len(bench.cnp_sent) == 30
+    bench.check()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic leaves nothing behind: a fresh run afterwards obeys every rule."""
+    bench = Bench(dut, tb_shift=3, seed=28, grant_ready=0.8)
+    await bench.start()
+    rng = random.Random(29)
+    for qpn in range(200):
+        bench.doorbell(bench.add_qp(Qp(qpn, qpn % TC_COUNT, rng.randint(0, 3000))),
+                       due_cycle=rng.randint(0, 2000))
+    await bench.wait(2500)
+    bench.check()
+    assert bench.grant_log and bench.outstanding_count() > 0
+    bench.stopped = True
+    await bench.wait(1)
+    dut.i_rst_n.value = 0
+    await bench.wait(4)
+
+    # Same node tags and slots again, from the first cycle after the reset
+    again = Bench(dut, tb_shift=3, seed=30, grant_ready=0.8)
+    await again.start(clock=False)
+    for qpn in range(200):
+        again.doorbell(again.add_qp(Qp(qpn, qpn % TC_COUNT, rng.randint(0, 3000), work=3)),
+                       due_cycle=rng.randint(0, 2000))
+    await drain(again, 100000)
+    assert again.returned > 0, "no allocation was tried in the first cycle"
+    assert all(qp.grants == 3 for qp in again.qps.values())
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random intervals, backpressure, pauses and destroys against the rules."""
+    bench = Bench(dut, tb_shift=5, seed=17, grant_ready=0.7, cpl_latency=6,
+                  quantum=[random.Random(18).randint(1500, 9000) for _ in range(TC_COUNT)])
+    await bench.start()
+    rng = random.Random(19)
+    qps = []
+    for qpn in range(300):
+        qp = bench.add_qp(Qp(qpn, rng.randrange(TC_COUNT), rng.choice([0, rng.randint(1, 400),
+                                                                       rng.randint(2000, 6000)]),
+                             allowance=rng.choice([64, 1500, 4096]), work=rng.randint(1, 6)))
+        qps.append(qp)
+        bench.doorbell(qp, due_cycle=rng.randint(0, 5000))
+    for _ in range(40):
+        await bench.wait(rng.randint(100, 400))
+        tc = rng.randrange(TC_COUNT)
+        bench.set_xoff(tc, not (bench.xoff >> tc) & 1)
+        victim = rng.choice(qps)
+        if victim.busy and not victim.destroyed and len(bench.tombstones) < 8:
+            bench.destroy(victim)
+    for tc in range(TC_COUNT):
+        bench.set_xoff(tc, False)
+    await drain(bench, 200000)
+    for qp in qps:
+        if not qp.destroyed:
+            assert qp.grants == qp.work, f"qpn {qp.qpn}: {qp.grants} of {qp.work}"
