@@ -73,6 +73,7 @@ elab: tools
 
 # Every unit and top-level test folder, fixed seeds, assertions on
 test: tools
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tb/test_gv_model.py
 	@$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(TEST_JOBS) --build-dir $(BUILD_DIR)
 
 # Murphi models, outside CI

@@ -37,3 +37,4 @@ gv_tombstones.sv
 gv_wheel.sv
 gv_tc_arb.sv
 gv_sweeper.sv
+gv_top.sv

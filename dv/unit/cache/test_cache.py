@@ -617,6 +617,9 @@ async def test_resident_throughput(dut):
     assert latency is not None, "cut never written"
     dut._log.info(f"CNP acceptance to RP write: {latency} cycles")
 
+    # The receive intake adds up to two cycles in front of lane F
+    assert latency + 2 <= 20, f"CNP to new rate takes {latency + 2} cycles, target 20"
+
     window = 2000
     first = len(tb.events)
     blocked = 0
