@@ -30,3 +30,10 @@ ever appended. A row is removed only when it does not build or its line is gone.
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 92 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 109 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo |
 | M023 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 40 | `for (int shape = 0; shape < SHAPES; shape++) begin` | `for (int shape = 0; shape <= SHAPES; shape++) begin` | data | unit/gv_ram_1rw |
+| M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel |
+| M025 | gv_slot_lists | rtl/gv_slot_lists.sv | 48 | `if (i_take_valid) begin` | `if (!(i_take_valid)) begin` | control | unit/wheel |
+| M026 | gv_sweeper | rtl/gv_sweeper.sv | 66 | `if (accepted && last_qpn) begin` | `if (accepted \|\| last_qpn) begin` | control | unit/sweeper |
+| M027 | gv_sweeper | rtl/gv_sweeper.sv | 46 | `end else if (!visit_valid_r) begin` | `end else if (!(!visit_valid_r)) begin` | control | unit/sweeper |
+| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 200 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel |
+| M029 | gv_wheel_cursor | rtl/gv_wheel_cursor.sv | 98 | `assign words_above = word_occupied & ~((WORDS'(2) << word_offset) - WORDS'(1));` | `assign words_above = word_occupied & ~((WORDS'(2) << word_offset) + WORDS'(1));` | data | unit/wheel |
+| M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel |
