@@ -547,8 +547,10 @@ module gv_ctx_miss
   a_release_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wb_release_valid |-> state_r[wb_release_slot] == SLOT_WAIT_WB);
+  // After a fatal error, fills are dropped and their slots stay until reset
   a_fill_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fill_count) == fill_slots);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !captured_r |-> 32'(fill_count) == fill_slots);
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_done_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) done[s] |-> state_r[s] == SLOT_LIVE);
