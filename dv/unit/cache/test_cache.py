@@ -712,3 +712,52 @@ async def test_back_to_back_cuts(dut):
     await tb.command(FEV_READ, qpn)
     tb.check([qpn])
     assert tb.counts["cnp_handled"] >= 70, f"only {tb.counts['cnp_handled']} cuts"
+
+
+@cocotb.test()
+async def test_cnp_latency_busy(dut):
+    """CNP to the RP write when a completion of the same QP is still in lane T."""
+    tb = await setup(dut, Config(byte_thresh=20000, holdoff=16), seed=7)
+    qpns = list(range(1, 65))
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for qpn in qpns:
+        tb.db_queue.append(qpn)
+    await tb.cycles(200)
+    cut_path = dut.u_cache.u_cut_path
+
+    # Busy line: a completion of the same QP is in lane T when the CNP arrives
+    for _ in range(200):
+        if tb.grantable:
+            break
+        await tb.cycles(1)
+    assert tb.grantable, "no node to grant for the busy-line measurement"
+    tag = tb.grantable.pop(0)
+    node = tb.node_of_tag[tag]
+    busy_qpn = node["qpn"]
+    tb.granted.add(tag)
+    mark = len(tb.events)
+    tb.cpl_queue.append((busy_qpn, tag, node["incarnation"], node["tc"], 64, 1))
+    for _ in range(50):
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if any(ev.kind == "cpl" and ev.qpn == busy_qpn for ev in tb.events[mark:]):
+            break
+    tb.rx_queue.append((FEV_CNP, busy_qpn))
+    start = None
+    busy_latency = None
+    for _ in range(200):
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if start is None and tb.events and tb.events[-1].kind == "cnp":
+            start = tb.events[-1].key[0]
+        if start is not None and int(cut_path.o_rp_we.value):
+            busy_latency = tb.cycle - start
+            break
+    assert busy_latency is not None, "busy-line cut never written"
+    dut._log.info(f"CNP acceptance to RP write, line busy in lane T: {busy_latency} cycles")
+    assert busy_latency + 2 <= 20, f"CNP to new rate on a busy line takes {busy_latency + 2} cycles, target 20"
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
