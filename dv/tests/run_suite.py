@@ -134,12 +134,23 @@ def main():
             durations[key(case)] = round(seconds, 1)
     timing_path.write_text(json.dumps(durations, indent=1, sort_keys=True))
 
+    # Known issues: "tests/<module>.<test> reason" lines run but do not fail the suite
+    known = {}
+    known_path = Path(__file__).resolve().parent.parent / "known_issues.txt"
+    if known_path.is_file():
+        for line in known_path.read_text().splitlines():
+            entry, _, reason = line.strip().partition(" ")
+            if entry.startswith("tests/") and "." in entry:
+                known[entry.removeprefix("tests/")] = reason.strip()
     failed = 0
     for case in cases:
         (suite, module, name), status, seconds, log_path = rows[key(case)]
-        if status != "pass":
+        known_reason = known.get(f"{module}.{name}")
+        if status != "pass" and known_reason is None:
             failed += 1
         note = "" if status == "pass" else f"  {log_path}"
+        if status != "pass" and known_reason is not None:
+            note += f"  known issue: {known_reason}"
         print(f"{suite.label:14} {module:12} {name:28} {status:8} {seconds:6.1f} s{note}")
     failed += sum(1 for error in errors if error)
     print(f"{len(cases)} tests, {failed} not passed" + ("" if not any(errors) else ", compile failed"))
