@@ -121,6 +121,9 @@ def run_test(folder, test, seed, timeout):
     results = list((folder / "build").rglob("*.xml")) + list(test_dir.rglob("results*.xml"))
     failed = failures_in(results)
     if failed is None:
+        # An assertion that stops the simulator leaves no results file, and it still catches the fault
+        if "Assertion failed" in (folder / "run.log").read_text(errors="replace"):
+            return "fail"
         return "error: no test results (build error?)"
     if failed:
         return "fail"
@@ -150,7 +153,7 @@ def main():
 
     # Baseline: every catching test must pass without a mutant
     def baseline(test):
-        folder = build_dir / ("base_" + test.replace("/", "_"))
+        folder = build_dir / ("base_" + test.replace("/", "_").replace(":", "_"))
         make_copy(folder)
         return test, run_test(folder, test, args.seed, args.timeout)
 

@@ -37,3 +37,14 @@ ever appended. A row is removed only when it does not build or its line is gone.
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 200 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel |
 | M029 | gv_wheel_cursor | rtl/gv_wheel_cursor.sv | 98 | `assign words_above = word_occupied & ~((WORDS'(2) << word_offset) - WORDS'(1));` | `assign words_above = word_occupied & ~((WORDS'(2) << word_offset) + WORDS'(1));` | data | unit/wheel |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel |
+
+## Results
+
+Last run of every row drawn so far with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M004
+and M024 to M030 have not been run yet, and M008 to M010 wait for a passing run of their unit test.
+
+| id | result |
+|----|--------|
+| M005, M006, M007, M013, M015, M018, M019, M021, M022 | killed |
+| M012 | killed by the assertion `a_np_valid_matches` |
+| M011, M014, M016, M017, M020, M023 | survived, each needs a new test or an equivalence proof |
