@@ -1,0 +1,107 @@
+# Gavotte-CC
+
+Gavotte-CC is the congestion-control and pacing block of a RoCEv2 RDMA NIC, in SystemVerilog. It is
+the notification point (CE marks in, rate-limited CNP requests out) and the reaction point (CNPs in,
+DCQCN cut and recovery per queue pair, pacing of every queue pair under per-priority PFC pause). The
+large build serves 262,144 queue pairs at 400 Gb/s and the small build 16,384 at 100 Gb/s, both at
+600 MHz on ASAP7 with 159 bits of state per queue pair.
+
+```
+ rx events --> gv_rx_intake --> lane F: NP path --------------> gv_np (CNP queue) --+
+                                        cut queue --> gv_rp_cut                     |
+ APB --> gv_regs --> gv_cmd --> lane F                                              v
+ completions, doorbells --> lane T: gv_catchup, byte step, gv_pacer --> gv_wheel --> gv_tc_arb --> grants,
+ gv_sweeper ------------->  lane T                                                  ^          CNP requests
+                          gv_ctx_tags, gv_ctx_arrays, gv_ctx_miss (AXI), gv_order_queue   i_xoff
+```
+
+The ports and registers are specified in [doc/interface.rst](doc/interface.rst), the design in
+[doc/architecture.rst](doc/architecture.rst) and its unit pages, the review cases in
+[doc/design_review.rst](doc/design_review.rst) and the tests in [doc/testplan.rst](doc/testplan.rst).
+Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
+
+## Features
+
+| Feature | State |
+|---|---|
+| APB4 register file with static registers, write rules and 22 counters | In the top level, tested (`test_regs`) |
+| Commands: create, modify, destroy, read with catch-up, scrub, with stamps | In the top level, tested (`test_cmd`) |
+| Receive intake, CE and CNP split, range drop, one event per cycle | In the top level, tested (`test_np`, `test_perf`) |
+| Notification point: suppression interval, CNP queue, full-queue accounting | In the top level, tested (`test_np`) |
+| Reaction point: hold-off, 20-by-10 cut, alpha update, k-fold alpha decay tables | In the top level, tested (`test_rp`, `dv/unit/rp`) |
+| Exact lazy catch-up over all three recovery phases | In the top level, tested bit for bit (`test_rp`, `dv/unit/rp`) |
+| Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`) |
+| Pacer with a seeded reciprocal and remainder carry, byte allowances | In the top level, tested (`test_tx`, `test_perf`, `dv/unit/pacer`) |
+| Two-level timing wheel, per-class quotas, tombstones | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
+| CNP priority, DWRR over eight classes, PFC pause | In the top level, tested (`test_tx`) |
+| Background sweeper | In the top level, tested (`PerfIdlePastWrap`, `dv/unit/sweeper`) |
+| AXI error handling (fatal) and reset in mid-traffic | In the top level, tested (`test_errors`, `test_reset`) |
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make ci` | The CI checks: `lint`, `test`, `elab` and `mutants` (this is the test command `.ci/run` calls) |
+| `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/verilator.vlt` |
+| `make test` | Every unit testbench under `dv/unit` and the top-level suite under `dv/tests`, seed 1, assertions on |
+| `make elab` | Yosys (`read_slang`) on both builds: latches, loops, undriven and multiply driven nets |
+| `make mutants` | The planted faults of `dv/mutants/mutants.md` for the units in `dv/mutants/enabled.txt` |
+| `make model` | The Murphi protocol models in `dv/model` (needs the `rumur` package, not in CI) |
+| `make synth` | ORFS synthesis of the large build on ASAP7 (needs `FLOW_HOME`, not in CI) |
+| `make -C dv/tests measure` | Long measurement runs: pacing accuracy, throughput, closed loop |
+
+The sources are listed in `rtl/gv_large.f` and `rtl/gv_small.f`, which select the build with
+`-GBUILD=1` or `-GBUILD=0`. slang and Yosys's `read_slang` need `--relax-enum-conversions` for that
+parameter, which the Makefile passes. Python packages are pinned in `dv/requirements.txt`.
+
+## Measured results
+
+Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is given.
+
+| Target | Requirement | Measured | Where |
+|---|---|---|---|
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 64 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxThroughput` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | 0.94 grants per cycle under a CNP flood, with 7 idle cycles while a node was eligible (fails, see known issues) | `PerfGrantRate` (`make test`) |
+| CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 20 cycles from lane F to the RP write, 22 from the port (a miss, see known issues) | `dv/unit/cache_latency` (`make test`) |
+| Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | passes at 1 KB and 64 B at the line rate and at 10%; the 1% point passes in the long run | `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`), `MeasurePacing` (`make -C dv/tests measure`) |
+| Closed loop, two senders into one port | each within 10% of half the port | shares 0.431 and 0.409 of the port | `LoopTwoSenders` long run (`make -C dv/tests measure`) |
+| State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
+| Standard cells, large build | under 120,000 without macros | 325,945 (flat) and 346,815 (hierarchical), both misses | `make synth` |
+| Clock | 600 MHz on ASAP7 | not timed after synthesis | |
+
+The Murphi models pass: the cache model explores 1.4 million states in 74 s and the lanes model 0.9
+million in 106 s (`make model`).
+
+## Known issues
+
+Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
+
+- The large build synthesizes to about 326,000 standard cells, against the 120,000 target. The largest
+  parts are the flop-based FIFOs (the ordering queue's free list, lane T's insert queue, the CNP queue),
+  the two catch-up units and the miss CAMs. Two synthesis runs were made and both missed.
+- Timing at 600 MHz has not been checked after synthesis, and `make pnr` has not been run.
+- `PerfGrantRate` fails: under a CNP flood the grant port idles for a few cycles while a rescheduled node
+  is eligible, because lane T's oldest entry loses its RP bank to a queued cut.
+- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reached 0.906 grants per cycle
+  against its 0.95 threshold and has not been analysed.
+- With the line busy in lane T, a CNP takes 22 cycles from the port to the new rate, against the
+  20-cycle target, because the cut waits for the completion's RP write (`dv/unit/cache_latency`).
+- With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
+  receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
+- A command holds receive events for about 20 cycles.
+- After a fatal AXI error, miss slots already allocated may still issue their reads. The specification
+  allows no new AXI transaction after the error.
+- Every valid victim is written back, as there is no dirty bit.
+- Per-QP order relies on 12-bit sequence numbers, so an event parked for more than 2,048 cycles
+  would be misordered. Nothing bounds the park time.
+- The sweeper racing a CE mark (review case 4) is reached only by random traffic.
+- The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
+  `dv/formal` are bounded (depth 14 for the ordering queue) and are run by hand.
+- Of the 30 planted faults, 19 have been run: 10 are killed and 6 survive (M011, M014, M016, M017,
+  M020, M023) and need new tests or equivalence proofs. The remaining rows have not been run. Only
+  units whose rows are all killed are enabled in CI (`dv/mutants/enabled.txt`).
+- Protocol-model counterexamples C3 b and c (a replay list busy while a fill evicts, a hit in the
+  cycle a fill returns) and L5 (a completion and a modify in one cycle) have no directed test yet.
+- The pacing measurement at rates other than 1% and 10% and the single-packet message run
+  (`make -C dv/tests measure`) were not rerun after their last fixes.
