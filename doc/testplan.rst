@@ -316,6 +316,42 @@ Design review cases
    * - 18
      - ``PerfGrantRate`` (CNP flood during the measurement)
 
+Protocol-model cases
+--------------------
+
+The counterexamples of the Murphi models (see the design description) have these directed tests in
+``test_order``. All five pass on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 50
+
+   * - Case
+     - Test
+     - What it checks
+   * - L1
+     - ``OrderCnpAroundCompletion``
+     - CNPs from three cycles before to three cycles after a completion of the same QP, every offset
+       reached, contexts and grant times against the model
+   * - L4
+     - ``OrderCompletionDoorbellBanks``
+     - Completions and doorbells of different QPs 0 to 12 cycles apart, at least five pairs per offset
+   * - C2
+     - ``OrderEventDuringWriteBack``
+     - A completion and a CNP while the QP's write-back waits for its BRESP, one read of its slot after
+       the BRESP
+   * - L3
+     - ``OrderMarksPastQueuedCuts``
+     - CE marks among queued cuts with ``HOLDOFF`` 0, per-QP results (refusals are logged)
+   * - C1
+     - ``OrderStalledLookupThenCnp``
+     - A completion held at lookup and a CNP of its QP one cycle later
+   * - L2
+     - ``NpTwoMarksBackToBack``
+     - Two CE marks of one QP in consecutive cycles
+
+C3 b and c and L5 have no directed test yet.
+
 Cover points
 ------------
 
