@@ -16,7 +16,7 @@ RTL_FILELIST ?= $(CURDIR)/cache.f
 TB_SOURCES := $(CURDIR)/tb_cache.sv
 ifeq ($(VARIANT),small)
   COMPILE_ARGS += -GBUILD=0
-  COCOTB_TEST_FILTER ?= 'test_(?!cnp_latency_busy)'
+  COCOTB_TEST_FILTER ?= 'test_cache\.test_(?!cnp_latency_busy)'
 else
   COMPILE_ARGS += -GBUILD=1
   COCOTB_TEST_FILTER ?= 'test_(create_read|misses_and_evictions|set_thrash|destroy_busy)'

@@ -43,8 +43,8 @@ ever appended. A row is removed only when it does not build or its line is gone.
 Last run of every row drawn so far with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M004
 and M024 to M030 have not been run yet, and M008 to M010 wait for a passing run of their unit test.
 
-| id | result |
-|----|--------|
-| M005, M006, M007, M013, M015, M018, M019, M021, M022 | killed |
-| M012 | killed by the assertion `a_np_valid_matches` |
-| M011, M014, M016, M017, M020, M023 | survived, each needs a new test or an equivalence proof |
+| result | ids |
+|--------|-----|
+| killed | M005, M006, M007, M013, M015, M018, M019, M021, M022 |
+| killed by the assertion `a_np_valid_matches` | M012 |
+| survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023 |
