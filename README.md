@@ -60,10 +60,10 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 64 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxThroughput` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxThroughput` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | 0.94 grants per cycle under a CNP flood, with 7 idle cycles while a node was eligible (fails, see known issues) | `PerfGrantRate` (`make test`) |
-| CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 20 cycles from lane F to the RP write, 22 from the port (a miss, see known issues) | `dv/unit/cache_latency` (`make test`) |
+| CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 20 cycles from lane F to the RP write, up to 22 from the port (a miss, see known issues) | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | passes at 1 KB and 64 B at the line rate and at 10%; the 1% point passes in the long run | `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`), `MeasurePacing` (`make -C dv/tests measure`) |
 | Closed loop, two senders into one port | each within 10% of half the port | shares 0.431 and 0.409 of the port | `LoopTwoSenders` long run (`make -C dv/tests measure`) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
@@ -96,6 +96,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - Per-QP order relies on 12-bit sequence numbers, so an event parked for more than 2,048 cycles
   would be misordered. Nothing bounds the park time.
 - The sweeper racing a CE mark (review case 4) is reached only by random traffic.
+- A full `make ci` takes about 25 minutes on 8 cores, over the ten-minute aim. The wheel, cache and
+  reaction-point testbenches and the mutant runs take most of it.
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue) and are run by hand.
 - Of the 30 planted faults, 19 have been run: 10 are killed and 6 survive (M011, M014, M016, M017,
