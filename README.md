@@ -102,7 +102,10 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   `dv/formal` are bounded (depth 14 for the ordering queue) and are run by hand.
 - Of the 30 planted faults, 19 have been run: 10 are killed and 6 survive (M011, M014, M016, M017,
   M020, M023) and need new tests or equivalence proofs. The remaining rows have not been run. Only
-  units whose rows are all killed are enabled in CI (`dv/mutants/enabled.txt`).
+  units whose rows are all killed are enabled in CI (`dv/mutants/enabled.txt`). The reaction-point
+  rows (M005 to M007) were killed in a full run, but in a clean clone the runner reports the
+  `dv/unit/rp` baseline as failing although its log shows every test passing, so those units stay
+  out of CI until the runner is fixed.
 - Protocol-model counterexamples C3 b and c (a replay list busy while a fill evicts, a hit in the
   cycle a fill returns) and L5 (a completion and a modify in one cycle) have no directed test yet.
 - The pacing measurement at rates other than 1% and 10% and the single-packet message run
