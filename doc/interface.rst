@@ -405,7 +405,9 @@ Completion
 
    The interval is in ticks with 16 fraction bits. ``TPB`` is the number of ticks per byte at the
    line rate, in Q8.24. The block computes the interval with a reciprocal and rounds it down to
-   2^-16 tick, and the result is within 2^-14 of the exact quotient, relative. The fraction of
+   2^-16 tick. The result is never above the exact quotient and at most 2^-14 of it, relative, plus
+   one 2^-16 tick below it. Zero bytes or a zero ``TPB`` give a zero interval, and the interval
+   saturates at ``0x7FFF_FFFF`` (just under 2^15 ticks). The fraction of
    ``t_next`` carries the remainder forward, so rounding errors do not add up over many packets. If
    ``i_cpl_more`` is set or the state was BUSY_DB, the QP stays BUSY and its node is scheduled again,
    due at the new ``t_next``, with a new allowance. Otherwise the QP becomes IDLE, the node is freed,
@@ -433,7 +435,8 @@ Arbiter and PFC
 
 At most one of ``o_gnt_valid`` and ``o_cnp_valid`` is high in any cycle. A queued CNP request goes
 first, unless ``i_xoff[CNP_TC]`` is set. Otherwise the eight classes share
-the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. A class is charged
+the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. In a cycle in
+which no eligible class has credit left, every eligible class earns its quantum. A class is charged
 the allowance at grant and credited ``allowance - bytes`` at the completion. Over any window in which a
 set of classes stays backlogged and unpaused, the bytes granted to each class are proportional to its
 quantum within one quantum plus one allowance per class.
@@ -448,7 +451,9 @@ high.
 Sweeper
 -------
 
-The sweeper visits QPN 0 to ``QP_COUNT - 1`` in a loop, one visit every ``SWEEP_INTERVAL`` cycles.
+The sweeper visits QPN 0 to ``QP_COUNT - 1`` in a loop, one visit every ``SWEEP_INTERVAL`` cycles,
+counted from the acceptance of the previous visit. It runs only while ``CTRL.ENABLE`` is set and
+starts again at QPN 0 when enabled.
 A visit is an event of its QP stamped like the others. It counts in ``SWEEP_VISITS`` and does this to a
 valid QP:
 
