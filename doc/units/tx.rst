@@ -494,9 +494,12 @@ at the ready heads: every head is a queued node of its class (nothing invented o
 head is early, no head has overtaken a node of its class that was inserted more than 10 cycles
 earlier with an earlier due cycle, the pool hands out free nodes only, and every queued node
 reaches a head within ``PROGRESS`` cycles of its due cycle or its insertion, whichever is later
-(nothing lost), while the arbiter pops eagerly. SymbiYosys runs it as a bounded proof
+(nothing lost), while the arbiter pops eagerly. SymbiYosys runs it as a bounded model check
 (``wheel.sby``) with 4 slots a level, due times from 4 cycles behind to 20 ahead (all four
-placements, parking included) and ``PROGRESS`` 20. The same properties run as concurrent SVA in
+placements, parking included) and ``PROGRESS`` 20. It passes to depth 24 with two nodes and to depth
+19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). At these depths the
+progress property only reaches the first nodes inserted after reset, and a parked node does not
+come back within the trace, so the simulation below carries most of the weight. The same properties run as concurrent SVA in
 Verilator (``make -C dv/unit/wheel VARIANT=sva sva``) under random legal stimulus for 200,000
 cycles, at 4 slots a level with ``PROGRESS`` 20 and at 8 slots a level with ``PROGRESS`` 40, with due
 times up to 120 cycles ahead (several horizons).
