@@ -11,6 +11,8 @@ from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
 GROUPS = ("unit", "tests")
+# Variables of a calling make stay out of the folder runs, see dv/mutants/run.py
+INHERITED = ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD_DIR")
 
 
 def is_test_folder(folder):
@@ -62,7 +64,7 @@ def assertions_enabled(folder):
 
 
 def run_one(folder, seed, build_dir, timeout, log_path):
-    env = dict(os.environ)
+    env = {name: value for name, value in os.environ.items() if name not in INHERITED}
     env["SEED"] = str(seed)
     env["COCOTB_RANDOM_SEED"] = str(seed)
     env["GV_BUILD_DIR"] = str(build_dir)

@@ -19,6 +19,9 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 COPIED = ("rtl", "dv", "Makefile")
+# Make variables of a calling make (BUILD_DIR=... on its command line travels in MAKEFLAGS) must
+# not reach the copy, or a folder Makefile that uses the same name writes its results outside it.
+INHERITED = ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD_DIR")
 IGNORED = shutil.ignore_patterns("build", "sim_build", "__pycache__", "results.xml", "*.vcd", "*.fst")
 
 
@@ -102,7 +105,7 @@ def run_test(folder, test, seed, timeout):
     test_dir = folder / "dv" / test_path
     if not test or not test_dir.is_dir():
         return f"error: no test folder dv/{test_path}"
-    env = dict(os.environ)
+    env = {name: value for name, value in os.environ.items() if name not in INHERITED}
     env.update({"SEED": str(seed), "COCOTB_RANDOM_SEED": str(seed),
                 "GV_BUILD_DIR": str(folder / "build"), "PYTHONDONTWRITEBYTECODE": "1"})
     if module:
