@@ -2,6 +2,9 @@
 """Run every unit and top-level test folder under dv/ and summarise the results."""
 
 import argparse
+import fnmatch
+import hashlib
+import json
 import os
 import subprocess
 import sys
@@ -13,6 +16,23 @@ DV_DIR = Path(__file__).resolve().parent
 GROUPS = ("unit", "tests")
 # Variables of a calling make stay out of the folder runs, see dv/mutants/run.py
 INHERITED = ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD_DIR")
+
+
+IGNORED = ("build", "sim_build", "__pycache__", "results.xml", "*.vcd", "*.fst", "*.pyc")
+
+
+def tree_fingerprint(repo):
+    """Hash of the sources a test run sees, so a later run can tell it checks the same tree."""
+    digest = hashlib.sha256()
+    for top in ("rtl", "dv", "Makefile"):
+        paths = [repo / top] if (repo / top).is_file() else sorted((repo / top).rglob("*"))
+        for path in paths:
+            relative = path.relative_to(repo)
+            if any(fnmatch.fnmatch(part, pattern) for part in relative.parts for pattern in IGNORED):
+                continue
+            if path.is_file():
+                digest.update(str(relative).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
 
 
 def is_test_folder(folder):
@@ -96,6 +116,7 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     tests = find_tests(args.only)
     known = read_known_issues()
+    fingerprint = tree_fingerprint(DV_DIR.parent)
     if not tests:
         print("test: no test folders found under dv/unit or dv/tests")
         return 1
@@ -113,6 +134,7 @@ def main():
 
     failures = 0
     rows = []
+    statuses = {}
     with ThreadPoolExecutor(max(1, args.jobs)) as pool:
         for test_id, status, seconds, log_path in pool.map(run, tests):
             if status != "pass" and test_id in known:
@@ -125,7 +147,15 @@ def main():
             else:
                 verdict = "passed"
             rows.append(test_id)
+            statuses[test_id] = status
             print(f"test: {test_id:32} {status:8} {seconds:7.1f} s  {verdict}", flush=True)
+
+    # The mutant runner takes passing folders of this tree and seed as its baselines
+    status_path = build_dir / "test_status.json"
+    previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
+    folders = previous.get("folders", {}) if previous.get("tree") == fingerprint and previous.get("seed") == args.seed else {}
+    folders.update(statuses)
+    status_path.write_text(json.dumps({"tree": fingerprint, "seed": args.seed, "folders": folders}, indent=1))
 
     print(f"test: {len(rows)} folders, {failures} failed")
     return 1 if failures else 0

@@ -7,17 +7,22 @@ must pass on an unmutated copy first.
 """
 
 import argparse
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
+sys.path.insert(0, str(REPO / "dv"))
+from run_tests import tree_fingerprint  # noqa: E402
 COPIED = ("rtl", "dv", "Makefile")
 # Make variables of a calling make (BUILD_DIR=... on its command line travels in MAKEFLAGS) must
 # not reach the copy, or a folder Makefile that uses the same name writes its results outside it.
@@ -98,7 +103,31 @@ def failures_in(results):
     return failed
 
 
-def run_test(folder, test, seed, timeout):
+# cocotb's report of a failing test, as it finishes
+FAILED_TEST = re.compile(r"^\s*[\d.]+\w*s\s+\w+\s+cocotb\.regression\s+\S+ failed\s*$", re.MULTILINE)
+
+
+def run_logged(command, env, cwd, log_path, timeout, stop_at_failure):
+    """Run one test command into its log; returns the exit code, "timeout" or "stopped".
+
+    With stop_at_failure, the run is ended at the first failing test, because one failure
+    already kills a mutant and the remaining tests of the folder would only cost time.
+    """
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env, cwd=cwd,
+                                   start_new_session=True)
+        deadline = time.monotonic() + timeout
+        while process.poll() is None:
+            time.sleep(1)
+            stopped = stop_at_failure and FAILED_TEST.search(log_path.read_text(errors="replace"))
+            if stopped or time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "stopped" if stopped else "timeout"
+    return process.returncode
+
+
+def run_test(folder, test, seed, timeout, stop_at_failure=False):
     """Return pass, fail or an error text for one test folder in a copy."""
     # A test is a dv-relative folder, or folder:module for one top-level test module
     test_path, _, module = test.partition(":")
@@ -115,12 +144,11 @@ def run_test(folder, test, seed, timeout):
         command = ["make", "-C", str(test_dir)]
     else:
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", str(test_dir)]
-    with open(folder / "run.log", "w") as log:
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                    cwd=test_dir, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return "error: timeout"
+    returncode = run_logged(command, env, test_dir, folder / "run.log", timeout, stop_at_failure)
+    if returncode == "timeout":
+        return "error: timeout"
+    if returncode == "stopped":
+        return "fail"
     results = list((folder / "build").rglob("*.xml")) + list(test_dir.rglob("results*.xml"))
     failed = failures_in(results)
     if failed is None:
@@ -130,7 +158,7 @@ def run_test(folder, test, seed, timeout):
         return "error: no test results (build error?)"
     if failed:
         return "fail"
-    if result.returncode != 0:
+    if returncode != 0:
         return "error: test run failed without a failing test case"
     return "pass"
 
@@ -142,6 +170,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
+    parser.add_argument("--test-status", default=None,
+                        help="status file of make test on this tree (default: test_status.json next to the build folder)")
     parser.add_argument("ids", nargs="*", help="only these mutant ids")
     args = parser.parse_args()
 
@@ -154,11 +184,27 @@ def main():
         print("mutants: no rows for the enabled units, nothing to run")
         return 0
 
+    # A unit folder that make test has just passed on this tree and seed needs no second baseline.
+    # A single top-level module runs in one process here but one process per test there, so
+    # it always gets its own baseline.
+    status_path = Path(args.test_status) if args.test_status else build_dir.parent / "test_status.json"
+    passed = set()
+    if status_path.is_file():
+        status = json.loads(status_path.read_text())
+        if status.get("seed") == args.seed and status.get("tree") == tree_fingerprint(REPO):
+            passed = {test for test, outcome in status.get("folders", {}).items() if outcome == "pass"}
+
     # Baseline: every catching test must pass without a mutant
     def baseline(test):
+        if ":" not in test and test in passed:
+            print(f"mutants: baseline dv/{test} passed in make test", flush=True)
+            return test, "pass"
         folder = build_dir / ("base_" + test.replace("/", "_").replace(":", "_"))
         make_copy(folder)
-        return test, run_test(folder, test, args.seed, args.timeout)
+        start = time.monotonic()
+        outcome = run_test(folder, test, args.seed, args.timeout)
+        print(f"mutants: baseline dv/{test} {outcome} in {time.monotonic() - start:.0f} s", flush=True)
+        return test, outcome
 
     with ThreadPoolExecutor(args.jobs) as pool:
         baselines = dict(pool.map(baseline, sorted({row["test"] for row in rows})))
@@ -171,8 +217,11 @@ def main():
         problem = apply(folder, row)
         if problem:
             return row, f"error: {problem}"
-        outcome = run_test(folder, row["test"], args.seed, args.timeout)
-        return row, {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        start = time.monotonic()
+        outcome = run_test(folder, row["test"], args.seed, args.timeout, stop_at_failure=True)
+        outcome = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        print(f"mutants: {row['id']} {outcome} in {time.monotonic() - start:.0f} s", flush=True)
+        return row, outcome
 
     with ThreadPoolExecutor(args.jobs) as pool:
         outcomes = list(pool.map(mutant, rows))

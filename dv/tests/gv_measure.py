@@ -1,6 +1,8 @@
 """Measurement procedures shared by the short regression runs and the long ones."""
 
+import heapq
 import random
+from collections import deque
 
 from gv_regmap import BUILDS
 
@@ -52,6 +54,44 @@ async def rx_throughput(test, qp_count, cycles, seed):
     return env.bench.rx.stalls - before
 
 
+async def rx_cut_throughput(test, qp_count, cycles, seed):
+    """Receive events every cycle with bursts of CNPs on consecutive QPs, so that cuts of
+    different QPs run back to back; returns the stall count and the CNPs handled."""
+    env = test.env
+    tb_shift = 2 if qp_count <= 1024 else 4
+    holdoff = max(1, 32 >> tb_shift)
+    await test.standard_setup(qp_count=max(qp_count, 16), tb_shift=tb_shift, timer=16)
+    await env.configure(HOLDOFF=holdoff, NP_INTERVAL=4 * qp_count + 64)
+    await create_many(test, range(qp_count))
+    rng = random.Random(seed)
+    for qpn in range(qp_count):
+        env.send_rx(qpn, ecn=1)
+    await env.drain()
+    before = env.bench.rx.stalls
+    handled_before = await env.apb.read("CNP_HANDLED", check=False)
+
+    # A QP sees its next CNP only after the hold-off and one tick more, so every CNP is handled
+    burst = min(qp_count, 32)
+    spacing = (holdoff + 2) << tb_shift
+    gap = max(8, spacing - burst)
+    next_cnp = 0
+    sent_cnps = 0
+    sent = 0
+    while sent < cycles:
+        for _ in range(burst):
+            env.send_rx(next_cnp, cnp=1)
+            next_cnp = (next_cnp + 1) % qp_count
+            sent_cnps += 1
+        for _ in range(gap):
+            qpn = rng.randrange(qp_count)
+            env.send_rx(qpn, ecn=3 if rng.random() < 0.7 else rng.randrange(3))
+        sent += burst + gap
+    await env.drain(limit=sent * 4)
+    await env.check_counters()
+    handled = await env.apb.read("CNP_HANDLED", check=False) - handled_before
+    return env.bench.rx.stalls - before, handled, sent_cnps
+
+
 async def pacing_accuracy(test, rate, packet, packets, tb_shift=2):
     """Backlogged QP at a fixed rc; returns the achieved rate over the expected one."""
     env = test.env
@@ -82,3 +122,183 @@ async def pacing_accuracy(test, rate, packet, packets, tb_shift=2):
     expected = rate / (1 << 20)
     await env.check_counters()
     return achieved / expected, sent // packet
+
+
+# Closed loop of two senders into one RED port, shared by the block's run and the model's run
+
+RECEIVER_OFFSET = 100
+LEVEL_PERIOD = 16
+
+
+def queue_level(bottleneck, cycle):
+    return max(0.0, bottleneck.level - (cycle - bottleneck.last) * bottleneck.rate)
+
+
+class ModelLoop:
+    """The loop closed around the reference model alone, with an ideal scheduler.
+
+    A node is granted in the first cycle it is eligible (one grant a cycle), the engine
+    answers after a fixed latency, marks and CNPs reach the model one receive event a
+    cycle, and a CNP request leaves a few cycles after its mark.
+    """
+
+    def __init__(self, build, regs, bottleneck, senders, starts, feedback_delay, packet,
+                 grant_latency=4, completion_latency=8, request_latency=4):
+        from gv_model import GvModel
+        from gv_regmap import ERR_OK, OP_CREATE
+
+        self.model = GvModel(build)
+        self.model.regs.update(regs)
+        self.bottleneck = bottleneck
+        self.senders = senders
+        self.starts = dict(zip(senders, starts))
+        self.delay = feedback_delay
+        self.packet = packet
+        self.grant_latency = grant_latency
+        self.completion_latency = completion_latency
+        self.request_latency = request_latency
+        self.cycle = 0
+        self.last_grant = -1
+        self.receive = deque()
+        self.events = []  # (cycle, order, kind, qpn, value)
+        self.order = 0
+        self.grants = {qpn: [] for qpn in senders}
+        self.rates = {qpn: [] for qpn in senders}  # (cycle, rc) after each cut or completion
+        self.levels = []  # (cycle, bytes queued at the port)
+        for qpn in [*senders, *(qpn + RECEIVER_OFFSET for qpn in senders)]:
+            self.model.command_start(0, OP_CREATE, qpn, 0, 0)
+            self.model.command_done(0, ERR_OK, self.model.stamp_of(0))
+
+    def _at(self, cycle, kind, qpn, value=0):
+        heapq.heappush(self.events, (cycle, self.order, kind, qpn, value))
+        self.order += 1
+
+    def _eligible(self, node):
+        scale = 1 << self.model.regs["TB_SHIFT"]
+        due = node.due * scale
+        return max(node.since, -(-due.numerator // due.denominator))
+
+    def run(self, cycles):
+        model = self.model
+        for qpn, start in self.starts.items():
+            self._at(start, "doorbell", qpn)
+        end = self.cycle + cycles
+        while self.cycle < end:
+            cycle = self.cycle
+            for qpn in self.bottleneck.due_marks(cycle):
+                self.receive.append((qpn + RECEIVER_OFFSET, 0))
+            while self.events and self.events[0][0] <= cycle:
+                _, _, kind, qpn, value = heapq.heappop(self.events)
+                if kind == "cnp":
+                    self.receive.append((qpn, 1))
+                elif kind == "request":
+                    model.cnp_request_out(cycle, qpn)
+                    self._at(cycle + self.delay, "cnp", qpn - RECEIVER_OFFSET)
+                elif kind == "grant":
+                    self._grant(cycle, qpn)
+                elif kind == "completion":
+                    model.completion(cycle, qpn, 0, model.qps[qpn].incarnation, 0, value, 1)
+                    self.rates[qpn].append((cycle, model.qps[qpn].ctx.rc))
+                elif kind == "doorbell":
+                    model.doorbell(cycle, qpn)
+            if self.receive:
+                qpn, cnp = self.receive.popleft()
+                before = model.qps[qpn].cnp_due
+                model.rx_event(cycle, qpn, 3, cnp, 0, self.packet)
+                if model.qps[qpn].cnp_due > before:
+                    self._at(cycle + self.request_latency, "request", qpn)
+                if cnp:
+                    self.rates[qpn].append((cycle, model.qps[qpn].ctx.rc))
+            if cycle % LEVEL_PERIOD == 0:
+                self.levels.append((cycle, queue_level(self.bottleneck, cycle)))
+            for qpn in self.senders:
+                node = model.qps[qpn].node
+                if node is not None and not node.granted and not getattr(node, "queued", False):
+                    node.queued = True
+                    self._at(max(cycle + 1, self._eligible(node) + self.grant_latency), "grant", qpn)
+            self.cycle += 1
+
+    def _grant(self, cycle, qpn):
+        model = self.model
+        if cycle <= self.last_grant:
+            self._at(self.last_grant + 1, "grant", qpn)
+            return
+        self.last_grant = cycle
+        node = model.qps[qpn].node
+        model.grant(cycle, cycle, qpn, 0, node.incarnation, 0, node.allow_hi)
+        count = max(1, -(-node.allow_hi // self.packet))
+        self.bottleneck.send(cycle, qpn, self.packet, count)
+        self.grants[qpn].append((cycle, count * self.packet))
+        self._at(cycle + self.completion_latency, "completion", qpn, count * self.packet)
+
+
+class GrantSlots:
+    """Where the grant port's cycles go, judged from the ports and the model.
+
+    Every cycle is a grant, a CNP request or idle. An idle cycle is split by the age of
+    the oldest node the model holds eligible and not granted, with its class and whether
+    that class was paused.
+    """
+
+    AGES = (0, 8, 16, 32)
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.cycles = 0
+        self.grant = 0
+        self.cnp = 0
+        self.idle = 0
+        self.idle_by_age = {age: 0 for age in self.AGES}
+        self.idle_no_node = 0
+        self.idle_paused = 0
+        self.idle_classes = {}
+        self.cnp_over_eligible = 0
+        self.samples = []  # (cycle, oldest age, qpn) of idle cycles past 16
+
+    def oldest_eligible(self, cycle):
+        model = self.bench.model
+        scale = 1 << model.regs["TB_SHIFT"]
+        best = None
+        for q in model.qps.values():
+            node = q.node
+            if node is None or node.granted or q.deferred is not None:
+                continue
+            latest = (node.due + node.due_err) * scale
+            eligible = max(node.since, -(-latest.numerator // latest.denominator))
+            if eligible <= cycle and (best is None or eligible < best[0]):
+                best = (eligible, q.qpn, node.tc)
+        return best
+
+    def __call__(self, cycle):
+        bench = self.bench
+        self.cycles += 1
+        if bench.gnt.valid_now:
+            self.grant += 1
+            return
+        if bench.cnp.valid_now:
+            self.cnp += 1
+            if self.oldest_eligible(cycle) is not None:
+                self.cnp_over_eligible += 1
+            return
+        self.idle += 1
+        oldest = self.oldest_eligible(cycle)
+        if oldest is None:
+            self.idle_no_node += 1
+            return
+        eligible, qpn, tc = oldest
+        age = cycle - eligible
+        for limit in self.AGES:
+            if age >= limit:
+                self.idle_by_age[limit] += 1
+        self.idle_classes[tc] = self.idle_classes.get(tc, 0) + 1
+        if bench.paused(tc, cycle):
+            self.idle_paused += 1
+        if age >= 16 and len(self.samples) < 20:
+            self.samples.append((cycle, age, qpn))
+
+    def report(self):
+        ages = ", ".join(f"eligible {age}+ cycles {count}" for age, count in self.idle_by_age.items())
+        return (f"{self.cycles} cycles: {self.grant} with a grant offer, {self.cnp} with a CNP request "
+                f"({self.cnp_over_eligible} of them over an eligible node), {self.idle} idle: "
+                f"{self.idle_no_node} with no eligible node, {ages}, classes {self.idle_classes}, "
+                f"paused {self.idle_paused}; first idle cycles past 16 (cycle, age, QP): {self.samples}")

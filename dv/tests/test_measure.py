@@ -5,44 +5,91 @@ import random
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import create_many, pacing_accuracy, rx_throughput
+from gv_measure import GrantSlots, create_many, pacing_accuracy, rx_cut_throughput
 
-PACING_POINTS = [
-    (0x028F6, 64),  # 1% of the line
-    (0x1999A, 1024),  # 10%
-    (0x80000, 1024),  # 50%
-    (0xFFFFF, 1024),  # line rate, 1 KB frames
-    (0xFFFFF, 64),  # line rate, 64 B frames
-]
+PACKETS = 2002
 
 
-@pyuvm.test()
 class MeasurePacing(GvTest):
-    """Achieved rate within 1% of rc over 2,000 packets at each point."""
+    """Achieved rate within 1% of rc over 2,000 packets."""
+
+    rate = 0xFFFFF
+    packet = 1024
 
     async def body(self):
         env = self.env
-        results = []
-        for rate, packet in PACING_POINTS:
-            ratio, sent = await pacing_accuracy(self, rate, packet, 2002)
-            results.append((rate, packet, ratio, sent))
-            env.bench.logger.info(f"pacing rc {rate:#x} {packet} B: achieved/expected {ratio:.5f} over {sent} packets")
-            await env.destroy(1)
-            await env.configure(CTRL=0)
-        for rate, packet, ratio, _ in results:
-            if abs(ratio - 1) > 0.01:
-                env.bench.fail(f"pacing at rc {rate:#x} with {packet} B: ratio {ratio:.4f}")
+        ratio, sent = await pacing_accuracy(self, self.rate, self.packet, PACKETS)
+        env.bench.logger.info(f"pacing rc {self.rate:#x} {self.packet} B: achieved/expected "
+                              f"{ratio:.5f} over {sent} packets")
+        if abs(ratio - 1) > 0.01:
+            env.bench.fail(f"pacing at rc {self.rate:#x} with {self.packet} B: ratio {ratio:.4f}")
+
+
+# Rates of 1%, 10%, 50% and 100% of the line
+@pyuvm.test()
+class MeasurePacingOne64(MeasurePacing):
+    rate, packet = 0x028F6, 64
 
 
 @pyuvm.test()
-class MeasureRxThroughput(GvTest):
-    """Receive events every cycle over 4,096 resident QPs."""
+class MeasurePacingOne1K(MeasurePacing):
+    rate, packet = 0x028F6, 1024
+
+
+@pyuvm.test()
+class MeasurePacingTen64(MeasurePacing):
+    rate, packet = 0x1999A, 64
+
+
+@pyuvm.test()
+class MeasurePacingTen1K(MeasurePacing):
+    rate, packet = 0x1999A, 1024
+
+
+@pyuvm.test()
+class MeasurePacingHalf64(MeasurePacing):
+    rate, packet = 0x80000, 64
+
+
+@pyuvm.test()
+class MeasurePacingHalf1K(MeasurePacing):
+    rate, packet = 0x80000, 1024
+
+
+@pyuvm.test()
+class MeasurePacingLine64(MeasurePacing):
+    rate, packet = 0xFFFFF, 64
+
+
+@pyuvm.test()
+class MeasurePacingLine1K(MeasurePacing):
+    rate, packet = 0xFFFFF, 1024
+
+
+class MeasureRxCuts(GvTest):
+    """Receive events every cycle with back-to-back cuts on different QPs, never refused."""
+
+    qp_count = 4
 
     async def body(self):
-        stalls = await rx_throughput(self, 4096, 20000, seed=81)
-        self.env.bench.logger.info(f"receive stalls over 4,096 QPs: {stalls}")
+        env = self.env
+        stalls, handled, cnps = await rx_cut_throughput(self, self.qp_count, 20000, seed=81)
+        env.bench.logger.info(f"receive stalls over {self.qp_count} QPs: {stalls}, "
+                              f"{handled} of {cnps} CNPs handled")
+        if handled != cnps:
+            env.bench.fail(f"{cnps - handled} of {cnps} CNPs were not handled, so cuts did not run back to back")
         if stalls:
-            self.env.bench.fail(f"o_rx_ready low for {stalls} cycles with 4,096 resident QPs")
+            env.bench.fail(f"o_rx_ready low for {stalls} cycles with {self.qp_count} resident QPs")
+
+
+@pyuvm.test()
+class MeasureRxCutsFourQps(MeasureRxCuts):
+    qp_count = 4
+
+
+@pyuvm.test()
+class MeasureRxCutsManyQps(MeasureRxCuts):
+    qp_count = 4096
 
 
 @pyuvm.test()
@@ -60,12 +107,16 @@ class MeasureSinglePacketMessages(GvTest):
             env.engine.configure(qpn, packet=64)
         first = len(env.bench.grants)
         start = env.bench.cycle
+        slots = GrantSlots(env.bench)
+        env.bench.listeners.append(slots)
         for _ in range(200):
             for qpn in rng.sample(range(4096), 64):
                 env.engine.add_work(env.bench.cycle, qpn, packets=1)
             await env.cycles(50)
+        env.bench.listeners.remove(slots)
         rate = (len(env.bench.grants) - first) / (env.bench.cycle - start)
         env.bench.logger.info(f"grant rate with single-packet messages: {rate:.3f} per cycle")
+        env.bench.logger.info(f"grant slots: {slots.report()}")
         await env.drain(limit=100000)
         await env.check_counters()
         # 64 messages every 50 cycles is more than the one grant a cycle the port can carry

@@ -5,7 +5,7 @@ import random
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import create_many, pacing_accuracy, rx_throughput, tpb_for
+from gv_measure import GrantSlots, create_many, pacing_accuracy, rx_throughput, tpb_for
 
 
 @pyuvm.test()
@@ -56,14 +56,18 @@ class PerfGrantRate(GvTest):
         first = len(bench.grants)
         start = bench.cycle
         bench.listeners.append(watch)
+        slots = GrantSlots(bench)
+        bench.listeners.append(slots)
         # A CNP every cycle, mostly inside the hold-off, must not take grant slots
         rng = random.Random(53)
         for _ in range(2000):
             env.send_rx(rng.randrange(96), cnp=1)
         await env.cycles(2000)
         bench.listeners.remove(watch)
+        bench.listeners.remove(slots)
         rate = (len(bench.grants) - first) / (bench.cycle - start)
         bench.logger.info(f"grant rate {rate:.3f} per cycle, completion stalls {bench.cpl.stalls}")
+        bench.logger.info(f"grant slots: {slots.report()}")
         if gaps:
             bench.fail(f"{len(gaps)} cycles without a grant offer while a node was eligible for "
                        f"16 cycles, first at cycle {gaps[0]}")
