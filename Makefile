@@ -8,6 +8,7 @@ BUILDS := large small
 BUILD_DIR ?= $(CURDIR)/build
 SYNTH_DIR ?= /tmp/gv-build
 SYNTH_BUILD ?= large
+SYNTH_TOP ?= gv_top
 SEED ?= 1
 TEST_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MODEL_TIMEOUT ?= 300
@@ -32,7 +33,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint/verilato
 # The BUILD parameter is an enum, and slang only takes its number with this option
 SLANG_LINT := $(SLANG) --quiet --relax-enum-conversions -Werror
 
-.PHONY: ci lint elab test model synth mutants clean tools
+.PHONY: ci lint elab test model synth synth-timing mutants clean tools
 
 # Every check runs even after one fails, so a CI log shows them all
 ci:
@@ -81,13 +82,25 @@ model:
 	@command -v $(RUMUR) > /dev/null || { echo "missing tool: $(RUMUR) (apt package rumur)" >&2; exit 1; }
 	MODEL_TIMEOUT=$(MODEL_TIMEOUT) dv/model/run.sh $(BUILD_DIR)/model
 
-# ORFS synthesis of one build over the ASAP7 macros, outside CI
+# ORFS synthesis of one build over the ASAP7 macros, or of one module alone
+# (SYNTH_TOP), then its slow-corner timing; outside CI
+SYNTH_NICKNAME := $(if $(filter gv_top,$(SYNTH_TOP)),gavotte_cc_$(SYNTH_BUILD),$(SYNTH_TOP))
+SYNTH_FLOW = $(MAKE) -C $(SYNTH_DIR) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  GV_BUILD=$(SYNTH_BUILD) GV_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_DIR)
+SYNTH_REPORTS = $(SYNTH_DIR)/reports/asap7/$(SYNTH_NICKNAME)/base
+
 synth:
 	@[ -n "$${FLOW_HOME:-}" ] || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
-	$(MAKE) -C $(SYNTH_DIR) -f $$FLOW_HOME/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk GV_BUILD=$(SYNTH_BUILD) WORK_HOME=$(SYNTH_DIR) synth
-	@$(PYTHON) syn/cell_count.py $(SYNTH_DIR)/reports/asap7/gavotte_cc_$(SYNTH_BUILD)/base/synth_stat.txt
+	$(SYNTH_FLOW) synth
+	@$(MAKE) --no-print-directory synth-timing
+
+# Timing of the last synthesis in SYNTH_DIR, with high-fanout nets buffered
+synth-timing:
+	@[ -n "$${FLOW_HOME:-}" ] || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	rm -f $(SYNTH_REPORTS)/synth_timing.txt $(SYNTH_REPORTS)/synth_paths.txt
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
+	@$(PYTHON) syn/synth_report.py $(SYNTH_REPORTS)
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --seed $(SEED)

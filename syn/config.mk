@@ -12,18 +12,28 @@ GV_SOURCES := $(filter-out -%,$(call gv_f_lines,$(GV_FILELIST)))
 GV_BUILD_VALUE := $(patsubst -GBUILD=%,%,$(filter -GBUILD=%,$(call gv_f_lines,$(GV_FILELIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME ?= gv_top
-export DESIGN_NICKNAME = gavotte_cc_$(GV_BUILD)
 export VERILOG_FILES = $(addprefix $(GV_REPO)/rtl/,$(GV_SOURCES)) $(GV_REPO)/rtl/gv_ram_1rw_tile.sv
 export VERILOG_DEFINES = -D GV_ASAP7_MACROS
-export VERILOG_TOP_PARAMS ?= BUILD $(GV_BUILD_VALUE)
 export SDC_FILE = $(GV_REPO)/syn/constraints.sdc
+
+# The block, or one module alone with its default parameters (the large build's)
+GV_TOP ?= gv_top
+export DESIGN_NAME = $(GV_TOP)
+ifeq ($(GV_TOP),gv_top)
+  export DESIGN_NICKNAME = gavotte_cc_$(GV_BUILD)
+  export VERILOG_TOP_PARAMS = BUILD $(GV_BUILD_VALUE)
+else
+  export DESIGN_NICKNAME = $(GV_TOP)
+endif
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --relax-enum-conversions
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# Keep the module hierarchy, so cells and slack can be told apart by unit
+export SYNTH_HIERARCHICAL ?= 1
 
 # Corners
 export CORNER = WC

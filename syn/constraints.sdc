@@ -16,4 +16,7 @@ set_output_delay -min $output_min -clock core_clock [all_outputs]
 
 # The synchronous reset fans out unbuffered until placement, so it is not
 # timed here. It gets a real constraint once the flow buffers it.
-set_false_path -from [get_ports i_rst_n]
+set reset_ports [get_ports -quiet i_rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}

@@ -47,7 +47,9 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | `make elab` | Yosys (`read_slang`) on both builds: latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults of `dv/mutants/mutants.md` for the units in `dv/mutants/enabled.txt` |
 | `make model` | The Murphi protocol models in `dv/model` (needs the `rumur` package, not in CI) |
-| `make synth` | ORFS synthesis of the large build on ASAP7 (needs `FLOW_HOME`, not in CI) |
+| `make synth` | ORFS synthesis of the large build on ASAP7, then slow-corner timing and a table of cells and slack per unit (needs `FLOW_HOME`, not in CI) |
+| `make synth SYNTH_TOP=gv_order_queue` | The same for one module alone, with its default parameters (the large build's) |
+| `make synth-timing` | The timing step and table again, on the synthesis already in `SYNTH_DIR` |
 | `make -C dv/tests measure` | Long measurement runs: pacing accuracy, throughput, closed loop |
 
 The sources are listed in `rtl/gv_large.f` and `rtl/gv_small.f`, which select the build with
