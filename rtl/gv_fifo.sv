@@ -1,9 +1,10 @@
 // First-word-fall-through FIFO.
-// Up to 4,096 bits the entries are flops and o_rdata is read straight from
-// the head entry. Larger FIFOs keep their entries in a gv_ram_1r1w and
-// prefetch up to two words into a flop buffer, so o_rdata still comes from
-// flops and a pop every cycle is sustained. A push into an empty FIFO is
-// visible the next cycle in both forms.
+// Below 32 entries and up to 4,096 bits the entries are flops and o_rdata is
+// read straight from the head entry. Other FIFOs keep their entries in a
+// gv_ram_1r1w and prefetch up to two words into a flop buffer, so o_rdata
+// still comes from flops, a pop every cycle is sustained and the flop count
+// does not grow with the depth. A push into an empty FIFO is visible the next
+// cycle in both forms.
 module gv_fifo #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 16,
@@ -20,6 +21,7 @@ module gv_fifo #(
     output logic [COUNT_W-1:0] o_count
 );
 
+  localparam int RAM_MIN_DEPTH = 32;
   localparam int FLOP_LIMIT_BITS = 4096;
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
@@ -52,7 +54,7 @@ module gv_fifo #(
   assign o_full  = (count_r == COUNT_W'(DEPTH));
   assign o_count = count_r;
 
-  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flop
+  if ((DEPTH < RAM_MIN_DEPTH) && (WIDTH * DEPTH <= FLOP_LIMIT_BITS)) begin : g_flop
 
     logic [WIDTH-1:0] mem[DEPTH];
     logic [PTR_W-1:0] wr_ptr_r;

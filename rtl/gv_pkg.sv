@@ -351,4 +351,11 @@ package gv_pkg;
     return recovery_apply(stepped, stage_f, rate_ai, rate_hai, rate_max);
   endfunction
 
+  // RAM macro tile shape, area in whole square microns
+  typedef struct packed {
+    int depth;
+    int width;
+    int area;
+  } ram_shape_t;
+
 endpackage

@@ -1,8 +1,9 @@
 // One-read one-write RAM wrapper.
-// Arrays up to 4,096 bits are flops. Larger arrays are built from 128x64
-// register-file tiles when GV_ASAP7_MACROS is defined. A read returns the
-// data stored before a write in the same cycle, and o_rdata holds until the
-// next read.
+// With GV_ASAP7_MACROS defined, arrays of 32 entries or more, and any array
+// over 4,096 bits, are tiled from the fakeregfile macros, using the shape with
+// the least total area and then the fewest tiles. Smaller arrays are flops. A
+// read returns the data stored before a write in the same cycle, and o_rdata
+// holds until the next read.
 module gv_ram_1r1w #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 64,
@@ -18,18 +19,51 @@ module gv_ram_1r1w #(
 );
 
 `ifdef GV_ASAP7_MACROS
+  localparam int MACRO_MIN_DEPTH = 32;
   localparam int FLOP_LIMIT_BITS = 4096;
-  localparam bit USE_MACROS = (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = (DEPTH >= MACRO_MIN_DEPTH) || (WIDTH * DEPTH > FLOP_LIMIT_BITS);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
 
+  // Macro shapes. Areas are rounded to whole square microns, so that shapes
+  // of the same area per bit are told apart by their tile count.
+  localparam int SHAPES = 3;
+  localparam gv_pkg::ram_shape_t SHAPE[SHAPES] = '{
+      '{depth: 32, width: 46, area: 82},
+      '{depth: 64, width: 64, area: 229},
+      '{depth: 128, width: 64, area: 275}
+  };
+
+  // Least area first, then fewest tiles
+  function automatic int best_shape();
+    int best;
+    int best_area;
+    int best_tiles;
+    best = 0;
+    best_area = 0;
+    best_tiles = 0;
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      int tiles;
+      int area;
+      tiles = ((DEPTH + SHAPE[shape].depth - 1) / SHAPE[shape].depth) *
+          ((WIDTH + SHAPE[shape].width - 1) / SHAPE[shape].width);
+      area = tiles * SHAPE[shape].area;
+      if ((shape == 0) || (area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
+        best = shape;
+        best_area = area;
+        best_tiles = tiles;
+      end
+    end
+    return best;
+  endfunction
+
   if (USE_MACROS) begin : g_macro
 
-    // Register-file tiles
-    localparam int TILE_DEPTH = 128;
-    localparam int TILE_WIDTH = 64;
-    localparam int TILE_ADDR_W = 7;
+    localparam int CHOSEN = best_shape();
+    localparam int TILE_DEPTH = SHAPE[CHOSEN].depth;
+    localparam int TILE_WIDTH = SHAPE[CHOSEN].width;
+    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -60,16 +94,17 @@ module gv_ram_1r1w #(
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeregfile_128x64 u_tile (
-            .rclk     (i_clk),
-            .wclk     (i_clk),
-            .ren_in   (i_re && (rrow == ROW_W'(row))),
-            .raddr_in (raddr_full[TILE_ADDR_W-1:0]),
-            .rdata_out(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH]),
-            .wen_in   (i_we && (wrow == ROW_W'(row))),
-            .waddr_in (waddr_full[TILE_ADDR_W-1:0]),
-            .wdata_in (wdata_padded[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in ({TILE_WIDTH{1'b1}})
+        gv_ram_1r1w_tile #(
+            .TILE_DEPTH(TILE_DEPTH),
+            .TILE_WIDTH(TILE_WIDTH)
+        ) u_tile (
+            .i_clk  (i_clk),
+            .i_we   (i_we && (wrow == ROW_W'(row))),
+            .i_waddr(waddr_full[TILE_ADDR_W-1:0]),
+            .i_wdata(wdata_padded[column*TILE_WIDTH+:TILE_WIDTH]),
+            .i_re   (i_re && (rrow == ROW_W'(row))),
+            .i_raddr(raddr_full[TILE_ADDR_W-1:0]),
+            .o_rdata(row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end

@@ -17,17 +17,32 @@ module gv_ram_1rw #(
 );
 
 `ifdef GV_ASAP7_MACROS
+  localparam int MACRO_MIN_DEPTH = 32;
   localparam int FLOP_LIMIT_BITS = 4096;
-  localparam bit USE_MACROS = (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+  localparam bit USE_MACROS = (DEPTH >= MACRO_MIN_DEPTH) || (WIDTH * DEPTH > FLOP_LIMIT_BITS);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
 
-  // Macro shapes: depth, width and area in square microns
-  localparam int SHAPES = 8;
-  localparam int SHAPE_DEPTH[SHAPES] = '{64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam int SHAPE_WIDTH[SHAPES] = '{21, 25, 28, 64, 32, 34, 256, 39};
-  localparam int SHAPE_AREA[SHAPES] = '{56, 67, 75, 344, 344, 365, 2752, 3354};
+  // Macro shapes. Areas are rounded to whole square microns, so that shapes
+  // of the same area per bit are told apart by their tile count.
+  localparam int SHAPES = 14;
+  localparam gv_pkg::ram_shape_t SHAPE[SHAPES] = '{
+      '{depth: 32, width: 46, area: 62},
+      '{depth: 64, width: 20, area: 54},
+      '{depth: 64, width: 21, area: 56},
+      '{depth: 64, width: 22, area: 59},
+      '{depth: 64, width: 25, area: 67},
+      '{depth: 64, width: 28, area: 75},
+      '{depth: 128, width: 64, area: 344},
+      '{depth: 256, width: 32, area: 344},
+      '{depth: 256, width: 34, area: 365},
+      '{depth: 256, width: 64, area: 688},
+      '{depth: 256, width: 128, area: 1376},
+      '{depth: 256, width: 256, area: 2752},
+      '{depth: 512, width: 8, area: 172},
+      '{depth: 2048, width: 39, area: 3354}
+  };
 
   // Least area first, then fewest tiles
   function automatic int best_shape();
@@ -39,12 +54,13 @@ module gv_ram_1rw #(
     best_tiles = 0;
     for (int shape = 0; shape < SHAPES; shape++) begin
       int tiles;
-      tiles = ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
-          ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]);
-      if ((shape == 0) || (tiles * SHAPE_AREA[shape] < best_area) ||
-          ((tiles * SHAPE_AREA[shape] == best_area) && (tiles < best_tiles))) begin
+      int area;
+      tiles = ((DEPTH + SHAPE[shape].depth - 1) / SHAPE[shape].depth) *
+          ((WIDTH + SHAPE[shape].width - 1) / SHAPE[shape].width);
+      area = tiles * SHAPE[shape].area;
+      if ((shape == 0) || (area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
         best = shape;
-        best_area = tiles * SHAPE_AREA[shape];
+        best_area = area;
         best_tiles = tiles;
       end
     end
@@ -53,9 +69,9 @@ module gv_ram_1rw #(
 
   if (USE_MACROS) begin : g_macro
 
-    localparam int SHAPE = best_shape();
-    localparam int TILE_DEPTH = SHAPE_DEPTH[SHAPE];
-    localparam int TILE_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int CHOSEN = best_shape();
+    localparam int TILE_DEPTH = SHAPE[CHOSEN].depth;
+    localparam int TILE_WIDTH = SHAPE[CHOSEN].width;
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -84,9 +100,8 @@ module gv_ram_1rw #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         gv_ram_1rw_tile #(
-            .SHAPE(SHAPE),
-            .TILE_WIDTH(TILE_WIDTH),
-            .TILE_ADDR_W(TILE_ADDR_W)
+            .TILE_DEPTH(TILE_DEPTH),
+            .TILE_WIDTH(TILE_WIDTH)
         ) u_tile (
             .i_clk  (i_clk),
             .i_en   (i_en && (row_sel == ROW_W'(row))),

@@ -3,8 +3,10 @@
 GV_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 GV_BUILD ?= large
 GV_FILELIST := $(GV_REPO)/rtl/gv_$(GV_BUILD).f
-GV_MACRO_NAMES := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
-  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64
+GV_MACRO_NAMES := fakeram_32x46 fakeram_64x20 fakeram7_64x21 fakeram_64x22 fakeram7_64x25 \
+  fakeram7_64x28 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram_256x64 \
+  fakeram_256x128 fakeram7_256x256 fakeram_512x8 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
 # Sources and the BUILD parameter come from the build's file list
 gv_f_lines = $(shell sed -e 's://.*$$::' $(1))
@@ -12,7 +14,8 @@ GV_SOURCES := $(filter-out -%,$(call gv_f_lines,$(GV_FILELIST)))
 GV_BUILD_VALUE := $(patsubst -GBUILD=%,%,$(filter -GBUILD=%,$(call gv_f_lines,$(GV_FILELIST))))
 
 export PLATFORM = asap7
-export VERILOG_FILES = $(addprefix $(GV_REPO)/rtl/,$(GV_SOURCES)) $(GV_REPO)/rtl/gv_ram_1rw_tile.sv
+export VERILOG_FILES = $(addprefix $(GV_REPO)/rtl/,$(GV_SOURCES)) \
+  $(GV_REPO)/rtl/gv_ram_1rw_tile.sv $(GV_REPO)/rtl/gv_ram_1r1w_tile.sv
 export VERILOG_DEFINES = -D GV_ASAP7_MACROS
 export SDC_FILE = $(GV_REPO)/syn/constraints.sdc
 

@@ -1,11 +1,14 @@
 """gv_fifo against a deque, with random push and pop pressure."""
 
+import os
 import random
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+
+from unit.ram_shapes import FLOP_LIMIT_BITS, MACRO_MIN_DEPTH, REGISTER_FILE, check_tiling
 
 
 async def reset(dut):
@@ -57,7 +60,7 @@ async def run_traffic(dut, model, cycles, push_chance, pop_chance):
 
 @cocotb.test()
 async def test_random_pressure(dut):
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
     await reset(dut)
     depth = int(dut.DEPTH.value)
     model = deque()
@@ -75,7 +78,7 @@ async def test_random_pressure(dut):
 @cocotb.test()
 async def test_streaming_rate(dut):
     """One push and one pop every cycle keep the count steady."""
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
     await reset(dut)
     width = len(dut.i_wdata)
     expected = deque()
@@ -102,7 +105,7 @@ async def test_streaming_rate(dut):
 @cocotb.test()
 async def test_reset_under_traffic(dut):
     """A reset in the middle of traffic empties the FIFO."""
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
     await reset(dut)
     await run_traffic(dut, deque(), 100, 0.8, 0.4)
     dut.i_push.value = 1
@@ -115,3 +118,19 @@ async def test_reset_under_traffic(dut):
     assert int(dut.o_count.value) == 0
     assert dut.o_empty.value == 1
     await run_traffic(dut, deque(), 300, 0.5, 0.5)
+
+
+@cocotb.test()
+async def test_storage_form(dut):
+    """Deep or large FIFOs keep their entries in the RAM wrapper, on macros when enabled."""
+    width = len(dut.i_wdata)
+    depth = int(dut.DEPTH.value)
+    if depth < MACRO_MIN_DEPTH and width * depth <= FLOP_LIMIT_BITS:
+        assert hasattr(dut, "g_flop")
+        return
+    assert hasattr(dut, "g_ram")
+    ram = dut.g_ram.u_ram
+    if os.environ.get("GV_MACROS") == "1":
+        dut._log.info("%dx%d: %s", width, depth, check_tiling(ram, REGISTER_FILE, width, depth))
+    else:
+        assert hasattr(ram, "g_flop")

@@ -1,21 +1,19 @@
-# gv_ram_1r1w as flops, over one register-file tile row, and over several rows
+# gv_ram_1r1w as flops, and over every register-file shape at once
 ifeq ($(VARIANT),)
 all:
 	$(MAKE) VARIANT=flop
-	$(MAKE) VARIANT=macro
-	$(MAKE) VARIANT=macro_rows
+	$(MAKE) VARIANT=shapes
 else
-COCOTB_TOPLEVEL := gv_ram_1r1w
-COCOTB_TEST_MODULES := test_gv_ram_1r1w
+RTL_SOURCES := gv_pkg.sv gv_ram_1r1w.sv
 ifeq ($(VARIANT),flop)
+  COCOTB_TOPLEVEL := gv_ram_1r1w
+  COCOTB_TEST_MODULES := test_gv_ram_1r1w
   PARAMS := WIDTH=24 DEPTH=100
-else ifeq ($(VARIANT),macro)
-  PARAMS := WIDTH=100 DEPTH=128
-  GV_MACROS := 1
 else
-  PARAMS := WIDTH=38 DEPTH=700
+  COCOTB_TOPLEVEL := tb_ram_1r1w_shapes
+  COCOTB_TEST_MODULES := test_ram_1r1w_shapes
+  TB_SOURCES := $(CURDIR)/tb_ram_1r1w_shapes.sv
   GV_MACROS := 1
 endif
-RTL_SOURCES := gv_pkg.sv gv_ram_1r1w.sv
 include ../../common.mk
 endif

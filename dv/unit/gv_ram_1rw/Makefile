@@ -1,21 +1,19 @@
-# gv_ram_1rw as flops and over the macro shapes chosen for a few sizes
+# gv_ram_1rw as flops, and over every macro shape at once
 ifeq ($(VARIANT),)
 all:
 	$(MAKE) VARIANT=flop
-	$(MAKE) VARIANT=macro_narrow
-	$(MAKE) VARIANT=macro_wide
+	$(MAKE) VARIANT=shapes
 else
-COCOTB_TOPLEVEL := gv_ram_1rw
-COCOTB_TEST_MODULES := test_gv_ram_1rw
+RTL_SOURCES := gv_pkg.sv gv_ram_1rw.sv
 ifeq ($(VARIANT),flop)
+  COCOTB_TOPLEVEL := gv_ram_1rw
+  COCOTB_TEST_MODULES := test_gv_ram_1rw
   PARAMS := WIDTH=16 DEPTH=200
-else ifeq ($(VARIANT),macro_narrow)
-  PARAMS := WIDTH=34 DEPTH=600
-  GV_MACROS := 1
 else
-  PARAMS := WIDTH=70 DEPTH=100
+  COCOTB_TOPLEVEL := tb_ram_1rw_shapes
+  COCOTB_TEST_MODULES := test_ram_1rw_shapes
+  TB_SOURCES := $(CURDIR)/tb_ram_1rw_shapes.sv
   GV_MACROS := 1
 endif
-RTL_SOURCES := gv_pkg.sv gv_ram_1rw.sv
 include ../../common.mk
 endif

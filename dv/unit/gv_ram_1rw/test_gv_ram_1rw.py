@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge
 
 @cocotb.test()
 async def test_random_access(dut):
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
     width = len(dut.i_wdata)
     depth = int(dut.DEPTH.value)
     memory = {}
