@@ -92,20 +92,25 @@ async def rx_cut_throughput(test, qp_count, cycles, seed):
     return env.bench.rx.stalls - before, handled, sent_cnps
 
 
-async def pacing_accuracy(test, rate, packet, packets, tb_shift=2):
-    """Backlogged QP at a fixed rc; returns the achieved rate over the expected one."""
+async def pacing_accuracy(test, rate, packet, packets, tb_shift=2, tpb_divisor=1):
+    """Backlogged QP at a fixed rc; returns the achieved rate over the expected one.
+
+    A TPB divisor above one paces against a faster line, so a low rate runs in fewer cycles.
+    """
     env = test.env
     build = env.model.build
+    tpb = tpb_for(build, tb_shift) // tpb_divisor
+    line = (1 << 24) / (tpb << tb_shift)
     # RATE_MAX goes up before RATE_INIT, so a run after a slower one keeps the rate rules
     await test.standard_setup(qp_count=16, timer=64, tb_shift=tb_shift, RATE_AI=0, RATE_HAI=0,
                               RATE_MIN=1, RATE_MAX=0xFFFFF, RATE_INIT=rate)
-    await env.configure(RATE_MAX=rate, TPB=tpb_for(build, tb_shift), SLACK=64, ALLOW_MIN=packet,
+    await env.configure(RATE_MAX=rate, TPB=tpb, SLACK=64, ALLOW_MIN=packet,
                         BYTE_THRESH=0xFFFFFF)
     await env.create(1)
     env.engine.latency = (6, 6)
     env.engine.configure(1, packet=packet)
     env.engine.add_work(env.bench.cycle, 1, packets=packets)
-    limit = int(packets * packet / (line_bytes_per_cycle(build) * rate / (1 << 20)) * 1.2) + 5000
+    limit = int(packets * packet / (line * rate / (1 << 20)) * 1.2) + 5000
     await env.drain(limit=limit)
     grants = env.engine.qp(1).grants
 
@@ -118,7 +123,7 @@ async def pacing_accuracy(test, rate, packet, packets, tb_shift=2):
     start = grants[first][0]
     span = grants[-1][0] - start
     sent = sum(nbytes for _, nbytes in grants[first:-1])
-    achieved = sent / span / line_bytes_per_cycle(build)
+    achieved = sent / span / line
     expected = rate / (1 << 20)
     await env.check_counters()
     return achieved / expected, sent // packet

@@ -5,9 +5,10 @@ import random
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import GrantSlots, create_many, pacing_accuracy, rx_cut_throughput
+from gv_measure import GrantSlots, create_many, line_bytes_per_cycle, pacing_accuracy, rx_cut_throughput
 
-PACKETS = 2002
+PACKETS = 2000
+SLACK_CYCLES = 2 * 64 << 2
 
 
 class MeasurePacing(GvTest):
@@ -15,12 +16,19 @@ class MeasurePacing(GvTest):
 
     rate = 0xFFFFF
     packet = 1024
+    tpb_divisor = 1
 
     async def body(self):
         env = self.env
-        ratio, sent = await pacing_accuracy(self, self.rate, self.packet, PACKETS)
-        env.bench.logger.info(f"pacing rc {self.rate:#x} {self.packet} B: achieved/expected "
-                              f"{ratio:.5f} over {sent} packets")
+        line = line_bytes_per_cycle(env.model.build) * self.tpb_divisor
+        # Packets sent in the catch-up window before the measurement starts come on top
+        skipped = int(SLACK_CYCLES * line * self.rate / (1 << 20) / self.packet) + 4
+        ratio, sent = await pacing_accuracy(self, self.rate, self.packet, PACKETS + skipped,
+                                            tpb_divisor=self.tpb_divisor)
+        env.bench.logger.info(f"pacing rc {self.rate:#x} {self.packet} B, TPB divided by {self.tpb_divisor}: "
+                              f"achieved/expected {ratio:.5f} over {sent} packets")
+        if sent < PACKETS:
+            env.bench.fail(f"pacing at rc {self.rate:#x} with {self.packet} B measured only {sent} packets")
         if abs(ratio - 1) > 0.01:
             env.bench.fail(f"pacing at rc {self.rate:#x} with {self.packet} B: ratio {ratio:.4f}")
 
@@ -31,9 +39,11 @@ class MeasurePacingOne64(MeasurePacing):
     rate, packet = 0x028F6, 64
 
 
+# At the build's TPB this point needs 2.5 million cycles, so it paces against a line 16 times
+# faster. The reciprocal and the remainder carry see the same rc.
 @pyuvm.test()
 class MeasurePacingOne1K(MeasurePacing):
-    rate, packet = 0x028F6, 1024
+    rate, packet, tpb_divisor = 0x028F6, 1024, 16
 
 
 @pyuvm.test()
