@@ -117,6 +117,12 @@ def main():
     tests = find_tests(args.only)
     known = read_known_issues()
     fingerprint = tree_fingerprint(DV_DIR.parent)
+
+    # Longest folders first, from the last run's times, so that the slowest does not start last
+    status_path = build_dir / "test_status.json"
+    previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
+    seconds = previous.get("seconds", {})
+    tests.sort(key=lambda test: -seconds.get(test[0], 0.0))
     if not tests:
         print("test: no test folders found under dv/unit or dv/tests")
         return 1
@@ -136,7 +142,7 @@ def main():
     rows = []
     statuses = {}
     with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        for test_id, status, seconds, log_path in pool.map(run, tests):
+        for test_id, status, elapsed, log_path in pool.map(run, tests):
             if status != "pass" and test_id in known:
                 verdict = f"known issue ({known[test_id]})"
             elif status != "pass":
@@ -148,14 +154,14 @@ def main():
                 verdict = "passed"
             rows.append(test_id)
             statuses[test_id] = status
-            print(f"test: {test_id:32} {status:8} {seconds:7.1f} s  {verdict}", flush=True)
+            seconds[test_id] = round(elapsed, 1)
+            print(f"test: {test_id:32} {status:8} {elapsed:7.1f} s  {verdict}", flush=True)
 
     # The mutant runner takes passing folders of this tree and seed as its baselines
-    status_path = build_dir / "test_status.json"
-    previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
     folders = previous.get("folders", {}) if previous.get("tree") == fingerprint and previous.get("seed") == args.seed else {}
     folders.update(statuses)
-    status_path.write_text(json.dumps({"tree": fingerprint, "seed": args.seed, "folders": folders}, indent=1))
+    status_path.write_text(json.dumps({"tree": fingerprint, "seed": args.seed, "folders": folders,
+                                       "seconds": seconds}, indent=1))
 
     print(f"test: {len(rows)} folders, {failures} failed")
     return 1 if failures else 0

@@ -11,6 +11,64 @@ PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
 
 
+@pyuvm.test()
+class MeasureSinglePacketMessages(GvTest):
+    """Single-packet messages over 4,096 QPs: a doorbell and a completion per packet."""
+
+    async def body(self):
+        env = self.env
+        await self.standard_setup(qp_count=4096, tb_shift=4, timer=64, SLACK=256)
+        await env.configure(GRANT_BYTES=64, ALLOW_MIN=64)
+        await create_many(self, range(4096))
+        env.engine.latency = (8, 16)
+        rng = random.Random(83)
+        for qpn in range(4096):
+            env.engine.configure(qpn, packet=64)
+        first = len(env.bench.grants)
+        start = env.bench.cycle
+        slots = GrantSlots(env.bench)
+        env.bench.listeners.append(slots)
+        for _ in range(200):
+            for qpn in rng.sample(range(4096), 64):
+                env.engine.add_work(env.bench.cycle, qpn, packets=1)
+            await env.cycles(50)
+        env.bench.listeners.remove(slots)
+        rate = (len(env.bench.grants) - first) / (env.bench.cycle - start)
+        env.bench.logger.info(f"grant rate with single-packet messages: {rate:.3f} per cycle")
+        env.bench.logger.info(f"grant slots: {slots.report()}")
+        await env.drain(limit=100000)
+        await env.check_counters()
+        # 64 messages every 50 cycles is more than the one grant a cycle the port can carry
+        if rate < 0.95 * min(1.0, 64 / 50):
+            env.bench.fail(f"grant rate {rate:.3f} per cycle is below the offered load")
+
+
+class MeasureRxCuts(GvTest):
+    """Receive events every cycle with back-to-back cuts on different QPs, never refused."""
+
+    qp_count = 4
+
+    async def body(self):
+        env = self.env
+        stalls, handled, cnps = await rx_cut_throughput(self, self.qp_count, 20000, seed=81)
+        env.bench.logger.info(f"receive stalls over {self.qp_count} QPs: {stalls}, "
+                              f"{handled} of {cnps} CNPs handled")
+        if handled != cnps:
+            env.bench.fail(f"{cnps - handled} of {cnps} CNPs were not handled, so cuts did not run back to back")
+        if stalls:
+            env.bench.fail(f"o_rx_ready low for {stalls} cycles with {self.qp_count} resident QPs")
+
+
+@pyuvm.test()
+class MeasureRxCutsFourQps(MeasureRxCuts):
+    qp_count = 4
+
+
+@pyuvm.test()
+class MeasureRxCutsManyQps(MeasureRxCuts):
+    qp_count = 4096
+
+
 class MeasurePacing(GvTest):
     """Achieved rate within 1% of rc over 2,000 packets."""
 
@@ -74,61 +132,3 @@ class MeasurePacingLine64(MeasurePacing):
 @pyuvm.test()
 class MeasurePacingLine1K(MeasurePacing):
     rate, packet = 0xFFFFF, 1024
-
-
-class MeasureRxCuts(GvTest):
-    """Receive events every cycle with back-to-back cuts on different QPs, never refused."""
-
-    qp_count = 4
-
-    async def body(self):
-        env = self.env
-        stalls, handled, cnps = await rx_cut_throughput(self, self.qp_count, 20000, seed=81)
-        env.bench.logger.info(f"receive stalls over {self.qp_count} QPs: {stalls}, "
-                              f"{handled} of {cnps} CNPs handled")
-        if handled != cnps:
-            env.bench.fail(f"{cnps - handled} of {cnps} CNPs were not handled, so cuts did not run back to back")
-        if stalls:
-            env.bench.fail(f"o_rx_ready low for {stalls} cycles with {self.qp_count} resident QPs")
-
-
-@pyuvm.test()
-class MeasureRxCutsFourQps(MeasureRxCuts):
-    qp_count = 4
-
-
-@pyuvm.test()
-class MeasureRxCutsManyQps(MeasureRxCuts):
-    qp_count = 4096
-
-
-@pyuvm.test()
-class MeasureSinglePacketMessages(GvTest):
-    """Single-packet messages over 4,096 QPs: a doorbell and a completion per packet."""
-
-    async def body(self):
-        env = self.env
-        await self.standard_setup(qp_count=4096, tb_shift=4, timer=64, SLACK=256)
-        await env.configure(GRANT_BYTES=64, ALLOW_MIN=64)
-        await create_many(self, range(4096))
-        env.engine.latency = (8, 16)
-        rng = random.Random(83)
-        for qpn in range(4096):
-            env.engine.configure(qpn, packet=64)
-        first = len(env.bench.grants)
-        start = env.bench.cycle
-        slots = GrantSlots(env.bench)
-        env.bench.listeners.append(slots)
-        for _ in range(200):
-            for qpn in rng.sample(range(4096), 64):
-                env.engine.add_work(env.bench.cycle, qpn, packets=1)
-            await env.cycles(50)
-        env.bench.listeners.remove(slots)
-        rate = (len(env.bench.grants) - first) / (env.bench.cycle - start)
-        env.bench.logger.info(f"grant rate with single-packet messages: {rate:.3f} per cycle")
-        env.bench.logger.info(f"grant slots: {slots.report()}")
-        await env.drain(limit=100000)
-        await env.check_counters()
-        # 64 messages every 50 cycles is more than the one grant a cycle the port can carry
-        if rate < 0.95 * min(1.0, 64 / 50):
-            env.bench.fail(f"grant rate {rate:.3f} per cycle is below the offered load")
