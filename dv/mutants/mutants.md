@@ -40,11 +40,17 @@ ever appended. A row is removed only when it does not build or its line is gone.
 
 ## Results
 
-Last run of every row drawn so far with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M004
-and M024 to M030 have not been run yet, and M008 to M010 wait for a passing run of their unit test.
+Every row has now been run once with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M010,
+M012 and M024 to M030 were run together in a clean clone with `BUILD_DIR` set by the calling make,
+which is the case that used to make the `dv/unit/rp` baseline look failed. Every baseline passed.
+The other rows come from the run before it.
 
 | result | ids |
 |--------|-----|
-| killed | M005, M006, M007, M013, M015, M018, M019, M021, M022 |
-| killed by the assertion `a_np_valid_matches` | M012 |
-| survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023 |
+| killed | M001, M002, M003, M004, M005, M006, M007, M008, M009, M010, M013, M015, M018, M019, M021, M022, M024, M025, M026, M027, M029, M030 |
+| killed by an RTL assertion (`a_np_valid_matches` for M012) | M012 |
+| survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023, M028 |
+
+The units in `enabled.txt` are those whose rows are all killed. After the RAM wrapper change the
+lines of M021, M022 and M023 moved (to 107, 111 and 55), so those rows report an error until their
+line numbers are brought up to date.
