@@ -79,8 +79,10 @@ class MeasurePacing(GvTest):
     async def body(self):
         env = self.env
         line = line_bytes_per_cycle(env.model.build) * self.tpb_divisor
-        # Packets sent in the catch-up window before the measurement starts come on top
-        skipped = int(SLACK_CYCLES * line * self.rate / (1 << 20) / self.packet) + 4
+        # Packets of the catch-up window, which may go at up to twice the rate, and of the last
+        # grant are not measured, so they come on top
+        per_grant = -(-max(self.packet, self.rate * 4096 >> 20) // self.packet)
+        skipped = int(2 * SLACK_CYCLES * line * self.rate / (1 << 20) / self.packet) + 2 * per_grant + 8
         ratio, sent = await pacing_accuracy(self, self.rate, self.packet, PACKETS + skipped,
                                             tpb_divisor=self.tpb_divisor)
         env.bench.logger.info(f"pacing rc {self.rate:#x} {self.packet} B, TPB divided by {self.tpb_divisor}: "
