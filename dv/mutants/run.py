@@ -73,18 +73,58 @@ def make_copy(folder):
             shutil.copy2(source, folder / name)
 
 
-def apply(folder, row):
-    path = folder / row["file"]
+def locate(root, row):
+    """Line number of the row's old text under root, or None when the line is gone.
+
+    The recorded line wins if it still reads as recorded. Otherwise the old text must occur on
+    exactly one line of the file, because a moved line is the same fault and an ambiguous one is not.
+    """
+    path = root / row["file"]
     if not path.is_file():
-        return f"file {row['file']} is gone"
+        return None
+    lines = [line.strip() for line in path.read_text().split("\n")]
+    if row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]:
+        return row["line"]
+    matches = [number for number, line in enumerate(lines, 1) if line == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def apply(folder, row):
+    number = locate(folder, row)
+    if number is None:
+        return "line gone"
+    path = folder / row["file"]
     lines = path.read_text().split("\n")
-    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
-        return f"line {row['line']} no longer reads as recorded"
-    text = lines[row["line"] - 1]
+    text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
-    lines[row["line"] - 1] = indent + row["new"]
+    lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
     return None
+
+
+def relocate():
+    """Bring the line numbers of moved rows up to date in mutants.md and list the gone rows."""
+    table = HERE / "mutants.md"
+    text = table.read_text().split("\n")
+    rows = {row["id"]: row for row in read_table()}
+    gone = []
+    for index, line in enumerate(text):
+        match = re.match(r"^\| *(M\d+) ", line)
+        if not match:
+            continue
+        row = rows[match.group(1)]
+        number = locate(REPO, row)
+        if number is None:
+            gone.append(row["id"])
+        elif number != row["line"]:
+            cells = re.split(r"(?<!\\)\|", line)
+            cells[4] = f" {number} "
+            text[index] = "|".join(cells)
+            print(f"mutants: {row['id']} moved from line {row['line']} to {number}")
+    table.write_text("\n".join(text))
+    for mutant_id in gone:
+        print(f"mutants: {mutant_id} line gone, to be removed from the table")
+    return 1 if gone else 0
 
 
 def failures_in(results):
@@ -172,8 +212,12 @@ def main():
     parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
     parser.add_argument("--test-status", default=None,
                         help="status file of make test on this tree (default: test_status.json next to the build folder)")
+    parser.add_argument("--relocate", action="store_true",
+                        help="rewrite the line numbers of moved rows in mutants.md, list gone rows, run nothing")
     parser.add_argument("ids", nargs="*", help="only these mutant ids")
     args = parser.parse_args()
+    if args.relocate:
+        return relocate()
 
     build_dir = Path(args.build_dir).resolve()
     enabled = read_list(HERE / "enabled.txt")
@@ -216,7 +260,7 @@ def main():
         make_copy(folder)
         problem = apply(folder, row)
         if problem:
-            return row, f"error: {problem}"
+            return row, problem
         start = time.monotonic()
         outcome = run_test(folder, row["test"], args.seed, args.timeout, stop_at_failure=True)
         outcome = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
@@ -236,6 +280,9 @@ def main():
         print(f"mutants: {row['id']} {row['unit']:16} {row['kind']:7} {outcome}{note}")
     killed = sum(outcome == "killed" for _, outcome in outcomes)
     print(f"mutants: {killed} of {len(outcomes)} killed, {bad} survived or in error")
+    gone = [row["id"] for row, outcome in outcomes if outcome == "line gone"]
+    if gone:
+        print(f"mutants: lines gone, rows to remove from the table: {', '.join(gone)}")
     return 1 if bad else 0
 
 

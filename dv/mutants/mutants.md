@@ -51,6 +51,8 @@ The other rows come from the run before it.
 | killed by an RTL assertion (`a_np_valid_matches` for M012) | M012 |
 | survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023, M028 |
 
-The units in `enabled.txt` are those whose rows are all killed. After the RAM wrapper change the
-lines of M021, M022 and M023 moved (to 107, 111 and 55), so those rows report an error until their
-line numbers are brought up to date.
+The units in `enabled.txt` are those whose rows are all killed. `run.py` finds a row by its old
+text: at the recorded line if it still reads so, or else at the one line of the file with exactly
+that text. A row whose text is missing or ambiguous is reported as line gone, which fails the run.
+After the RAM wrapper change M021, M022 and M023 sit at lines 107, 111 and 55, and
+`run.py --relocate` rewrites such line numbers and lists the gone rows.
