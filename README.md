@@ -62,15 +62,35 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxThroughput` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | 0.94 grants per cycle under a CNP flood, with 7 idle cycles while a node was eligible (fails, see known issues) | `PerfGrantRate` (`make test`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | 0.942 grants per cycle under a CNP flood, idle in 117 of 2,000 cycles with a node eligible, 7 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 20 cycles from lane F to the RP write, up to 22 from the port (a miss, see known issues) | `dv/unit/cache_latency` (`make test`) |
-| Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | passes at 1 KB and 64 B at the line rate and at 10%; the 1% point passes in the long run | `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`), `MeasurePacing` (`make -C dv/tests measure`) |
-| Closed loop, two senders into one port | each within 10% of half the port | shares 0.431 and 0.409 of the port | `LoopTwoSenders` long run (`make -C dv/tests measure`) |
+| Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
+| Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
 | Standard cells, large build | under 120,000 without macros | 325,945 (flat) and 346,815 (hierarchical), both misses | `make synth` |
 | Clock | 600 MHz on ASAP7 | not timed after synthesis | |
+
+Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
+least 2,000 packets (`make -C dv/tests measure`):
+
+| `rc` | 64 B packets | 1 KB packets |
+|---|---|---|
+| 1% (`0x028F6`) | 1.00000 over 2,014 packets | 1.00001 over 2,014 packets (`TPB` / 16) |
+| 10% (`0x1999A`) | 1.00002 over 2,065 packets | 1.00001 over 2,012 packets |
+| 50% (`0x80000`) | 0.99999 over 2,304 packets | 1.00001 over 2,026 packets |
+| 100% (`0xFFFFF`) | 0.99963 over 2,624 packets | 0.99999 over 2,044 packets |
+
+The 1% point with 1 KB packets would need 2.5 million cycles at the build's `TPB`, so it runs with
+`TPB` divided by 16, which paces the same `rc` against a faster line.
+
+The closed loop follows the reference documents' case of two senders at the line rate into one
+port. The bottleneck marks with RED from 8 KB to every packet at 20 KB, and the feedback delay is
+300 cycles plus the queueing delay. The run-time settings are in `dv/tests/test_loop.py`. The same
+loop closed around the reference model alone settles at 0.499 and 0.509, and the block follows the
+model's trajectory window by window. The shares are measured on the sending side, because the
+port's output splits evenly between the senders even when the queue grows without bound.
 
 The Murphi models pass: the cache model explores 1.4 million states in 74 s and the lanes model 0.9
 million in 106 s (`make model`).
@@ -85,8 +105,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - Timing at 600 MHz has not been checked after synthesis, and `make pnr` has not been run.
 - `PerfGrantRate` fails: under a CNP flood the grant port idles for a few cycles while a rescheduled node
   is eligible, because lane T's oldest entry loses its RP bank to a queued cut.
-- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reached 0.906 grants per cycle
-  against its 0.95 threshold and has not been analysed.
+- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
+  against 0.95. The grant port is idle in 9.6% of cycles although a node has been eligible for 8
+  cycles or more, with no CNP request and no pause in the way.
 - With the line busy in lane T, a CNP takes 22 cycles from the port to the new rate, against the
   20-cycle target, because the cut waits for the completion's RP write (`dv/unit/cache_latency`).
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
@@ -98,17 +119,18 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - Per-QP order relies on 12-bit sequence numbers, so an event parked for more than 2,048 cycles
   would be misordered. Nothing bounds the park time.
 - The sweeper racing a CE mark (review case 4) is reached only by random traffic.
-- A full `make ci` takes about 25 minutes on 8 cores, over the ten-minute aim. The wheel, cache and
-  reaction-point testbenches and the mutant runs take most of it.
+- A full `make ci` took about 25 minutes on 8 cores, over the ten-minute aim, and has not been timed
+  since. The mutant runner now takes the baselines of unit folders from `make test` on the same tree
+  and seed and ends a mutant's run at its first failing test, and `make test` starts the longest
+  folders first. Most of the remaining time is Verilator builds, one per mutant, and the four
+  `gv_regs` rows each rebuild the large `gv_top`.
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue) and are run by hand.
-- Of the 30 planted faults, 19 have been run: 10 are killed and 6 survive (M011, M014, M016, M017,
-  M020, M023) and need new tests or equivalence proofs. The remaining rows have not been run. Only
-  units whose rows are all killed are enabled in CI (`dv/mutants/enabled.txt`). The reaction-point
-  rows (M005 to M007) were killed in a full run, but in a clean clone the runner reports the
-  `dv/unit/rp` baseline as failing although its log shows every test passing, so those units stay
-  out of CI until the runner is fixed.
+- Of the 30 planted faults, every row has been run: 23 are killed and 7 survive (M011, M014, M016,
+  M017, M020, M023, M028) and need new tests or equivalence proofs. Only units whose rows are all
+  killed are enabled in CI (`dv/mutants/enabled.txt`).
 - Protocol-model counterexamples C3 b and c (a replay list busy while a fill evicts, a hit in the
   cycle a fill returns) and L5 (a completion and a modify in one cycle) have no directed test yet.
-- The pacing measurement at rates other than 1% and 10% and the single-packet message run
-  (`make -C dv/tests measure`) were not rerun after their last fixes.
+- The closed loop passes with little margin (0.471 against the 0.45 bound in the long run). The
+  block gives the first sender 2 to 5 points less than the second in most windows, more than the
+  model's loop does.
