@@ -9,6 +9,7 @@ BUILD_DIR ?= $(CURDIR)/build
 SYNTH_DIR ?= /tmp/gv-build
 SYNTH_BUILD ?= large
 SYNTH_TOP ?= gv_top
+SYNTH_PARAMS ?=
 SEED ?= 1
 TEST_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 MODEL_TIMEOUT ?= 300
@@ -83,10 +84,11 @@ model:
 	MODEL_TIMEOUT=$(MODEL_TIMEOUT) dv/model/run.sh $(BUILD_DIR)/model
 
 # ORFS synthesis of one build over the ASAP7 macros, or of one module alone
-# (SYNTH_TOP), then its slow-corner timing; outside CI
+# (SYNTH_TOP, with SYNTH_PARAMS="WIDTH 40 DEPTH 64" for other parameters),
+# then its slow-corner timing; outside CI
 SYNTH_NICKNAME := $(if $(filter gv_top,$(SYNTH_TOP)),gavotte_cc_$(SYNTH_BUILD),$(SYNTH_TOP))
 SYNTH_FLOW = $(MAKE) -C $(SYNTH_DIR) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  GV_BUILD=$(SYNTH_BUILD) GV_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_DIR)
+  GV_BUILD=$(SYNTH_BUILD) GV_TOP=$(SYNTH_TOP) GV_TOP_PARAMS="$(SYNTH_PARAMS)" WORK_HOME=$(SYNTH_DIR)
 SYNTH_REPORTS = $(SYNTH_DIR)/reports/asap7/$(SYNTH_NICKNAME)/base
 
 synth:

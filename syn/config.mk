@@ -19,14 +19,17 @@ export VERILOG_FILES = $(addprefix $(GV_REPO)/rtl/,$(GV_SOURCES)) \
 export VERILOG_DEFINES = -D GV_ASAP7_MACROS
 export SDC_FILE = $(GV_REPO)/syn/constraints.sdc
 
-# The block, or one module alone with its default parameters (the large build's)
+# The block, or one module alone with its default parameters (the large
+# build's) unless GV_TOP_PARAMS gives others as name and value pairs
 GV_TOP ?= gv_top
+GV_TOP_PARAMS ?=
 export DESIGN_NAME = $(GV_TOP)
 ifeq ($(GV_TOP),gv_top)
   export DESIGN_NICKNAME = gavotte_cc_$(GV_BUILD)
-  export VERILOG_TOP_PARAMS = BUILD $(GV_BUILD_VALUE)
+  export VERILOG_TOP_PARAMS = BUILD $(GV_BUILD_VALUE) $(GV_TOP_PARAMS)
 else
   export DESIGN_NICKNAME = $(GV_TOP)
+  export VERILOG_TOP_PARAMS = $(GV_TOP_PARAMS)
 endif
 
 # Synthesis

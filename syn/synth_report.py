@@ -6,10 +6,11 @@ import sys
 from pathlib import Path
 
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
+SEQUENTIAL = re.compile(r"^(DFF|SDF|DHL|DLL|ICG)")
 TOTAL = re.compile(r"^\s+(\d+)\s+(?:\S+\s+)?cells$")
 CELL = re.compile(r"^\s+(\d+)\s+(?:\S+\s+)?([A-Za-z_]\S*)$")
 SUMMARY_KEYS = ("clock_period", "worst_slack", "tns", "violating_endpoints", "macros",
-                "repair_buffers")
+                "repair_buffers", "slew_violations", "capacitance_violations")
 
 
 class ReportError(Exception):
@@ -42,7 +43,8 @@ def stat_cells(path):
         raise ReportError(f"cell table of {path} does not add up to {total}")
 
     macros = {name: count for name, count in cells.items() if MACRO.match(name)}
-    return total - sum(macros.values()), macros
+    flops = sum(count for name, count in cells.items() if SEQUENTIAL.match(name))
+    return total - sum(macros.values()), flops, macros
 
 
 def timing_sections(path):
@@ -94,7 +96,7 @@ def worst_paths(path):
 def main(reports):
     reports = Path(reports)
     try:
-        cells, macros = stat_cells(reports / "synth_stat.txt")
+        cells, flops, macros = stat_cells(reports / "synth_stat.txt")
         summary, units = timing_sections(reports / "synth_timing.txt")
         paths = worst_paths(reports / "synth_paths.txt")
     except (ReportError, ValueError) as error:
@@ -116,11 +118,13 @@ def main(reports):
               f"{sum(macros.values())}")
         return 1
 
-    print(f"synth: {cells} standard cells without macros")
+    print(f"synth: {cells} standard cells without macros, {flops} of them flops and latches")
     for name, count in sorted(macros.items()):
         print(f"synth: {count} x {name}")
     print(f"synth: slow corner at {summary['clock_period']:.0f} ps, "
-          f"{int(summary['repair_buffers'])} buffers added by repair_design")
+          f"{int(summary['repair_buffers'])} buffers added by repair_design, "
+          f"{int(summary['slew_violations'])} slew and "
+          f"{int(summary['capacitance_violations'])} capacitance violations left")
     print(f"synth: worst slack {summary['worst_slack']:.1f} ps, TNS {summary['tns']:.1f} ps, "
           f"{int(summary['violating_endpoints'])} violating endpoints")
     print()

@@ -49,8 +49,10 @@ foreach inst [$block getInsts] {
   incr unit_cells($unit)
 }
 
-# Buffer high-fanout nets and fix slew and capacitance
-repair_design
+# Buffer high-fanout nets and fix slew and capacitance. Without placement
+# every pin sits at the origin, so only the gain-based pre-placement mode
+# inserts buffers.
+repair_design -pre_placement
 
 # Worst slack and violations per unit, over every timed endpoint
 array set unit_slack {}
@@ -81,6 +83,8 @@ puts $out "tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]"
 puts $out "violating_endpoints [sta::endpoint_violation_count max]"
 puts $out "macros $macro_count"
 puts $out "repair_buffers [expr {[llength [$block getInsts]] - $instances_before}]"
+puts $out "slew_violations [sta::max_slew_violation_count]"
+puts $out "capacitance_violations [sta::max_capacitance_violation_count]"
 puts $out "section units"
 foreach unit [lsort -unique [concat [array names unit_cells] [array names unit_slack]]] {
   set cells 0
