@@ -141,3 +141,4 @@ Unit pages
    units/cache
    units/memory
    units/tx
+   synthesis

@@ -1,0 +1,318 @@
+Memories and synthesis
+======================
+
+Every array that is read one entry at a time sits behind one of two RAM wrappers, ``gv_ram_1r1w``
+(one read port and one write port) and ``gv_ram_1rw`` (one port). Fields that are compared in
+parallel, such as the CAM of the miss slots, stay in flops in their own unit and do not use the
+wrappers. In simulation and lint without ``GV_ASAP7_MACROS`` both wrappers are plain flop arrays.
+With ``GV_ASAP7_MACROS`` defined, which synthesis always does, an array of 32 entries or more is
+built from the ASAP7 platform's memory macros. So is any array over 4,096 bits, because the flow
+refuses a larger memory that is not mapped to a macro. Smaller arrays stay in flops.
+
+RAM wrappers
+------------
+
+Both wrappers behave the same way in every form. A read takes one cycle, ``o_rdata`` holds its word
+until the next read (or the next access of ``gv_ram_1rw``), and a read of the address written in
+the same cycle returns the old word. Nothing is reset, so a user must not read an entry before it
+has written it.
+
+A wrapper picks one macro shape and tiles the array with it in rows and columns. Rows split the
+address (the row of a read is registered and selects the output in the next cycle) and columns split
+the word. The shape is the one with the least total area, counted in whole square microns, then the
+one with the fewest tiles. Rounding to whole square microns matters: the 256-deep one-port macros
+have the same area per bit to within a thousandth of a square micron, so the tile count decides
+between them. For example, a 1,024 x 20 ``gv_ram_1r1w`` takes eight 128x64 register files
+(2,200 um²), because 32 tiles of 32x46 would take 2,624 um².
+
+.. list-table:: Macro shapes
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Wrapper
+     - Macro
+     - Depth x width
+     - Area (um²)
+   * - ``gv_ram_1r1w``
+     - ``fakeregfile_32x46``
+     - 32 x 46
+     - 82
+   * - ``gv_ram_1r1w``
+     - ``fakeregfile_64x64``
+     - 64 x 64
+     - 229
+   * - ``gv_ram_1r1w``
+     - ``fakeregfile_128x64``
+     - 128 x 64
+     - 275
+   * - ``gv_ram_1rw``
+     - ``fakeram_32x46``
+     - 32 x 46
+     - 62
+   * - ``gv_ram_1rw``
+     - ``fakeram_64x20``, ``fakeram7_64x21``, ``fakeram_64x22``, ``fakeram7_64x25``,
+       ``fakeram7_64x28``
+     - 64 x 20 to 64 x 28
+     - 54 to 75
+   * - ``gv_ram_1rw``
+     - ``fakeram7_128x64``
+     - 128 x 64
+     - 344
+   * - ``gv_ram_1rw``
+     - ``fakeram7_256x32``, ``fakeram7_256x34``, ``fakeram_256x64``, ``fakeram_256x128``,
+       ``fakeram7_256x256``
+     - 256 x 32 to 256 x 256
+     - 344 to 2,752
+   * - ``gv_ram_1rw``
+     - ``fakeram_512x8``
+     - 512 x 8
+     - 172
+   * - ``gv_ram_1rw``
+     - ``fakeram7_2048x39``
+     - 2,048 x 39
+     - 3,354
+
+The platform also has ``fakeram7_64x256``, which we leave out because it is never the least area:
+64 x 256 bits cost 1,517 um² in that macro and 734 um² in thirteen 64x21 tiles. The macros have no
+Verilog of their own in the platform, so ``rtl/macros`` holds one simulation model per macro, built
+on ``gv_macro_1rw_model`` and ``gv_macro_1r1w_model``. Synthesis reads the macros' Liberty views
+instead, and treats them as black boxes.
+
+The unit tests in ``dv/unit/gv_ram_1r1w`` and ``dv/unit/gv_ram_1rw`` build one wrapper per shape
+side by side with ``GV_ASAP7_MACROS`` defined, plus one that stays in flops and one that is too wide
+for flops. They check the shape, rows and columns each wrapper chose against a Python version of the
+rule above, and every read against a dictionary, with reads and writes of one address in the same
+cycle. ``dv/unit/gv_fifo`` runs the FIFO in its flop form and in its RAM form over flops and over
+macros.
+
+FIFOs
+-----
+
+``gv_fifo`` keeps its entries in flops below 32 entries and up to 4,096 bits, and reads the head
+entry combinationally. A larger FIFO keeps its entries in a ``gv_ram_1r1w`` and prefetches up to two
+words into a flop buffer, so ``o_rdata`` still comes from flops and one push and one pop are taken
+every cycle. Its flops are the two-word buffer and the pointers and counts, so the flop count grows
+with the logarithm of the depth and not with the depth.
+
+Running synthesis
+-----------------
+
+``make synth`` runs the ORFS synthesis of the large build (``SYNTH_BUILD=small`` for the other) in
+``SYNTH_DIR``, and then the timing step below. The configuration is ``syn/config.mk`` and the
+constraints are ``syn/constraints.sdc``. Yosys reads the RTL through slang and runs its generic
+synthesis without ABC (``-noabc``), so adders and comparators become ripple chains of MAJ cells, and
+ABC then maps the netlist to ASAP7 cells. The module hierarchy is kept, so that cells and slack can
+be told apart by unit (``SYNTH_HIERARCHICAL=0`` flattens). One module can be synthesized alone with
+``SYNTH_TOP``. It gets its default parameters, which are those of the large build, unless
+``SYNTH_PARAMS`` gives others, and its ports get the same input and output delays as the block.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Command
+     - Result
+   * - ``make synth SYNTH_DIR=/tmp/gv-synth``
+     - Synthesis of the large build, then its timing and the unit table
+   * - ``make synth SYNTH_TOP=gv_order_queue``
+     - One module alone, with the large build's parameters
+   * - ``make synth SYNTH_TOP=gv_fifo SYNTH_PARAMS="WIDTH 40 DEPTH 64"``
+     - One module alone, with other parameters
+   * - ``make synth-timing SYNTH_DIR=/tmp/gv-synth``
+     - The timing step and the table again, on the synthesis already in ``SYNTH_DIR``
+
+Use a separate ``SYNTH_DIR`` for each module and parameter set, because a run overwrites the last
+one of the same module.
+
+Timing after synthesis
+----------------------
+
+The timing step (``syn/synth_timing.tcl``, run by the ORFS ``run`` target) reads ``1_synth.odb`` and
+``1_synth.sdc`` with the slow-corner Liberty files only, which are the RVT SS standard cells and the
+macros. It buffers high-fanout nets and fixes slew and capacitance with ``repair_design
+-pre_placement``, and then times every endpoint at 600 MHz (1,667 ps). The plain ``repair_design``
+would insert no buffers here, because every cell still sits at the origin. On the large build the
+step takes about 11 minutes. Inputs arrive and outputs are required at 30% of the
+period. The reset port is not timed, because the synchronous reset is not buffered until placement.
+There is no placement, and the ASAP7 Liberty files have no wire-load model, so nets carry only their
+pin loads. The numbers are therefore optimistic, and a path needs margin to survive placement.
+
+``syn/synth_report.py`` then prints the standard cells without macros (and how many of them are
+flops), the macro count, the worst slack, the total negative slack and the number of violating
+endpoints, followed by one row per unit and the 20 worst endpoints. A unit is an instance directly
+below the top, as the netlist names it. A unit with no timed endpoint of its own, such as a purely
+combinational one, shows no slack. The step fails when a report, a section of it or a line in it is
+missing or cannot be read, when the unit cells do not add up to the stat report's total, or when the
+unit violations do not add up to the timer's count. The reports it writes are in
+``SYNTH_DIR/reports/asap7/<design>/base``.
+
+.. list-table:: Reports of the timing step
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``synth_timing.txt``
+     - Summary and unit table, read by ``synth_report.py``
+   * - ``synth_paths.txt``
+     - The 20 worst endpoints with their slack
+   * - ``synth_worst_path.txt``
+     - The worst path in full, with fanout, load and slew at every stage
+
+Results
+-------
+
+The last full run is a hierarchical ``make synth`` of the large build on the main branch before the
+RAM wrappers mapped arrays of 32 entries or more to macros, so the ordering queue's links and other
+mid-sized arrays are still flops in it. It has 347,117 standard cells without macros (39,135 of them
+flops), 64 one-port and 556 register-file macros, and ``repair_design`` added 53,890 buffers. The
+worst slack is -1,784 ps, with 15,980 violating endpoints and a total negative slack of -11.9 us.
+The table lists its units by size. Cells are counted before ``repair_design``, and a unit name with
+a dot is a unit whose parent was flattened into the top. The table is refreshed after every full
+run.
+
+.. list-table:: Large build per unit, slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Violating endpoints
+   * - ``u_ctx_cache.u_miss``
+     - 101,853
+     - -1,784
+     - 6,487
+   * - ``u_wheel``
+     - 59,888
+     - -834
+     - 871
+   * - ``u_ctx_cache.u_rp_cut``
+     - 25,692
+     - -187
+     - 31
+   * - ``u_ctx_cache.u_lane_t``
+     - 23,280
+     - -844
+     - 568
+   * - ``u_ctx_cache.u_catchup``
+     - 17,843
+     - -187
+     - 31
+   * - ``u_ctx_cache.u_hazard``
+     - 17,189
+     - none timed
+     - 0
+   * - ``u_ctx_cache.u_arrays``
+     - 16,841
+     - -983
+     - 3,863
+   * - ``u_ctx_cache.u_pacer``
+     - 15,511
+     - 85
+     - 0
+   * - ``u_regs``
+     - 14,352
+     - -768
+     - 699
+   * - ``u_ctx_cache.u_lane_light``
+     - 9,960
+     - -890
+     - 432
+   * - ``u_ctx_cache.u_park``
+     - 9,039
+     - -781
+     - 1,714
+   * - ``u_tc_arb``
+     - 7,862
+     - -829
+     - 224
+   * - ``u_np.u_queue``
+     - 6,349
+     - -32
+     - 120
+   * - ``u_ctx_cache.u_cut_path``
+     - 5,904
+     - -772
+     - 603
+   * - ``u_ctx_cache.u_sched``
+     - 3,505
+     - -461
+     - 70
+   * - ``u_ctx_cache.u_tags``
+     - 2,946
+     - -1,088
+     - 170
+   * - ``u_tombstones``
+     - 2,842
+     - 602
+     - 0
+   * - ``u_ctx_cache.u_lane_f``
+     - 1,800
+     - 389
+     - 0
+   * - ``u_cmd``
+     - 1,461
+     - 417
+     - 0
+   * - ``(top)``
+     - 1,320
+     - -1,230
+     - 25
+   * - ``u_sweeper``
+     - 849
+     - -893
+     - 72
+   * - ``u_timer_recip``
+     - 831
+     - 717
+     - 0
+
+The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
+choice and the flop count. All of them meet 1,667 ps with at least 740 ps to spare, and the flop
+count of the FIFO grows only with its pointers.
+
+.. list-table:: Wrappers and FIFO alone
+   :header-rows: 1
+   :widths: 34 18 16 16 16
+
+   * - Module and size
+     - Macros
+     - Cells
+     - Flops
+     - Worst slack (ps)
+   * - ``gv_fifo`` 40 x 16
+     - none
+     - 3,501
+     - 657
+     - 741
+   * - ``gv_fifo`` 40 x 64
+     - 2 x 32x46
+     - 772
+     - 111
+     - 758
+   * - ``gv_fifo`` 40 x 512
+     - 4 x 128x64
+     - 1,093
+     - 124
+     - 770
+   * - ``gv_ram_1r1w`` 46 x 32
+     - 1 x 32x46
+     - 1
+     - 0
+     - 949
+   * - ``gv_ram_1r1w`` 20 x 1,024
+     - 8 x 128x64
+     - 296
+     - 3
+     - 851
+   * - ``gv_ram_1rw`` 64 x 512
+     - 2 x 256x64
+     - 147
+     - 1
+     - 887
+   * - ``gv_ram_1rw`` 39 x 4,096
+     - 2 x 2048x39
+     - 92
+     - 1
+     - 893

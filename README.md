@@ -70,7 +70,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Closed loop, two senders into one port | each within 10% of half the port | shares 0.431 and 0.409 of the port | `LoopTwoSenders` long run (`make -C dv/tests measure`) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
 | Standard cells, large build | under 120,000 without macros | 325,945 (flat) and 346,815 (hierarchical), both misses | `make synth` |
-| Clock | 600 MHz on ASAP7 | not timed after synthesis | |
+| Clock | 600 MHz on ASAP7 | worst slack -1,784 ps, 15,980 violating endpoints at the slow corner after synthesis, before the RAM macro mapping (a miss) | `make synth` |
 
 The Murphi models pass: the cache model explores 1.4 million states in 74 s and the lanes model 0.9
 million in 106 s (`make model`).
@@ -82,7 +82,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - The large build synthesizes to about 326,000 standard cells, against the 120,000 target. The largest
   parts are the flop-based FIFOs (the ordering queue's free list, lane T's insert queue, the CNP queue),
   the two catch-up units and the miss CAMs. Two synthesis runs were made and both missed.
-- Timing at 600 MHz has not been checked after synthesis, and `make pnr` has not been run.
+- Timing after synthesis misses 600 MHz: the last full run has a worst slack of -1,784 ps and 15,980
+  violating endpoints, most of them in the miss unit, the context arrays and the park arbiter
+  (see the Memories and synthesis page). `make pnr` has not been run.
 - `PerfGrantRate` fails: under a CNP flood the grant port idles for a few cycles while a rescheduled node
   is eligible, because lane T's oldest entry loses its RP bank to a queued cut.
 - `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reached 0.906 grants per cycle
