@@ -16,12 +16,13 @@ set_dont_use $::env(DONT_USE_CELLS)
 
 # Units are the instances directly below the top. Once the hierarchical
 # netlist is linked flat, a unit's name is the instance name up to its first
-# divider. An escaped divider inside a name does not count.
+# divider. An escaped divider inside a name does not count, and escapes are
+# dropped because the database and the timer escape brackets differently.
 proc unit_of {instance_name} {
   if {![regexp {^((?:[^/\\]|\\.)*)/} $instance_name match unit]} {
     return "(top)"
   }
-  return $unit
+  return [string map {\\ ""} $unit]
 }
 
 # A pin's instance is its name without the last component, a port has none
