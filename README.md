@@ -70,7 +70,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
 | Standard cells, large build | under 120,000 without macros | 325,945 (flat) and 346,815 (hierarchical), both misses | `make synth` |
-| Clock | 600 MHz on ASAP7 | not timed after synthesis | |
+| Clock | 600 MHz on ASAP7 | worst slack -1,784 ps, 15,980 violating endpoints at the slow corner after synthesis, before the RAM macro mapping (a miss) | `make synth` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -102,7 +102,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - The large build synthesizes to about 326,000 standard cells, against the 120,000 target. The largest
   parts are the flop-based FIFOs (the ordering queue's free list, lane T's insert queue, the CNP queue),
   the two catch-up units and the miss CAMs. Two synthesis runs were made and both missed.
-- Timing at 600 MHz has not been checked after synthesis, and `make pnr` has not been run.
+- Timing after synthesis misses 600 MHz: the last full run has a worst slack of -1,784 ps and 15,980
+  violating endpoints, most of them in the miss unit, the context arrays and the park arbiter
+  (see the Memories and synthesis page). `make pnr` has not been run.
 - `PerfGrantRate` fails: under a CNP flood the grant port idles for a few cycles while a rescheduled node
   is eligible, because lane T's oldest entry loses its RP bank to a queued cut.
 - `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
