@@ -15,11 +15,11 @@ PACKET = 1024
 TB_SHIFT = 2
 
 # Loop settings in ticks of 4 cycles. Both senders start at the line rate, as in the reference
-# case, so the first cut with alpha near one roughly halves each of them. The CNP interval
-# (800 cycles) is longer than the feedback delay plus the queueing delay in the marking range,
-# so each cut shows at the port before the next CNP is asked for. RATE_MIN is 1.5% of the
-# line, because at the reset value one 1 KB packet would be paced 200,000 cycles apart and a
-# cut to the floor would stall a sender for the rest of the run.
+# case, so the first cut with alpha near one roughly halves each of them. The CNP interval (800
+# cycles) is longer than the 300-cycle feedback delay plus the queueing delay at KMIN (385
+# cycles), so a cut mostly shows at the port before the next CNP is asked for. RATE_MIN is 1.5%
+# of the line, because at the reset value one 1 KB packet would be paced 200,000 cycles apart
+# and a cut to the floor would stall a sender for the rest of the run.
 LOOP_REGS = {
     "TIMER": 100,
     "HOLDOFF": 100,
