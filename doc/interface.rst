@@ -451,9 +451,11 @@ high.
 Sweeper
 -------
 
-The sweeper visits QPN 0 to ``QP_COUNT - 1`` in a loop, one visit every ``SWEEP_INTERVAL`` cycles,
-counted from the acceptance of the previous visit. It runs only while ``CTRL.ENABLE`` is set and
-starts again at QPN 0 when enabled.
+The sweeper visits QPN 0 to ``QP_COUNT - 1`` in a loop. One visit falls due every ``SWEEP_INTERVAL``
+cycles from the cycle in which ``CTRL.ENABLE`` takes effect. A visit that the block cannot take at
+once is made up as soon as it can, and the visits after it keep their due times, so a pass in which no
+visit is held at its end takes exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles. The sweeper runs only
+while ``CTRL.ENABLE`` is set and starts again at QPN 0 when enabled.
 A visit is an event of its QP stamped like the others. It counts in ``SWEEP_VISITS`` and does this to a
 valid QP:
 
@@ -468,8 +470,12 @@ The rule ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)`` (three eighths o
 ``SLACK < 2^12`` keep every stored tick within half the wrap of the current time, with a margin for
 visits delayed by misses. Visits of non-resident QPs fetch the context through 8 fetch slots of their
 own. At 1 us of memory latency, these sustain one visit per 75 cycles, so ``SWEEP_INTERVAL`` must be at
-least 96. If a pass still takes longer than ``3 * 2^(13 + TB_SHIFT)`` cycles, ``STATUS.SWEEP_LATE`` and
-``IRQ_STATUS.SWEEP_LATE`` are set.
+least 96. In general the sweep keeps its schedule while the store answers a read within about
+``8 * SWEEP_INTERVAL`` cycles (768 cycles at the minimum interval). The full large build can meet the
+sweep rule only with ``TB_SHIFT`` 10 and ``SWEEP_INTERVAL`` 96, so it needs a store at least that fast.
+If a pass still takes longer than ``3 * 2^(13 + TB_SHIFT)`` cycles, ``STATUS.SWEEP_LATE`` and
+``IRQ_STATUS.SWEEP_LATE`` are set. Software must then treat the stored ticks as suspect, because a QP
+that was not touched within half the tick wrap can have its recovery firings and ``t_next`` misread.
 
 Commands
 --------
