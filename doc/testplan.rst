@@ -30,6 +30,9 @@ the specification's order: outputs first, then receive event, completion and doo
    * - ``gv_env.py``
      - Bench (clock, reset, streams, port monitor, AXI watch), APB agent on cocotbext-apb, backing
        store on cocotbext-axi with latency and error injection, helpers for commands and draining
+   * - ``gv_stimulus.py``
+     - Stimulus helpers: QPNs of one cache set, eviction of a chosen QP, held and released
+       completions, AXI offer watch for the fatal-error tests
    * - ``gv_engine.py``
      - Transmit engine (grants to whole packets, completions after a random latency, doorbells when
        work reaches an empty queue, re-post of handed-back doorbells) and the RED bottleneck
@@ -39,6 +42,11 @@ the specification's order: outputs first, then receive event, completion and doo
 The engine fixes the more-work flag when it serves a grant, and work that reaches an empty queue
 posts a doorbell at once. So a doorbell can overtake the completion that said no work remained,
 which is the case the BUSY_DB state exists for.
+
+The backing store answers reads in one of two ways. By default it serves one read at a time after
+a random wait (``store.latency``). With ``store.read_latency`` set to a range, every read gets its own
+latency drawn from the range, so reads overlap and reads of different IDs may return out of order,
+while reads of one ID keep their order. ``store.hold_reads`` holds ``i_axi_arready`` low.
 
 Outputs are checked for a held offer (valid and payload stable until taken) and for X after reset.
 While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o_db_ready`` and
@@ -206,6 +214,11 @@ Tests
    * - ``ErrFillResponse``, ``ErrWriteResponse``
      - SLVERR on a fill and on a scrub write: capture, interrupt, no events taken, commands FATAL
      - ``test_errors``
+   * - ``ErrReadArHeld``, ``ErrEvictionWriteBack``
+     - SLVERR on a fill, and on the write-back of an evicted context, while later misses wait with
+       ``i_axi_arready`` low. From the error cycle on, only an AR or AW already offered in that cycle
+       may complete and neither valid rises again. Then capture, interrupt and FATAL as above
+     - ``test_errors``
    * - ``PerfRxFourQps``, ``PerfRxManyQps``
      - Receive event every cycle over 4 and 512 resident QPs, no back-pressure
      - ``test_perf``
@@ -228,6 +241,44 @@ Tests
        are spread out (half the cycles idle), because marks held behind misses would otherwise
        leave the CNP queue's fill level to timing
      - ``test_miss``
+   * - ``SlowOneQp1500``, ``SlowOneQp5k``, ``SlowOneQp40k``
+     - Small build. One QP with a grant out is evicted, then a fill of 1,500, 5,000 or 40,000 cycles.
+       CE marks, CNPs, its completion, a doorbell and a modify arrive before, during and after the
+       fill. Final context and counters against the model, and at least half the fill time covered
+       by parked events
+     - ``test_slow``
+   * - ``SlowRandomJitter``
+     - Small build, 300 valid QPs among 1,536 QPNs on 1,024 lines, reads taking 300 to 5,000 cycles
+       and returning out of order. Random receive events, doorbells and completions. Counters,
+       counter equations and 88 read-backs against the model
+     - ``test_slow``
+   * - ``SlowReplayWhileFillEvicts``
+     - A list of 40 events replays while five fills of its own set look for victims (C3 b)
+     - ``test_slow``
+   * - ``SlowHitAsFillReturns``
+     - Receive events and a completion of a resident QP in every cycle from 12 before to 24 after
+       the R beat of a fill of its set, five fills, every offset from -4 to 11 reached (C3 c)
+     - ``test_slow``
+   * - ``SlowMissDuringReplay``
+     - While a list of 30 events replays, a QP of another set and one of the same set miss
+     - ``test_slow``
+   * - ``SweepRaceCeMark``
+     - The only QP (``QP_COUNT`` 1, ``TB_SHIFT`` 0) gets pairs of CE marks at random gaps. The first
+       of each pair asks for a CNP and the second, 1 to 10 cycles later, is inside
+       ``NP_INTERVAL``. The first marks land at every phase from -8 to 8 cycles of a visit (read
+       from ``SWEEP_VISITS``). Review case 4
+     - ``test_sweep``
+   * - ``SweepLimitFastStore``, ``SweepLimitSlowStore``
+     - Small build, 2,048 QPs on 1,024 lines, ``QP_COUNT * SWEEP_INTERVAL`` equal to
+       ``3 * 2^(13 + TB_SHIFT)``. With 600 cycles of memory latency no visit falls more than 16
+       behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear. With 1,000 cycles the
+       pass runs late and ``SWEEP_LATE`` is set, but not before the limit has run out
+     - ``test_sweep``
+   * - ``OrderCompletionModifySameCycle``
+     - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
+       cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
+       command's stamp must meet within one cycle at least once (L5)
+     - ``test_order``
    * - ``LoopTwoSenders``
      - Small build, closed loop through a RED port with 200 cycles of feedback delay. The two
        shares of the port over the last third of the run must lie within 0.1 of each other and add
@@ -250,7 +301,8 @@ Requirement targets and corner cases
    * - Lazy catch-up equals the stepwise model
      - Every read-back, most directly ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
    * - No event lost, duplicated or reordered per QP
-     - Model checks in every test, under misses in ``MissEvictTraffic``
+     - Model checks in every test, under misses in ``MissEvictTraffic``, under slow fills in
+       ``SlowOneQp*`` and ``SlowRandomJitter``
    * - Counter equations
      - ``check_counters`` at the end of every traffic test
    * - Rate bounds
@@ -294,17 +346,18 @@ Design review cases
    * - 3, 14
      - ``TxQuotaHandBack``
    * - 4
-     - Only random: CE storms in ``NpStormOneQp`` and ``NpStormManyQps`` with the sweeper running
+     - ``SweepRaceCeMark``, and CE storms in ``NpStormOneQp`` and ``NpStormManyQps``
    * - 5, 12
      - ``PerfCnpLatency``
    * - 6
      - ``RegStatic``
    * - 7
-     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``
+     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``,
+       ``ErrReadArHeld``, ``ErrEvictionWriteBack``
    * - 8, 11
      - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
    * - 9, 17
-     - ``PerfIdlePastWrap``, ``MissEvictTraffic``
+     - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
    * - 10
      - ``PerfPacingLine1K``, ``PerfPacingLine64``
    * - 13
@@ -319,8 +372,7 @@ Design review cases
 Protocol-model cases
 --------------------
 
-The counterexamples of the Murphi models (see the design description) have these directed tests in
-``test_order``. All five pass on both builds.
+The counterexamples of the Murphi models (see the design description) have these directed tests.
 
 .. list-table::
    :header-rows: 1
@@ -349,8 +401,20 @@ The counterexamples of the Murphi models (see the design description) have these
    * - L2
      - ``NpTwoMarksBackToBack``
      - Two CE marks of one QP in consecutive cycles
+   * - C3 b
+     - ``SlowReplayWhileFillEvicts``
+     - Fills of a set return while a list of that set replays
+   * - C3 c
+     - ``SlowHitAsFillReturns``
+     - Hits of a resident QP in every cycle around a fill of its set
+   * - L5
+     - ``OrderCompletionModifySameCycle``
+     - A completion and a modify of one QP with stamps in the same cycle
 
-C3 b and c and L5 have no directed test yet.
+A miss while a list replays has its own test, ``SlowMissDuringReplay``. The ``Slow`` tests reach a
+set through the fold of the QPN described in the cache design, and they check that the intended
+misses, fills and write-backs happened at the AXI port, so a changed fold fails them rather than
+letting them pass without reaching their case.
 
 Cover points
 ------------
@@ -431,8 +495,6 @@ are ``MissEvictTraffic`` (1,280 creates) and ``PerfIdlePastWrap`` (70,000 idle c
 Known gaps
 ----------
 
-* The sweeper's race with a CE mark (review case 4) is only reached by random traffic.
-* A write-back error is injected on a scrub write, not on an eviction.
 * The pacing runs measure from the first grant that comes at least twice ``SLACK`` ticks after the
   first one. The first completion may raise ``t_next`` to ``now - SLACK``, and the catch-up that
   follows is allowed.

@@ -13,11 +13,11 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotb_bus.bus import Bus
 from cocotbext.apb import Apb4Bus, ApbHost
-from cocotbext.axi import AxiBus
+from cocotbext.axi import AxiBus, AxiResp
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
 from pyuvm import uvm_component, uvm_env, uvm_test
@@ -195,6 +195,13 @@ class GvStore(Memory):
         self.latency = (0, 0)
         self.fail_read = set()
         self.fail_write = set()
+        # Pipelined reads: (low, high) cycles from AR to R, drawn per read; None keeps the
+        # one-read-at-a-time latency above
+        self.read_latency = None
+        self.id_order = {}
+        self.due = []
+        self.sending = False
+        self.generation = 0
 
         class _Write(AxiRamWrite):
             async def _write(self, address, data):
@@ -207,9 +214,69 @@ class GvStore(Memory):
                 low, high = store.latency
                 for _ in range(store.rng.randint(low, high)):
                     await RisingEdge(clock)
+                return self._lookup(address, length)
+
+            def _lookup(self, address, length):
                 if (address & ~(SLOT_BYTES - 1)) in store.fail_read:
                     raise OSError("injected read error")
                 return self.read(address % self.size, length)
+
+            async def _process_read(self):
+                while True:
+                    ar = await self.ar_channel.recv()
+                    if store.read_latency is None:
+                        try:
+                            data = await self._read(int(ar.araddr), self.byte_lanes)
+                        except OSError:
+                            data = None
+                        await self._answer(ar, data)
+                        continue
+                    low, high = store.read_latency
+                    store.id_order.setdefault(int(ar.arid), deque()).append(ar)
+                    cocotb.start_soon(self._delayed(ar, store.generation, store.rng.randint(low, high)))
+
+            def _handle_reset(self, state):
+                if state:
+                    store.generation += 1
+                    store.id_order.clear()
+                    store.due.clear()
+                    store.sending = False
+                super()._handle_reset(state)
+
+            async def _delayed(self, ar, generation, delay):
+                if delay:
+                    await ClockCycles(clock, delay)
+                if generation != store.generation:
+                    return
+                store.due.append(ar)
+                if store.sending:
+                    return
+
+                # One sender at a time. Reads of one ID leave in issue order, reads of
+                # different IDs in due order.
+                store.sending = True
+                while generation == store.generation:
+                    ready = [item for item in store.due if store.id_order[int(item.arid)][0] is item]
+                    if not ready:
+                        break
+                    item = ready[0]
+                    store.due.remove(item)
+                    store.id_order[int(item.arid)].popleft()
+                    try:
+                        data = self._lookup(int(item.araddr), self.byte_lanes)
+                    except OSError:
+                        data = None
+                    await self._answer(item, data)
+                if generation == store.generation:
+                    store.sending = False
+
+            async def _answer(self, ar, data):
+                beat = self.r_channel._transaction_obj()
+                beat.rid = int(ar.arid)
+                beat.rlast = 1
+                beat.rresp = AxiResp.OKAY if data is not None else AxiResp.SLVERR
+                beat.rdata = int.from_bytes(data or bytes(self.byte_lanes), "little")
+                await self.r_channel.send(beat)
 
         self.write_if = _Write(bus.write, clock, reset, reset_active_level=False, mem=self.mem)
         self.read_if = _Read(bus.read, clock, reset, reset_active_level=False, mem=self.mem)
@@ -217,6 +284,10 @@ class GvStore(Memory):
             channel.log.setLevel("WARNING")
         self.write_if.log.setLevel("WARNING")
         self.read_if.log.setLevel("WARNING")
+
+    def hold_reads(self, hold):
+        """Hold i_axi_arready low (from the next edge) or release it."""
+        self.read_if.ar_channel.pause = hold
 
     def slot(self, address):
         return int.from_bytes(self.read(address % self.size, SLOT_BYTES), "little")
@@ -591,6 +662,12 @@ class Bench(uvm_component):
             if address is None or address % SLOT_BYTES or not base <= address < limit:
                 self.fail(f"cycle {cycle}: AXI {kind} address {address} outside the context slots")
             (self.axi_writes if kind == "write" else self.axi_reads).append((cycle, address))
+        for kind, valid, ready, resp in (
+            ("read", dut.i_axi_rvalid, dut.o_axi_rready, dut.i_axi_rresp),
+            ("write", dut.i_axi_bvalid, dut.o_axi_bready, dut.i_axi_bresp),
+        ):
+            if read_int(valid) and read_int(ready) and read_int(resp):
+                self.axi_errors.append((cycle, kind))
         if read_int(dut.o_axi_wvalid) and read_int(dut.i_axi_wready):
             if read_int(dut.o_axi_wlast) != 1 or read_int(dut.o_axi_wstrb) != (1 << 32) - 1:
                 self.fail(f"cycle {cycle}: AXI write beat without WLAST or with a partial strobe")

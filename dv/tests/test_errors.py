@@ -4,6 +4,7 @@ import pyuvm
 
 from gv_env import SLOT_BYTES, GvTest, read_int
 from gv_regmap import ERR_FATAL, IRQ_FATAL, OP_CREATE, OP_READ, OP_SCRUB, STATUS_FATAL
+from gv_stimulus import evict, failing_write, slot_reads, watch_ar
 
 
 async def check_fatal(env, addr, qpn, write):
@@ -74,3 +75,118 @@ class ErrWriteResponse(GvTest):
         if err != ERR_FATAL:
             env.bench.fail(f"scrub with a failing write ended with {err}, expected FATAL")
         await check_fatal(env, addr, 9, 1)
+
+
+async def no_axi_after_error(env, offers):
+    """From the error cycle on, only an AR or AW offered in that cycle may still complete."""
+    bench = env.bench
+    error_cycle = bench.axi_errors[0][0]
+    at_error = next((offer for offer in offers if offer[0] == error_cycle), None)
+    if at_error is None:
+        bench.fail(f"no AXI sample at the error cycle {error_cycle}")
+        return
+    _, ar_valid, ar_addr, aw_valid, aw_addr = at_error
+    reads = [(cycle, addr) for cycle, addr in bench.axi_reads if cycle > error_cycle]
+    writes = [(cycle, addr) for cycle, addr in bench.axi_writes if cycle > error_cycle]
+    bench.logger.info(
+        f"error beat at {error_cycle}, AR offered then {ar_addr if ar_valid else None}, "
+        f"AW offered then {aw_addr if aw_valid else None}, later AR {reads}, AW {writes}"
+    )
+    if reads and (not ar_valid or len(reads) > 1 or reads[0][1] != ar_addr):
+        bench.fail(f"AR handshakes {reads} after the AXI error at cycle {error_cycle}")
+    if writes and (not aw_valid or len(writes) > 1 or writes[0][1] != aw_addr):
+        bench.fail(f"AW handshakes {writes} after the AXI error at cycle {error_cycle}")
+    previous = at_error
+    for offer in offers:
+        if offer[0] <= error_cycle:
+            continue
+        if (offer[1] and not previous[1]) or (offer[3] and not previous[3]):
+            bench.fail(f"cycle {offer[0]}: ARVALID or AWVALID rose after the AXI error at cycle {error_cycle}")
+            break
+        previous = offer
+
+
+async def misses_on_held_arready(env, qpns):
+    """Misses that wait with ARREADY low; returns True once an AR is offered and refused."""
+    bench = env.bench
+    bench.store.hold_reads(True)
+    await env.cycles(2)
+    for qpn in qpns:
+        env.send_rx(qpn, ecn=3)
+    for _ in range(200):
+        await env.cycles(1)
+        if read_int(bench.dut.o_axi_arvalid) and not read_int(bench.dut.i_axi_arready):
+            return True
+    return False
+
+
+@pyuvm.test()
+class ErrReadArHeld(GvTest):
+    """SLVERR on a fill while later misses wait on a low ARREADY: no AR or AW after it."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64)
+        await env.configure(IRQ_ENABLE=IRQ_FATAL)
+        for qpn in range(1, 5):
+            await env.create(qpn)
+        offers = watch_ar(env)
+        failing = 10
+        addr = failing * SLOT_BYTES
+        bench.store.read_latency = (300, 300)
+        bench.store.fail_read.add(addr)
+        env.send_rx(failing, ecn=3)
+        while not slot_reads(env, failing):
+            await env.cycles(1)
+        if not await misses_on_held_arready(env, range(11, 17)):
+            bench.fail("no AR was offered while ARREADY was held low")
+        env.model.fatal = True
+        for _ in range(1000):
+            if bench.axi_errors:
+                break
+            await env.cycles(1)
+        if not bench.axi_errors:
+            bench.fail("the failing read was never answered")
+        env.check()
+        await env.cycles(20)
+        bench.store.hold_reads(False)
+        await env.cycles(600)
+        await no_axi_after_error(env, offers)
+        await check_fatal(env, addr, failing, 0)
+        env.check()
+
+
+@pyuvm.test()
+class ErrEvictionWriteBack(GvTest):
+    """SLVERR on the write-back of an evicted context while misses wait on a low ARREADY."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        count = 6 * env.model.figures["lines"] // 4
+        await env.configure(QP_COUNT=16, TB_SHIFT=5)
+        await self.standard_setup(qp_count=count, tb_shift=5, timer=16, SLACK=32)
+        await env.configure(IRQ_ENABLE=IRQ_FATAL)
+        victim = 3
+        await env.create(victim)
+        offers = watch_ar(env)
+        failing_write(env, victim, 300)
+        bench.store.read_latency = (100, 100)
+        env.model.fatal = True
+        await evict(env, victim, range(2000, count))
+        if not await misses_on_held_arready(env, range(1000, 1006)):
+            bench.fail("no AR was offered while ARREADY was held low")
+        for _ in range(1000):
+            if bench.axi_errors:
+                break
+            await env.cycles(1)
+        if not bench.axi_errors or bench.axi_errors[0][1] != "write":
+            bench.fail(f"error beats {bench.axi_errors[:2]}, expected the write-back's BRESP first")
+        env.check()
+        await env.cycles(20)
+        bench.store.hold_reads(False)
+        await env.cycles(600)
+        await no_axi_after_error(env, offers)
+        await check_fatal(env, victim * SLOT_BYTES, victim, 1)
+        env.check()

@@ -6,7 +6,8 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from gv_env import SLOT_BYTES, GvTest
-from gv_regmap import OP_CREATE
+from gv_regmap import OP_CREATE, OP_MODIFY
+from gv_stimulus import grant_out, release_completion
 
 
 def record_completions(env):
@@ -329,4 +330,39 @@ class OrderStalledLookupThenCnp(GvTest):
             env.bench.fail("no completion was held at the port, so lane T never backed up")
         if target not in missed:
             env.bench.fail(f"QP {target} was still resident, so its completion did not miss")
+        env.check()
+
+
+@pyuvm.test()
+class OrderCompletionModifySameCycle(GvTest):
+    """A modify of a QP whose completion arrives 0 to 15 cycles after the CMD write (protocol case L5)."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=16, timer=16, SLACK=16, STAGE_F=0, RATE_AI=0x4000)
+        await env.configure(HOLDOFF=0, BYTE_THRESH=1024, ALLOW_MIN=2048)
+        qpn = 2
+        await env.create(qpn, tc=1)
+        accepted = record_completions(env)
+        offsets = []
+        for round_index in range(32):
+            await grant_out(env, qpn, packet=512, packets=4)
+            env.engine.latency = (4, 12)
+            rate = (0x20000, 0x60000)[round_index % 2]
+            await env.apb.write("CMD_QPN", qpn)
+            await env.apb.write("CMD_ARG", 1 << 9)
+            await env.apb.write("CMD_RATE", rate)
+            release_completion(env, qpn, bench.cycle + round_index % 16)
+            await env.apb.write("CMD", OP_MODIFY)
+            await env.finish_command(OP_MODIFY)
+            await env.drain()
+            completed = [cycle for cycle, which in accepted if which == qpn]
+            offsets.append(completed[-1] - env.model.command_cycle_last)
+            await env.read_qp(qpn)
+        await env.check_counters()
+        self.logger.info(f"completion minus command stamp cycle: {offsets}")
+        reached = set(offsets)
+        if not {-1, 0, 1} <= reached:
+            bench.fail(f"a completion and the modify of its QP never met within one cycle: {sorted(reached)}")
         env.check()

@@ -1,0 +1,175 @@
+"""Stimulus helpers for misses, evictions and held completions."""
+
+from cocotb.triggers import ClockCycles
+
+from gv_env import SLOT_BYTES, read_int
+
+HELD = 1 << 30
+
+
+def set_bits(env):
+    """Bits of the set index: the cache has four ways."""
+    return (env.model.figures["lines"] // 4).bit_length() - 1
+
+
+def same_set(env, qpn, count, limit=None):
+    """QPNs that share the cache set of qpn, assuming the set folds the upper QPN bits onto the lower.
+
+    The fold is only a guess used to reach a set quickly. Tests that need an eviction watch the
+    write-back of the slot and fall back on a walk over many QPNs.
+    """
+    bits = set_bits(env)
+    mask = (1 << bits) - 1
+    limit = env.model.regs["QP_COUNT"] if limit is None else limit
+    found = []
+    high = 1
+    while len(found) < count:
+        candidate = (high << bits) | ((qpn ^ high) & mask)
+        if candidate >= limit:
+            break
+        if candidate != qpn:
+            found.append(candidate)
+        high += 1
+    return found
+
+
+def slot_writes(env, qpn, since=0):
+    address = env.model.regs["CTX_BASE_LO"] + qpn * SLOT_BYTES
+    return [cycle for cycle, addr in env.bench.axi_writes if addr == address and cycle >= since]
+
+
+def slot_reads(env, qpn, since=0):
+    address = env.model.regs["CTX_BASE_LO"] + qpn * SLOT_BYTES
+    return [cycle for cycle, addr in env.bench.axi_reads if addr == address and cycle >= since]
+
+
+async def evict(env, victim, others, rounds=3):
+    """Push victim out of the cache with CE marks to QPs that are not valid.
+
+    The marks go to QPNs of the victim's set first, then to every QPN in others. Returns the cycle
+    of the victim's write-back.
+    """
+    start = env.bench.cycle
+    limit = env.model.regs["QP_COUNT"]
+    reads = slot_reads(env, victim)
+    writes = slot_writes(env, victim)
+    if reads and writes and writes[-1] > reads[-1]:
+        return writes[-1]
+    candidates = [qpn for qpn in same_set(env, victim, 8) if env.model.qp(qpn).state == 0]
+    for attempt in range(2 * rounds):
+        # A line can stay pinned for hundreds of cycles after its last event, and a read of
+        # the QP releases it
+        if attempt == rounds:
+            await env.read_qp(victim)
+        for qpn in candidates:
+            env.send_rx(qpn, ecn=3)
+        while env.bench.rx.busy():
+            await env.cycles(1)
+        await env.cycles(200)
+        if slot_writes(env, victim, start):
+            return slot_writes(env, victim, start)[0]
+
+    # Walk
+    for qpn in others:
+        if qpn >= limit or env.model.qp(qpn).state != 0:
+            continue
+        env.send_rx(qpn, ecn=3)
+        while len(env.bench.rx.queue) > 4:
+            await env.cycles(1)
+        if slot_writes(env, victim, start):
+            break
+    while env.bench.rx.busy():
+        await env.cycles(1)
+    for _ in range(2000):
+        if slot_writes(env, victim, start):
+            return slot_writes(env, victim, start)[0]
+        await env.cycles(1)
+    seen = {qpn: (slot_reads(env, qpn, start), slot_writes(env, qpn, start)) for qpn in [victim] + candidates}
+    env.bench.fail(f"QP {victim} was never written back after misses to other QPs (reads, writes: {seen})")
+    env.check()
+
+
+def hold_completions(env):
+    """Completions wait in the engine until released."""
+    env.engine.latency = (HELD, HELD)
+
+
+def release_completion(env, qpn, cycle):
+    """Offer the held completion of qpn from cycle on; returns False if there is none."""
+    for index, (_, order, fields) in enumerate(env.engine.completions):
+        if fields["qpn"] == qpn:
+            env.engine.completions[index] = (cycle, order, fields)
+            return True
+    return False
+
+
+def record_completions(env):
+    """Wrap the model's completion entry so the test sees each acceptance cycle."""
+    model = env.model
+    accepted = []
+    original = model.completion
+
+    def completion(cycle, qpn, *rest):
+        accepted.append((cycle, qpn))
+        original(cycle, qpn, *rest)
+
+    model.completion = completion
+    return accepted
+
+
+async def grant_out(env, qpn, packet=1024, packets=3):
+    """Give qpn work and wait for its first grant, with the completion held."""
+    hold_completions(env)
+    before = len(env.bench.grants)
+    env.engine.configure(qpn, packet=packet)
+    env.engine.add_work(env.bench.cycle, qpn, packets=packets)
+    for _ in range(5000):
+        if any(grant["qpn"] == qpn for _, grant in env.bench.grants[before:]):
+            return
+        await env.cycles(1)
+    env.bench.fail(f"QP {qpn} got no grant")
+    env.check()
+
+
+def failing_write(env, qpn, delay):
+    """The write of qpn's slot waits delay cycles and then gets SLVERR."""
+    writer = env.bench.store.write_if
+    clock = env.bench.dut.i_clk
+    original = writer._write
+    slot = env.model.regs["CTX_BASE_LO"] + qpn * SLOT_BYTES
+
+    async def write(address, data):
+        if address & ~(SLOT_BYTES - 1) == slot:
+            await ClockCycles(clock, delay)
+            raise OSError("injected write error")
+        await original(address, data)
+
+    writer._write = write
+
+
+def watch_ar(env):
+    """Per cycle, the AR and AW offers: (cycle, ARVALID, ARADDR, AWVALID, AWADDR)."""
+    offers = []
+
+    def listener(cycle):
+        dut = env.bench.dut
+        offers.append((cycle, read_int(dut.o_axi_arvalid), read_int(dut.o_axi_araddr),
+                       read_int(dut.o_axi_awvalid), read_int(dut.o_axi_awaddr)))
+
+    env.bench.listeners.append(listener)
+    return offers
+
+
+def port_summary(env):
+    """Where traffic stands: last acceptance per input, offers waiting, AXI reads outstanding."""
+    bench = env.bench
+    dut = bench.dut
+    parts = []
+    for stream in bench.inputs:
+        parts.append(f"{stream.name} accepted {stream.accepted} stalls {stream.stalls} "
+                     f"waiting {stream.current is not None} ready {read_int(stream.ready)}")
+    parts.append(f"AR {len(bench.axi_reads)} AW {len(bench.axi_writes)} reads due {len(bench.store.due)} "
+                 f"ids waiting {sum(len(queue) for queue in bench.store.id_order.values())}")
+    parts.append(f"engine completions {len(env.engine.completions)} doorbells {len(env.engine.doorbells)}")
+    parts.append(f"o_gnt_valid {read_int(dut.o_gnt_valid)} o_cnp_valid {read_int(dut.o_cnp_valid)}")
+    return ", ".join(parts)
