@@ -247,10 +247,10 @@ Tests
        fill. Final context and counters against the model, and at least half the fill time covered
        by parked events
      - ``test_slow``
-   * - ``SlowRandomJitter``
+   * - ``SlowRandomJitter``, ``SlowRandomInOrder``
      - Small build, 300 valid QPs among 1,536 QPNs on 1,024 lines, reads taking 300 to 5,000 cycles
-       and returning out of order. Random receive events, doorbells and completions. Counters,
-       counter equations and 88 read-backs against the model
+       and returning out of order, or a fixed 2,500 cycles. Random receive events, doorbells and
+       completions. Counters, counter equations and 88 read-backs against the model
      - ``test_slow``
    * - ``SlowReplayWhileFillEvicts``
      - A list of 40 events replays while five fills of its own set look for victims (C3 b)
@@ -411,7 +411,9 @@ The counterexamples of the Murphi models (see the design description) have these
      - ``OrderCompletionModifySameCycle``
      - A completion and a modify of one QP with stamps in the same cycle
 
-A miss while a list replays has its own test, ``SlowMissDuringReplay``. The ``Slow`` tests reach a
+Before the counters are read, the ``Slow`` tests wait until the counters account for every CE mark
+and CNP accepted, because a mark or CNP parked behind a fill leaves nothing for the model to wait
+for. A miss while a list replays has its own test, ``SlowMissDuringReplay``. The ``Slow`` tests reach a
 set through the fold of the QPN described in the cache design, and they check that the intended
 misses, fills and write-backs happened at the AXI port, so a changed fold fails them rather than
 letting them pass without reaching their case.

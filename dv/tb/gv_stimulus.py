@@ -20,11 +20,12 @@ def same_set(env, qpn, count, limit=None):
     """
     bits = set_bits(env)
     mask = (1 << bits) - 1
+    index = (qpn & mask) ^ (qpn >> bits)
     limit = env.model.regs["QP_COUNT"] if limit is None else limit
     found = []
-    high = 1
+    high = 0
     while len(found) < count:
-        candidate = (high << bits) | ((qpn ^ high) & mask)
+        candidate = (high << bits) | ((index ^ high) & mask)
         if candidate >= limit:
             break
         if candidate != qpn:
@@ -160,6 +161,10 @@ def watch_ar(env):
     return offers
 
 
+def store_sending(env):
+    return env.bench.store.sending
+
+
 def port_summary(env):
     """Where traffic stands: last acceptance per input, offers waiting, AXI reads outstanding."""
     bench = env.bench
@@ -168,8 +173,30 @@ def port_summary(env):
     for stream in bench.inputs:
         parts.append(f"{stream.name} accepted {stream.accepted} stalls {stream.stalls} "
                      f"waiting {stream.current is not None} ready {read_int(stream.ready)}")
-    parts.append(f"AR {len(bench.axi_reads)} AW {len(bench.axi_writes)} reads due {len(bench.store.due)} "
+    last_read = bench.axi_reads[-1][0] if bench.axi_reads else None
+    parts.append(f"AR {len(bench.axi_reads)} (last at {last_read}) AW {len(bench.axi_writes)} reads due {len(bench.store.due)} "
                  f"ids waiting {sum(len(queue) for queue in bench.store.id_order.values())}")
     parts.append(f"engine completions {len(env.engine.completions)} doorbells {len(env.engine.doorbells)}")
     parts.append(f"o_gnt_valid {read_int(dut.o_gnt_valid)} o_cnp_valid {read_int(dut.o_cnp_valid)}")
+    parts.append(f"RVALID {read_int(dut.i_axi_rvalid)} RREADY {read_int(dut.o_axi_rready)} "
+                 f"ARVALID {read_int(dut.o_axi_arvalid)} AWVALID {read_int(dut.o_axi_awvalid)} "
+                 f"BVALID {read_int(dut.i_axi_bvalid)} sending {store_sending(env)}")
     return ", ".join(parts)
+
+
+async def quiesce(env, step=500, limit=60000):
+    """Wait until every CE mark and CNP accepted so far is accounted for in the counters.
+
+    Events parked behind a fill leave no expectation in the model when they only bump a
+    counter, so the model's idea of quiescence can come before the block's. Lost events
+    never balance, and check_counters reports them after the limit.
+    """
+    model = env.model
+    for _ in range(0, limit, step):
+        seen = await env.read_counters()
+        queued = model.cnp_pushed - model.cnp_popped
+        marks = seen["CNP_SENT"] + seen["CE_SUPP_INTERVAL"] + seen["CE_SUPP_FULL"] + seen["CE_SUPP_INVALID"]
+        cnps = seen["CNP_HANDLED"] + seen["CNP_IGN_INVALID"] + seen["CNP_IGN_HOLDOFF"]
+        if seen["CE_RX"] == marks + queued and seen["CNP_RX"] == cnps:
+            return
+        await env.cycles(step)

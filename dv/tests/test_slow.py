@@ -10,6 +10,7 @@ from gv_stimulus import (
     evict,
     grant_out,
     port_summary,
+    quiesce,
     record_completions,
     release_completion,
     same_set,
@@ -20,10 +21,10 @@ QP_COUNT = 1536
 NORMAL_LATENCY = (4, 12)
 
 
-async def setup_small(test):
+async def setup_small(test, qp_count=QP_COUNT):
     """1,536 QPs on 1,024 lines, tick of 8 cycles so the sweep rule holds."""
     env = test.env
-    await test.standard_setup(qp_count=QP_COUNT, tb_shift=3, timer=16, SLACK=32)
+    await test.standard_setup(qp_count=qp_count, tb_shift=3, timer=16, SLACK=32)
     await env.configure(HOLDOFF=4, NP_INTERVAL=8, BYTE_THRESH=2048)
 
 
@@ -111,6 +112,7 @@ async def one_qp_across_miss(test, latency, seed):
     await env.drain(limit=latency + 40000)
     bench.store.read_latency = None
     await env.read_qp(victim)
+    await quiesce(env)
     seen = await env.check_counters()
 
     # The stimulus must really have parked events for longer than the old 2,048-cycle horizon
@@ -160,56 +162,70 @@ class SlowRandomJitter(GvTest):
     """Random traffic over 1,536 QPs on 1,024 lines with reads taking 300 to 5,000 cycles."""
 
     async def body(self):
-        env = self.env
-        bench = env.bench
-        rng = random.Random(73)
-        await setup_small(self)
-        # A long interval keeps fewer than 56 requests between acceptance and o_cnp_*, because
-        # the model counts a request from its mark while the block only queues it after the fill
-        await env.configure(NP_INTERVAL=1000)
-        valid = sorted(rng.sample(range(QP_COUNT), 300))
-        for qpn in valid:
-            await env.command(1, qpn, tc=qpn % 8)
-        marked = valid[:16]
-        hot = valid[16:56]
-        others = sorted(set(range(QP_COUNT)) - set(valid))
-        for qpn in hot:
-            env.engine.configure(qpn, packet=rng.choice((256, 1024)))
-        env.engine.latency = (4, 40)
-        bench.store.read_latency = (300, 5000)
-        bench.rx.gap = 0.3
-        for _ in range(30):
-            for _ in range(40):
-                roll = rng.random()
-                if roll < 0.3:
-                    env.send_rx(rng.choice(marked), ecn=3)
-                elif roll < 0.45:
-                    env.send_rx(rng.choice(others), ecn=3)
-                elif roll < 0.75:
-                    env.send_rx(rng.choice(valid if rng.random() < 0.7 else others), cnp=1)
-                elif roll < 0.9:
-                    env.send_rx(rng.randrange(QP_COUNT), ecn=rng.randrange(3))
-                else:
-                    env.send_rx(rng.randrange(QP_COUNT, 1 << 14), ecn=3, cnp=rng.randrange(2))
-            for qpn in rng.sample(hot, 6):
-                env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 4))
-            await env.cycles(rng.randint(100, 400))
-        try:
-            await env.drain(limit=150000)
-        except AssertionError:
-            self.logger.error(port_summary(env))
-            raise
-        bench.store.read_latency = None
-        seen = await env.check_counters()
-        for qpn in marked + hot + rng.sample(valid[56:], 24):
-            await env.read_qp(qpn)
-        self.logger.info(
-            f"misses {seen['CACHE_MISSES']} evictions {seen['EVICTIONS']} hits {seen['CACHE_HITS']}, "
-            f"receive stalls {bench.rx.stalls}"
-        )
-        if seen["CACHE_MISSES"] < 500 or not seen["EVICTIONS"]:
-            bench.fail(f"{seen['CACHE_MISSES']} misses and {seen['EVICTIONS']} evictions, too few to test order")
-        env.check()
+        await random_slow_traffic(self, (300, 5000))
+
+
+@pyuvm.test()
+class SlowRandomInOrder(GvTest):
+    """The same traffic with every read taking 2,500 cycles, so reads return in issue order."""
+
+    async def body(self):
+        await random_slow_traffic(self, (2500, 2500))
+
+
+async def random_slow_traffic(test, latency):
+    """300 valid QPs among 1,536 QPNs, random receive events, doorbells and completions."""
+    env = test.env
+    bench = env.bench
+    rng = random.Random(73)
+    await setup_small(test)
+    # A long interval keeps fewer than 56 requests between acceptance and o_cnp_*, because
+    # the model counts a request from its mark while the block only queues it after the fill
+    await env.configure(NP_INTERVAL=1000)
+    valid = sorted(rng.sample(range(QP_COUNT), 300))
+    for qpn in valid:
+        await env.command(1, qpn, tc=qpn % 8)
+    marked = valid[:16]
+    hot = valid[16:56]
+    others = sorted(set(range(QP_COUNT)) - set(valid))
+    for qpn in hot:
+        env.engine.configure(qpn, packet=rng.choice((256, 1024)))
+    env.engine.latency = (4, 40)
+    bench.store.read_latency = latency
+    bench.rx.gap = 0.3
+    for _ in range(30):
+        for _ in range(40):
+            roll = rng.random()
+            if roll < 0.3:
+                env.send_rx(rng.choice(marked), ecn=3)
+            elif roll < 0.45:
+                env.send_rx(rng.choice(others), ecn=3)
+            elif roll < 0.75:
+                env.send_rx(rng.choice(valid if rng.random() < 0.7 else others), cnp=1)
+            elif roll < 0.9:
+                env.send_rx(rng.randrange(QP_COUNT), ecn=rng.randrange(3))
+            else:
+                env.send_rx(rng.randrange(QP_COUNT, 1 << 14), ecn=3, cnp=rng.randrange(2))
+        for qpn in rng.sample(hot, 6):
+            env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 4))
+        await env.cycles(rng.randint(100, 400))
+    try:
+        await env.drain(limit=60000)
+    except AssertionError:
+        test.logger.error(port_summary(env))
+        raise
+    bench.store.read_latency = None
+    await quiesce(env)
+    seen = await env.check_counters()
+    for qpn in marked + hot + rng.sample(valid[56:], 24):
+        await env.read_qp(qpn)
+    test.logger.info(
+        f"misses {seen['CACHE_MISSES']} evictions {seen['EVICTIONS']} hits {seen['CACHE_HITS']}, "
+        f"receive stalls {bench.rx.stalls}"
+    )
+    if seen["CACHE_MISSES"] < 500 or not seen["EVICTIONS"]:
+        bench.fail(f"{seen['CACHE_MISSES']} misses and {seen['EVICTIONS']} evictions, too few to test order")
+    env.check()
 
 
 async def long_list(test, owner, latency, length, rng):
@@ -233,7 +249,7 @@ class SlowReplayWhileFillEvicts(GvTest):
         env = self.env
         bench = env.bench
         rng = random.Random(74)
-        await setup_small(self)
+        await setup_small(self, qp_count=2048)
         await env.configure(HOLDOFF=0)
         owner = 40
         peers = same_set(env, owner, 5)
@@ -252,6 +268,7 @@ class SlowReplayWhileFillEvicts(GvTest):
             await env.cycles(1)
         await env.drain(limit=20000)
         bench.store.read_latency = None
+        await quiesce(env)
         await env.check_counters()
         for qpn in [owner] + valid_peers:
             await env.read_qp(qpn)
@@ -275,7 +292,7 @@ class SlowHitAsFillReturns(GvTest):
         env = self.env
         bench = env.bench
         rng = random.Random(75)
-        await setup_small(self)
+        await setup_small(self, qp_count=2048)
         await env.configure(HOLDOFF=0)
         resident = 44
         await env.create(resident, tc=4)
@@ -285,14 +302,14 @@ class SlowHitAsFillReturns(GvTest):
         bench.store.read_latency = (latency, latency)
         offsets = set()
         for round_index, missing in enumerate(same_set(env, resident, 5)):
-            await grant_out(env, resident)
+            await grant_out(env, resident, packet=64, packets=1)
             env.engine.latency = NORMAL_LATENCY
             env.send_rx(missing, ecn=3)
             while not slot_reads(env, missing):
                 await env.cycles(1)
             fill = slot_reads(env, missing)[-1] + latency
             for cycle in range(fill - 12, fill + 24):
-                if rng.random() < 0.35:
+                if rng.random() < 0.2:
                     env.send_rx(resident, cnp=1, at=cycle)
                 else:
                     env.send_rx(resident, ecn=3, at=cycle)
@@ -304,6 +321,7 @@ class SlowHitAsFillReturns(GvTest):
                 offsets |= {cycle - landed[0] for cycle, qpn in accepted if qpn == resident and cycle > fill - 20}
             await env.read_qp(resident)
         bench.store.read_latency = None
+        await quiesce(env)
         await env.check_counters()
         await env.read_qp(resident)
         missing_offsets = [offset for offset in range(-4, 12) if offset not in offsets]
@@ -321,7 +339,7 @@ class SlowMissDuringReplay(GvTest):
         env = self.env
         bench = env.bench
         rng = random.Random(76)
-        await setup_small(self)
+        await setup_small(self, qp_count=2048)
         await env.configure(HOLDOFF=0)
         owner = 48
         same = same_set(env, owner, 1)[0]
@@ -344,6 +362,7 @@ class SlowMissDuringReplay(GvTest):
             await env.cycles(1)
         await env.drain(limit=20000)
         bench.store.read_latency = None
+        await quiesce(env)
         await env.check_counters()
         for qpn in (owner, same, other):
             await env.read_qp(qpn)
