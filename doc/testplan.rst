@@ -465,6 +465,17 @@ failure cases are numbered in the verification failure list.
      - Fails, case 5 (first grant about 19 cycles after its doorbell)
    * - ``PerfGrantRate``
      - Fails, case 6 (grant port idle under a CNP flood while nodes wait)
+   * - ``SlowOneQp5k``, ``SlowOneQp40k``
+     - Fail, the lane T order assertion in ``gv_park_arb`` fires when a QP's events wait behind a
+       fill longer than 2,048 cycles (``SlowOneQp1500`` passes)
+   * - ``SlowRandomJitter``
+     - Fails, ``RREADY`` stays low and every input stalls once reads return out of order
+       (``SlowRandomInOrder`` passes)
+   * - ``ErrReadArHeld``, ``ErrEvictionWriteBack``
+     - Fail, the misses waiting on ``ARREADY`` still issue their reads after the error
+   * - ``SweepLimitFastStore``
+     - Fails, visits come every 97 cycles at ``SWEEP_INTERVAL`` 96, so the pass at the limit
+       raises ``SWEEP_LATE``
    * - ``RegResetValues``, ``RegUnmapped``, ``RegAccess``, ``RegRules``, ``RegStatic``,
        ``CmdScrub``, ``CmdLifecycle``, ``CmdBusy``, ``CmdOrderByStamp``, ``NpStormOneQp``,
        ``NpStormManyQps``, ``NpQueueFull``, ``NpTwoMarksBackToBack``, ``RpCutGain0``,
@@ -476,7 +487,9 @@ failure cases are numbered in the verification failure list.
        ``ResetShortPulses``, ``ResetInitTime``, ``ErrFillResponse``, ``ErrWriteResponse``,
        ``PerfRxFourQps``, ``PerfRxManyQps``, ``PerfPacingLine1K``, ``PerfPacingLine64``,
        ``PerfPacingTenth``, ``PerfCnpLatency``, ``PerfIdlePastWrap``, ``MissEvictTraffic``,
-       ``LoopTwoSenders``
+       ``LoopTwoSenders``, ``SlowOneQp1500``, ``SlowRandomInOrder``, ``SlowReplayWhileFillEvicts``,
+       ``SlowHitAsFillReturns``, ``SlowMissDuringReplay``, ``SweepRaceCeMark``,
+       ``SweepLimitSlowStore``, ``OrderCompletionModifySameCycle``
      - Pass
    * - Long ``LoopTwoSenders`` (``make measure``)
      - Pass (shares 0.431 and 0.409)

@@ -24,7 +24,7 @@ async def poll_visits(env, samples, stop):
 
 @pyuvm.test()
 class SweepRaceCeMark(GvTest):
-    """CE mark pairs on the only QP, drifting one cycle a pair against its visits."""
+    """Pairs of CE marks on the only QP at random phases against its sweeper visits."""
 
     async def body(self):
         env = self.env
@@ -76,7 +76,8 @@ class SweepRaceCeMark(GvTest):
 async def sweep_at_limit(test, latency, length):
     """Small build, 2,048 QPs on 1,024 lines, QP_COUNT * SWEEP_INTERVAL at the limit.
 
-    Returns the visit samples, the cycle the sweep started and the pass limit in cycles.
+    Returns the visit samples, the cycle the sweep started, the pass limit in cycles and the
+    cycle at which SWEEP_LATE was first seen.
     """
     env = test.env
     qp_count = 2048
