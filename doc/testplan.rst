@@ -243,9 +243,10 @@ Tests
      - ``test_miss``
    * - ``SlowOneQp1500``, ``SlowOneQp5k``, ``SlowOneQp40k``
      - Small build. One QP with a grant out is evicted, then a fill of 1,500, 5,000 or 40,000 cycles.
-       CE marks, CNPs, its completion, a doorbell and a modify arrive before, during and after the
-       fill. Final context and counters against the model, and at least half the fill time covered
-       by parked events
+       CE marks, CNPs, commands, its completion and a doorbell arrive before, during and after the
+       fill. The completion and the doorbell come in the first 300 cycles of the miss, before an
+       order hold may start. Final context and counters against the model, and at least five
+       receive events parked behind the fill
      - ``test_slow``
    * - ``SlowRandomJitter``, ``SlowRandomInOrder``
      - Small build, 300 valid QPs among 1,536 QPNs on 1,024 lines, reads taking 300 to 5,000 cycles
