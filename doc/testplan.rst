@@ -270,8 +270,9 @@ Tests
        from ``SWEEP_VISITS``). Review case 4
      - ``test_sweep``
    * - ``SweepLimitFastStore``, ``SweepLimitSlowStore``
-     - Small build, 2,048 QPs on 1,024 lines, ``QP_COUNT * SWEEP_INTERVAL`` equal to
-       ``3 * 2^(13 + TB_SHIFT)``. With 600 cycles of memory latency no visit falls more than 16
+     - Small build, ``QP_COUNT`` 1,024, ``SWEEP_INTERVAL`` 96 and ``TB_SHIFT`` 2, so
+       ``QP_COUNT * SWEEP_INTERVAL`` equals ``3 * 2^(13 + TB_SHIFT)``. After the scrub every visit
+       of the first pass misses. With 600 cycles of memory latency no visit falls more than 16
        behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear. With 1,000 cycles the
        pass runs late and ``SWEEP_LATE`` is set, but not before the limit has run out
      - ``test_sweep``

@@ -74,14 +74,16 @@ class SweepRaceCeMark(GvTest):
 
 
 async def sweep_at_limit(test, latency, length):
-    """Small build, 2,048 QPs on 1,024 lines, QP_COUNT * SWEEP_INTERVAL at the limit.
+    """Small build, 1,024 QPs, QP_COUNT * SWEEP_INTERVAL at the limit.
+
+    The scrub leaves the cache empty, so every visit of the first pass misses.
 
     Returns the visit samples, the cycle the sweep started, the pass limit in cycles and the
     cycle at which SWEEP_LATE was first seen.
     """
     env = test.env
-    qp_count = 2048
-    tb_shift = 3
+    qp_count = 1024
+    tb_shift = 2
     interval = 96
     limit = 3 << (13 + tb_shift)
     if qp_count * interval != limit:
@@ -94,7 +96,7 @@ async def sweep_at_limit(test, latency, length):
     env.bench.store.read_latency = (latency, latency)
     await env.configure(CTRL=1)
     started = env.bench.ctrl_changed
-    created = list(range(5, qp_count, 256))
+    created = list(range(5, qp_count, 128))
     for qpn in created:
         await env.create(qpn, tc=qpn % 8)
 
@@ -120,7 +122,7 @@ class SweepLimitFastStore(GvTest):
 
     async def body(self):
         env = self.env
-        samples, started, limit, late_at = await sweep_at_limit(self, 600, 1.3)
+        samples, started, limit, late_at = await sweep_at_limit(self, 600, 1.15)
         status = await env.apb.read("STATUS", check=False)
         irq = await env.apb.read("IRQ_STATUS", check=False)
         irq_line = read_int(env.bench.dut.o_irq)
@@ -152,7 +154,7 @@ class SweepLimitSlowStore(GvTest):
 
     async def body(self):
         env = self.env
-        samples, started, limit, late_at = await sweep_at_limit(self, 1000, 1.6)
+        samples, started, limit, late_at = await sweep_at_limit(self, 1000, 1.4)
         qp_count = env.model.regs["QP_COUNT"]
         # Eight slots at 1,000 cycles give at most one visit per 125 cycles
         behind = [(cycle, count) for cycle, count in samples if cycle - started >= limit and count < qp_count]
