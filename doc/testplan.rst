@@ -468,8 +468,8 @@ failure cases are numbered in the verification failure list.
    * - ``PerfGrantRate``
      - Fails, case 6 (grant port idle under a CNP flood while nodes wait)
    * - ``SlowOneQp5k``, ``SlowOneQp40k``
-     - Fail, the lane T order assertion in ``gv_park_arb`` fires when a QP's events wait behind a
-       fill longer than 2,048 cycles (``SlowOneQp1500`` passes)
+     - Fail, the lane T order assertion in ``gv_park_arb`` fires when the 5,000 or 40,000-cycle
+       fill returns (``SlowOneQp1500`` passes)
    * - ``SlowRandomJitter``
      - Fails, ``RREADY`` stays low and every input stalls once reads return out of order
        (``SlowRandomInOrder`` passes)
