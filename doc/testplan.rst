@@ -248,10 +248,11 @@ Tests
        order hold may start. Final context and counters against the model, and at least five
        receive events parked behind the fill
      - ``test_slow``
-   * - ``SlowRandomJitter``, ``SlowRandomInOrder``
+   * - ``SlowRandomJitter``, ``SlowRandomInOrder``, ``SlowRandomJitterReceive``
      - Small build, 300 valid QPs among 1,536 QPNs on 1,024 lines, reads taking 300 to 5,000 cycles
        and returning out of order, or a fixed 2,500 cycles. Random receive events, doorbells and
-       completions. Counters, counter equations and 88 read-backs against the model
+       completions (receive events in range only in the last). Counters, counter equations and
+       88 read-backs against the model
      - ``test_slow``
    * - ``SlowReplayWhileFillEvicts``
      - A list of 40 events replays while five fills of its own set look for victims (C3 b)
@@ -473,6 +474,8 @@ failure cases are numbered in the verification failure list.
    * - ``SlowRandomJitter``
      - Fails, ``RREADY`` stays low and every input stalls once reads return out of order
        (``SlowRandomInOrder`` passes)
+   * - ``SlowRandomJitterReceive``
+     - Fails, the lane F order assertion in ``gv_park_arb`` fires
    * - ``ErrReadArHeld``, ``ErrEvictionWriteBack``
      - Fail, the misses waiting on ``ARREADY`` still issue their reads after the error
    * - ``SweepLimitFastStore``

@@ -168,6 +168,14 @@ class SlowRandomJitter(GvTest):
 
 
 @pyuvm.test()
+class SlowRandomJitterReceive(GvTest):
+    """Receive events in range only, with reads taking 300 to 5,000 cycles."""
+
+    async def body(self):
+        await random_slow_traffic(self, (300, 5000), transmit=False, out_of_range=False)
+
+
+@pyuvm.test()
 class SlowRandomInOrder(GvTest):
     """The same traffic with every read taking 2,500 cycles, so reads return in issue order."""
 
@@ -175,7 +183,7 @@ class SlowRandomInOrder(GvTest):
         await random_slow_traffic(self, (2500, 2500))
 
 
-async def random_slow_traffic(test, latency):
+async def random_slow_traffic(test, latency, transmit=True, out_of_range=True):
     """300 valid QPs among 1,536 QPNs, random receive events, doorbells and completions."""
     env = test.env
     bench = env.bench
@@ -204,12 +212,13 @@ async def random_slow_traffic(test, latency):
                 env.send_rx(rng.choice(others), ecn=3)
             elif roll < 0.75:
                 env.send_rx(rng.choice(valid if rng.random() < 0.7 else others), cnp=1)
-            elif roll < 0.9:
+            elif roll < 0.9 or not out_of_range:
                 env.send_rx(rng.randrange(QP_COUNT), ecn=rng.randrange(3))
             else:
                 env.send_rx(rng.randrange(QP_COUNT, 1 << 14), ecn=3, cnp=rng.randrange(2))
-        for qpn in rng.sample(hot, 6):
-            env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 4))
+        if transmit:
+            for qpn in rng.sample(hot, 6):
+                env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 4))
         await env.cycles(rng.randint(100, 400))
     try:
         await env.drain(limit=60000)
