@@ -1,4 +1,4 @@
-"""gv_sweeper: visit order, spacing from acceptance, enable, and the late pulse."""
+"""gv_sweeper: visit order, the visit schedule, enable, passes at the sweep limit and the late pulse."""
 
 import random
 
@@ -23,30 +23,54 @@ def pack_cfg(**fields):
     return value
 
 
-async def run(dut, cycles, ready_chance, rng):
-    """Drive i_visit_ready and return (cycle, qpn) of accepted visits and late pulses."""
+async def run(dut, cycles, ready_chance, rng, ready_fn=None):
+    """Drive i_visit_ready and return (cycle, qpn) of accepted visits and late pulses.
+
+    ready_fn(cycle, offered_qpn) overrides the random ready when given.
+    """
+    visits, late, _ = await run_offers(dut, cycles, ready_chance, rng, ready_fn)
+    return visits, late
+
+
+async def run_offers(dut, cycles, ready_chance, rng, ready_fn=None):
+    """As run, and also the cycle in which each accepted visit was first offered."""
     visits = []
     late = []
+    offers = []
     offered = None
     for cycle in range(cycles):
         await FallingEdge(dut.i_clk)
         if int(dut.o_sweep_late.value):
             late.append(cycle)
-        if int(dut.o_visit_valid.value):
-            qpn = int(dut.o_visit_qpn.value)
-            if offered is not None:
-                assert offered == qpn, "visit changed while offered"
-            offered = qpn
+        valid = int(dut.o_visit_valid.value)
+        qpn = int(dut.o_visit_qpn.value) if valid else None
+        if ready_fn is not None:
+            ready = ready_fn(cycle, qpn)
+        else:
             ready = rng.random() < ready_chance
-            dut.i_visit_ready.value = int(ready)
+        dut.i_visit_ready.value = int(ready)
+        if valid:
+            if offered is not None:
+                assert offered[1] == qpn, "visit changed while offered"
+            else:
+                offered = (cycle, qpn)
             if ready:
                 visits.append((cycle, qpn))
+                offers.append(offered[0])
                 offered = None
         else:
             assert offered is None, "visit withdrawn"
-            dut.i_visit_ready.value = int(rng.random() < ready_chance)
         await RisingEdge(dut.i_clk)
-    return visits, late
+    return visits, late, offers
+
+
+def check_schedule(visits, offers, interval, first_due):
+    """Visit n is offered at max(first_due + n * interval, acceptance of visit n - 1 + 1)."""
+    for index, offer in enumerate(offers):
+        due = first_due + index * interval
+        if index:
+            due = max(due, visits[index - 1][0] + 1)
+        assert offer == due, f"visit {index} offered at {offer}, expected {due}"
 
 
 async def start(dut, **fields):
@@ -60,16 +84,21 @@ async def start(dut, **fields):
 
 
 @cocotb.test()
-async def test_order_and_spacing(dut):
-    """QPNs in order with wrap, the next visit SWEEP_INTERVAL cycles after acceptance."""
+async def test_order_and_schedule(dut):
+    """QPNs in order with wrap, one visit due every SWEEP_INTERVAL cycles, refused ones made up."""
     rng = random.Random(1)
-    await start(dut, enable=1, tb_shift=4, qp_count=37, sweep_interval=100)
-    visits, late = await run(dut, 9000, 0.3, rng)
+    interval = 100
+    await start(dut, enable=1, tb_shift=4, qp_count=37, sweep_interval=interval)
+    visits, late, offers = await run_offers(dut, 9000, 0.3, rng)
     assert len(visits) > 60
-    for index, (cycle, qpn) in enumerate(visits):
+    for index, (_, qpn) in enumerate(visits):
         assert qpn == index % 37
-        if index:
-            assert cycle - visits[index - 1][0] >= 100
+    # The first visit is due one interval after the sweep starts, give or take the
+    # registered enable
+    assert interval <= offers[0] <= interval + 3, offers[0]
+    check_schedule(visits, offers, interval, offers[0])
+    # Three visits in ten are taken, so the sweep falls behind by less than a few visits
+    assert visits[-1][0] - visits[0][0] < (len(visits) + 4) * interval
     assert not late
 
 
@@ -103,3 +132,72 @@ async def test_late(dut):
     dut.i_cfg.value = pack_cfg(enable=1, tb_shift=0, qp_count=80, sweep_interval=300)
     visits, late = await run(dut, 50000, 1.0, rng)
     assert not late[1:], late
+
+
+async def limit_passes(dut, tb_shift, qp_count, interval, passes, ready_fn):
+    """Passes with QP_COUNT * SWEEP_INTERVAL at the sweep rule's limit."""
+    limit = 3 << (13 + tb_shift)
+    assert qp_count * interval == limit
+    await start(dut, enable=1, tb_shift=tb_shift, qp_count=qp_count, sweep_interval=interval)
+    cycles = (passes * qp_count + 2) * interval
+    visits, late, offers = await run_offers(dut, cycles, 1.0, None, ready_fn)
+    ends = [cycle for cycle, qpn in visits if qpn == qp_count - 1]
+    assert len(ends) >= passes, ends
+    return limit, visits, late, offers, ends
+
+
+@cocotb.test()
+async def test_limit_prompt(dut):
+    """At the limit with every visit taken at once, each pass takes exactly the limit."""
+    limit, visits, late, offers, ends = await limit_passes(
+        dut, 0, 256, 96, 4, lambda cycle, qpn: True)
+    check_schedule(visits, offers, 96, offers[0])
+    lengths = [b - a for a, b in zip(ends, ends[1:])]
+    assert lengths and all(length == limit for length in lengths), lengths
+    # The first pass counts from the start of the sweep
+    assert ends[0] - (offers[0] - 96) == limit
+    assert not late, late
+
+
+@cocotb.test()
+async def test_limit_refused(dut):
+    """At the limit with visits refused at random away from the last QPNs, no pass overruns."""
+    rng = random.Random(5)
+    qp_count = 256
+
+    def ready(cycle, qpn):
+        if qpn is not None and qpn >= qp_count - 4:
+            return True
+        return rng.random() < 0.4
+
+    limit, visits, late, offers, ends = await limit_passes(dut, 0, qp_count, 96, 4, ready)
+    check_schedule(visits, offers, 96, offers[0])
+    refused = sum(1 for offer, (cycle, _) in zip(offers, visits) if cycle > offer)
+    assert refused > 100, refused
+    lengths = [b - a for a, b in zip(ends, ends[1:])]
+    assert lengths and all(length == limit for length in lengths), lengths
+    assert not late, late
+
+
+@cocotb.test()
+async def test_limit_held(dut):
+    """A last QPN held for 300 cycles makes that pass late once, and the next pass is shorter."""
+    qp_count = 256
+    interval = 96
+    held = {"from": None}
+
+    def ready(cycle, qpn):
+        # Hold the last QPN of the second pass
+        if qpn == qp_count - 1 and cycle > 2 * qp_count * interval - 4 * interval:
+            if held["from"] is None:
+                held["from"] = cycle
+            return cycle >= held["from"] + 300
+        return True
+
+    limit, visits, late, offers, ends = await limit_passes(dut, 0, qp_count, interval, 3, ready)
+    check_schedule(visits, offers, interval, offers[0])
+    lengths = [b - a for a, b in zip(ends, ends[1:])]
+    assert lengths[0] == limit + 300, lengths
+    assert lengths[1] == limit - 300, lengths
+    # One pulse, in the first cycle past the limit
+    assert late == [ends[0] + limit + 1], (late, ends)
