@@ -1,6 +1,6 @@
 // Per-class ready lists. Released nodes are appended to their class's linked list, and a refill
-// port moves list heads, one per cycle, into a small per-class head buffer of flops that holds
-// the arbiter payload. A buffered node is marked dead when it matches a tombstone, checked as it
+// port moves list heads, one per cycle, into a small circular head buffer of flops per class that
+// holds the arbiter payload. A buffered node is marked dead when it matches a tombstone, checked as it
 // enters the buffer and against every tombstone inserted while it waits there. The arbiter sees
 // the buffer heads and can pop a grant and a discard from different classes in the same cycle.
 module gv_ready_lists
@@ -52,6 +52,10 @@ module gv_ready_lists
   localparam int COUNT_W = NODE_BITS + 1;
   localparam int DEPTH_W = $clog2(HEAD_DEPTH + 1);
   localparam int SLOT_W = $clog2(HEAD_DEPTH);
+
+  if (HEAD_DEPTH != (1 << SLOT_W)) begin : g_depth_check
+    $error("HEAD_DEPTH must be a power of two");
+  end
 
   typedef struct packed {
     qpn_t   qpn;
@@ -214,8 +218,9 @@ module gv_ready_lists
     end
   end
 
-  // Head buffers: shift-out on pop, fill behind
+  // Head buffers: circular, so a pop only moves the read pointer
   logic [TC_COUNT-1:0] pop;
+  logic [TC_COUNT-1:0][SLOT_W-1:0] read_slot_r;
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
@@ -227,11 +232,13 @@ module gv_ready_lists
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       buffer_count_r <= '0;
+      read_slot_r <= '0;
     end else begin
       for (int tc = 0; tc < TC_COUNT; tc++) begin
         logic fill;
         fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
         buffer_count_r[tc] <= buffer_count_r[tc] + DEPTH_W'(fill) - DEPTH_W'(pop[tc]);
+        read_slot_r[tc] <= read_slot_r[tc] + SLOT_W'(pop[tc]);
       end
     end
   end
@@ -244,49 +251,41 @@ module gv_ready_lists
   assign o_check_qpn = payload_rdata.qpn;
   assign o_check_incarnation = payload_rdata.incarnation;
 
-  head_entry_t [TC_COUNT-1:0][HEAD_DEPTH-1:0] buffer_nxt;
+  logic fill_dead;
 
-  always_comb begin
-    buffer_nxt = buffer_r;
-    for (int tc = 0; tc < TC_COUNT; tc++) begin
-      logic fill;
-      logic [SLOT_W-1:0] slot;
-      fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
-      slot = SLOT_W'(buffer_count_r[tc] - DEPTH_W'(pop[tc]));
-      for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
-        if (tomb_match(
-                buffer_r[tc][entry].payload.qpn, buffer_r[tc][entry].payload.incarnation
-            )) begin
-          buffer_nxt[tc][entry].dead = 1'b1;
-        end
-      end
-      if (pop[tc]) begin
-        for (int entry = 0; entry < HEAD_DEPTH - 1; entry++) begin
-          buffer_nxt[tc][entry] = buffer_nxt[tc][entry+1];
-        end
-      end
-      if (fill) begin
-        buffer_nxt[tc][slot].dead = i_check_hit ||
-            tomb_match(payload_rdata.qpn, payload_rdata.incarnation);
-        buffer_nxt[tc][slot].tag = refill_node_r;
-        buffer_nxt[tc][slot].payload = payload_rdata;
-      end
-    end
-  end
+  assign fill_dead = i_check_hit || tomb_match(payload_rdata.qpn, payload_rdata.incarnation);
 
   always_ff @(posedge i_clk) begin
-    buffer_r <= buffer_nxt;
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      logic fill;
+      logic [SLOT_W-1:0] write_slot;
+      fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
+      write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
+      for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
+        if (fill && (write_slot == SLOT_W'(entry))) begin
+          buffer_r[tc][entry].dead <= fill_dead;
+          buffer_r[tc][entry].tag <= refill_node_r;
+          buffer_r[tc][entry].payload <= payload_rdata;
+        end else if (tomb_match(
+                buffer_r[tc][entry].payload.qpn, buffer_r[tc][entry].payload.incarnation
+            )) begin
+          buffer_r[tc][entry].dead <= 1'b1;
+        end
+      end
+    end
   end
 
   // Outputs
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
+      head_entry_t head;
+      head = buffer_r[tc][read_slot_r[tc]];
       o_head_valid[tc] = (buffer_count_r[tc] != '0);
-      o_head_qpn[tc] = buffer_r[tc][0].payload.qpn;
-      o_head_incarnation[tc] = buffer_r[tc][0].payload.incarnation;
-      o_head_allowance[tc] = buffer_r[tc][0].payload.allowance;
-      o_head_tag[tc] = buffer_r[tc][0].tag;
-      o_head_dead[tc] = buffer_r[tc][0].dead;
+      o_head_qpn[tc] = head.payload.qpn;
+      o_head_incarnation[tc] = head.payload.incarnation;
+      o_head_allowance[tc] = head.payload.allowance;
+      o_head_tag[tc] = head.tag;
+      o_head_dead[tc] = head.dead;
       o_backlog[tc] = o_head_valid[tc] || (list_count_r[tc] != '0) ||
           (refill_valid_r && (refill_tc_r == tc_t'(tc)));
     end
@@ -305,6 +304,10 @@ module gv_ready_lists
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_push_valid, i_grant_pop, i_discard_pop, i_payload_write}
   ));
+
+  a_fill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refill_valid_r |-> 32'(buffer_count_r[refill_tc_r]) < HEAD_DEPTH);
 
   for (genvar tc = 0; tc < TC_COUNT; tc++) begin : g_check
     a_buffer_bound :

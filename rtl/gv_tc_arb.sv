@@ -2,7 +2,8 @@
 // is taken, so at most one transfer leaves per cycle. CNP requests go first unless their class is
 // paused. Data grants share by deficit round robin with byte quanta: a grant charges its
 // allowance, the completion returns allowance - bytes, and when no eligible class has credit left,
-// every eligible class earns its quantum. Tombstoned heads are discarded in any class.
+// every eligible class earns its quantum. Every possible next deficit is added up beside the
+// decision, which only selects one at the end. Tombstoned heads are discarded in any class.
 module gv_tc_arb
   import gv_pkg::*;
 #(
@@ -61,12 +62,17 @@ module gv_tc_arb
     output logic o_cnt_cnp_sent
 );
 
-  localparam int DEFICIT_W = 26;
+  // We keep the debt, the negated deficit, so that "deficit positive" is its sign bit
+  localparam int DEBT_W = 26;
+  localparam int SUM_W = DEBT_W + 2;
+  localparam int HIGH_W = SUM_W - ALLOW_W;
+  localparam int BLOCK_W = 14;
 
-  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [HIGH_W-1:0] high_t;
 
-  localparam deficit_t DEFICIT_MAX = {1'b0, {(DEFICIT_W - 1) {1'b1}}};
-  localparam deficit_t DEFICIT_MIN = {1'b1, {(DEFICIT_W - 1) {1'b0}}};
+  localparam logic [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam logic [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
   // First set bit at or after a start position, rotating
   function automatic logic [TC_W:0] first_from(logic [TC_COUNT-1:0] bits, tc_t start);
@@ -80,10 +86,56 @@ module gv_tc_arb
     return found;
   endfunction
 
-  function automatic deficit_t saturate(logic signed [DEFICIT_W+1:0] value);
-    if (value > (DEFICIT_W + 2)'(DEFICIT_MAX)) return DEFICIT_MAX;
-    if (value < (DEFICIT_W + 2)'(DEFICIT_MIN)) return DEFICIT_MIN;
-    return deficit_t'(value);
+  function automatic logic [DEBT_W-1:0] saturate(sum_t value);
+    if (!value[SUM_W-1] && (value[SUM_W-2:DEBT_W-1] != '0)) return DEBT_MAX;
+    if (value[SUM_W-1] && (value[SUM_W-2:DEBT_W-1] != '1)) return DEBT_MIN;
+    return value[DEBT_W-1:0];
+  endfunction
+
+  function automatic sum_t widen(logic [DEBT_W-1:0] debt);
+    return {{(SUM_W - DEBT_W) {debt[DEBT_W-1]}}, debt};
+  endfunction
+
+  // Carry-select add in blocks of BLOCK_W bits, so a late operand sees one block of ripple
+  function automatic sum_t add_fast(sum_t left, sum_t right, logic carry_in);
+    sum_t result;
+    logic carry;
+    carry = carry_in;
+    for (int base = 0; base < SUM_W; base += BLOCK_W) begin
+      logic [  BLOCK_W:0] with_carry;
+      logic [  BLOCK_W:0] without_carry;
+      logic [BLOCK_W-1:0] left_block;
+      logic [BLOCK_W-1:0] right_block;
+      left_block  = '0;
+      right_block = '0;
+      for (int bit_index = 0; bit_index < BLOCK_W; bit_index++) begin
+        if (base + bit_index < SUM_W) begin
+          left_block[bit_index]  = left[base+bit_index];
+          right_block[bit_index] = right[base+bit_index];
+        end
+      end
+      without_carry = {1'b0, left_block} + {1'b0, right_block};
+      with_carry = {1'b0, left_block} + {1'b0, right_block} + 1'b1;
+      for (int bit_index = 0; bit_index < BLOCK_W; bit_index++) begin
+        if (base + bit_index < SUM_W) begin
+          result[base+bit_index] = carry ? with_carry[bit_index] : without_carry[bit_index];
+        end
+      end
+      carry = carry ? with_carry[BLOCK_W] : without_carry[BLOCK_W];
+    end
+    return result;
+  endfunction
+
+  // Carry-save step: the carry word's free bit 0 takes a +1
+  function automatic sum_t [1:0] compress(sum_t first, sum_t second, sum_t third, logic plus_one);
+    sum_t [1:0] words;
+    words[0] = first ^ second ^ third;
+    words[1] = {
+      (first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+                (second[SUM_W-2:0] & third[SUM_W-2:0]),
+      plus_one
+    };
+    return words;
   endfunction
 
   // Output register
@@ -108,11 +160,21 @@ module gv_tc_arb
     end
   end
 
+  // Quanta and the CNP class are static, so we take them from registers to keep the register
+  // file out of the decision and the sums
+  logic [TC_COUNT-1:0][ALLOW_W-1:0] quantum_r;
+  logic [TC_COUNT-1:0] cnp_class_r;
+
+  always_ff @(posedge i_clk) begin
+    quantum_r   <= i_cfg.quantum;
+    cnp_class_r <= TC_COUNT'(1) << i_cfg.cnp_tc;
+  end
+
   assign taken = out_valid_r && (out_cnp_r ? i_cnp_ready : i_gnt_ready);
   assign load_free = ready_r && (!out_valid_r || taken);
 
-  // Deficits with their sign flags for this cycle's decision
-  deficit_t [TC_COUNT-1:0] deficit_r;
+  // Debts with the flags for this cycle's decision
+  logic [TC_COUNT-1:0][DEBT_W-1:0] debt_r;
   logic [TC_COUNT-1:0] positive_r;
   logic [TC_COUNT-1:0] positive_after_round_r;
   tc_t turn_r;
@@ -134,7 +196,7 @@ module gv_tc_arb
   assign credit_pick = first_from(eligible & positive_r, turn_r);
   assign round_pick = first_from(eligible & positive_after_round_r, turn_r);
 
-  assign send_cnp = load_free && i_cnp_req_valid && !i_xoff[i_cfg.cnp_tc];
+  assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
   assign round = load_free && !send_cnp && (eligible != '0) && !credit_pick[TC_W];
   assign grant = load_free && !send_cnp && (credit_pick[TC_W] || round_pick[TC_W]);
   assign grant_tc = credit_pick[TC_W] ? credit_pick[TC_W-1:0] : round_pick[TC_W-1:0];
@@ -180,39 +242,161 @@ module gv_tc_arb
     end
   end
 
-  // Deficit update: quantum on a round, allowance at grant, correction at completion. The
-  // flags for the next decision come from parallel sums of the same terms, so no add waits
-  // on another.
+  // Completion corrections wait one cycle in a register, as if the completion came a cycle later
+  logic corr_valid_r;
+  tc_t corr_tc_r;
+  logic signed [BYTES_W:0] corr_delta_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r <= '0;
+      corr_valid_r <= 1'b0;
+    end else begin
+      corr_valid_r <= i_corr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    corr_tc_r <= i_corr_tc;
+    corr_delta_r <= i_corr_delta;
+  end
+
+  // Own sums of each class: earn (-quantum), charge (+allowance) and both. The terms are 16 bits,
+  // so only the low bits ripple and the high part picks the debt's high bits minus one, as is
+  // or plus one.
+  sum_t [TC_COUNT-1:0] earn_sum;
+  sum_t [TC_COUNT-1:0] charge_sum;
+  sum_t [TC_COUNT-1:0] both_sum;
+
+  always_comb begin
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      high_t high;
+      logic [ALLOW_W-1:0] low;
+      logic [ALLOW_W+1:0] earn_low;
+      logic [ALLOW_W+1:0] charge_low;
+      logic [ALLOW_W+1:0] both_low;
+      {high, low} = widen(debt_r[tc]);
+      earn_low = {2'b0, low} - {2'b0, quantum_r[tc]};
+      charge_low = {2'b0, low} + {2'b0, i_head_allowance[tc]};
+      both_low = {2'b0, low} + {2'b0, i_head_allowance[tc]} - {2'b0, quantum_r[tc]};
+      earn_sum[tc] = {earn_low[ALLOW_W] ? high - 1'b1 : high, earn_low[ALLOW_W-1:0]};
+      charge_sum[tc] = {charge_low[ALLOW_W] ? high + 1'b1 : high, charge_low[ALLOW_W-1:0]};
+      case (both_low[ALLOW_W+1:ALLOW_W])
+        2'b01:   both_sum[tc] = {high + 1'b1, both_low[ALLOW_W-1:0]};
+        2'b11:   both_sum[tc] = {high - 1'b1, both_low[ALLOW_W-1:0]};
+        default: both_sum[tc] = {high, both_low[ALLOW_W-1:0]};
+      endcase
+    end
+  end
+
+  // Sums of the corrected class, which is known from a register at the start of the cycle
+  sum_t fix_debt;
+  sum_t fix_delta;
+  sum_t fix_quantum;
+  sum_t fix_allowance;
+  sum_t fix_sum;
+  sum_t fix_earn_sum;
+  sum_t fix_charge_sum;
+  sum_t fix_both_sum;
+
+  always_comb begin
+    sum_t [1:0] earn_words;
+    sum_t [1:0] charge_words;
+    sum_t [1:0] both_words;
+    fix_debt = widen(debt_r[corr_tc_r]);
+    fix_delta = ~sum_t'(corr_delta_r);
+    fix_quantum = ~sum_t'(quantum_r[corr_tc_r]);
+    fix_allowance = sum_t'(i_head_allowance[corr_tc_r]);
+    fix_sum = add_fast(fix_debt, fix_delta, 1'b1);
+    earn_words = compress(fix_debt, fix_delta, fix_quantum, 1'b1);
+    fix_earn_sum = add_fast(earn_words[0], earn_words[1], 1'b1);
+    charge_words = compress(fix_debt, fix_delta, fix_allowance, 1'b1);
+    fix_charge_sum = add_fast(charge_words[0], charge_words[1], 1'b0);
+    both_words = compress(earn_words[0], earn_words[1], fix_allowance, 1'b1);
+    fix_both_sum = add_fast(both_words[0], both_words[1], 1'b0);
+  end
+
+  // The decision selects among the sums. After a round the flag for a second round is taken as
+  // the deficit's own sign, which can only delay a grant of a class whose debt exceeds its
+  // quantum.
+  logic [TC_COUNT-1:0] earned;
+  logic [TC_COUNT-1:0] charged;
+  logic fix_earned;
+  logic fix_charged;
+  sum_t fix_next;
+  logic fix_next_round;
+
+  always_comb begin
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      earned[tc]  = round && eligible[tc];
+      charged[tc] = grant && (grant_tc == tc_t'(tc));
+    end
+    fix_earned  = earned[corr_tc_r];
+    fix_charged = charged[corr_tc_r];
+    case ({
+      fix_earned, fix_charged
+    })
+      2'b00: begin
+        fix_next = fix_sum;
+        fix_next_round = fix_earn_sum[SUM_W-1];
+      end
+      2'b01: begin
+        fix_next = fix_charge_sum;
+        fix_next_round = fix_both_sum[SUM_W-1];
+      end
+      2'b10: begin
+        fix_next = fix_earn_sum;
+        fix_next_round = fix_earn_sum[SUM_W-1];
+      end
+      default: begin
+        fix_next = fix_both_sum;
+        fix_next_round = fix_both_sum[SUM_W-1];
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debt_r <= '0;
       positive_r <= '0;
       positive_after_round_r <= '1;
     end else begin
       for (int tc = 0; tc < TC_COUNT; tc++) begin
-        logic signed [DEFICIT_W+1:0] earned;
-        logic signed [DEFICIT_W+1:0] charged;
-        logic signed [DEFICIT_W+1:0] corrected;
-        logic signed [DEFICIT_W+1:0] quantum;
-        logic signed [DEFICIT_W+1:0] sum;
-        logic signed [DEFICIT_W+1:0] sum_after_round;
-        quantum = (DEFICIT_W + 2)'({1'b0, i_cfg.quantum[tc]});
-        earned = (round && eligible[tc]) ? quantum : '0;
-        charged = (grant && (grant_tc == tc_t'(tc))) ?
-            (DEFICIT_W + 2)'({1'b0, i_head_allowance[tc]}) : '0;
-        corrected = (i_corr_valid && (i_corr_tc == tc_t'(tc))) ?
-            (DEFICIT_W + 2)'(i_corr_delta) : '0;
-        sum = (DEFICIT_W + 2)'(deficit_r[tc]) + earned - charged + corrected;
-        sum_after_round = (DEFICIT_W + 2)'(deficit_r[tc]) + earned - charged + corrected + quantum;
+        sum_t next;
+        logic next_round;
+        if (corr_valid_r && (corr_tc_r == tc_t'(tc))) begin
+          next = fix_next;
+          next_round = fix_next_round;
+        end else begin
+          case ({
+            earned[tc], charged[tc]
+          })
+            2'b00: begin
+              next = widen(debt_r[tc]);
+              next_round = earn_sum[tc][SUM_W-1];
+            end
+            2'b01: begin
+              next = charge_sum[tc];
+              next_round = both_sum[tc][SUM_W-1];
+            end
+            2'b10: begin
+              next = earn_sum[tc];
+              next_round = earn_sum[tc][SUM_W-1];
+            end
+            default: begin
+              next = both_sum[tc];
+              next_round = both_sum[tc][SUM_W-1];
+            end
+          endcase
+        end
         if (!i_class_backlog[tc]) begin
           // An empty class holds no credit
-          deficit_r[tc] <= '0;
+          debt_r[tc] <= '0;
           positive_r[tc] <= 1'b0;
-          positive_after_round_r[tc] <= (i_cfg.quantum[tc] != '0);
+          positive_after_round_r[tc] <= (quantum_r[tc] != '0);
         end else begin
-          deficit_r[tc] <= saturate(sum);
-          positive_r[tc] <= (sum > 0);
-          positive_after_round_r[tc] <= (sum_after_round > 0);
+          debt_r[tc] <= saturate(next);
+          positive_r[tc] <= next[SUM_W-1];
+          positive_after_round_r[tc] <= next_round;
         end
       end
     end
@@ -253,6 +437,24 @@ module gv_tc_arb
   a_grant_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_pop |-> i_head_valid[o_grant_tc] && !i_xoff[o_grant_tc] && !i_head_dead[o_grant_tc]);
+
+  // The flags agree with the debts they were computed with
+  for (genvar tc = 0; tc < TC_COUNT; tc++) begin : g_flags
+    a_positive_sign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) positive_r[tc] == debt_r[tc][DEBT_W-1]);
+
+    a_empty_no_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n && !i_class_backlog[tc]
+    ) |-> (debt_r[tc] == '0) && !positive_r[tc]);
+  end
+
+  a_round_only_without_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(eligible & positive_r)));
+
+  a_grant_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant |-> (positive_r[grant_tc] || (round && positive_after_round_r[grant_tc])));
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
