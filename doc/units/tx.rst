@@ -275,12 +275,14 @@ read at return) and the free FIFO sit in ``gv_node_pool``.
 Ready lists
 -----------
 
-Each class has a FIFO list in the ready link array (head, tail and count in flops) and a 4-entry head
-buffer of flops that holds the arbiter payload of its first nodes. One refill per cycle moves a list
-head into its buffer, reading the link and the arbiter payload. A class whose buffer is nearly empty
-is refilled first, then the others in turn. A class popped in every cycle keeps two or more entries
-buffered, so the arbiter can pop one node per cycle from one class. The arbiter can also pop a grant
-and a discard from two different classes in the same cycle.
+Each class has a FIFO list in the ready link array (head, tail and count in flops) and a 4-entry
+circular head buffer of flops that holds the arbiter payload of its first nodes. One refill per
+cycle moves a list head into its buffer, reading the link and the arbiter payload, and writes it
+behind the last buffered entry. A pop only moves the buffer's read pointer, so the arbiter's pop
+reaches no payload flop. A class whose buffer is nearly empty is refilled first, then the others in
+turn. A class popped in every cycle keeps two or more entries buffered, so the arbiter can pop one
+node per cycle from one class. The arbiter can also pop a grant and a discard from two different
+classes in the same cycle.
 
 Arbiter
 -------
@@ -301,14 +303,29 @@ tombstoned. Each class has a signed deficit.
   (a round), and the grant goes to the first eligible class whose deficit is positive after the round.
   If none is, that cycle has no grant.
 * A grant charges the head's allowance. A completion adds ``allowance - bytes`` (``o_corr_delta`` of the
-  wheel, two cycles after ``i_cpl``).
+  wheel, two cycles after ``i_cpl``). The correction passes through a register and counts one cycle
+  later, as if the completion had come a cycle later.
 * A class with no node in its ready list or buffer has its deficit held at zero, so it neither keeps
   credit nor debt. A paused class earns nothing in a round.
-* Deficits saturate at +-2^25.
+* Deficits saturate at -(2^25 - 1) and 2^25.
 
-The flags that the decision uses for the next cycle (deficit positive, and positive after a round)
-are computed from parallel sums of the same terms, so no adder waits on another. A cycle without a
-grant only happens when a quantum is smaller than the allowance that drove the class negative.
+The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
+be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
+sign bit of the stored value. Every next value a class can take is added up beside the decision,
+which only selects one at the end: unchanged, quantum earned, allowance charged, or both. Quantum
+and allowance are 16 bits, so only the low 17 bits of these sums ripple, and the high bits are picked
+from the stored high bits minus one, as they are or plus one. The corrected class is known from the
+register at the start of the cycle, so one shared set of carry-select adders adds the correction to
+that class's four sums. The flags for the next cycle are the signs of the chosen sum and of the same
+sum less a quantum.
+
+After a class has earned its quantum, its flag for a round in the next cycle is its own sign rather
+than the sign after a second quantum. This saves two adders per class. It only matters in a round
+that directly follows a round, which needs an eligible class whose debt is larger than its quantum,
+and it can then put off that class's grant by a cycle. For example, with a quantum of 1,000 and a
+deficit of -1,500, a round leaves -500, the next cycle has a second round with no grant for that
+class, and the class is granted in the cycle after. Cycles without a grant therefore only happen
+while an eligible class owes more than its quantum.
 
 A head whose ``{qpn, incarnation}`` matches a tombstone is discarded in any class, paused or not, the
 lowest such class first. The discard frees the node, clears the tombstone and does not use the output
@@ -333,10 +350,22 @@ Sweeper
 -------
 
 ``gv_sweeper`` offers QPN 0 to ``QP_COUNT - 1`` in a loop on a valid/ready port while ``CTRL.ENABLE``
-is set. The next visit is offered ``SWEEP_INTERVAL`` cycles after the previous one was accepted, so a
-visit that lane T holds up delays the rest of the pass rather than bunching visits. A pass is timed
-from the acceptance of the last QPN to the next one, and ``o_sweep_late`` pulses once when a pass
-passes ``3 * 2^(13 + TB_SHIFT)`` cycles. Disabling the block restarts the sweep at QPN 0.
+is set. A free-running counter makes one visit due every ``SWEEP_INTERVAL`` cycles, and the sweeper
+counts the visits that are due and not yet taken. A visit that lane T refuses is offered until it is
+taken, the next one follows at once if it is already due, and the visits after it keep their times.
+With ``SWEEP_INTERVAL`` 96, for example, visits are due 96, 192 and 288 cycles after the start. If
+lane T takes the second one only in cycle 250, the third one is still offered in cycle 288. The
+first visit is offered ``SWEEP_INTERVAL + 1`` cycles after the first cycle in which ``i_cfg.enable``
+is set, because the sweeper registers the enable. A pass whose visits are all taken when offered therefore takes
+exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles, and at the limit of the sweep rule it ends on its limit.
+The count of visits owed saturates at 2^19 - 1.
+
+A pass is timed from the acceptance of the last QPN, or from the start of the sweep, to the next
+acceptance of the last QPN. ``o_sweep_late`` pulses once, in the first cycle past
+``3 * 2^(13 + TB_SHIFT)`` cycles. Disabling the block restarts the sweep at QPN 0 and clears the
+count. The sweeper registers the interval, the last QPN and the pass limit from ``i_cfg``, and every
+decision that depends on ``i_visit_ready`` is a final select, because the ready comes late from the
+lanes.
 
 Ports
 -----
@@ -453,6 +482,12 @@ grant against the rules: no grant before the due cycle, the payload of the node,
 its class by one inserted at least 16 cycles later with a later due cycle, no grant from a paused
 class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares come from the quanta.
 
+``dv/unit/tc_arb`` runs the arbiter alone against a cycle model of the rules above, written in
+Python. Heads, pauses, tombstones, CNP requests, corrections and the output handshakes are random,
+and every cycle the bench compares the pops, the presented transfer and all eight deficits with
+the model. ``dv/unit/sweeper`` checks the sweeper against the visit schedule: visit ``n`` is offered
+in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)``.
+
 .. list-table:: Results
    :header-rows: 1
    :widths: 40 60
@@ -486,7 +521,21 @@ class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares 
      - All on time
    * - Small wheel, all 256 nodes through level 1
      - 0.999 grants per cycle
-   * - Sweeper order, spacing, enable and late flag
+   * - Arbiter against its model, 6,000 cycles of random traffic with pauses, tombstones and CNPs
+     - Every pop, transfer and deficit as modelled
+   * - Arbiter with corrections up to 2^24 bytes
+     - Deficits saturate at -(2^25 - 1) and recover, as modelled
+   * - Arbiter, eight backlogged classes, quanta 1,000 to 8,000, allowances up to 1,000
+     - Byte shares within one quantum and one allowance, a grant in every cycle
+   * - Sweeper order and schedule, lane T ready 30% of the time
+     - Every visit offered at its modelled cycle
+   * - Sweeper at the limit of the sweep rule (256 QPs, interval 96, ``TB_SHIFT`` 0)
+     - Passes of exactly 24,576 cycles, with visits taken at once or refused at random away from
+       the last QPNs, and no late pulse
+   * - Sweeper at the limit, last QPN held for 300 cycles
+     - That pass runs 300 cycles past the limit and pulses ``o_sweep_late`` once, and the next one is
+       300 cycles short of it
+   * - Sweeper enable and late flag
      - All as specified
 
 The proof harness ``dv/formal/wheel`` tracks four nodes of two classes with ghost state and checks
@@ -525,19 +574,52 @@ where the logic goes rather than the final cell count.
    * - ``gv_pacer``
      - 14,700
      - Ten partial-product multipliers
-   * - ``gv_tc_arb``
-     - 6,400
-     - Deficit sums
-   * - ``gv_tombstones``
-     - 4,400
-     - Four lookup and clear ports over 16 entries
-   * - ``gv_sweeper``
-     - 500
-     -
 
 With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles of 128 x 64 bits, because a
 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused. The tiles' read
 multiplexers add about 11,700 gates.
+
+The arbiter, the ready lists, the tombstones and the sweeper were each synthesized alone with the
+ASAP7 flow (``make synth SYNTH_TOP=...``, large-build parameters) and timed at the slow corner. Cells
+exclude macros, and the ready lists' figure includes the read multiplexers of their two RAM
+wrappers (about 2,700 cells), whose 64 register-file tiles are not counted. A unit alone gets an
+input delay of 30% of the period on every port, which is far more than the heads, the ready and
+the configuration take in the block, so paths from inputs show less slack here than in place.
+
+.. list-table:: ASAP7 alone, slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 22 13 13 13 39
+
+   * - Unit
+     - Cells
+     - Flops
+     - Worst slack (ps)
+     - Worst path
+   * - ``gv_tc_arb``
+     - 9,373
+     - 445
+     - -109 (99 endpoints)
+     - Head allowance input through a charge sum into a debt register
+   * - ``gv_ready_lists``
+     - 14,621
+     - 1,902
+     - 179
+     - Link RAM read data to the next refill address
+   * - ``gv_tombstones``
+     - 2,839
+     - 321
+     - 307
+     -
+   * - ``gv_sweeper``
+     - 839
+     - 149
+     - 524
+     -
+
+Most of the ready lists' cells are the 32 head-buffer entries of 48 bits and their tombstone
+compares. Three entries per buffer instead of four save about 3,000 cells (11,627 alone), but the
+4,096-QP throughput test then drops from 1.0000 to 0.9999 grants per cycle, so the depth stays at
+four.
 
 Limitations
 -----------
@@ -548,7 +630,8 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports, so an insertion can wait while a
   large slot is cascaded. The insert FIFOs then fill and lane T sees ``o_ins_ready`` low.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* The design has not been through synthesis yet. The paths we expect to be longest are the deficit
-  update in ``gv_tc_arb`` (tombstone compare, class pick and a four-input sum), the push stage of the
-  wheel (placement, port choice and the level-0 occupancy lookup) and the pointer chases, where a
-  link RAM's read data is the next read address.
+* Alone, ``gv_tc_arb`` misses 600 MHz by 109 ps on paths from the head allowance, with an input
+  delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
+  a 4:1 multiplexer.
+* The wheel's push stage (placement, port choice and the level-0 occupancy lookup) and the pointer
+  chases, where a link RAM's read data is the next read address, are the other long paths.
