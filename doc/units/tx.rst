@@ -317,7 +317,8 @@ and allowance are 16 bits, so only the low 17 bits of these sums ripple, and the
 from the stored high bits minus one, as they are or plus one. The corrected class is known from the
 register at the start of the cycle, so one shared set of carry-select adders adds the correction to
 that class's four sums. The flags for the next cycle are the signs of the chosen sum and of the same
-sum less a quantum.
+sum less a quantum. The arbiter keeps its own copies of the quanta and of the CNP class,
+loaded in every cycle, so a register write reaches it one cycle later.
 
 After a class has earned its quantum, its flag for a round in the next cycle is its own sign rather
 than the sign after a second quantum. This saves two adders per class. It only matters in a round
