@@ -898,13 +898,35 @@ Errors
    * - AXI error response (``RRESP`` or ``BRESP`` not OKAY)
      - Fatal, see below
 
-An AXI error response is fatal. The block latches the address, QPN, direction and response in
-``ERR_ADDR_*`` and ``ERR_INFO``, sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``, and from then on takes
-no receive event, doorbell or completion. It issues no new AXI transaction, still accepts the responses
-of those outstanding, and presents no new grant or CNP request. A transfer already presented stays
-presented until taken. The APB port keeps working, so the counters and error registers can be read.
-Commands end with ``FATAL``. Only a reset leaves this state, after which the backing store must be
-scrubbed.
+An AXI error response is fatal. We call the cycle in which the first response with ``RRESP`` or
+``BRESP`` other than OKAY is taken (``RVALID`` and ``RREADY``, or ``BVALID`` and ``BREADY``, high)
+the error cycle. The block latches the address (``CTX_BASE + 32 * QPN``), QPN, direction and response of
+that transfer in ``ERR_ADDR_*`` and ``ERR_INFO``. When a read error and a write error are taken in
+the same cycle, the read is latched. Later error responses are not latched. ``o_db_ready`` and
+``o_cpl_ready`` are low from the second cycle after the error cycle and ``o_rx_ready`` from the
+third. ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` read as set, and ``o_irq`` is high if
+``IRQ_ENABLE.FATAL`` is set, from the third cycle after the error cycle. The block presents no new
+grant or CNP request, but a transfer already presented stays presented until taken. The APB port
+keeps working, so the counters and error registers can be read. Commands end with ``FATAL``. Only a
+reset leaves this state, after which the backing store must be scrubbed.
+
+The AXI port stops issuing in the error cycle itself. These rules hold from the error cycle until
+reset.
+
+* ``ARVALID`` and ``AWVALID`` never rise again. No new read or write starts, including reads for misses
+  that are already waiting and write-backs that are already queued. Their data is discarded.
+* A read address whose ``ARVALID`` is high in the error cycle stays presented until ``ARREADY``, as
+  AXI requires. It is the only AR handshake that can follow the error cycle.
+* The block presents the AW and W beats of a write in the same cycle. A write whose ``AWVALID`` or
+  ``WVALID`` is high in the error cycle completes the handshake still missing on each of the two
+  channels. No other AW or W handshake follows, so no W beat is sent for a write whose address was
+  not presented before the error cycle.
+* ``RREADY`` and ``BREADY`` stay high. Every response of a transaction already issued, including the
+  one presented in the error cycle, is taken and dropped: read data installs nothing and changes no
+  context.
+* Events that wait for a context are never applied. The counters therefore need not balance after a
+  fatal error.
+* A scrub in progress stops and its command ends with ``FATAL``.
 
 Conflicts on shared state
 -------------------------
