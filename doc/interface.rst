@@ -921,7 +921,7 @@ reset.
   ``WVALID`` is high in the error cycle completes the handshake still missing on each of the two
   channels. No other AW or W handshake follows, so no W beat is sent for a write whose address was
   not presented before the error cycle.
-* ``RREADY`` and ``BREADY`` stay high. Every response of a transaction already issued, including the
+* ``RREADY`` and ``BREADY`` are high from the cycle after the error cycle. Every response of a transaction already issued, including the
   one presented in the error cycle, is taken and dropped: read data installs nothing and changes no
   context.
 * Events that wait for a context are never applied. The counters therefore need not balance after a

@@ -197,6 +197,7 @@ module gv_ctx_miss
   logic r_fire;
   slot_t r_slot;
   logic r_error;
+  logic halt;
   fill_t fill_wdata;
   fill_t fill_rdata;
   logic fill_full;
@@ -290,8 +291,11 @@ module gv_ctx_miss
   );
 
   // Read address: pick a slot, then form the address
-  assign ar_advance = pick_valid_r && (!ar_valid_r || i_axi_arready);
-  assign ar_pick = (ar_request != '0) && (!pick_valid_r || ar_advance);
+  // An error response stops new reads in its own cycle. A read address already presented stays
+  // presented, because AXI does not allow ARVALID to fall before ARREADY.
+  assign halt = captured_r || r_error || wb_err_valid;
+  assign ar_advance = pick_valid_r && (!ar_valid_r || i_axi_arready) && !halt;
+  assign ar_pick = (ar_request != '0) && (!pick_valid_r || ar_advance) && !halt;
   assign ar_pick_slot = first_from(ar_request, ar_ptr_r);
 
   always_ff @(posedge i_clk) begin
@@ -346,7 +350,7 @@ module gv_ctx_miss
   ) u_fill_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (r_fire && !r_error && !captured_r),
+      .i_push (r_fire && !halt),
       .i_wdata(fill_wdata),
       .o_full (fill_full),
       .i_pop  (fill_fire || fill_drop),
@@ -375,6 +379,7 @@ module gv_ctx_miss
       .i_ctx_base     (i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT]),
       .i_qp_count     (i_cfg.qp_count),
       .i_stop         (captured_r),
+      .i_read_error   (r_error),
       .o_evict_ready  (wb_evict_ready),
       .i_evict_valid  (i_evict_valid),
       .i_evict_qpn    (i_evict_qpn),

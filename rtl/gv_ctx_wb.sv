@@ -17,6 +17,7 @@ module gv_ctx_wb
     input logic [AXI_ADDR_W-1:SLOT_SHIFT] i_ctx_base,
     input logic [QPN_W:0] i_qp_count,
     input logic i_stop,
+    input logic i_read_error,
 
     // Victim from an install
     output logic o_evict_ready,
@@ -119,6 +120,7 @@ module gv_ctx_wb
   logic scrub_done;
   logic scrub_done_r;
   logic scrub_err_r;
+  logic halt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) run_r <= 1'b0;
@@ -137,11 +139,13 @@ module gv_ctx_wb
     end
   end
 
-  assign o_evict_ready = run_r && have_free && !queue_full;
-  assign scrub_issue = scrub_active_r && !i_stop && !i_evict_valid && have_free && !queue_full &&
+  // After a fatal error victims are taken and dropped, because no write may start any more
+  assign halt = i_stop || i_read_error || o_err_valid;
+  assign o_evict_ready = run_r && (i_stop || (have_free && !queue_full));
+  assign scrub_issue = scrub_active_r && !halt && !i_evict_valid && have_free && !queue_full &&
       (scrub_next_r < i_qp_count);
   assign alloc_scrub = scrub_issue;
-  assign alloc = i_evict_valid || alloc_scrub;
+  assign alloc = (i_evict_valid && !halt) || alloc_scrub;
 
   always_comb begin
     queue_wdata.index = free_index;
@@ -166,7 +170,7 @@ module gv_ctx_wb
 
   // AW and W beat
   assign out_free  = (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready);
-  assign queue_pop = out_free && !queue_empty;
+  assign queue_pop = out_free && !queue_empty && !halt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,7 +220,7 @@ module gv_ctx_wb
         lookup_index = wb_index_t'(w);
       end
     end
-    lookup_on_evict = i_evict_valid && (i_evict_qpn == i_lookup_qpn);
+    lookup_on_evict = i_evict_valid && !halt && (i_evict_qpn == i_lookup_qpn);
     o_lookup_hit = lookup_match || lookup_on_evict;
   end
 

@@ -92,11 +92,16 @@ Errors, scrub and reset
 
 Any RRESP or BRESP other than OKAY is fatal. The first one is latched with its QPN, whether it was a
 write, and the response code, and one cycle later ``o_fatal`` rises with the slot address. All five
-fatal outputs are valid from that cycle and stay until reset. After the error the park port stays
-low, so no new miss is accepted. A fill that is already offered stays offered until the lanes take
-it, because lane T may have it in its install pipe. Fills not yet offered are dropped and later read
-data is discarded, so every outstanding response is still taken. The top level closes the block's
-ports.
+fatal outputs are valid from that cycle and stay until reset. The AXI rules that follow are given in
+the interface specification (Errors). Inside the unit they come down to a halt signal, which is the
+latched error or an error response in the current cycle. Halt stops the read address pipeline from
+loading a new address and the write queue from presenting a new beat, so only an address or beat
+already presented can still complete. Misses waiting for their AR keep their slots until reset.
+
+After the error the park port stays low, so no new miss is accepted. A fill that is already offered
+stays offered until the lanes take it, because lane T may have it in its install pipe. Its victim is
+taken and dropped, and so is every later victim. Fills not yet offered are dropped and later read data
+is discarded, so every outstanding response is still taken. The top level closes the block's ports.
 
 A scrub request writes zero beats to slots 0 to ``QP_COUNT - 1`` through the write slots, so up to 56
 writes are in flight. ``o_scrub_done`` pulses once every write has its BRESP. If a fatal error occurs

@@ -37,9 +37,10 @@ class Event:
 class Store:
     """AXI slave with random latency, responses out of order and error injection."""
 
-    def __init__(self, rng, latency):
+    def __init__(self, rng, latency, write_latency=None):
         self.rng = rng
         self.latency = latency
+        self.write_latency = write_latency or latency
         self.memory = {}
         self.reset()
         self.read_errors = set()
@@ -59,19 +60,27 @@ class Store:
         self.b_current = None
         self.max_reads = 0
         self.max_writes = 0
+        self.ar_handshakes = 0
+        self.aw_handshakes = 0
+        # After the first error response: what was presented in that cycle and what may follow
+        self.error_cycle = None
+        self.ar_allowed = None
+        self.aw_allowed = None
+        self.w_allowed = 0
 
     def value(self, address):
         return self.memory.get(address, 0)
 
 
 class Bench:
-    def __init__(self, dut, seed, pool, cache_lines, latency=(5, 60), qp_count=1 << 18):
+    def __init__(self, dut, seed, pool, cache_lines, latency=(5, 60), qp_count=1 << 18,
+                 write_latency=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.pool = pool
         self.cache_lines = cache_lines
         self.qp_count = qp_count
-        self.store = Store(self.rng, latency)
+        self.store = Store(self.rng, latency, write_latency)
         self.cycle = 0
         self.next_id = 1
         self.events = {}
@@ -189,7 +198,9 @@ class Bench:
         """Transfers on the AXI channels at this clock edge."""
         dut = self.dut
         store = self.store
+        self.check_stop()
         if int(dut.o_axi_arvalid.value) and int(dut.i_axi_arready.value):
+            store.ar_handshakes += 1
             read_id = int(dut.o_axi_arid.value)
             address = int(dut.o_axi_araddr.value)
             assert read_id < READ_IDS, f"ARID {read_id}"
@@ -212,6 +223,7 @@ class Bench:
             store.read_ids.discard(store.r_current[0])
             store.r_current = None
         if int(dut.o_axi_awvalid.value) and int(dut.i_axi_awready.value):
+            store.aw_handshakes += 1
             write_id = int(dut.o_axi_awid.value)
             assert READ_IDS <= write_id < 128, f"AWID {write_id}"
             assert write_id not in store.write_ids, f"AWID {write_id} reused while in flight"
@@ -231,7 +243,7 @@ class Bench:
             assert data == expected, f"write-back of QPN {qpn}: {data:#x}, expected {expected:#x}"
             store.memory[address] = data
             store.pending_write[address] = store.pending_write.get(address, 0) + 1
-            low, high = store.latency
+            low, high = store.write_latency
             resp = RESP_SLVERR if address in store.write_errors else RESP_OKAY
             store.writes.append((write_id, address, self.cycle + self.rng.randint(low, high), resp))
             store.writes_seen += 1
@@ -242,6 +254,47 @@ class Bench:
             store.write_ids.discard(write_id)
             store.pending_write[address] -= 1
             store.b_current = None
+
+    def check_stop(self):
+        """From the cycle an error response is taken, only transfers presented in it may complete."""
+        dut = self.dut
+        store = self.store
+        arvalid = int(dut.o_axi_arvalid.value)
+        awvalid = int(dut.o_axi_awvalid.value)
+        wvalid = int(dut.o_axi_wvalid.value)
+        if store.error_cycle is None:
+            r_error = (int(dut.i_axi_rvalid.value) and int(dut.o_axi_rready.value)
+                       and int(dut.i_axi_rresp.value) != RESP_OKAY)
+            b_error = (int(dut.i_axi_bvalid.value) and int(dut.o_axi_bready.value)
+                       and int(dut.i_axi_bresp.value) != RESP_OKAY)
+            if not (r_error or b_error):
+                return
+            store.error_cycle = self.cycle
+            store.ar_allowed = ((int(dut.o_axi_arid.value), int(dut.o_axi_araddr.value))
+                                if arvalid else None)
+            store.aw_allowed = ((int(dut.o_axi_awid.value), int(dut.o_axi_awaddr.value))
+                                if awvalid else None)
+            store.w_allowed = wvalid
+            if awvalid != wvalid:
+                # One of the pair was taken earlier; the other still has to complete
+                assert len(store.aw_queue) + len(store.w_queue) > 0
+        if self.cycle > store.error_cycle:
+            assert int(dut.o_axi_rready.value) == 1, "RREADY low after an error response"
+            assert int(dut.o_axi_bready.value) == 1, "BREADY low after an error response"
+        if arvalid:
+            assert store.ar_allowed == (int(dut.o_axi_arid.value), int(dut.o_axi_araddr.value)), (
+                f"AR {int(dut.o_axi_arid.value)} presented after the error response")
+            if int(dut.i_axi_arready.value):
+                store.ar_allowed = None
+        if awvalid:
+            assert store.aw_allowed == (int(dut.o_axi_awid.value), int(dut.o_axi_awaddr.value)), (
+                f"AW {int(dut.o_axi_awid.value)} presented after the error response")
+            if int(dut.i_axi_awready.value):
+                store.aw_allowed = None
+        if wvalid:
+            assert store.w_allowed, "W beat presented after the error response"
+            if int(dut.i_axi_wready.value):
+                store.w_allowed = 0
 
     # Lane side
     async def step(self, create_rate=0.0, sweep_rate=0.0):
@@ -546,3 +599,96 @@ async def test_reset_mid_traffic(dut):
         await bench.step(0.5, 0.05)
     await bench.drain(20000)
     bench.check_store()
+
+
+async def wait_until(bench, condition, limit, create_rate=0.0):
+    for _ in range(limit):
+        if condition():
+            return
+        await bench.step(create_rate, 0.0)
+    assert condition(), "condition not reached"
+
+
+@cocotb.test()
+async def test_read_error_stops_reads(dut):
+    """Misses wait behind a low ARREADY when an earlier read returns an error: no AR may follow."""
+    rng = random.Random(41)
+    pool = rng.sample(range(1 << 18), 40)
+    bench = Bench(dut, 41, pool, cache_lines=100, latency=(150, 160))
+    await bench.start()
+    store = bench.store
+    bench.ready_rate.update({"ar": 1.0, "rpl": 1.0, "fill": 1.0})
+    for qpn in pool[:4]:
+        bench.create(qpn)
+    await wait_until(bench, lambda: store.ar_handshakes == 4, 100)
+    store.read_errors.add(slot_address(pool[0]))
+
+    # Misses pile up behind a stalled read address channel
+    bench.ready_rate["ar"] = 0.0
+    for qpn in pool[4:24]:
+        bench.create(qpn)
+    await wait_until(bench, lambda: store.error_cycle is not None, 400)
+    waiting = [qpn for qpn in bench.fetching if qpn in pool[4:24]]
+    assert len(waiting) >= 10, f"only {len(waiting)} misses allocated at the error"
+    assert store.ar_allowed is not None, "no read address presented at the error"
+    presented = store.ar_allowed
+
+    # Open every channel and keep offering events: only the presented read may follow
+    bench.ready_rate.update({"ar": 1.0, "aw": 1.0, "w": 1.0})
+    ar_before = store.ar_handshakes
+    for _ in range(600):
+        await bench.step(0.3, 0.05)
+    assert store.ar_handshakes == ar_before + 1, (
+        f"{store.ar_handshakes - ar_before} AR handshakes after the error, presented {presented}")
+    assert store.ar_allowed is None and store.aw_handshakes == 0
+    assert not store.reads, "read responses left untaken"
+    assert int(dut.o_fatal.value) == 1 and int(dut.o_fatal_qpn.value) == pool[0]
+    assert int(dut.o_fatal_write.value) == 0
+    assert int(dut.o_fatal_addr.value) == slot_address(pool[0])
+    assert int(dut.o_park_ready.value) == 0 and int(dut.o_fill_valid.value) == 0
+
+
+@cocotb.test()
+async def test_write_error_stops_writes(dut):
+    """A BRESP error with evictions queued and misses waiting: no new AW, W or AR follows."""
+    rng = random.Random(43)
+    pool = rng.sample(range(1 << 18), 40)
+    bench = Bench(dut, 43, pool, cache_lines=4, latency=(10, 20), write_latency=(200, 210))
+    await bench.start()
+    store = bench.store
+    bench.ready_rate.update({"ar": 1.0, "aw": 1.0, "w": 1.0, "rpl": 1.0, "fill": 1.0})
+    for qpn in pool:
+        store.write_errors.add(slot_address(qpn))
+
+    # The first write-back goes out and will answer with an error
+    for qpn in pool[:6]:
+        bench.create(qpn)
+    await wait_until(bench, lambda: store.aw_handshakes >= 1, 400)
+    bench.ready_rate.update({"aw": 0.0})
+
+    # More misses and evictions queue behind a stalled write address channel
+    for qpn in pool[6:20]:
+        bench.create(qpn)
+    await wait_until(bench, lambda: len(bench.evicted) >= 4, 150)
+    bench.ready_rate.update({"ar": 0.0})
+    for qpn in pool[20:30]:
+        bench.create(qpn)
+    await wait_until(bench, lambda: store.error_cycle is not None, 300)
+    unwritten = len(bench.evicted) - len(store.aw_queue) - (1 if store.aw_allowed else 0)
+    waiting = [qpn for qpn in bench.fetching if qpn in pool[20:30]]
+    assert unwritten >= 2, f"only {unwritten} write-backs queued at the error"
+    assert len(waiting) >= 4, f"only {len(waiting)} misses waiting at the error"
+    assert store.aw_allowed is not None, "no write presented at the error"
+
+    bench.ready_rate.update({"ar": 1.0, "aw": 1.0, "w": 1.0})
+    ar_before = store.ar_handshakes
+    aw_before = store.aw_handshakes
+    for _ in range(600):
+        await bench.step(0.3, 0.05)
+    assert store.aw_handshakes == aw_before + 1, (
+        f"{store.aw_handshakes - aw_before} AW handshakes after the error")
+    assert store.ar_handshakes - ar_before <= 1, "reads started after the error"
+    assert not store.aw_queue and not store.w_queue, "AW and W of a write did not pair up"
+    assert not store.writes, "write responses left untaken"
+    assert int(dut.o_fatal.value) == 1 and int(dut.o_fatal_write.value) == 1
+    assert int(dut.o_fatal_qpn.value) in pool
