@@ -96,6 +96,7 @@ module gv_ctx_miss
   localparam int SLOTS = EVENT_MSHRS + SWEEP_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int FILL_DEPTH = 4;
+  localparam int HIGH_W = AXI_ADDR_W - SLOT_SHIFT - QPN_W;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // Slot states
@@ -107,55 +108,77 @@ module gv_ctx_miss
   localparam logic [2:0] SLOT_LIVE = 3'd5;
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SLOTS-1:0] slot_set_t;
+  typedef logic [EVENT_MSHRS-1:0] event_set_t;
+  typedef logic [AXI_ADDR_W-1:SLOT_SHIFT] slot_base_t;
 
   typedef struct packed {
-    slot_t slot;
-    ctx_t  ctx;
+    qpn_t qpn;
+    ctx_t ctx;
   } fill_t;
 
-  function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
+  // The upper address bits take the carry of the QPN add from a registered base + 1, so the
+  // ripple chain is only as long as the QPN.
+  function automatic logic [AXI_ADDR_W-1:0] slot_address(slot_base_t base,
+                                                         logic [HIGH_W-1:0] base_high_next,
                                                          qpn_t qpn);
-    logic [AXI_ADDR_W-SLOT_SHIFT-1:0] upper;
-    upper = base + (AXI_ADDR_W - SLOT_SHIFT)'(qpn);
-    return {upper, SLOT_SHIFT'(0)};
+    logic [QPN_W:0] low;
+    logic [HIGH_W-1:0] high;
+    low  = {1'b0, base[SLOT_SHIFT+QPN_W-1:SLOT_SHIFT]} + {1'b0, qpn};
+    high = low[QPN_W] ? base_high_next : base[AXI_ADDR_W-1:SLOT_SHIFT+QPN_W];
+    return {high, low[QPN_W-1:0], SLOT_SHIFT'(0)};
   endfunction
 
-  // Lowest set bit within [low, high]
-  function automatic slot_t lowest_in(logic [SLOTS-1:0] request, int low, int high);
-    slot_t result;
-    result = '0;
-    for (int s = high; s >= low; s--) begin
-      if (request[s]) result = slot_t'(s);
-    end
-    return result;
+  // Lowest set bit as a one-hot vector, through a log-depth prefix OR
+  function automatic slot_set_t lowest_slot(slot_set_t request);
+    slot_set_t below;
+    below = request << 1;
+    for (int d = 1; d < SLOTS; d *= 2) below |= below << d;
+    return request & ~below;
   endfunction
 
-  // Any bit set within [low, high]
-  function automatic logic any_in(logic [SLOTS-1:0] request, int low, int high);
-    logic result;
-    result = 1'b0;
-    for (int s = low; s <= high; s++) result |= request[s];
-    return result;
+  function automatic event_set_t lowest_event(event_set_t request);
+    event_set_t below;
+    below = request << 1;
+    for (int d = 1; d < EVENT_MSHRS; d *= 2) below |= below << d;
+    return request & ~below;
   endfunction
 
-  // First set bit at or after a start index, wrapping
-  function automatic slot_t first_from(logic [SLOTS-1:0] request, slot_t start);
-    logic [SLOTS-1:0] upper;
-    for (int s = 0; s < SLOTS; s++) upper[s] = request[s] && (s >= int'(start));
-    return (upper != '0) ? lowest_in(upper, 0, SLOTS - 1) : lowest_in(request, 0, SLOTS - 1);
+  // Index of a one-hot (or empty) vector
+  function automatic slot_t slot_index(slot_set_t onehot);
+    slot_t index;
+    index = '0;
+    for (int s = 0; s < SLOTS; s++) index |= onehot[s] ? slot_t'(s) : '0;
+    return index;
+  endfunction
+
+  function automatic slot_set_t slot_decode(logic valid, slot_t index);
+    slot_set_t onehot;
+    onehot = '0;
+    onehot[index] = valid;
+    return onehot;
   endfunction
 
   // Slot table
   logic [2:0] state_r[SLOTS];
   qpn_t qpn_r[SLOTS];
-  logic [SLOTS-1:0] active;
-  logic [SLOTS-1:0] idle_slot;
+  slot_set_t active;
+  slot_set_t idle_slot;
   logic run_r;
+  logic [HIGH_W-1:0] base_high_next_r;
 
   // Park
-  logic [SLOTS-1:0] park_match;
+  slot_set_t park_match;
   logic park_hit;
   slot_t park_slot;
+  slot_t event_free_r;
+  logic event_free_valid_r;
+  event_set_t event_free_onehot;
+  event_set_t event_keep;
+  event_set_t event_skip;
+  logic [SWEEP_SLOTS-1:0] sweep_idle;
+  logic [SWEEP_SLOTS-1:0] sweep_first;
+  slot_t sweep_free;
   logic have_event_slot;
   logic have_sweep_slot;
   slot_t new_slot;
@@ -165,8 +188,8 @@ module gv_ctx_miss
   logic [1:0] share_ok;
 
   // Order queue
-  logic [SLOTS-1:0] go;
-  logic [SLOTS-1:0] done;
+  slot_set_t go;
+  slot_set_t done;
   logic queue_empty;
 
   // Write-back path
@@ -181,11 +204,12 @@ module gv_ctx_miss
   logic wb_idle;
 
   // Read address pipeline
-  logic [SLOTS-1:0] ar_request;
+  slot_set_t ar_request;
+  slot_set_t ar_above;
+  slot_set_t ar_first;
   slot_t ar_ptr_r;
   logic pick_valid_r;
   slot_t pick_slot_r;
-  qpn_t pick_qpn_r;
   logic ar_valid_r;
   slot_t ar_slot_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
@@ -196,16 +220,29 @@ module gv_ctx_miss
   // Read data and fills
   logic r_fire;
   slot_t r_slot;
+  qpn_t r_qpn;
   logic r_error;
+  logic r_keep;
   logic halt;
   fill_t fill_wdata;
   fill_t fill_rdata;
-  logic fill_full;
-  logic fill_empty;
+  logic fill_queue_full;
+  logic fill_queue_empty;
+  slot_t fill_queue_slot;
   logic [$clog2(FILL_DEPTH+1)-1:0] fill_count;
+  logic fill_load;
+  logic fill_queue_pop;
+  logic fill_out_valid_r;
+  slot_t fill_out_slot_r;
   logic fill_fire;
   logic fill_held_r;
-  logic fill_drop;
+
+  // Slot events
+  slot_set_t alloc_onehot;
+  slot_set_t release_onehot;
+  slot_set_t pick_onehot;
+  slot_set_t read_onehot;
+  slot_set_t fill_onehot;
 
   // Error capture
   logic captured_r;
@@ -218,6 +255,10 @@ module gv_ctx_miss
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) run_r <= 1'b0;
     else run_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    base_high_next_r <= i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT+QPN_W] + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -236,25 +277,54 @@ module gv_ctx_miss
   // Pending lookups
   always_comb begin
     for (int p = 0; p < CAM_PORTS; p++) begin
-      o_cam_hit[p] = 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (active[s] && (qpn_r[s] == i_cam_qpn[p])) o_cam_hit[p] = 1'b1;
-      end
+      slot_set_t match;
+      for (int s = 0; s < SLOTS; s++) match[s] = active[s] && (qpn_r[s] == i_cam_qpn[p]);
+      o_cam_hit[p] = |match;
     end
   end
 
-  // Park lookup and slot allocation
+  // Park lookup. QPNs in the table are unique, so the match is one-hot.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       park_match[s] = active[s] && (qpn_r[s] == i_park_qpn);
     end
-    park_hit = (park_match != '0);
-    park_slot = lowest_in(park_match, 0, SLOTS - 1);
-    have_event_slot = any_in(idle_slot, 0, EVENT_MSHRS - 1);
-    have_sweep_slot = any_in(idle_slot, EVENT_MSHRS, SLOTS - 1);
-    new_slot = i_park_sweep ? lowest_in(idle_slot, EVENT_MSHRS, SLOTS - 1) :
-        lowest_in(idle_slot, 0, EVENT_MSHRS - 1);
+    park_hit  = |park_match;
+    park_slot = slot_index(park_match);
   end
+
+  // Free event MSHR, picked a cycle ahead. The candidate of the next cycle skips the one taken now,
+  // so both picks start from registers and the park only selects between them.
+  always_comb begin
+    for (int e = 0; e < EVENT_MSHRS; e++) event_free_onehot[e] = (event_free_r == slot_t'(e));
+  end
+
+  assign event_keep = lowest_event(idle_slot[EVENT_MSHRS-1:0]);
+  assign event_skip = lowest_event(idle_slot[EVENT_MSHRS-1:0] & ~event_free_onehot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_free_valid_r <= 1'b0;
+      event_free_r <= '0;
+    end else if (alloc && !i_park_sweep) begin
+      event_free_valid_r <= |event_skip;
+      event_free_r <= slot_index(slot_set_t'(event_skip));
+    end else begin
+      event_free_valid_r <= |event_keep;
+      event_free_r <= slot_index(slot_set_t'(event_keep));
+    end
+  end
+
+  // Free sweep slot
+  always_comb begin
+    sweep_idle = idle_slot[SLOTS-1:EVENT_MSHRS];
+    sweep_first = sweep_idle & ~(sweep_idle - 1'b1);
+    sweep_free = slot_t'(EVENT_MSHRS);
+    for (int s = 0; s < SWEEP_SLOTS; s++) sweep_free |= sweep_first[s] ? slot_t'(s) : '0;
+  end
+
+  assign have_event_slot = event_free_valid_r;
+  assign have_sweep_slot = |sweep_idle;
+  assign new_slot = i_park_sweep ? sweep_free : event_free_r;
 
   assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] &&
       (park_hit || (i_park_sweep ? have_sweep_slot : have_event_slot));
@@ -264,11 +334,7 @@ module gv_ctx_miss
   assign wb_wait = alloc && !i_park_resident && wb_lookup_hit;
 
   // Replay starts once the fill is installed, or at once when the context is already resident
-  always_comb begin
-    go = '0;
-    if (fill_fire) go[fill_rdata.slot] = 1'b1;
-    if (alloc && i_park_resident) go[new_slot] = 1'b1;
-  end
+  assign go = fill_onehot | slot_decode(alloc && i_park_resident, new_slot);
 
   gv_order_queue #(
       .PARK_W(PARK_W),
@@ -290,13 +356,18 @@ module gv_ctx_miss
       .o_empty       (queue_empty)
   );
 
-  // Read address: pick a slot, then form the address
+  // Read address: pick a slot in rotation, then form the address.
   // An error response stops new reads in its own cycle. A read address already presented stays
   // presented, because AXI does not allow ARVALID to fall before ARREADY.
   assign halt = captured_r || r_error || wb_err_valid;
   assign ar_advance = pick_valid_r && (!ar_valid_r || i_axi_arready) && !halt;
   assign ar_pick = (ar_request != '0) && (!pick_valid_r || ar_advance) && !halt;
-  assign ar_pick_slot = first_from(ar_request, ar_ptr_r);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) ar_above[s] = ar_request[s] && (slot_t'(s) >= ar_ptr_r);
+    ar_first = (ar_above != '0) ? lowest_slot(ar_above) : lowest_slot(ar_request);
+    ar_pick_slot = slot_index(ar_first);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,13 +387,11 @@ module gv_ctx_miss
   end
 
   always_ff @(posedge i_clk) begin
-    if (ar_pick) begin
-      pick_slot_r <= ar_pick_slot;
-      pick_qpn_r  <= qpn_r[ar_pick_slot];
-    end
+    if (ar_pick) pick_slot_r <= ar_pick_slot;
     if (ar_advance) begin
       ar_slot_r <= pick_slot_r;
-      ar_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], pick_qpn_r);
+      ar_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r,
+                                qpn_r[pick_slot_r]);
     end
   end
 
@@ -336,78 +405,113 @@ module gv_ctx_miss
   assign o_axi_arprot = 3'b000;
   assign o_axi_arvalid = ar_valid_r;
 
-  // Read data into the fill queue
-  assign o_axi_rready = run_r && (!fill_full || captured_r);
+  // Read data goes to the fill RAM at its slot, and the slot index to the fill queue
+  assign o_axi_rready = run_r && (!fill_queue_full || captured_r);
   assign r_fire = i_axi_rvalid && o_axi_rready;
   assign r_slot = slot_t'(i_axi_rid);
+  assign r_qpn = qpn_r[r_slot];
   assign r_error = r_fire && (i_axi_rresp != RESP_OKAY);
-  assign fill_wdata.slot = r_slot;
+  assign r_keep = r_fire && !halt;
+  assign fill_wdata.qpn = r_qpn;
   assign fill_wdata.ctx = slot_to_ctx(i_axi_rdata);
 
-  gv_fifo #(
+  gv_ram_1r1w #(
       .WIDTH($bits(fill_t)),
+      .DEPTH(SLOTS)
+  ) u_fill_ram (
+      .i_clk  (i_clk),
+      .i_we   (r_keep),
+      .i_waddr(r_slot),
+      .i_wdata(fill_wdata),
+      .i_re   (fill_load),
+      .i_raddr(fill_queue_slot),
+      .o_rdata(fill_rdata)
+  );
+
+  gv_fifo #(
+      .WIDTH(SLOT_W),
       .DEPTH(FILL_DEPTH)
-  ) u_fill_fifo (
+  ) u_fill_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (r_fire && !halt),
-      .i_wdata(fill_wdata),
-      .o_full (fill_full),
-      .i_pop  (fill_fire || fill_drop),
-      .o_rdata(fill_rdata),
-      .o_empty(fill_empty),
+      .i_push (r_keep),
+      .i_wdata(r_slot),
+      .o_full (fill_queue_full),
+      .i_pop  (fill_queue_pop),
+      .o_rdata(fill_queue_slot),
+      .o_empty(fill_queue_empty),
       .o_count(fill_count)
   );
 
-  // Fill offer, held back until the write-back path can take the victim.
-  // Lane T takes a fill into its pipe before the handshake, so a fill once
-  // offered stays offered after a fatal error. Fills not yet offered are then
+  // Fill offer, read from the RAM into its output register a cycle ahead and held back until the
+  // write-back path can take the victim. Lane T takes a fill into its pipe before the handshake,
+  // so a fill once offered stays offered after a fatal error. Fills not yet offered are then
   // dropped and read data is no longer queued, so responses are still taken.
-  assign o_fill_valid = run_r && !fill_empty && wb_evict_ready && (!captured_r || fill_held_r);
-  assign fill_drop = captured_r && !fill_held_r && !fill_empty;
-  assign o_fill_qpn = qpn_r[fill_rdata.slot];
+  assign fill_load = !fill_queue_empty && !captured_r && (!fill_out_valid_r || fill_fire);
+  assign fill_queue_pop = fill_load || (captured_r && !fill_queue_empty);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_out_valid_r <= 1'b0;
+    end else if (captured_r && !fill_held_r) begin
+      fill_out_valid_r <= 1'b0;
+    end else if (fill_load) begin
+      fill_out_valid_r <= 1'b1;
+    end else if (fill_fire) begin
+      fill_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_load) fill_out_slot_r <= fill_queue_slot;
+  end
+
+  assign o_fill_valid = run_r && fill_out_valid_r && wb_evict_ready &&
+      (!captured_r || fill_held_r);
+  assign o_fill_qpn = fill_rdata.qpn;
   assign o_fill_ctx = fill_rdata.ctx;
-  assign o_fill_sweep = (int'(fill_rdata.slot) >= EVENT_MSHRS);
+  assign o_fill_sweep = (int'(fill_out_slot_r) >= EVENT_MSHRS);
   assign fill_fire = o_fill_valid && i_fill_ready;
 
   gv_ctx_wb #(
       .SLOTS  (SLOTS),
       .ID_BASE(SLOTS)
   ) u_wb (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ctx_base     (i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT]),
-      .i_qp_count     (i_cfg.qp_count),
-      .i_stop         (captured_r),
-      .i_read_error   (r_error),
-      .o_evict_ready  (wb_evict_ready),
-      .i_evict_valid  (i_evict_valid),
-      .i_evict_qpn    (i_evict_qpn),
-      .i_evict_ctx    (i_evict_ctx),
-      .i_lookup_qpn   (i_park_qpn),
-      .o_lookup_hit   (wb_lookup_hit),
-      .i_wait_valid   (wb_wait),
-      .i_wait_slot    (new_slot),
-      .o_release_valid(wb_release_valid),
-      .o_release_slot (wb_release_slot),
-      .i_scrub_req    (i_scrub_req),
-      .o_scrub_done   (o_scrub_done),
-      .o_scrub_err    (o_scrub_err),
-      .o_err_valid    (wb_err_valid),
-      .o_err_qpn      (wb_err_qpn),
-      .o_err_resp     (wb_err_resp),
-      .o_idle         (wb_idle),
-      .o_axi_awid     (o_axi_awid),
-      .o_axi_awaddr   (o_axi_awaddr),
-      .o_axi_awvalid  (o_axi_awvalid),
-      .i_axi_awready  (i_axi_awready),
-      .o_axi_wdata    (o_axi_wdata),
-      .o_axi_wvalid   (o_axi_wvalid),
-      .i_axi_wready   (i_axi_wready),
-      .i_axi_bid      (i_axi_bid),
-      .i_axi_bresp    (i_axi_bresp),
-      .i_axi_bvalid   (i_axi_bvalid),
-      .o_axi_bready   (o_axi_bready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx_base      (i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT]),
+      .i_base_high_next(base_high_next_r),
+      .i_qp_count      (i_cfg.qp_count),
+      .i_stop          (captured_r),
+      .i_read_error    (r_error),
+      .o_evict_ready   (wb_evict_ready),
+      .i_evict_valid   (i_evict_valid),
+      .i_evict_qpn     (i_evict_qpn),
+      .i_evict_ctx     (i_evict_ctx),
+      .i_lookup_qpn    (i_park_qpn),
+      .o_lookup_hit    (wb_lookup_hit),
+      .i_wait_valid    (wb_wait),
+      .i_wait_slot     (new_slot),
+      .o_release_valid (wb_release_valid),
+      .o_release_slot  (wb_release_slot),
+      .i_scrub_req     (i_scrub_req),
+      .o_scrub_done    (o_scrub_done),
+      .o_scrub_err     (o_scrub_err),
+      .o_err_valid     (wb_err_valid),
+      .o_err_qpn       (wb_err_qpn),
+      .o_err_resp      (wb_err_resp),
+      .o_idle          (wb_idle),
+      .o_axi_awid      (o_axi_awid),
+      .o_axi_awaddr    (o_axi_awaddr),
+      .o_axi_awvalid   (o_axi_awvalid),
+      .i_axi_awready   (i_axi_awready),
+      .o_axi_wdata     (o_axi_wdata),
+      .o_axi_wvalid    (o_axi_wvalid),
+      .i_axi_wready    (i_axi_wready),
+      .i_axi_bid       (i_axi_bid),
+      .i_axi_bresp     (i_axi_bresp),
+      .i_axi_bvalid    (i_axi_bvalid),
+      .o_axi_bready    (o_axi_bready)
   );
 
   assign o_axi_awlen   = 8'd0;
@@ -419,23 +523,30 @@ module gv_ctx_miss
   assign o_axi_wstrb   = '1;
   assign o_axi_wlast   = 1'b1;
 
+  // Slot events as one-hot vectors
+  assign alloc_onehot = slot_decode(alloc, new_slot);
+  assign release_onehot = slot_decode(wb_release_valid, wb_release_slot);
+  assign pick_onehot = ar_pick ? ar_first : '0;
+  assign read_onehot = slot_decode(r_fire && !r_error, r_slot);
+  assign fill_onehot = slot_decode(fill_fire, fill_out_slot_r);
+
   // Slot state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < SLOTS; s++) state_r[s] <= SLOT_FREE;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (alloc && (new_slot == slot_t'(s))) begin
+        if (alloc_onehot[s]) begin
           if (i_park_resident) state_r[s] <= SLOT_LIVE;
           else if (wb_lookup_hit) state_r[s] <= SLOT_WAIT_WB;
           else state_r[s] <= SLOT_AR;
-        end else if (wb_release_valid && (wb_release_slot == slot_t'(s))) begin
+        end else if (release_onehot[s]) begin
           state_r[s] <= SLOT_AR;
-        end else if (ar_pick && (ar_pick_slot == slot_t'(s))) begin
+        end else if (pick_onehot[s]) begin
           state_r[s] <= SLOT_READ;
-        end else if (r_fire && !r_error && (r_slot == slot_t'(s))) begin
+        end else if (read_onehot[s]) begin
           state_r[s] <= SLOT_FILL;
-        end else if (fill_fire && (fill_rdata.slot == slot_t'(s))) begin
+        end else if (fill_onehot[s]) begin
           state_r[s] <= SLOT_LIVE;
         end else if (done[s]) begin
           state_r[s] <= SLOT_FREE;
@@ -445,7 +556,9 @@ module gv_ctx_miss
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) qpn_r[new_slot] <= i_park_qpn;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (alloc_onehot[s]) qpn_r[s] <= i_park_qpn;
+    end
   end
 
   // Fatal error capture, first error only
@@ -460,7 +573,7 @@ module gv_ctx_miss
     end else begin
       if (!captured_r && r_error) begin
         captured_r <= 1'b1;
-        captured_qpn_r <= qpn_r[r_slot];
+        captured_qpn_r <= r_qpn;
         captured_write_r <= 1'b0;
         captured_resp_r <= i_axi_rresp;
       end else if (!captured_r && wb_err_valid) begin
@@ -471,7 +584,8 @@ module gv_ctx_miss
       end
       if (captured_r && !fatal_r) begin
         fatal_r <= 1'b1;
-        fatal_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], captured_qpn_r);
+        fatal_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r,
+                                     captured_qpn_r);
       end
     end
   end
@@ -481,8 +595,8 @@ module gv_ctx_miss
   assign o_fatal_qpn = captured_qpn_r;
   assign o_fatal_write = captured_write_r;
   assign o_fatal_resp = captured_resp_r;
-  assign o_idle = (idle_slot == '1) && queue_empty && fill_empty && wb_idle && !pick_valid_r &&
-      !ar_valid_r;
+  assign o_idle = (idle_slot == '1) && queue_empty && fill_queue_empty && !fill_out_valid_r &&
+      wb_idle && !pick_valid_r && !ar_valid_r;
 
   // Configuration fields this unit does not use
   logic cfg_unused;
@@ -544,7 +658,11 @@ module gv_ctx_miss
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> fill_fire);
   a_fill_slot_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fill_empty |-> state_r[fill_rdata.slot] == SLOT_FILL);
+      fill_out_valid_r && !captured_r |-> state_r[fill_out_slot_r] == SLOT_FILL);
+  a_event_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_free_valid_r |-> (int'(event_free_r) < EVENT_MSHRS) &&
+      (state_r[event_free_r] == SLOT_FREE));
 
   // Slot table invariants
   a_qpn_unique :
@@ -555,7 +673,7 @@ module gv_ctx_miss
   // After a fatal error, fills are dropped and their slots stay until reset
   a_fill_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !captured_r |-> 32'(fill_count) == fill_slots);
+      !captured_r |-> 32'(fill_count) + 32'(fill_out_valid_r) == fill_slots);
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_done_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) done[s] |-> state_r[s] == SLOT_LIVE);

@@ -15,6 +15,7 @@ module gv_ctx_wb
     input logic i_clk,
     input logic i_rst_n,
     input logic [AXI_ADDR_W-1:SLOT_SHIFT] i_ctx_base,
+    input logic [AXI_ADDR_W-SLOT_SHIFT-QPN_W-1:0] i_base_high_next,
     input logic [QPN_W:0] i_qp_count,
     input logic i_stop,
     input logic i_read_error,
@@ -60,55 +61,66 @@ module gv_ctx_wb
     output logic                  o_axi_bready
 );
 
-  localparam int QUEUE_W = WB_W + QPN_W + CTX_W;
+  localparam int HIGH_W = AXI_ADDR_W - SLOT_SHIFT - QPN_W;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef logic [WB_W-1:0] wb_index_t;
+  typedef logic [WB_SLOTS-1:0] wb_set_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
-  typedef struct packed {
-    wb_index_t index;
-    qpn_t      qpn;
-    ctx_t      ctx;
-  } write_t;
-
   function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
+                                                         logic [HIGH_W-1:0] base_high_next,
                                                          qpn_t qpn);
-    logic [AXI_ADDR_W-SLOT_SHIFT-1:0] upper;
-    upper = base + (AXI_ADDR_W - SLOT_SHIFT)'(qpn);
-    return {upper, SLOT_SHIFT'(0)};
+    logic [QPN_W:0] low;
+    logic [HIGH_W-1:0] high;
+    low  = {1'b0, base[SLOT_SHIFT+QPN_W-1:SLOT_SHIFT]} + {1'b0, qpn};
+    high = low[QPN_W] ? base_high_next : base[AXI_ADDR_W-1:SLOT_SHIFT+QPN_W];
+    return {high, low[QPN_W-1:0], SLOT_SHIFT'(0)};
   endfunction
 
-  // Write slot table
-  logic [WB_SLOTS-1:0] busy_r;
+  // Index of a one-hot (or empty) vector
+  function automatic wb_index_t wb_index(wb_set_t onehot);
+    wb_index_t index;
+    index = '0;
+    for (int w = 0; w < WB_SLOTS; w++) index |= onehot[w] ? wb_index_t'(w) : '0;
+    return index;
+  endfunction
+
+  // Write slot table: QPNs in flops for the lookup, contexts in a RAM
+  wb_set_t busy_r;
   qpn_t qpn_r[WB_SLOTS];
-  logic [WB_SLOTS-1:0] waiter_valid_r;
+  wb_set_t waiter_valid_r;
   slot_t waiter_r[WB_SLOTS];
   logic run_r;
 
   // Allocation
+  wb_set_t free;
+  wb_set_t free_below;
+  wb_set_t free_first;
   logic have_free;
   wb_index_t free_index;
   logic alloc;
   logic alloc_scrub;
-  write_t queue_wdata;
-  write_t queue_rdata;
+  qpn_t alloc_qpn;
+  ctx_t alloc_ctx;
+  wb_index_t queue_index;
   logic queue_full;
   logic queue_empty;
   logic queue_pop;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  ctx_t out_ctx;
 
   // Output beat
   logic aw_valid_r;
   logic w_valid_r;
   wb_index_t out_index_r;
   logic [AXI_ADDR_W-1:0] out_addr_r;
-  logic [AXI_DATA_W-1:0] out_data_r;
   logic out_free;
 
   // Responses
   logic b_fire;
   wb_index_t b_index;
+  wb_set_t lookup_set;
   logic lookup_match;
   wb_index_t lookup_index;
   logic lookup_on_evict;
@@ -127,16 +139,14 @@ module gv_ctx_wb
     else run_r <= 1'b1;
   end
 
-  // First free write slot
+  // Lowest free write slot, through a log-depth prefix OR
   always_comb begin
-    have_free  = 1'b0;
-    free_index = '0;
-    for (int w = WB_SLOTS - 1; w >= 0; w--) begin
-      if (!busy_r[w]) begin
-        have_free  = 1'b1;
-        free_index = wb_index_t'(w);
-      end
-    end
+    free = ~busy_r;
+    free_below = free << 1;
+    for (int d = 1; d < WB_SLOTS; d *= 2) free_below |= free_below << d;
+    free_first = free & ~free_below;
+    have_free = |free;
+    free_index = wb_index(free_first);
   end
 
   // After a fatal error victims are taken and dropped, because no write may start any more
@@ -146,29 +156,39 @@ module gv_ctx_wb
       (scrub_next_r < i_qp_count);
   assign alloc_scrub = scrub_issue;
   assign alloc = (i_evict_valid && !halt) || alloc_scrub;
+  assign alloc_qpn = i_evict_valid ? i_evict_qpn : qpn_t'(scrub_next_r);
+  assign alloc_ctx = i_evict_valid ? i_evict_ctx : '0;
 
-  always_comb begin
-    queue_wdata.index = free_index;
-    queue_wdata.qpn   = i_evict_valid ? i_evict_qpn : qpn_t'(scrub_next_r);
-    queue_wdata.ctx   = i_evict_valid ? i_evict_ctx : '0;
-  end
+  gv_ram_1r1w #(
+      .WIDTH(CTX_W),
+      .DEPTH(WB_SLOTS)
+  ) u_data_ram (
+      .i_clk  (i_clk),
+      .i_we   (alloc),
+      .i_waddr(free_index),
+      .i_wdata(alloc_ctx),
+      .i_re   (queue_pop),
+      .i_raddr(queue_index),
+      .o_rdata(out_ctx)
+  );
 
   gv_fifo #(
-      .WIDTH(QUEUE_W),
+      .WIDTH(WB_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (alloc),
-      .i_wdata(queue_wdata),
+      .i_wdata(free_index),
       .o_full (queue_full),
       .i_pop  (queue_pop),
-      .o_rdata(queue_rdata),
+      .o_rdata(queue_index),
       .o_empty(queue_empty),
       .o_count(queue_count)
   );
 
-  // AW and W beat
+  // AW and W beat. The data RAM is read as the beat is loaded and holds its output until the next
+  // pop, which waits for both handshakes.
   assign out_free  = (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready);
   assign queue_pop = out_free && !queue_empty && !halt;
 
@@ -187,16 +207,15 @@ module gv_ctx_wb
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
-      out_index_r <= queue_rdata.index;
-      out_addr_r  <= slot_address(i_ctx_base, queue_rdata.qpn);
-      out_data_r  <= ctx_to_slot(queue_rdata.ctx);
+      out_index_r <= queue_index;
+      out_addr_r  <= slot_address(i_ctx_base, i_base_high_next, qpn_r[queue_index]);
     end
   end
 
   assign o_axi_awid = AXI_ID_W'(ID_BASE) + AXI_ID_W'(out_index_r);
   assign o_axi_awaddr = out_addr_r;
   assign o_axi_awvalid = aw_valid_r;
-  assign o_axi_wdata = out_data_r;
+  assign o_axi_wdata = ctx_to_slot(out_ctx);
   assign o_axi_wvalid = w_valid_r;
 
   // Write responses
@@ -210,16 +229,15 @@ module gv_ctx_wb
   assign o_err_qpn = qpn_r[b_index];
   assign o_err_resp = i_axi_bresp;
 
-  // A write finishing this cycle no longer holds back a read, and a victim arriving this cycle does
+  // A write finishing this cycle no longer holds back a read, and a victim arriving this cycle does.
+  // A QPN has at most one write in flight that a read can wait for, so the match is one-hot.
   always_comb begin
-    lookup_match = 1'b0;
-    lookup_index = '0;
     for (int w = 0; w < WB_SLOTS; w++) begin
-      if (busy_r[w] && (qpn_r[w] == i_lookup_qpn) && !(b_fire && (b_index == wb_index_t'(w)))) begin
-        lookup_match = 1'b1;
-        lookup_index = wb_index_t'(w);
-      end
+      lookup_set[w] = busy_r[w] && (qpn_r[w] == i_lookup_qpn) &&
+          !(b_fire && (b_index == wb_index_t'(w)));
     end
+    lookup_match = |lookup_set;
+    lookup_index = wb_index(lookup_set);
     lookup_on_evict = i_evict_valid && !halt && (i_evict_qpn == i_lookup_qpn);
     o_lookup_hit = lookup_match || lookup_on_evict;
   end
@@ -243,7 +261,7 @@ module gv_ctx_wb
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) qpn_r[free_index] <= queue_wdata.qpn;
+    if (alloc) qpn_r[free_index] <= alloc_qpn;
     if (i_wait_valid) begin
       if (lookup_on_evict) waiter_r[free_index] <= i_wait_slot;
       else waiter_r[lookup_index] <= i_wait_slot;
@@ -285,7 +303,7 @@ module gv_ctx_wb
     if (!i_rst_n) begin
       sent_q <= '0;
     end else begin
-      if (queue_pop) sent_q[queue_rdata.index] <= 1'b1;
+      if (queue_pop) sent_q[queue_index] <= 1'b1;
       if (b_fire) sent_q[b_index] <= 1'b0;
     end
   end
@@ -311,7 +329,7 @@ module gv_ctx_wb
       b_fire |-> busy_r[b_index] && sent_q[b_index]);
   a_awid_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_pop |-> busy_r[queue_rdata.index] && !sent_q[queue_rdata.index]);
+      queue_pop |-> busy_r[queue_index] && !sent_q[queue_index]);
 
   // Write slots
   a_alloc_free :
@@ -323,6 +341,8 @@ module gv_ctx_wb
   a_wait_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wait_valid && !lookup_on_evict |-> !waiter_valid_r[lookup_index]);
+  a_lookup_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_set));
   a_waiter_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiter_valid_r & ~busy_r) == '0);
   a_slots_accounted :

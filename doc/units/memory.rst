@@ -9,8 +9,9 @@ instantiates ``gv_ctx_miss``, which contains the ordering queue and the write-ba
 We keep 72 miss slots. Slots 0 to 63 are the event MSHRs and slots 64 to 71 are the sweeper fetch
 slots. Both builds have the same 72 slots, because the miss rate they are sized for (one miss every
 10 cycles over 1 us of memory latency) does not depend on the number of QPs. A slot holds a QPN, a
-state and one list in the ordering queue. The QPNs of all active slots form a CAM, and that CAM is
-what the lanes query on every lookup.
+state and one list in the ordering queue. Only the QPNs and states are flops, because they are
+compared in parallel: the QPNs of all active slots form a CAM, and that CAM is what the lanes query
+on every lookup. The fetched context of a slot waits in a RAM until it is installed.
 
 Normal operation
 ----------------
@@ -34,8 +35,11 @@ the park port, and the unit then does one of three things in that cycle.
      - A free slot is taken and its list replays at once, without AXI. This covers an event that
        waited between its lookup and its park while the QPN's list drained.
 
-The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context goes
-into a four-entry fill queue and is offered to the lanes on the fill port. The lanes install it and,
+The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context and
+the slot's QPN are written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot)
+and the slot index goes into a four-entry fill queue. The head of the queue is read from the RAM
+into the fill output one cycle later and offered to the lanes on the fill port, so a fill is
+offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken. The lanes install it and,
 in the same cycle, may hand over the context they replaced. From the next cycle on the list replays.
 A list hands out only its head, one event at a time, on the replay stream of the lane the event came
 from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
@@ -57,8 +61,11 @@ Write-back
 
 The lanes hand every valid victim to the unit (we keep no dirty bit). A victim takes one of 56 write
 slots, is queued for the AW and W channels as one beat with AWID = 72 + write slot, and holds its
-slot until its BRESP. The write queue is four deep. The fill port is only offered while a write slot
-and queue space are free, so a victim can always be taken.
+slot until its BRESP. The context goes to a ``gv_ram_1r1w`` of 56 words at its write slot, and only
+the slot index waits in the four-deep write queue. When the queue head is loaded into the AW and W
+beat, its address is formed from the slot's QPN and the RAM is read, and the RAM output is the W
+data until both handshakes are done. The fill port is only offered while a write slot and queue
+space are free, so a victim can always be taken.
 
 A QPN that was just evicted may miss again before its write has completed. When a new miss slot is
 taken, its QPN is compared with the write slots. On a match the miss slot waits, registered as that
@@ -68,6 +75,23 @@ write-back buffer is never resident, so its lookups miss and park anyway.
 
 The 56 write slots match the 64 MSHRs in steady state (each fill evicts one line, and writes see the
 same latency as reads). BREADY is always high after reset.
+
+Timing structure
+----------------
+
+Every path of the unit is kept within one 600 MHz cycle at the slow corner by a few rules.
+
+* Picks over many slots use a log-depth prefix OR and an OR-tree encoder, never a chain. The CAM
+  matches are one-hot because a QPN is in at most one slot, so they are encoded without priority.
+* The free event MSHR is picked one cycle ahead into a register. Two candidates for the next cycle
+  are computed from registers, the lowest free slot and the lowest one other than the current pick,
+  and the park only selects between them.
+* The read address pipeline has a pick stage and an address stage. The pick is round-robin from a
+  pointer over the slots waiting for their AR.
+* A slot address is ``CTX_BASE + QPN*32``. The adder is as wide as the QPN, and the bits above it
+  select between the base and a registered base + 1 by the carry.
+* Slot events (allocation, release, pick, read data, fill) are one-hot vectors, so each slot's next
+  state is a short priority over six inputs.
 
 The ordering queue
 ------------------
@@ -183,7 +207,10 @@ The miss unit testbench (``dv/unit/ctx_miss``) puts a lane stand-in with a small
 store with random latency, out-of-order responses and error injection around ``gv_ctx_miss``. Every
 event changes its context, so a fill that returned stale data, an event that ran out of order or a
 lost write-back shows up as a wrong context. The store also flags a read that overtakes a write to
-the same slot and any reuse of an ID in flight.
+the same slot and any reuse of an ID in flight. From the first error response on, a monitor allows
+only the AR, AW and W transfers that were presented in that cycle, and checks that RREADY and BREADY
+are high from the next cycle on. Two tests hold ARREADY or AWREADY low with misses and write-backs queued while an error
+arrives, then open every channel.
 
 ``dv/formal/order_queue`` runs SymbiYosys on the queue with 2 lists, 4 entries, a reserve of 1 and
 one-deep output FIFOs. Events are numbered per list, and the harness asserts that replays come out
@@ -200,7 +227,7 @@ assertions in the RTL and run in every simulation.
    * - ``dv/unit/order_queue`` (both sizes)
      - 7 tests pass in each, 0.98 replays per cycle over a burst at full size
    * - ``dv/unit/ctx_miss``
-     - 9 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
+     - 11 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
    * - ``dv/formal/order_queue`` bmc
      - No failure up to depth 14
    * - ``dv/formal/order_queue`` cover
