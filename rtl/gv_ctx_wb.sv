@@ -68,6 +68,11 @@ module gv_ctx_wb
   typedef logic [WB_SLOTS-1:0] wb_set_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
+  typedef struct packed {
+    wb_index_t index;
+    qpn_t      qpn;
+  } write_t;
+
   function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
                                                          logic [HIGH_W-1:0] base_high_next,
                                                          qpn_t qpn);
@@ -103,7 +108,8 @@ module gv_ctx_wb
   logic alloc_scrub;
   qpn_t alloc_qpn;
   ctx_t alloc_ctx;
-  wb_index_t queue_index;
+  write_t queue_wdata;
+  write_t queue_rdata;
   logic queue_full;
   logic queue_empty;
   logic queue_pop;
@@ -168,21 +174,25 @@ module gv_ctx_wb
       .i_waddr(free_index),
       .i_wdata(alloc_ctx),
       .i_re   (queue_pop),
-      .i_raddr(queue_index),
+      .i_raddr(queue_rdata.index),
       .o_rdata(out_ctx)
   );
 
+  // The queue carries the QPN as well, which is cheaper than a second read port on the QPN flops
+  assign queue_wdata.index = free_index;
+  assign queue_wdata.qpn = alloc_qpn;
+
   gv_fifo #(
-      .WIDTH(WB_W),
+      .WIDTH($bits(write_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (alloc),
-      .i_wdata(free_index),
+      .i_wdata(queue_wdata),
       .o_full (queue_full),
       .i_pop  (queue_pop),
-      .o_rdata(queue_index),
+      .o_rdata(queue_rdata),
       .o_empty(queue_empty),
       .o_count(queue_count)
   );
@@ -207,8 +217,8 @@ module gv_ctx_wb
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
-      out_index_r <= queue_index;
-      out_addr_r  <= slot_address(i_ctx_base, i_base_high_next, qpn_r[queue_index]);
+      out_index_r <= queue_rdata.index;
+      out_addr_r  <= slot_address(i_ctx_base, i_base_high_next, queue_rdata.qpn);
     end
   end
 
@@ -303,7 +313,7 @@ module gv_ctx_wb
     if (!i_rst_n) begin
       sent_q <= '0;
     end else begin
-      if (queue_pop) sent_q[queue_index] <= 1'b1;
+      if (queue_pop) sent_q[queue_rdata.index] <= 1'b1;
       if (b_fire) sent_q[b_index] <= 1'b0;
     end
   end
@@ -329,7 +339,7 @@ module gv_ctx_wb
       b_fire |-> busy_r[b_index] && sent_q[b_index]);
   a_awid_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_pop |-> busy_r[queue_index] && !sent_q[queue_index]);
+      queue_pop |-> busy_r[queue_rdata.index] && !sent_q[queue_rdata.index]);
 
   // Write slots
   a_alloc_free :

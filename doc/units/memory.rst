@@ -62,9 +62,9 @@ Write-back
 The lanes hand every valid victim to the unit (we keep no dirty bit). A victim takes one of 56 write
 slots, is queued for the AW and W channels as one beat with AWID = 72 + write slot, and holds its
 slot until its BRESP. The context goes to a ``gv_ram_1r1w`` of 56 words at its write slot, and only
-the slot index waits in the four-deep write queue. When the queue head is loaded into the AW and W
-beat, its address is formed from the slot's QPN and the RAM is read, and the RAM output is the W
-data until both handshakes are done. The fill port is only offered while a write slot and queue
+the write slot and the QPN wait in the four-deep write queue. When the queue head is loaded into
+the AW and W beat, its address is formed from the QPN and the RAM is read, and the RAM output is
+the W data until both handshakes are done. The fill port is only offered while a write slot and queue
 space are free, so a victim can always be taken.
 
 A QPN that was just evicted may miss again before its write has completed. When a new miss slot is
