@@ -270,11 +270,12 @@ module gv_ctx_wb
     end
   end
 
+  // The waiter is written on every lookup match without a waiter yet, so that the park decision
+  // only gates waiter_valid_r. A slot that already has a waiter is never given a second one.
   always_ff @(posedge i_clk) begin
     if (alloc) qpn_r[free_index] <= alloc_qpn;
-    if (i_wait_valid) begin
-      if (lookup_on_evict) waiter_r[free_index] <= i_wait_slot;
-      else waiter_r[lookup_index] <= i_wait_slot;
+    for (int w = 0; w < WB_SLOTS; w++) begin
+      if ((lookup_set[w] || free_first[w]) && !waiter_valid_r[w]) waiter_r[w] <= i_wait_slot;
     end
   end
 
