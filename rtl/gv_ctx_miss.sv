@@ -119,9 +119,8 @@ module gv_ctx_miss
 
   // The upper address bits take the carry of the QPN add from a registered base + 1, so the
   // ripple chain is only as long as the QPN.
-  function automatic logic [AXI_ADDR_W-1:0] slot_address(slot_base_t base,
-                                                         logic [HIGH_W-1:0] base_high_next,
-                                                         qpn_t qpn);
+  function automatic logic [AXI_ADDR_W-1:0] slot_address(
+      slot_base_t base, logic [HIGH_W-1:0] base_high_next, qpn_t qpn);
     logic [QPN_W:0] low;
     logic [HIGH_W-1:0] high;
     low  = {1'b0, base[SLOT_SHIFT+QPN_W-1:SLOT_SHIFT]} + {1'b0, qpn};
@@ -316,9 +315,9 @@ module gv_ctx_miss
 
   // Free sweep slot
   always_comb begin
-    sweep_idle = idle_slot[SLOTS-1:EVENT_MSHRS];
+    sweep_idle  = idle_slot[SLOTS-1:EVENT_MSHRS];
     sweep_first = sweep_idle & ~(sweep_idle - 1'b1);
-    sweep_free = slot_t'(EVENT_MSHRS);
+    sweep_free  = slot_t'(EVENT_MSHRS);
     for (int s = 0; s < SWEEP_SLOTS; s++) sweep_free |= sweep_first[s] ? slot_t'(s) : '0;
   end
 
@@ -390,8 +389,9 @@ module gv_ctx_miss
     if (ar_pick) pick_slot_r <= ar_pick_slot;
     if (ar_advance) begin
       ar_slot_r <= pick_slot_r;
-      ar_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r,
-                                qpn_r[pick_slot_r]);
+      ar_addr_r <= slot_address(
+          i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r, qpn_r[pick_slot_r]
+      );
     end
   end
 
@@ -466,8 +466,7 @@ module gv_ctx_miss
     if (fill_load) fill_out_slot_r <= fill_queue_slot;
   end
 
-  assign o_fill_valid = run_r && fill_out_valid_r && wb_evict_ready &&
-      (!captured_r || fill_held_r);
+  assign o_fill_valid = run_r && fill_out_valid_r && wb_evict_ready && (!captured_r || fill_held_r);
   assign o_fill_qpn = fill_rdata.qpn;
   assign o_fill_ctx = fill_rdata.ctx;
   assign o_fill_sweep = (int'(fill_out_slot_r) >= EVENT_MSHRS);
@@ -514,14 +513,14 @@ module gv_ctx_miss
       .o_axi_bready    (o_axi_bready)
   );
 
-  assign o_axi_awlen   = 8'd0;
-  assign o_axi_awsize  = 3'(SLOT_SHIFT);
+  assign o_axi_awlen = 8'd0;
+  assign o_axi_awsize = 3'(SLOT_SHIFT);
   assign o_axi_awburst = 2'b01;
-  assign o_axi_awlock  = 1'b0;
+  assign o_axi_awlock = 1'b0;
   assign o_axi_awcache = 4'b0011;
-  assign o_axi_awprot  = 3'b000;
-  assign o_axi_wstrb   = '1;
-  assign o_axi_wlast   = 1'b1;
+  assign o_axi_awprot = 3'b000;
+  assign o_axi_wstrb = '1;
+  assign o_axi_wlast = 1'b1;
 
   // Slot events as one-hot vectors
   assign alloc_onehot = slot_decode(alloc, new_slot);
@@ -584,8 +583,9 @@ module gv_ctx_miss
       end
       if (captured_r && !fatal_r) begin
         fatal_r <= 1'b1;
-        fatal_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r,
-                                     captured_qpn_r);
+        fatal_addr_r <= slot_address(
+            i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r, captured_qpn_r
+        );
       end
     end
   end

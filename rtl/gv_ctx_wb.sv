@@ -73,9 +73,8 @@ module gv_ctx_wb
     qpn_t      qpn;
   } write_t;
 
-  function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
-                                                         logic [HIGH_W-1:0] base_high_next,
-                                                         qpn_t qpn);
+  function automatic logic [AXI_ADDR_W-1:0] slot_address(
+      logic [AXI_ADDR_W-1:SLOT_SHIFT] base, logic [HIGH_W-1:0] base_high_next, qpn_t qpn);
     logic [QPN_W:0] low;
     logic [HIGH_W-1:0] high;
     low  = {1'b0, base[SLOT_SHIFT+QPN_W-1:SLOT_SHIFT]} + {1'b0, qpn};
@@ -151,7 +150,7 @@ module gv_ctx_wb
     free_below = free << 1;
     for (int d = 1; d < WB_SLOTS; d *= 2) free_below |= free_below << d;
     free_first = free & ~free_below;
-    have_free = |free;
+    have_free  = |free;
     free_index = wb_index(free_first);
   end
 
@@ -180,7 +179,7 @@ module gv_ctx_wb
 
   // The queue carries the QPN as well, which is cheaper than a second read port on the QPN flops
   assign queue_wdata.index = free_index;
-  assign queue_wdata.qpn = alloc_qpn;
+  assign queue_wdata.qpn   = alloc_qpn;
 
   gv_fifo #(
       .WIDTH($bits(write_t)),
