@@ -902,9 +902,9 @@ An AXI error response is fatal. We call the cycle in which the first response wi
 ``BRESP`` other than OKAY is taken (``RVALID`` and ``RREADY``, or ``BVALID`` and ``BREADY``, high)
 the error cycle. The block latches the address (``CTX_BASE + 32 * QPN``), QPN, direction and response of
 that transfer in ``ERR_ADDR_*`` and ``ERR_INFO``. When a read error and a write error are taken in
-the same cycle, the read is latched. Later error responses are not latched. ``o_db_ready`` and
-``o_cpl_ready`` are low from the second cycle after the error cycle and ``o_rx_ready`` from the
-third. ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` read as set, and ``o_irq`` is high if
+the same cycle, the read is latched. Later error responses are not latched. ``o_rx_ready``,
+``o_db_ready`` and ``o_cpl_ready`` are low from the second cycle after the error cycle.
+``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` read as set, and ``o_irq`` is high if
 ``IRQ_ENABLE.FATAL`` is set, from the third cycle after the error cycle. The block presents no new
 grant or CNP request, but a transfer already presented stays presented until taken. The APB port
 keeps working, so the counters and error registers can be read. Commands end with ``FATAL``. Only a

@@ -91,6 +91,7 @@ class Bench:
             self.expected[qpn] = value
         self.ready_rate = {"ar": 0.8, "aw": 0.8, "w": 0.8, "rpl": 0.8, "fill": 0.8}
         self.fatal_seen = False
+        self.fatal_cycle = None
         self.stats = {"hits": 0, "parks": 0, "fills": 0, "evictions": 0, "replays": 0,
                       "miss_behind_write": 0}
 
@@ -393,6 +394,8 @@ class Bench:
                 self.stats["replays"] += 1
 
         if int(dut.o_fatal.value):
+            if not self.fatal_seen:
+                self.fatal_cycle = self.cycle
             self.fatal_seen = True
 
         await FallingEdge(dut.i_clk)
@@ -638,6 +641,7 @@ async def test_read_error_stops_reads(dut):
     ar_before = store.ar_handshakes
     for _ in range(600):
         await bench.step(0.3, 0.05)
+    assert bench.fatal_cycle == store.error_cycle + 2, "o_fatal not two cycles after the error"
     assert store.ar_handshakes == ar_before + 1, (
         f"{store.ar_handshakes - ar_before} AR handshakes after the error, presented {presented}")
     assert store.ar_allowed is None and store.aw_handshakes == 0
@@ -685,6 +689,7 @@ async def test_write_error_stops_writes(dut):
     aw_before = store.aw_handshakes
     for _ in range(600):
         await bench.step(0.3, 0.05)
+    assert bench.fatal_cycle == store.error_cycle + 2, "o_fatal not two cycles after the error"
     assert store.aw_handshakes == aw_before + 1, (
         f"{store.aw_handshakes - aw_before} AW handshakes after the error")
     assert store.ar_handshakes - ar_before <= 1, "reads started after the error"
