@@ -160,6 +160,7 @@ module gv_ctx_miss
 
   // Slot table
   logic [2:0] state_r[SLOTS];
+  logic [2:0] state_nxt[SLOTS];
   qpn_t qpn_r[SLOTS];
   slot_set_t active;
   slot_set_t idle_slot;
@@ -529,28 +530,29 @@ module gv_ctx_miss
   assign read_onehot = slot_decode(r_fire && !r_error, r_slot);
   assign fill_onehot = slot_decode(fill_fire, fill_out_slot_r);
 
-  // Slot state
+  // Slot state. Each event applies to one state only, so they never meet on a slot. A drained list
+  // is the last select because it arrives late, through the order queue.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      state_nxt[s] = state_r[s];
+      if (alloc_onehot[s]) begin
+        if (i_park_resident) state_nxt[s] = SLOT_LIVE;
+        else if (wb_lookup_hit) state_nxt[s] = SLOT_WAIT_WB;
+        else state_nxt[s] = SLOT_AR;
+      end
+      if (release_onehot[s]) state_nxt[s] = SLOT_AR;
+      if (pick_onehot[s]) state_nxt[s] = SLOT_READ;
+      if (read_onehot[s]) state_nxt[s] = SLOT_FILL;
+      if (fill_onehot[s]) state_nxt[s] = SLOT_LIVE;
+      if (done[s]) state_nxt[s] = SLOT_FREE;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < SLOTS; s++) state_r[s] <= SLOT_FREE;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (alloc_onehot[s]) begin
-          if (i_park_resident) state_r[s] <= SLOT_LIVE;
-          else if (wb_lookup_hit) state_r[s] <= SLOT_WAIT_WB;
-          else state_r[s] <= SLOT_AR;
-        end else if (release_onehot[s]) begin
-          state_r[s] <= SLOT_AR;
-        end else if (pick_onehot[s]) begin
-          state_r[s] <= SLOT_READ;
-        end else if (read_onehot[s]) begin
-          state_r[s] <= SLOT_FILL;
-        end else if (fill_onehot[s]) begin
-          state_r[s] <= SLOT_LIVE;
-        end else if (done[s]) begin
-          state_r[s] <= SLOT_FREE;
-        end
-      end
+      for (int s = 0; s < SLOTS; s++) state_r[s] <= state_nxt[s];
     end
   end
 
@@ -675,6 +677,17 @@ module gv_ctx_miss
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !captured_r |-> 32'(fill_count) + 32'(fill_out_valid_r) == fill_slots);
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    a_events_exclusive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {
+          alloc_onehot[s],
+          release_onehot[s],
+          pick_onehot[s],
+          read_onehot[s],
+          fill_onehot[s],
+          done[s]
+        }
+    ));
     a_done_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) done[s] |-> state_r[s] == SLOT_LIVE);
     a_replay_after_install :
