@@ -167,6 +167,24 @@ module gv_ctx_miss
   logic run_r;
   logic [HIGH_W-1:0] base_high_next_r;
 
+  // Park stages, one per lane
+  logic [1:0] stage_valid_r;
+  logic [1:0] stage_resident_r;
+  logic [1:0] stage_sweep_r;
+  qpn_t [1:0] stage_qpn_r;
+  logic [1:0][PARK_W-1:0] stage_ev_r;
+  logic stage_older_r;
+  logic [1:0] stage_load;
+  logic [1:0] stage_leave;
+  logic [1:0] stage_valid_nxt;
+  logic same_qpn;
+  logic stage_sel;
+  logic stage_resident;
+  logic stage_sweep;
+  qpn_t stage_qpn;
+  logic [1:0] stage_room;
+  logic [1:0] stage_fits;
+
   // Park
   slot_set_t park_match;
   logic park_hit;
@@ -274,19 +292,47 @@ module gv_ctx_miss
     end
   end
 
-  // Pending lookups
+  // Pending lookups, staged parks included
   always_comb begin
     for (int p = 0; p < CAM_PORTS; p++) begin
       slot_set_t match;
+      logic [1:0] staged;
       for (int s = 0; s < SLOTS; s++) match[s] = active[s] && (qpn_r[s] == i_cam_qpn[p]);
-      o_cam_hit[p] = |match;
+      for (int l = 0; l < 2; l++) staged[l] = stage_valid_r[l] && (stage_qpn_r[l] == i_cam_qpn[p]);
+      o_cam_hit[p] = (|match) || (|staged);
+    end
+  end
+
+  // A park is taken into the stage of its lane and looked up in the next cycle, which keeps the
+  // CAM and the order queue off the park port. The older stage goes first, and the younger may pass
+  // it only when the older lane has no share left and the QPNs differ.
+  assign same_qpn = (stage_qpn_r[0] == stage_qpn_r[1]);
+
+  always_comb begin
+    if (stage_valid_r == 2'b11) begin
+      stage_sel = (share_ok[stage_older_r] || same_qpn) ? stage_older_r : !stage_older_r;
+    end else begin
+      stage_sel = stage_valid_r[1];
+    end
+  end
+
+  assign stage_resident = stage_resident_r[stage_sel];
+  assign stage_sweep = stage_sweep_r[stage_sel];
+  assign stage_qpn = stage_qpn_r[stage_sel];
+
+  // A stage with a free slot of its kind always leaves, so the park port can be offered from
+  // registers. Without one it leaves only on a CAM hit, and the port waits a cycle.
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      stage_fits[l] = share_ok[l] && (stage_sweep_r[l] ? have_sweep_slot : have_event_slot);
+      stage_room[l] = !stage_valid_r[l] || ((stage_sel == 1'(l)) && stage_fits[l]);
     end
   end
 
   // Park lookup. QPNs in the table are unique, so the match is one-hot.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      park_match[s] = active[s] && (qpn_r[s] == i_park_qpn);
+      park_match[s] = active[s] && (qpn_r[s] == stage_qpn);
     end
     park_hit  = |park_match;
     park_slot = slot_index(park_match);
@@ -305,7 +351,7 @@ module gv_ctx_miss
     if (!i_rst_n) begin
       event_free_valid_r <= 1'b0;
       event_free_r <= '0;
-    end else if (alloc && !i_park_sweep) begin
+    end else if (alloc && !stage_sweep) begin
       event_free_valid_r <= |event_skip;
       event_free_r <= slot_index(slot_set_t'(event_skip));
     end else begin
@@ -324,17 +370,49 @@ module gv_ctx_miss
 
   assign have_event_slot = event_free_valid_r;
   assign have_sweep_slot = |sweep_idle;
-  assign new_slot = i_park_sweep ? sweep_free : event_free_r;
+  assign new_slot = stage_sweep ? sweep_free : event_free_r;
 
-  assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] &&
-      (park_hit || (i_park_sweep ? have_sweep_slot : have_event_slot));
-  assign park_fire = i_park_valid && o_park_ready;
+  assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] && stage_room[i_park_lane];
+  assign park_fire = stage_valid_r[stage_sel] && run_r && !captured_r && share_ok[stage_sel] &&
+      (park_hit || (stage_sweep ? have_sweep_slot : have_event_slot));
   assign alloc = park_fire && !park_hit;
   assign append_list = park_hit ? park_slot : new_slot;
-  assign wb_wait = alloc && !i_park_resident && wb_lookup_hit;
+  assign wb_wait = alloc && !stage_resident && wb_lookup_hit;
+
+  // Stage registers
+  assign stage_load = (i_park_valid && o_park_ready) ? (i_park_lane ? 2'b10 : 2'b01) : 2'b00;
+  assign stage_leave = park_fire ? (stage_sel ? 2'b10 : 2'b01) : 2'b00;
+  assign stage_valid_nxt = (stage_valid_r & ~stage_leave) | stage_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+      stage_older_r <= 1'b0;
+    end else begin
+      stage_valid_r <= stage_valid_nxt;
+      if (stage_valid_nxt == 2'b01) stage_older_r <= 1'b0;
+      else if (stage_valid_nxt == 2'b10) stage_older_r <= 1'b1;
+      else if (stage_load != '0) stage_older_r <= !stage_load[1];
+    end
+  end
+
+  // A staged event takes over the fill of its QPN, as the park queues do. Its list may drain before
+  // the stage is looked up, and the event must then find the line resident instead of reading it.
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (stage_load[l]) begin
+        stage_resident_r[l] <= i_park_resident || (fill_fire && (o_fill_qpn == i_park_qpn));
+        stage_sweep_r[l] <= i_park_sweep;
+        stage_qpn_r[l] <= i_park_qpn;
+        stage_ev_r[l] <= i_park_ev;
+      end else if (fill_fire && (o_fill_qpn == stage_qpn_r[l])) begin
+        stage_resident_r[l] <= 1'b1;
+      end
+    end
+  end
 
   // Replay starts once the fill is installed, or at once when the context is already resident
-  assign go = fill_onehot | slot_decode(alloc && i_park_resident, new_slot);
+  assign go = fill_onehot | slot_decode(alloc && stage_resident, new_slot);
 
   gv_order_queue #(
       .PARK_W(PARK_W),
@@ -343,10 +421,10 @@ module gv_ctx_miss
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_append_valid(park_fire),
-      .i_append_lane (i_park_lane),
+      .i_append_lane (stage_sel),
       .i_append_list (append_list),
       .i_append_new  (alloc),
-      .i_append_ev   (i_park_ev),
+      .i_append_ev   (stage_ev_r[stage_sel]),
       .o_share_ok    (share_ok),
       .i_go          (go),
       .o_rpl_valid   (o_rpl_valid),
@@ -488,7 +566,7 @@ module gv_ctx_miss
       .i_evict_valid   (i_evict_valid),
       .i_evict_qpn     (i_evict_qpn),
       .i_evict_ctx     (i_evict_ctx),
-      .i_lookup_qpn    (i_park_qpn),
+      .i_lookup_qpn    (stage_qpn),
       .o_lookup_hit    (wb_lookup_hit),
       .i_wait_valid    (wb_wait),
       .i_wait_slot     (new_slot),
@@ -536,7 +614,7 @@ module gv_ctx_miss
     for (int s = 0; s < SLOTS; s++) begin
       state_nxt[s] = state_r[s];
       if (alloc_onehot[s]) begin
-        if (i_park_resident) state_nxt[s] = SLOT_LIVE;
+        if (stage_resident) state_nxt[s] = SLOT_LIVE;
         else if (wb_lookup_hit) state_nxt[s] = SLOT_WAIT_WB;
         else state_nxt[s] = SLOT_AR;
       end
@@ -558,7 +636,7 @@ module gv_ctx_miss
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (alloc_onehot[s]) qpn_r[s] <= i_park_qpn;
+      if (alloc_onehot[s]) qpn_r[s] <= stage_qpn;
     end
   end
 
@@ -597,7 +675,7 @@ module gv_ctx_miss
   assign o_fatal_qpn = captured_qpn_r;
   assign o_fatal_write = captured_write_r;
   assign o_fatal_resp = captured_resp_r;
-  assign o_idle = (idle_slot == '1) && queue_empty && fill_queue_empty && !fill_out_valid_r &&
+  assign o_idle = (idle_slot == '1) && (stage_valid_r == '0) && queue_empty && fill_queue_empty && !fill_out_valid_r &&
       wb_idle && !pick_valid_r && !ar_valid_r;
 
   // Configuration fields this unit does not use
