@@ -18,7 +18,9 @@ Normal operation
 
 A lane looks up the tags and the CAM in the same cycle. An event whose line is resident and whose
 QPN is not in the CAM goes ahead in the lane. Every other event is parked: the lane presents it on
-the park port, and the unit then does one of three things in that cycle.
+the park port, and the unit takes it into the park stage of its lane. From the next cycle the
+staged QPN counts as a CAM hit for every lookup port, and the unit looks it up and does one of three
+things.
 
 .. list-table:: What a park does
    :header-rows: 1
@@ -35,14 +37,22 @@ the park port, and the unit then does one of three things in that cycle.
      - A free slot is taken and its list replays at once, without AXI. This covers an event that
        waited between its lookup and its park while the QPN's list drained.
 
+There are two park stages, one per lane, and one of them is looked up per cycle. The older goes
+first. The younger may pass it only when the older one's lane has no ordering-queue share left and
+the two QPNs differ, so events of one QPN always reach the lists in the order they were parked. A
+stage with a free slot of its kind and share in the queue always leaves in the cycle it is looked
+up, so the park port can take a new event of that lane in the same cycle. Without a free slot the
+stage leaves only if its QPN hits, and the port of that lane waits. A fill handshake for a staged
+QPN marks the stage resident, as the park queues do, because the list can drain before a blocked
+stage is looked up.
 The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context and
 the slot's QPN are written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot)
 and the slot index goes into a four-entry fill queue. The head of the queue is read from the RAM
 into the fill output one cycle later and offered to the lanes on the fill port, so a fill is
-offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken. The lanes install it and,
-in the same cycle, may hand over the context they replaced. From the next cycle on the list replays.
-A list hands out only its head, one event at a time, on the replay stream of the lane the event came
-from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
+offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken.
+The lanes install it and, in the same cycle, may hand over the context they replaced. From the
+next cycle on the list replays. A list hands out only its head, one event at a time, on the replay
+stream of the lane the event came from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
 both streams: it moves to the other stream only after the lane has taken everything it was given.
 
 The slot and its CAM entry stay active until the list is empty and every replayed event has been
@@ -51,7 +61,7 @@ replay. The lanes must not evict a line whose QPN hits the CAM. The sweeper slot
 with the sweeper visit as the first event of their list.
 
 Here is an example with two events for QPN 7, which is not resident. A CNP (lane F) parks at cycle
-100 and takes slot 3, which issues its AR. A completion (lane T) for QPN 7 looks up at cycle 104,
+100 and takes slot 3 in cycle 101, which then issues its AR. A completion (lane T) for QPN 7 looks up at cycle 104,
 finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes install it at cycle 700,
 the CNP leaves on stream 0 at cycle 701 or later, and the completion leaves on stream 1 once lane F
 has taken the CNP. Slot 3 frees after lane T takes the completion.
@@ -83,6 +93,8 @@ Every path of the unit is kept within one 600 MHz cycle at the slow corner by a 
 
 * Picks over many slots use a log-depth prefix OR and an OR-tree encoder, never a chain. The CAM
   matches are one-hot because a QPN is in at most one slot, so they are encoded without priority.
+* Parks are staged, so the CAM lookup, the allocation and the append to the ordering queue start
+  from registers. The park port's ready depends only on registers and the lane of the request.
 * The free event MSHR is picked one cycle ahead into a register. Two candidates for the next cycle
   are computed from registers, the lowest free slot and the lowest one other than the current pick,
   and the park only selects between them.
@@ -150,11 +162,12 @@ Only the ports between the unit and the lanes are listed. The AXI ports are thos
      - Meaning
    * - ``i_cam_qpn[CAM_PORTS]``, ``o_cam_hit``
      - in, out
-     - A slot is active for the QPN (combinational from registered state)
+     - A slot is active for the QPN or a park of it is staged (combinational from registered state)
    * - ``i_park_valid``, ``o_park_ready``
      - in, out
      - Park request, taken when both are high. The request is decided again every cycle from that
-       cycle's lookups and may change or be withdrawn before it is taken.
+       cycle's lookups and may change or be withdrawn before it is taken. Ready does not depend on
+       the request's QPN.
    * - ``i_park_lane``
      - in
      - 0 for lane F, 1 for lane T
@@ -187,7 +200,7 @@ Only the ports between the unit and the lanes are listed. The AXI ports are thos
      - Sticky fatal error and its capture
    * - ``o_idle``
      - out
-     - No slot, write, fill or read address in flight
+     - No staged park, slot, write, fill or read address in flight
 
 The lanes must keep taking replays while their park is refused. The store only frees entries
 through replays, so a lane that stops its replay stream while it waits on the park port can
