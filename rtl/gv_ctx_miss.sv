@@ -1,8 +1,8 @@
-// Miss handling for the context cache. Every parked event looks its QPN up among 64 event MSHRs and
-// 8 sweep fetch slots: a hit appends the event to that slot's list, a miss allocates a slot that
-// reads the context over AXI (ARID = slot index) once any write-back of the same QPN has completed.
-// The returned beat is offered as a fill, the victim goes to the write-back path, and the slot
-// then replays its list and stays in the CAM until the list has drained.
+// Miss handling for the context cache. Every parked event waits a cycle in the stage of its lane,
+// then looks its QPN up among 64 event MSHRs and 8 sweep fetch slots. A hit appends the event to
+// that slot's list, a miss allocates a slot that reads the context over AXI (ARID = slot index)
+// once any write-back of the same QPN has completed. The returned beat is offered as a fill, the
+// victim goes to the write-back path, and the slot replays its list until it has drained.
 module gv_ctx_miss
   import gv_pkg::*;
 #(
@@ -772,6 +772,17 @@ module gv_ctx_miss
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         go[s] |-> (state_r[s] == SLOT_FILL) || (alloc && (new_slot == slot_t'(s))));
   end
+  // Park stages
+  a_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_fire && (stage_valid_r == 2'b11) && same_qpn |-> stage_sel == stage_older_r);
+  a_stage_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[stage_sel] && stage_fits[stage_sel] && run_r && !captured_r |-> park_fire);
+  a_stage_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_load != '0 |-> ((stage_valid_r & ~stage_leave & stage_load) == '0));
+
   a_fatal_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fatal |=> o_fatal);
   a_fatal_stops_park :
