@@ -174,6 +174,10 @@ module gv_ctx_miss
   qpn_t [1:0] stage_qpn_r;
   logic [1:0][PARK_W-1:0] stage_ev_r;
   logic stage_older_r;
+  logic stage_older_nxt;
+  logic stage_sel_r;
+  logic stage_sel_nxt;
+  logic same_qpn_nxt;
   logic [1:0] stage_load;
   logic [1:0] stage_leave;
   logic [1:0] stage_valid_nxt;
@@ -305,16 +309,10 @@ module gv_ctx_miss
 
   // A park is taken into the stage of its lane and looked up in the next cycle, which keeps the
   // CAM and the order queue off the park port. The older stage goes first, and the younger may pass
-  // it only when the older lane has no share left and the QPNs differ.
+  // it only when the older lane has no share left and the QPNs differ. The choice is registered,
+  // because the share flags come late from the order queue.
   assign same_qpn = (stage_qpn_r[0] == stage_qpn_r[1]);
-
-  always_comb begin
-    if (stage_valid_r == 2'b11) begin
-      stage_sel = (share_ok[stage_older_r] || same_qpn) ? stage_older_r : !stage_older_r;
-    end else begin
-      stage_sel = stage_valid_r[1];
-    end
-  end
+  assign stage_sel = stage_sel_r;
 
   assign stage_resident = stage_resident_r[stage_sel];
   assign stage_sweep = stage_sweep_r[stage_sel];
@@ -384,15 +382,31 @@ module gv_ctx_miss
   assign stage_leave = park_fire ? (stage_sel ? 2'b10 : 2'b01) : 2'b00;
   assign stage_valid_nxt = (stage_valid_r & ~stage_leave) | stage_load;
 
+  always_comb begin
+    stage_older_nxt = stage_older_r;
+    if (stage_valid_nxt == 2'b01) stage_older_nxt = 1'b0;
+    else if (stage_valid_nxt == 2'b10) stage_older_nxt = 1'b1;
+    else if (stage_load != '0) stage_older_nxt = !stage_load[1];
+
+    same_qpn_nxt = ((stage_load[0] ? i_park_qpn : stage_qpn_r[0]) ==
+                    (stage_load[1] ? i_park_qpn : stage_qpn_r[1]));
+    if (stage_valid_nxt == 2'b11) begin
+      stage_sel_nxt = (share_ok[stage_older_nxt] || same_qpn_nxt) ? stage_older_nxt :
+          !stage_older_nxt;
+    end else begin
+      stage_sel_nxt = stage_valid_nxt[1];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
       stage_older_r <= 1'b0;
+      stage_sel_r   <= 1'b0;
     end else begin
       stage_valid_r <= stage_valid_nxt;
-      if (stage_valid_nxt == 2'b01) stage_older_r <= 1'b0;
-      else if (stage_valid_nxt == 2'b10) stage_older_r <= 1'b1;
-      else if (stage_load != '0) stage_older_r <= !stage_load[1];
+      stage_older_r <= stage_older_nxt;
+      stage_sel_r   <= stage_sel_nxt;
     end
   end
 
