@@ -39,7 +39,9 @@ things.
 
 There are two park stages, one per lane, and one of them is looked up per cycle. The older goes
 first. The younger may pass it only when the older one's lane has no ordering-queue share left and
-the two QPNs differ, so events of one QPN always reach the lists in the order they were parked. A
+the two QPNs differ, so events of one QPN always reach the lists in the order they were parked. The
+choice is made a cycle ahead from that cycle's share flags and registered, and the lookup checks the
+share again before it appends. A
 stage with a free slot of its kind and share in the queue always leaves in the cycle it is looked
 up, so the park port can take a new event of that lane in the same cycle. Without a free slot the
 stage leaves only if its QPN hits, and the port of that lane waits. A fill handshake for a staged
