@@ -178,6 +178,8 @@ module gv_ctx_miss
   logic stage_sel_r;
   logic stage_sel_nxt;
   logic same_qpn_nxt;
+  qpn_t [1:0] stage_qpn_nxt;
+  qpn_t stage_qpn_sel_r;
   logic [1:0] stage_load;
   logic [1:0] stage_leave;
   logic [1:0] stage_valid_nxt;
@@ -316,7 +318,7 @@ module gv_ctx_miss
 
   assign stage_resident = stage_resident_r[stage_sel];
   assign stage_sweep = stage_sweep_r[stage_sel];
-  assign stage_qpn = stage_qpn_r[stage_sel];
+  assign stage_qpn = stage_qpn_sel_r;
 
   // A stage with a free slot of its kind always leaves, so the park port can be offered from
   // registers. Without one it leaves only on a CAM hit, and the port waits a cycle.
@@ -388,8 +390,8 @@ module gv_ctx_miss
     else if (stage_valid_nxt == 2'b10) stage_older_nxt = 1'b1;
     else if (stage_load != '0) stage_older_nxt = !stage_load[1];
 
-    same_qpn_nxt = ((stage_load[0] ? i_park_qpn : stage_qpn_r[0]) ==
-                    (stage_load[1] ? i_park_qpn : stage_qpn_r[1]));
+    for (int l = 0; l < 2; l++) stage_qpn_nxt[l] = stage_load[l] ? i_park_qpn : stage_qpn_r[l];
+    same_qpn_nxt = (stage_qpn_nxt[0] == stage_qpn_nxt[1]);
     if (stage_valid_nxt == 2'b11) begin
       stage_sel_nxt = (share_ok[stage_older_nxt] || same_qpn_nxt) ? stage_older_nxt :
           !stage_older_nxt;
@@ -408,6 +410,11 @@ module gv_ctx_miss
       stage_older_r <= stage_older_nxt;
       stage_sel_r   <= stage_sel_nxt;
     end
+  end
+
+  // The selected QPN has its own register, which keeps the select mux off the CAM inputs
+  always_ff @(posedge i_clk) begin
+    stage_qpn_sel_r <= stage_qpn_nxt[stage_sel_nxt];
   end
 
   // A staged event takes over the fill of its QPN, as the park queues do. Its list may drain before
@@ -793,6 +800,9 @@ module gv_ctx_miss
   a_stage_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid_r[stage_sel] && stage_fits[stage_sel] && run_r && !captured_r |-> park_fire);
+  a_stage_qpn_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[stage_sel] |-> stage_qpn_sel_r == stage_qpn_r[stage_sel]);
   a_stage_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_load != '0 |-> ((stage_valid_r & ~stage_leave & stage_load) == '0));
