@@ -39,6 +39,8 @@ class Bench:
         self.cycle = 0
         self.both_busy_cycles = 0
         self.replays = 0
+        self.refused = 0
+        self.seen = {"bypass": 0, "spare_push": 0, "pop": 0, "forward": 0}
 
     async def start(self):
         # Reset is driven before the first clock edge, so nothing starts from random state
@@ -64,6 +66,16 @@ class Bench:
             await FallingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
         self.model.reset()
+
+    def watch_free_list(self):
+        """Count how entries were recycled this cycle, so tests can require each path."""
+        dut = self.dut
+        releasing = int(dut.s1_valid_r.value)
+        appending = int(dut.i_append_valid.value)
+        self.seen["bypass"] += releasing & appending
+        self.seen["spare_push"] += int(dut.spare_push.value)
+        self.seen["pop"] += int(dut.free_pop.value)
+        self.seen["forward"] += int(dut.s2_valid_r.value) & int(dut.s2_forward_r.value)
 
     def check_idle_outputs(self):
         assert int(self.dut.o_rpl_valid.value) == 0, "replay valid after reset"
@@ -105,6 +117,7 @@ class Bench:
         dut.i_rpl_ready.value = ready[0] | (ready[1] << 1)
 
         await ReadOnly()
+        self.watch_free_list()
         if os.environ.get("OQ_TRACE"):
             dut._log.info("c%d share %d valid %d ev %#x append %s starts %s ready %s", self.cycle,
                           share_ok, rpl_valid, rpl_ev, append, list(starts), ready)
@@ -305,3 +318,111 @@ async def test_replay_rate(dut):
     # Three cycles pass from pick to stream, so a depth of 4 is needed for one event per cycle
     if OUT_DEPTH >= 4:
         assert rate > 0.9, f"replay rate {rate:.2f} per cycle"
+
+
+async def fill_one_list(bench, lst, ready=(0, 0)):
+    """Append to one list until both lanes are refused; returns the number of events parked."""
+    dut = bench.dut
+    parked = 0
+    while True:
+        share_ok = int(dut.o_share_ok.value)
+        if share_ok == 0:
+            return parked
+        lane = bench.rng.randrange(LANES)
+        if not (share_ok >> lane) & 1:
+            lane ^= 1
+        await bench.step((lst, lane, not bench.model.live[lst]), ready=ready)
+        parked += 1
+        assert parked <= ENTRIES, "store took more events than it has entries"
+
+
+@cocotb.test()
+async def test_one_list_full(dut):
+    """Every entry in one list, replayed, then the same again so the free stack is reused."""
+    bench = Bench(dut, 83)
+    await bench.start()
+    for round_index in range(4):
+        lst = (round_index * 5) % LISTS
+        parked = await fill_one_list(bench, lst)
+        assert parked == ENTRIES, f"round {round_index}: one list took {parked} entries"
+        assert int(dut.o_empty.value) == 0
+        await bench.step(starts=[lst])
+        while bench.model.live[lst]:
+            ready = tuple(int(bench.rng.random() < 0.7) for _ in range(LANES))
+            await bench.step(ready=ready)
+            assert bench.cycle < 40 * ENTRIES * (round_index + 1), "full list never drained"
+        assert int(dut.o_empty.value) == 1, "store not empty after the list drained"
+        assert int(dut.o_share_ok.value) == 3, "shares not reopened after the list drained"
+    assert bench.seen["pop"] >= 3 * ENTRIES - 3, f"free stack popped only {bench.seen['pop']} times"
+    assert bench.seen["spare_push"] > 0
+    dut._log.info("free list use: %s", bench.seen)
+
+
+@cocotb.test()
+async def test_full_duplex(dut):
+    """An append every cycle while both streams take replays in the same cycles."""
+    bench = Bench(dut, 89)
+    await bench.start()
+    lists = min(LISTS, 8)
+    cycles = 3000
+    for cycle in range(cycles):
+        lst = cycle % lists
+        lane = lst % 2
+        new = not bench.model.live[lst]
+        if (int(dut.o_share_ok.value) >> lane) & 1:
+            append = (lst, lane, new)
+        else:
+            append = None
+            bench.refused += 1
+        starts = [lst] if append is not None and new else []
+        ready = tuple(int(bench.rng.random() < 0.8) for _ in range(LANES))
+        await bench.step(append, starts, ready)
+    parked = bench.model.appended
+    await bench.drain(8 * ENTRIES + 200)
+    dut._log.info("%d appends in %d cycles, %d refused, both streams busy in %d cycles, %s",
+                  parked, cycles, bench.refused, bench.both_busy_cycles, bench.seen)
+    assert bench.both_busy_cycles > cycles // 10, "streams rarely replayed in the same cycle"
+    assert bench.seen["bypass"] > cycles // 2, "released entries were seldom reused at once"
+    # With four-deep output FIFOs the replay keeps up with an append every cycle
+    if OUT_DEPTH >= 4:
+        assert bench.refused == 0, f"{bench.refused} appends refused"
+
+
+@cocotb.test()
+async def test_append_meets_last_pick(dut):
+    """A list holding one event gets the next one at every offset around the pick of the first."""
+    bench = Bench(dut, 97)
+    await bench.start()
+    lst = LISTS - 1
+    for offset in range(8):
+        for lanes in ((0, 0), (1, 1), (0, 1), (1, 0)):
+            await bench.step((lst, lanes[0], True), starts=[lst])
+            for _ in range(offset):
+                await bench.step()
+            await bench.step((lst, lanes[1], not bench.model.live[lst]))
+            for _ in range(3):
+                await bench.step()
+            await bench.drain(100)
+    assert bench.seen["forward"] > 0, "no append linked behind an entry in its own pick"
+    dut._log.info("append and pick races: %s", bench.seen)
+
+
+@cocotb.test()
+async def test_reset_full_store(dut):
+    """Reset while the store is full and replaying, then fill it again from fresh entries."""
+    bench = Bench(dut, 101)
+    await bench.start()
+    for lst in range(2):
+        parked = await fill_one_list(bench, lst)
+        assert parked > 0
+        await bench.step(starts=[lst])
+        for _ in range(ENTRIES // 2):
+            await bench.step((lst, 1, False) if int(dut.o_share_ok.value) & 2 else None)
+        for _ in range(ENTRIES // 4):
+            await bench.step()
+    assert bench.model.total_pending() > ENTRIES // 4, "store nearly empty at reset"
+    await bench.reset(2)
+    bench.check_idle_outputs()
+    parked = await fill_one_list(bench, 1)
+    assert parked == ENTRIES, f"after reset the store took {parked} entries"
+    await bench.drain(8 * ENTRIES + 200)
