@@ -72,20 +72,106 @@ same latency as reads). BREADY is always high after reset.
 The ordering queue
 ------------------
 
-The event store has 256 entries of ``PARK_W`` bits in a ``gv_ram_1r1w``, with the links in a second
-``gv_ram_1r1w`` and the lane of each entry in flops. Each of the 72 lists has a head, a tail and a
-count in flops. An append writes the payload and the link of the old tail in the same cycle. Free
-entries come from a counter after reset and later from a free FIFO, so nothing has to be cleared at
-reset. Replay is a three-cycle pipeline: a round-robin pick over the lists that may replay, a read
-of the payload and link, and a push into a four-deep output FIFO per stream. A list can be picked
-again three cycles after its last pick, and the store as a whole replays one event per cycle.
+The queue keeps every parked event in one of 72 lists, one per miss slot. Events sit in a payload
+RAM of 256 entries, and a link RAM of the same depth holds, for every entry, the next entry of its
+list and the lane of that next entry. The free entries form one more list in the link RAM, used as
+a stack. After reset the entries are handed out from a counter, so nothing has to be cleared. Every
+RAM is a ``gv_ram_1r1w`` with one read and one write port. Only what the pick compares for all
+lists at once is kept in flops.
+
+.. list-table:: Storage (large build)
+   :header-rows: 1
+   :widths: 16 26 29 29
+
+   * - Array
+     - Organisation
+     - Written by
+     - Read by
+   * - Payload
+     - 256 x ``PARK_W``, RAM
+     - Append
+     - Replay stage 1
+   * - Link
+     - 256 x {lane, next entry}, RAM
+     - Append stage 1, free push
+     - Replay stage 1, free pop
+   * - Tail
+     - 72 x 8, RAM
+     - Append stage 1
+     - Append
+   * - Head A
+     - 72 x 8, RAM
+     - Replay stage 2
+     - Pick
+   * - Head B
+     - 72 x 8, RAM
+     - Append stage 1 to an empty list
+     - Pick
+   * - Tail flag
+     - 256 x 1, flops
+     - Append stage 1
+     - Replay stage 1
+   * - List flags
+     - 72 x {started, has a head, head in B, head lane, stream, 3-bit outstanding count}, flops
+     - Append stage 1, pick, replay stage 2, stream pops
+     - Pick, ``o_done``
+
+An append takes two cycles. In the cycle of the append the payload is written to a newly allocated
+entry and the tail of the list is read. In the next cycle (append stage 1) the entry is linked behind
+the tail, or, when the list has no head, it is written to head RAM B as the new head. Replays write
+the heads they advance to head RAM A, so each head RAM has one writer, and a flag per list says
+which of the two holds the current head.
+
+Replay is a three-cycle pipeline.
+
+.. list-table:: Replay stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Pick
+     - Eligibility of every list, two-level round robin, read of both head RAMs
+   * - 1
+     - Head entry known. Its payload and link are read, its tail flag says whether it was the last
+       unpicked entry, and the entry is released.
+   * - 2
+     - Head advances to the link (head RAM A), the payload goes into the four-deep output FIFO of
+       its stream
+
+A list is eligible when it has been started, has a head, is in neither stage 1 nor stage 2, has
+nothing outstanding on the other stream, and its head's stream has room for one more event in its
+FIFO after those already in the pipeline. The pick is round robin among the eight lists of each
+group and round robin over the nine groups, with a mask register per group and one for the groups.
+A list that stays eligible is therefore picked at least once in every 72 picks. A list can be
+picked again three cycles after its last pick, and the queue as a whole replays one event per
+cycle. A list started by ``i_go`` in cycle t shows its first replay on its stream in cycle t + 4. An
+event appended to a started list that has no head can be picked two cycles after the append.
+
+Entries are recycled without a search. The entry released in stage 1 goes straight to an append in
+the same cycle, if there is one. Otherwise it waits for one cycle as the spare, and the next append
+takes it or it is pushed onto the free stack. An append takes, in this order, the released entry,
+the spare, the next fresh entry after reset, and the top of the stack. A push writes the link of
+the spare and a pop reads the link of the top, and neither meets another user of its port: a push
+follows a cycle without an append, so append stage 1 has no link to write, and a pop happens only in
+a cycle without a replay read. After a pop, the new top is taken straight from the link RAM output in
+the next cycle.
+
+Two hazards are covered by forwarding. An append can link behind the last unpicked entry of a list
+in the very cycle in which that entry is in stage 1. The link read does not see the new link, so
+stage 1 passes the new entry to stage 2 as the next head, and the list keeps its head. An append to
+the list that append stage 1 is working on reads a tail that is not yet written, so that tail is
+forwarded from stage 1.
 
 We size the store for the 64 MSHRs with about four events each. Each lane has 64 entries of its own
 and the two lanes share the other 128. A lane whose own entries and the shared part are used up is
 back-pressured on the park port (the port's ready is low for that lane only). So one lane's misses
-can never take the last entries from the other lane. An append can land on a list whose last entry
-is being picked in the same cycle. The new entry then becomes the head directly, because the link of
-the old head is not read again.
+can never take the last entries from the other lane. The entries in use per lane and in the shared
+part are counted, and the two share flags behind ``o_share_ok`` are registered. An entry counts as
+in use from its append until its replay stage 1.
+
+``o_done`` rises for a started list in the cycle after its lane takes the last replay. It stays low
+in the cycle of an append to the list and in the cycle after it.
 
 Errors, scrub and reset
 -----------------------
