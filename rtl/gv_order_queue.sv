@@ -49,6 +49,7 @@ module gv_order_queue
   localparam int GROUPS = (LISTS + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
   localparam int PICK_W = 16;
+  localparam int LIST_SPAN = 1 << LIST_W;
 
   if (GROUPS > PICK_W) begin : g_group_limit
     $error("gv_order_queue picks from at most %0d groups of lists", PICK_W);
@@ -275,7 +276,8 @@ module gv_order_queue
     if (!free_pop) free_top_r <= spare_push ? spare_r : free_top;
   end
 
-  // Append stage 0: payload write and tail read
+  // Append stage 0: payload write and tail read. The list RAMs cover the whole list index range,
+  // so that an index left in a stage register from before the first reset is never out of range.
   gv_ram_1r1w #(
       .WIDTH(PARK_W),
       .DEPTH(ENTRIES)
@@ -284,17 +286,17 @@ module gv_order_queue
       .i_we   (i_append_valid),
       .i_waddr(alloc_entry),
       .i_wdata(i_append_ev),
-      .i_re   (s1_valid_r),
+      .i_re   (i_rst_n && s1_valid_r),
       .i_raddr(release_entry),
       .o_rdata(payload_rdata)
   );
 
   gv_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(LISTS)
+      .DEPTH(LIST_SPAN)
   ) u_tail_ram (
       .i_clk  (i_clk),
-      .i_we   (a1_valid_r),
+      .i_we   (i_rst_n && a1_valid_r),
       .i_waddr(a1_list_r),
       .i_wdata(a1_entry_r),
       .i_re   (i_append_valid),
@@ -335,13 +337,14 @@ module gv_order_queue
     if (a1_link) is_tail_r[a1_tail] <= 1'b0;
   end
 
-  // Link RAM: appends and free pushes write, replays and free pops read
+  // Link RAM: appends and free pushes write, replays and free pops read. Every RAM port is held
+  // off during reset, when the stage registers may still hold anything.
   always_comb begin
-    link_we = a1_link || spare_push;
+    link_we = i_rst_n && (a1_link || spare_push);
     link_waddr = a1_link ? a1_tail : spare_r;
     link_wdata = a1_link ? link_t'{lane: a1_lane_r, entry: a1_entry_r} :
         link_t'{lane: 1'b0, entry: free_top};
-    link_re = s1_valid_r || free_pop;
+    link_re = i_rst_n && (s1_valid_r || free_pop);
     link_raddr = s1_valid_r ? release_entry : free_top;
   end
 
@@ -415,26 +418,26 @@ module gv_order_queue
   // Head RAMs: A holds heads that a replay advanced, B heads that an append to an empty list set
   gv_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(LISTS)
+      .DEPTH(LIST_SPAN)
   ) u_head_a_ram (
       .i_clk  (i_clk),
-      .i_we   (s2_advance),
+      .i_we   (i_rst_n && s2_advance),
       .i_waddr(s2_list_r),
       .i_wdata(s2_next.entry),
-      .i_re   (pick_valid),
+      .i_re   (i_rst_n && pick_valid),
       .i_raddr(pick_list),
       .o_rdata(head_a_rdata)
   );
 
   gv_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(LISTS)
+      .DEPTH(LIST_SPAN)
   ) u_head_b_ram (
       .i_clk  (i_clk),
-      .i_we   (a1_first),
+      .i_we   (i_rst_n && a1_first),
       .i_waddr(a1_list_r),
       .i_wdata(a1_entry_r),
-      .i_re   (pick_valid),
+      .i_re   (i_rst_n && pick_valid),
       .i_raddr(pick_list),
       .o_rdata(head_b_rdata)
   );
