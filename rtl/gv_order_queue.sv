@@ -33,8 +33,9 @@ module gv_order_queue
     input  logic [1:0]             i_rpl_ready,
     output logic [1:0][PARK_W-1:0] o_rpl_ev,
 
-    // Lists drained
+    // Lists drained, and the same from registers only, before this cycle's append
     output logic [LISTS-1:0] o_done,
+    output logic [LISTS-1:0] o_drained,
     output logic             o_empty
 );
 
@@ -484,7 +485,8 @@ module gv_order_queue
 
   always_comb begin
     for (int s = 0; s < LISTS; s++) begin
-      o_done[s] = go_r[s] && !has_r[s] && (out_r[s] == '0) && !a1_hit[s] && !append_hit[s];
+      o_drained[s] = go_r[s] && !has_r[s] && (out_r[s] == '0) && !a1_hit[s];
+      o_done[s] = o_drained[s] && !append_hit[s];
     end
   end
 

@@ -80,6 +80,7 @@ class Bench:
     def check_idle_outputs(self):
         assert int(self.dut.o_rpl_valid.value) == 0, "replay valid after reset"
         assert int(self.dut.o_done.value) == 0, "list done after reset"
+        assert int(self.dut.o_drained.value) == 0, "list drained after reset"
         assert int(self.dut.o_empty.value) == 1, "store not empty after reset"
         assert int(self.dut.o_share_ok.value) == 3, "share closed after reset"
 
@@ -125,6 +126,10 @@ class Bench:
         expected = model.expected_done(-1 if appended_list is None else appended_list)
         assert done == expected, (
             f"cycle {self.cycle}: done {done:#x}, model expects {expected:#x}")
+        drained = int(dut.o_drained.value)
+        expected = model.expected_done(-1)
+        assert drained == expected, (
+            f"cycle {self.cycle}: drained {drained:#x}, model expects {expected:#x}")
 
         # Replays taken this cycle
         heads = []
