@@ -29,6 +29,7 @@ module gv_order_queue_formal #(
   logic [1:0] rpl_valid;
   logic [1:0][PARK_W-1:0] rpl_ev;
   logic [LISTS-1:0] done;
+  logic [LISTS-1:0] drained;
   logic empty;
 
   // Harness state
@@ -67,6 +68,7 @@ module gv_order_queue_formal #(
       .i_rpl_ready   (i_rpl_ready),
       .o_rpl_ev      (rpl_ev),
       .o_done        (done),
+      .o_drained     (drained),
       .o_empty       (empty)
   );
 
@@ -143,6 +145,9 @@ module gv_order_queue_formal #(
         // Nothing lost: a list drains only when every event was replayed
         if (done[s]) assert (appended_r[s] == replayed_r[s]);
         if (done[s]) assert (go_r[s]);
+        if (drained[s]) assert (appended_r[s] == replayed_r[s]);
+        // The drain flag only differs from done by this cycle's append
+        assert (done[s] == (drained[s] && !(i_append_valid && (i_append_list == LIST_W'(s)))));
       end
       // Each lane keeps its reserve
       for (int l = 0; l < 2; l++) begin
