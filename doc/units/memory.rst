@@ -77,7 +77,9 @@ RAM of 256 entries, and a link RAM of the same depth holds, for every entry, the
 list and the lane of that next entry. The free entries form one more list in the link RAM, used as
 a stack. After reset the entries are handed out from a counter, so nothing has to be cleared. Every
 RAM is a ``gv_ram_1r1w`` with one read and one write port. Only what the pick compares for all
-lists at once is kept in flops.
+lists at once is kept in flops. The RAMs indexed by list cover the whole 7-bit list index, because
+before the first reset a stage register may hold any index, and the RAM wrapper checks every
+address it is given.
 
 .. list-table:: Storage (large build)
    :header-rows: 1
@@ -96,15 +98,15 @@ lists at once is kept in flops.
      - Append stage 1, free push
      - Replay stage 1, free pop
    * - Tail
-     - 72 x 8, RAM
+     - 128 x 8, RAM
      - Append stage 1
      - Append
    * - Head A
-     - 72 x 8, RAM
+     - 128 x 8, RAM
      - Replay stage 2
      - Pick
    * - Head B
-     - 72 x 8, RAM
+     - 128 x 8, RAM
      - Append stage 1 to an empty list
      - Pick
    * - Tail flag
@@ -256,9 +258,15 @@ Verification
 The unit testbench of the ordering queue (``dv/unit/order_queue``) checks the queue against a model
 of the list rules at full size and at 4 lists and 16 entries. The model checks on every cycle that
 replays leave each list in append order on the right stream, that a list drains exactly when the
-model says it has nothing left, and that a lane below its reserve is never refused. The tests cover
-random traffic, one lane flooding the store, a list appended to on every cycle while it replays, a
-reset in mid-traffic with an append in the first cycle after, and the replay rate.
+model says it has nothing left (``o_done`` and ``o_drained``), and that a lane below its reserve is
+never refused. The tests cover random traffic, one lane flooding the store, a list appended to on
+every cycle while it replays, a reset in mid-traffic with an append in the first cycle after, and
+the replay rate. Four more exercise the free list and the pick: the whole store in one list, filled
+and drained four times so that the free stack is popped and pushed for every entry; an append on
+every cycle while both streams replay; a second event appended at every offset around the pick of
+a list's only event, which must hit the forwarding of stage 1; and a reset with the store full,
+after which the store must take every entry again. Each of these tests also requires that the
+recycling path it is about was used (stack pops, spare pushes, direct reuse or forwarding).
 
 The miss unit testbench (``dv/unit/ctx_miss``) puts a lane stand-in with a small cache and an AXI
 store with random latency, out-of-order responses and error injection around ``gv_ctx_miss``. Every
@@ -269,8 +277,12 @@ the same slot and any reuse of an ID in flight.
 ``dv/formal/order_queue`` runs SymbiYosys on the queue with 2 lists, 4 entries, a reserve of 1 and
 one-deep output FIFOs. Events are numbered per list, and the harness asserts that replays come out
 in that order on their own stream, that a list drains only after every event was replayed, and that
-a lane below its reserve is never refused. The proof is bounded. The same properties are concurrent
-assertions in the RTL and run in every simulation.
+a lane below its reserve is never refused. It also checks that ``o_drained`` differs from
+``o_done`` only by the append of the same cycle. The proof is bounded. The same properties are
+concurrent assertions in the RTL and run in every simulation, together with the structural ones of
+the free list: no entry both free and linked, the stack pops only free entries, the link RAM never
+sees two reads or two writes in one cycle, and the counts of used, spare, stacked and fresh entries
+add up to the store.
 
 .. list-table:: Results
    :header-rows: 1
@@ -279,10 +291,11 @@ assertions in the RTL and run in every simulation.
    * - Run
      - Result
    * - ``dv/unit/order_queue`` (both sizes)
-     - 7 tests pass in each, 0.98 replays per cycle over a burst at full size
+     - 11 tests pass in each. At full size 0.98 replays per cycle over a burst, and an append on
+       every cycle for 3,000 cycles with no refusal while both streams replay
    * - ``dv/unit/ctx_miss``
      - 9 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
    * - ``dv/formal/order_queue`` bmc
      - No failure up to depth 14
    * - ``dv/formal/order_queue`` cover
-     - Every cover reached by step 11
+     - Every cover reached by step 12
