@@ -173,7 +173,9 @@ part are counted, and the two share flags behind ``o_share_ok`` are registered. 
 in use from its append until its replay stage 1.
 
 ``o_done`` rises for a started list in the cycle after its lane takes the last replay. It stays low
-in the cycle of an append to the list and in the cycle after it.
+in the cycle of an append to the list and in the cycle after it. ``o_drained`` is the same flag
+without the append of the current cycle, taken from registers only, for a user that combines it
+with its own view of the append.
 
 Errors, scrub and reset
 -----------------------
