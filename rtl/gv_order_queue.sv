@@ -180,6 +180,7 @@ module gv_order_queue
   logic [FIFO_COUNT_W-1:0] out_count[LANES];
   list_t out_list[LANES];
   logic [LANES-1:0][LISTS-1:0] out_pop_hit;
+  logic [LISTS-1:0] out_taken;
   logic [LANES-1:0] credit;
 
   // Pick
@@ -481,6 +482,9 @@ module gv_order_queue
       out_list[l] = out_rdata[l][OUT_FIFO_W-1-:LIST_W];
       for (int s = 0; s < LISTS; s++) out_pop_hit[l][s] = out_pop[l] && (out_list[l] == list_t'(s));
     end
+    // A list only moves to the other stream once nothing is outstanding, so only pops from the
+    // stream of its last pick count against it
+    out_taken = (out_pop_hit[1] & out_lane_r) | (out_pop_hit[0] & ~out_lane_r);
   end
 
   always_comb begin
@@ -516,8 +520,7 @@ module gv_order_queue
           head_lane_r[s] <= s2_next.lane;
         end
 
-        out_r[s] <= out_r[s] + out_count_t'(grant[s]) - out_count_t'(out_pop_hit[0][s]) -
-            out_count_t'(out_pop_hit[1][s]);
+        out_r[s] <= out_r[s] + out_count_t'(grant[s]) - out_count_t'(out_taken[s]);
         if (grant[s]) out_lane_r[s] <= head_lane_r[s];
       end
     end
@@ -681,6 +684,9 @@ module gv_order_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       linked_q
   ) == 32'(used_r[0]) + 32'(used_r[1]));
+  a_pop_own_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((out_pop_hit[0] & out_lane_r) | (out_pop_hit[1] & ~out_lane_r)) == '0);
   a_out_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_push & out_full) == '0);
 
