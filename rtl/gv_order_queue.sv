@@ -222,8 +222,8 @@ module gv_order_queue
     if (!i_rst_n) begin
       for (int l = 0; l < LANES; l++) used_r[l] <= '0;
       shared_r <= '0;
-      below_r <= {LANES{RESERVE > 0}};
-      room_r <= (SHARED > 0);
+      below_r  <= {LANES{RESERVE > 0}};
+      room_r   <= (SHARED > 0);
     end else begin
       for (int l = 0; l < LANES; l++) begin
         used_r[l] <= used_r[l] + count_t'(grow[l]) - count_t'(shrink[l]);
@@ -232,10 +232,10 @@ module gv_order_queue
       end
       shared_r <= shared_r + count_t'(shared_delta);
       case (shared_delta)
-        3'sd2: room_r <= (int'(shared_r) < SHARED - 2);
-        3'sd1: room_r <= (int'(shared_r) < SHARED - 1);
-        -3'sd1: room_r <= (int'(shared_r) < SHARED + 1);
-        -3'sd2: room_r <= (int'(shared_r) < SHARED + 2);
+        3'sd2:   room_r <= (int'(shared_r) < SHARED - 2);
+        3'sd1:   room_r <= (int'(shared_r) < SHARED - 1);
+        -3'sd1:  room_r <= (int'(shared_r) < SHARED + 1);
+        -3'sd2:  room_r <= (int'(shared_r) < SHARED + 2);
         default: room_r <= (int'(shared_r) < SHARED);
       endcase
     end
@@ -257,7 +257,7 @@ module gv_order_queue
 
   assign spare_take = i_append_valid && !release_valid;
   assign spare_push = spare_valid_r && !spare_take;
-  assign free_pop = spare_take && !spare_valid_r && !fresh_left;
+  assign free_pop   = spare_take && !spare_valid_r && !fresh_left;
 
   // A released entry waits one cycle as the spare. That cycle never has a link write from append
   // stage 1, because the release found no append to take it, so the push has the write port.
@@ -269,7 +269,7 @@ module gv_order_queue
     end else begin
       if (spare_take && !spare_valid_r && fresh_left) fresh_r <= fresh_r + 1'b1;
       spare_valid_r <= release_valid && !i_append_valid;
-      top_in_ram_r <= free_pop;
+      top_in_ram_r  <= free_pop;
     end
   end
 
@@ -344,8 +344,8 @@ module gv_order_queue
   always_comb begin
     link_we = i_rst_n && (a1_link || spare_push);
     link_waddr = a1_link ? a1_tail : spare_r;
-    link_wdata = a1_link ? link_t'{lane: a1_lane_r, entry: a1_entry_r} :
-        link_t'{lane: 1'b0, entry: free_top};
+    link_wdata.lane = a1_link && a1_lane_r;
+    link_wdata.entry = a1_link ? a1_entry_r : free_top;
     link_re = i_rst_n && (s1_valid_r || free_pop);
     link_raddr = s1_valid_r ? release_entry : free_top;
   end
@@ -387,15 +387,15 @@ module gv_order_queue
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_request[g] = |eligible[g*GROUP+:GROUP];
-      member_grant[g] = GROUP'(round_robin(PICK_W'(eligible[g*GROUP+:GROUP]),
-                                           PICK_W'(member_mask_r[g])));
+      member_grant[g] =
+          GROUP'(round_robin(PICK_W'(eligible[g*GROUP+:GROUP]), PICK_W'(member_mask_r[g])));
     end
     group_grant = round_robin(PICK_W'(group_request), PICK_W'(group_mask_r));
     for (int g = 0; g < GROUPS; g++) begin
       grant[g*GROUP+:GROUP] = member_grant[g] & {GROUP{group_grant[g]}};
     end
     pick_valid = |group_request;
-    pick_list = '0;
+    pick_list  = '0;
     for (int b = 0; b < LIST_W; b++) begin
       logic [PADDED-1:0] bit_set;
       for (int i = 0; i < PADDED; i++) bit_set[i] = ((i >> b) & 1) == 1;
@@ -472,7 +472,8 @@ module gv_order_queue
     s2_lane_r <= s1_lane_r;
     s2_more_r <= !s1_last;
     s2_forward_r <= s1_tail && s1_behind;
-    s2_forward_link_r <= link_t'{lane: a1_lane_r, entry: a1_entry_r};
+    s2_forward_link_r.lane <= a1_lane_r;
+    s2_forward_link_r.entry <= a1_entry_r;
   end
 
   // List state
@@ -633,8 +634,7 @@ module gv_order_queue
 
   // Shares follow the lane counts
   a_shared_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(shared_r) == over[0] + over[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(shared_r) == over[0] + over[1]);
   for (genvar l = 0; l < LANES; l++) begin : g_share_check
     a_share_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -675,8 +675,9 @@ module gv_order_queue
       32'(used_r[0]) + 32'(used_r[1]) + 32'(spare_valid_r) + free_count_q + ENTRIES -
       32'(fresh_r) == ENTRIES);
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $countones(free_q) == free_count_q + 32'(spare_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      free_q
+  ) == free_count_q + 32'(spare_valid_r));
   a_lists_match_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       listed_total == 32'(used_r[0]) + 32'(used_r[1]));
@@ -694,8 +695,7 @@ module gv_order_queue
   // tail flag marks its last entry
   for (genvar s = 0; s < LISTS; s++) begin : g_head_check
     a_has_unpicked :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (unpicked_q[s] != 0) |-> has_r[s]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (unpicked_q[s] != 0) |-> has_r[s]);
     a_has_only_unpicked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         has_r[s] |-> (unpicked_q[s] != 0) || s1_hit[s]);
@@ -724,8 +724,7 @@ module gv_order_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         pending_q[l] < RESERVE |-> o_share_ok[l]);
     a_replay_after_go :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_rpl_valid[l] |-> go_r[out_list[l]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpl_valid[l] |-> go_r[out_list[l]]);
   end
   a_empty_nothing_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
