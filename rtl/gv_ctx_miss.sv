@@ -214,6 +214,11 @@ module gv_ctx_miss
   // Order queue
   slot_set_t go;
   slot_set_t done;
+  slot_set_t drained;
+  logic [1:0] queue_rpl_valid;
+  logic [1:0] queue_rpl_ready;
+  logic [1:0] rpl_offered_r;
+  slot_set_t queue_done;
   logic queue_empty;
 
   // Write-back path
@@ -432,8 +437,26 @@ module gv_ctx_miss
     end
   end
 
+  // After a fatal error no new replay is offered, so waiting events are not applied. A replay
+  // already offered stays offered, because the lanes require it to be held until taken.
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      o_rpl_valid[l] = queue_rpl_valid[l] && (!captured_r || rpl_offered_r[l]);
+      queue_rpl_ready[l] = i_rpl_ready[l] && (!captured_r || rpl_offered_r[l]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rpl_offered_r <= '0;
+    else rpl_offered_r <= o_rpl_valid & ~i_rpl_ready;
+  end
+
+  // A list drained before this cycle is done unless the stage appends to it now. Only a CAM hit can
+  // append to a drained list, so the one-hot match stands in for the queue's own list compare.
+  assign done = drained & ~(park_fire ? park_match : '0);
+
   // Replay starts once the fill is installed, or at once when the context is already resident
-  assign go = fill_onehot | slot_decode(alloc && stage_resident, new_slot);
+  assign go   = fill_onehot | slot_decode(alloc && stage_resident, new_slot);
 
   gv_order_queue #(
       .PARK_W(PARK_W),
@@ -448,10 +471,11 @@ module gv_ctx_miss
       .i_append_ev   (stage_ev_r[stage_sel]),
       .o_share_ok    (share_ok),
       .i_go          (go),
-      .o_rpl_valid   (o_rpl_valid),
-      .i_rpl_ready   (i_rpl_ready),
+      .o_rpl_valid   (queue_rpl_valid),
+      .i_rpl_ready   (queue_rpl_ready),
       .o_rpl_ev      (o_rpl_ev),
-      .o_done        (done),
+      .o_done        (queue_done),
+      .o_drained     (drained),
       .o_empty       (queue_empty)
   );
 
@@ -800,6 +824,8 @@ module gv_ctx_miss
   a_stage_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid_r[stage_sel] && stage_fits[stage_sel] && run_r && !captured_r |-> park_fire);
+  a_done_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done == queue_done);
   a_stage_qpn_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid_r[stage_sel] |-> stage_qpn_sel_r == stage_qpn_r[stage_sel]);

@@ -92,6 +92,7 @@ class Bench:
         self.ready_rate = {"ar": 0.8, "aw": 0.8, "w": 0.8, "rpl": 0.8, "fill": 0.8}
         self.fatal_seen = False
         self.fatal_cycle = None
+        self.late_replays = [0, 0]
         self.stats = {"hits": 0, "parks": 0, "fills": 0, "evictions": 0, "replays": 0,
                       "miss_behind_write": 0}
 
@@ -124,8 +125,9 @@ class Bench:
             getattr(dut, name).value = 0
 
     async def reset(self, cycles):
+        # Called at a falling edge: inputs go idle at once, so that no response the store has
+        # already retired is seen again at the next rising edge
         dut = self.dut
-        await FallingEdge(dut.i_clk)
         self.idle_inputs()
         dut.i_rst_n.value = 0
         for index in range(cycles):
@@ -392,6 +394,8 @@ class Bench:
                 parked.pop(0)
                 self.execute(event)
                 self.stats["replays"] += 1
+                if self.store.error_cycle is not None and self.cycle > self.store.error_cycle:
+                    self.late_replays[lane] += 1
 
         if int(dut.o_fatal.value):
             if not self.fatal_seen:
@@ -642,6 +646,7 @@ async def test_read_error_stops_reads(dut):
     for _ in range(600):
         await bench.step(0.3, 0.05)
     assert bench.fatal_cycle == store.error_cycle + 2, "o_fatal not two cycles after the error"
+    assert max(bench.late_replays) <= 1, f"replays after the error: {bench.late_replays}"
     assert store.ar_handshakes == ar_before + 1, (
         f"{store.ar_handshakes - ar_before} AR handshakes after the error, presented {presented}")
     assert store.ar_allowed is None and store.aw_handshakes == 0
@@ -690,6 +695,7 @@ async def test_write_error_stops_writes(dut):
     for _ in range(600):
         await bench.step(0.3, 0.05)
     assert bench.fatal_cycle == store.error_cycle + 2, "o_fatal not two cycles after the error"
+    assert max(bench.late_replays) <= 1, f"replays after the error: {bench.late_replays}"
     assert store.aw_handshakes == aw_before + 1, (
         f"{store.aw_handshakes - aw_before} AW handshakes after the error")
     assert store.ar_handshakes - ar_before <= 1, "reads started after the error"
