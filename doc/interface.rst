@@ -910,22 +910,23 @@ grant or CNP request, but a transfer already presented stays presented until tak
 keeps working, so the counters and error registers can be read. Commands end with ``FATAL``. Only a
 reset leaves this state, after which the backing store must be scrubbed.
 
-The AXI port stops issuing in the error cycle itself. These rules hold from the error cycle until
-reset.
+The AXI valids are registered, so what is presented in the error cycle was decided before the
+error. These rules hold from the cycle after the error cycle until reset.
 
-* ``ARVALID`` and ``AWVALID`` never rise again. No new read or write starts, including reads for misses
-  that are already waiting and write-backs that are already queued. Their data is discarded.
+* No ``ARVALID``, ``AWVALID`` or ``WVALID`` rises. No new read or write starts, including reads for
+  misses that are already waiting and write-backs that are already queued. Their data is discarded.
 * A read address whose ``ARVALID`` is high in the error cycle stays presented until ``ARREADY``, as
   AXI requires. It is the only AR handshake that can follow the error cycle.
 * The block presents the AW and W beats of a write in the same cycle. A write whose ``AWVALID`` or
   ``WVALID`` is high in the error cycle completes the handshake still missing on each of the two
   channels. No other AW or W handshake follows, so no W beat is sent for a write whose address was
-  not presented before the error cycle.
-* ``RREADY`` and ``BREADY`` are high from the cycle after the error cycle. Every response of a transaction already issued, including the
-  one presented in the error cycle, is taken and dropped: read data installs nothing and changes no
-  context.
-* Events that wait for a context are never applied. The counters therefore need not balance after a
-  fatal error.
+  not presented by the error cycle.
+* ``RREADY`` and ``BREADY`` are high. Every response of a transaction already issued is taken and
+  dropped. Read data taken in or after the error cycle installs nothing.
+* Of the events that wait for a context, at most two are still applied: on each side (receive
+  events and commands, or completions, doorbells and sweeper visits) the one offered to the
+  pipeline in the error cycle. The others are never applied, so the counters need not balance after
+  a fatal error.
 * A scrub in progress stops and its command ends with ``FATAL``.
 
 Conflicts on shared state

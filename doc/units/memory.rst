@@ -226,10 +226,13 @@ latched error or an error response in the current cycle. Halt stops the read add
 loading a new address and the write queue from presenting a new beat, so only an address or beat
 already presented can still complete. Misses waiting for their AR keep their slots until reset.
 
-After the error the park port stays low, so no new miss is accepted. A fill that is already offered
-stays offered until the lanes take it, because lane T may have it in its install pipe. Its victim is
-taken and dropped, and so is every later victim. Fills not yet offered are dropped and later read data
-is discarded, so every outstanding response is still taken. The top level closes the block's ports.
+After the error the park port stays low, so no new miss is accepted, and the staged parks stay
+where they are. A fill that is already offered stays offered until the lanes take it, because lane
+T may have it in its install pipe. Its victim is taken and dropped, and so is every later victim.
+Fills not yet offered are dropped and later read data is discarded, so every outstanding response
+is still taken. No new replay is offered either. A replay already offered stays offered, because
+the lanes require a replay to be held until it is taken, so at most one event per stream is
+applied after the error. The top level closes the block's ports.
 
 A scrub request writes zero beats to slots 0 to ``QP_COUNT - 1`` through the write slots, so up to 56
 writes are in flight. ``o_scrub_done`` pulses once every write has its BRESP. If a fatal error occurs
