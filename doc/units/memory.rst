@@ -40,13 +40,13 @@ things.
 There are two park stages, one per lane, and one of them is looked up per cycle. The older goes
 first. The younger may pass it only when the older one's lane has no ordering-queue share left and
 the two QPNs differ, so events of one QPN always reach the lists in the order they were parked. The
-choice is made a cycle ahead from that cycle's share flags and registered, and the lookup checks the
-share again before it appends. A
-stage with a free slot of its kind and share in the queue always leaves in the cycle it is looked
-up, so the park port can take a new event of that lane in the same cycle. Without a free slot the
-stage leaves only if its QPN hits, and the port of that lane waits. A fill handshake for a staged
-QPN marks the stage resident, as the park queues do, because the list can drain before a blocked
-stage is looked up.
+choice is made a cycle ahead from that cycle's share flags and registered, and the lookup checks
+the share again before it appends. A stage with a free slot of its kind and share in the queue
+always leaves in the cycle it is looked up, so the park port can take a new event of that lane in
+the same cycle. Without a free slot the stage leaves only if its QPN hits, and the port of that
+lane waits. A fill handshake for a staged QPN marks the stage resident, as the park queues do,
+because the list can drain before a blocked stage is looked up.
+
 The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context and
 the slot's QPN are written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot)
 and the slot index goes into a four-entry fill queue. The head of the queue is read from the RAM
@@ -54,8 +54,9 @@ into the fill output one cycle later and offered to the lanes on the fill port, 
 offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken.
 The lanes install it and, in the same cycle, may hand over the context they replaced. From the
 next cycle on the list replays. A list hands out only its head, one event at a time, on the replay
-stream of the lane the event came from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
-both streams: it moves to the other stream only after the lane has taken everything it was given.
+stream of the lane the event came from (lane F events on stream 0, lane T events on stream 1). A
+list never has events outstanding on both streams: it moves to the other stream only after the lane
+has taken everything it was given.
 
 The slot and its CAM entry stay active until the list is empty and every replayed event has been
 taken. Until then new events for that QPN keep parking behind the list, so none can overtake a
@@ -63,9 +64,9 @@ replay. The lanes must not evict a line whose QPN hits the CAM. The sweeper slot
 with the sweeper visit as the first event of their list.
 
 Here is an example with two events for QPN 7, which is not resident. A CNP (lane F) parks at cycle
-100 and takes slot 3 in cycle 101, which then issues its AR. A completion (lane T) for QPN 7 looks up at cycle 104,
-finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes install it at cycle 700,
-the CNP leaves on stream 0 at cycle 701 or later, and the completion leaves on stream 1 once lane F
+100 and takes slot 3 in cycle 101, which then issues its AR. A completion (lane T) for QPN 7 looks
+up at cycle 104, finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes
+install it at cycle 700, the CNP leaves on stream 0 at cycle 701 or later, and the completion leaves on stream 1 once lane F
 has taken the CNP. Slot 3 frees after lane T takes the completion.
 
 Write-back
@@ -76,8 +77,8 @@ slots, is queued for the AW and W channels as one beat with AWID = 72 + write sl
 slot until its BRESP. The context goes to a ``gv_ram_1r1w`` of 56 words at its write slot, and only
 the write slot and the QPN wait in the four-deep write queue. When the queue head is loaded into
 the AW and W beat, its address is formed from the QPN and the RAM is read, and the RAM output is
-the W data until both handshakes are done. The fill port is only offered while a write slot and queue
-space are free, so a victim can always be taken.
+the W data until both handshakes are done. The fill port is only offered while a write slot and
+queue space are free, so a victim can always be taken.
 
 A QPN that was just evicted may miss again before its write has completed. When a new miss slot is
 taken, its QPN is compared with the write slots. On a match the miss slot waits, registered as that
@@ -104,8 +105,10 @@ Every path of the unit is kept within one 600 MHz cycle at the slow corner by a 
   pointer over the slots waiting for their AR.
 * A slot address is ``CTX_BASE + QPN*32``. The adder is as wide as the QPN, and the bits above it
   select between the base and a registered base + 1 by the carry.
-* Slot events (allocation, release, pick, read data, fill) are one-hot vectors, so each slot's next
-  state is a short priority over six inputs.
+* Slot events (allocation, release, pick, read data, fill, drained list) are one-hot vectors and
+  never meet on one slot, so each slot's next state is a short select. The drained flags come from
+  the ordering queue's registers, and the append of the current cycle is masked out with the CAM
+  match of the staged park, so the queue's own list compare is not on the path.
 
 The ordering queue
 ------------------
