@@ -66,8 +66,8 @@ with the sweeper visit as the first event of their list.
 Here is an example with two events for QPN 7, which is not resident. A CNP (lane F) parks at cycle
 100 and takes slot 3 in cycle 101, which then issues its AR. A completion (lane T) for QPN 7 looks
 up at cycle 104, finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes
-install it at cycle 700, the CNP leaves on stream 0 at cycle 701 or later, and the completion leaves on stream 1 once lane F
-has taken the CNP. Slot 3 frees after lane T takes the completion.
+install it at cycle 700, the CNP leaves on stream 0 at cycle 701 or later, and the completion
+leaves on stream 1 once lane F has taken the CNP. Slot 3 frees after lane T takes the completion.
 
 Write-back
 ----------
@@ -326,8 +326,9 @@ event changes its context, so a fill that returned stale data, an event that ran
 lost write-back shows up as a wrong context. The store also flags a read that overtakes a write to
 the same slot and any reuse of an ID in flight. From the first error response on, a monitor allows
 only the AR, AW and W transfers that were presented in that cycle, and checks that RREADY and BREADY
-are high from the next cycle on. Two tests hold ARREADY or AWREADY low with misses and write-backs queued while an error
-arrives, then open every channel.
+are high from the next cycle on. Two tests hold ARREADY or AWREADY low with misses and write-backs
+queued while an error arrives, then open every channel. They also check that ``o_fatal`` rises two
+cycles after the error and that at most one replay per stream is taken after it.
 
 ``dv/formal/order_queue`` runs SymbiYosys on the queue with 2 lists, 4 entries, a reserve of 1 and
 one-deep output FIFOs. Events are numbered per list, and the harness asserts that replays come out
