@@ -351,6 +351,12 @@ add up to the store.
        every cycle for 3,000 cycles with no refusal while both streams replay
    * - ``dv/unit/ctx_miss``
      - 11 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
+   * - ``make synth SYNTH_TOP=gv_ctx_miss`` (unit alone, large-build parameters, slow corner after
+       synthesis)
+     - ``gv_ctx_miss`` 23,373 standard cells of its own and 47.7 ps of worst slack, ``gv_ctx_wb``
+       13,168 cells and 346.9 ps, no violating endpoint in the unit. The fill and write-back RAMs
+       are macros. Before the contexts moved to RAMs and the parks were staged, the same run gave
+       35,538 cells at -361.8 ps and 16,640 cells at 134.6 ps.
    * - ``dv/formal/order_queue`` bmc
      - No failure up to depth 14
    * - ``dv/formal/order_queue`` cover
