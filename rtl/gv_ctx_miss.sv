@@ -1,8 +1,8 @@
-// Miss handling for the context cache. Every parked event looks its QPN up among 64 event MSHRs and
-// 8 sweep fetch slots: a hit appends the event to that slot's list, a miss allocates a slot that
-// reads the context over AXI (ARID = slot index) once any write-back of the same QPN has completed.
-// The returned beat is offered as a fill, the victim goes to the write-back path, and the slot
-// then replays its list and stays in the CAM until the list has drained.
+// Miss handling for the context cache. Every parked event waits a cycle in the stage of its lane,
+// then looks its QPN up among 64 event MSHRs and 8 sweep fetch slots. A hit appends the event to
+// that slot's list, a miss allocates a slot that reads the context over AXI (ARID = slot index)
+// once any write-back of the same QPN has completed. The returned beat is offered as a fill, the
+// victim goes to the write-back path, and the slot replays its list until it has drained.
 module gv_ctx_miss
   import gv_pkg::*;
 #(
@@ -96,6 +96,7 @@ module gv_ctx_miss
   localparam int SLOTS = EVENT_MSHRS + SWEEP_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int FILL_DEPTH = 4;
+  localparam int HIGH_W = AXI_ADDR_W - SLOT_SHIFT - QPN_W;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // Slot states
@@ -107,55 +108,101 @@ module gv_ctx_miss
   localparam logic [2:0] SLOT_LIVE = 3'd5;
 
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SLOTS-1:0] slot_set_t;
+  typedef logic [EVENT_MSHRS-1:0] event_set_t;
+  typedef logic [AXI_ADDR_W-1:SLOT_SHIFT] slot_base_t;
 
   typedef struct packed {
-    slot_t slot;
-    ctx_t  ctx;
+    qpn_t qpn;
+    ctx_t ctx;
   } fill_t;
 
-  function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
-                                                         qpn_t qpn);
-    logic [AXI_ADDR_W-SLOT_SHIFT-1:0] upper;
-    upper = base + (AXI_ADDR_W - SLOT_SHIFT)'(qpn);
-    return {upper, SLOT_SHIFT'(0)};
+  // The upper address bits take the carry of the QPN add from a registered base + 1, so the
+  // ripple chain is only as long as the QPN.
+  function automatic logic [AXI_ADDR_W-1:0] slot_address(
+      slot_base_t base, logic [HIGH_W-1:0] base_high_next, qpn_t qpn);
+    logic [QPN_W:0] low;
+    logic [HIGH_W-1:0] high;
+    low  = {1'b0, base[SLOT_SHIFT+QPN_W-1:SLOT_SHIFT]} + {1'b0, qpn};
+    high = low[QPN_W] ? base_high_next : base[AXI_ADDR_W-1:SLOT_SHIFT+QPN_W];
+    return {high, low[QPN_W-1:0], SLOT_SHIFT'(0)};
   endfunction
 
-  // Lowest set bit within [low, high]
-  function automatic slot_t lowest_in(logic [SLOTS-1:0] request, int low, int high);
-    slot_t result;
-    result = '0;
-    for (int s = high; s >= low; s--) begin
-      if (request[s]) result = slot_t'(s);
-    end
-    return result;
+  // Lowest set bit as a one-hot vector, through a log-depth prefix OR
+  function automatic slot_set_t lowest_slot(slot_set_t request);
+    slot_set_t below;
+    below = request << 1;
+    for (int d = 1; d < SLOTS; d *= 2) below |= below << d;
+    return request & ~below;
   endfunction
 
-  // Any bit set within [low, high]
-  function automatic logic any_in(logic [SLOTS-1:0] request, int low, int high);
-    logic result;
-    result = 1'b0;
-    for (int s = low; s <= high; s++) result |= request[s];
-    return result;
+  function automatic event_set_t lowest_event(event_set_t request);
+    event_set_t below;
+    below = request << 1;
+    for (int d = 1; d < EVENT_MSHRS; d *= 2) below |= below << d;
+    return request & ~below;
   endfunction
 
-  // First set bit at or after a start index, wrapping
-  function automatic slot_t first_from(logic [SLOTS-1:0] request, slot_t start);
-    logic [SLOTS-1:0] upper;
-    for (int s = 0; s < SLOTS; s++) upper[s] = request[s] && (s >= int'(start));
-    return (upper != '0) ? lowest_in(upper, 0, SLOTS - 1) : lowest_in(request, 0, SLOTS - 1);
+  // Index of a one-hot (or empty) vector
+  function automatic slot_t slot_index(slot_set_t onehot);
+    slot_t index;
+    index = '0;
+    for (int s = 0; s < SLOTS; s++) index |= onehot[s] ? slot_t'(s) : '0;
+    return index;
+  endfunction
+
+  function automatic slot_set_t slot_decode(logic valid, slot_t index);
+    slot_set_t onehot;
+    onehot = '0;
+    onehot[index] = valid;
+    return onehot;
   endfunction
 
   // Slot table
   logic [2:0] state_r[SLOTS];
+  logic [2:0] state_nxt[SLOTS];
   qpn_t qpn_r[SLOTS];
-  logic [SLOTS-1:0] active;
-  logic [SLOTS-1:0] idle_slot;
+  slot_set_t active;
+  slot_set_t idle_slot;
   logic run_r;
+  logic [HIGH_W-1:0] base_high_next_r;
+
+  // Park stages, one per lane
+  logic [1:0] stage_valid_r;
+  logic [1:0] stage_resident_r;
+  logic [1:0] stage_sweep_r;
+  qpn_t [1:0] stage_qpn_r;
+  logic [1:0][PARK_W-1:0] stage_ev_r;
+  logic stage_older_r;
+  logic stage_older_nxt;
+  logic stage_sel_r;
+  logic stage_sel_nxt;
+  logic same_qpn_nxt;
+  qpn_t [1:0] stage_qpn_nxt;
+  qpn_t stage_qpn_sel_r;
+  logic [1:0] stage_load;
+  logic [1:0] stage_leave;
+  logic [1:0] stage_valid_nxt;
+  logic same_qpn;
+  logic stage_sel;
+  logic stage_resident;
+  logic stage_sweep;
+  qpn_t stage_qpn;
+  logic [1:0] stage_room;
+  logic [1:0] stage_fits;
 
   // Park
-  logic [SLOTS-1:0] park_match;
+  slot_set_t park_match;
   logic park_hit;
   slot_t park_slot;
+  slot_t event_free_r;
+  logic event_free_valid_r;
+  event_set_t event_free_onehot;
+  event_set_t event_keep;
+  event_set_t event_skip;
+  logic [SWEEP_SLOTS-1:0] sweep_idle;
+  logic [SWEEP_SLOTS-1:0] sweep_first;
+  slot_t sweep_free;
   logic have_event_slot;
   logic have_sweep_slot;
   slot_t new_slot;
@@ -165,8 +212,13 @@ module gv_ctx_miss
   logic [1:0] share_ok;
 
   // Order queue
-  logic [SLOTS-1:0] go;
-  logic [SLOTS-1:0] done;
+  slot_set_t go;
+  slot_set_t done;
+  slot_set_t drained;
+  logic [1:0] queue_rpl_valid;
+  logic [1:0] queue_rpl_ready;
+  logic [1:0] rpl_offered_r;
+  slot_set_t queue_done;
   logic queue_empty;
 
   // Write-back path
@@ -181,11 +233,12 @@ module gv_ctx_miss
   logic wb_idle;
 
   // Read address pipeline
-  logic [SLOTS-1:0] ar_request;
+  slot_set_t ar_request;
+  slot_set_t ar_above;
+  slot_set_t ar_first;
   slot_t ar_ptr_r;
   logic pick_valid_r;
   slot_t pick_slot_r;
-  qpn_t pick_qpn_r;
   logic ar_valid_r;
   slot_t ar_slot_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
@@ -196,15 +249,29 @@ module gv_ctx_miss
   // Read data and fills
   logic r_fire;
   slot_t r_slot;
+  qpn_t r_qpn;
   logic r_error;
+  logic r_keep;
+  logic halt;
   fill_t fill_wdata;
   fill_t fill_rdata;
-  logic fill_full;
-  logic fill_empty;
+  logic fill_queue_full;
+  logic fill_queue_empty;
+  slot_t fill_queue_slot;
   logic [$clog2(FILL_DEPTH+1)-1:0] fill_count;
+  logic fill_load;
+  logic fill_queue_pop;
+  logic fill_out_valid_r;
+  slot_t fill_out_slot_r;
   logic fill_fire;
   logic fill_held_r;
-  logic fill_drop;
+
+  // Slot events
+  slot_set_t alloc_onehot;
+  slot_set_t release_onehot;
+  slot_set_t pick_onehot;
+  slot_set_t read_onehot;
+  slot_set_t fill_onehot;
 
   // Error capture
   logic captured_r;
@@ -220,6 +287,10 @@ module gv_ctx_miss
   end
 
   always_ff @(posedge i_clk) begin
+    base_high_next_r <= i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT+QPN_W] + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) fill_held_r <= 1'b0;
     else fill_held_r <= o_fill_valid && !i_fill_ready;
   end
@@ -232,42 +303,160 @@ module gv_ctx_miss
     end
   end
 
-  // Pending lookups
+  // Pending lookups, staged parks included
   always_comb begin
     for (int p = 0; p < CAM_PORTS; p++) begin
-      o_cam_hit[p] = 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (active[s] && (qpn_r[s] == i_cam_qpn[p])) o_cam_hit[p] = 1'b1;
+      slot_set_t match;
+      logic [1:0] staged;
+      for (int s = 0; s < SLOTS; s++) match[s] = active[s] && (qpn_r[s] == i_cam_qpn[p]);
+      for (int l = 0; l < 2; l++) staged[l] = stage_valid_r[l] && (stage_qpn_r[l] == i_cam_qpn[p]);
+      o_cam_hit[p] = (|match) || (|staged);
+    end
+  end
+
+  // A park is taken into the stage of its lane and looked up in the next cycle, which keeps the
+  // CAM and the order queue off the park port. The older stage goes first, and the younger may pass
+  // it only when the older lane has no share left and the QPNs differ. The choice is registered,
+  // because the share flags come late from the order queue.
+  assign same_qpn = (stage_qpn_r[0] == stage_qpn_r[1]);
+  assign stage_sel = stage_sel_r;
+
+  assign stage_resident = stage_resident_r[stage_sel];
+  assign stage_sweep = stage_sweep_r[stage_sel];
+  assign stage_qpn = stage_qpn_sel_r;
+
+  // A stage with a free slot of its kind always leaves, so the park port can be offered from
+  // registers. Without one it leaves only on a CAM hit, and the port waits a cycle.
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      stage_fits[l] = share_ok[l] && (stage_sweep_r[l] ? have_sweep_slot : have_event_slot);
+      stage_room[l] = !stage_valid_r[l] || ((stage_sel == 1'(l)) && stage_fits[l]);
+    end
+  end
+
+  // Park lookup. QPNs in the table are unique, so the match is one-hot.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      park_match[s] = active[s] && (qpn_r[s] == stage_qpn);
+    end
+    park_hit  = |park_match;
+    park_slot = slot_index(park_match);
+  end
+
+  // Free event MSHR, picked a cycle ahead. The candidate of the next cycle skips the one taken now,
+  // so both picks start from registers and the park only selects between them.
+  always_comb begin
+    for (int e = 0; e < EVENT_MSHRS; e++) event_free_onehot[e] = (event_free_r == slot_t'(e));
+  end
+
+  assign event_keep = lowest_event(idle_slot[EVENT_MSHRS-1:0]);
+  assign event_skip = lowest_event(idle_slot[EVENT_MSHRS-1:0] & ~event_free_onehot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_free_valid_r <= 1'b0;
+      event_free_r <= '0;
+    end else if (alloc && !stage_sweep) begin
+      event_free_valid_r <= |event_skip;
+      event_free_r <= slot_index(slot_set_t'(event_skip));
+    end else begin
+      event_free_valid_r <= |event_keep;
+      event_free_r <= slot_index(slot_set_t'(event_keep));
+    end
+  end
+
+  // Free sweep slot
+  always_comb begin
+    sweep_idle  = idle_slot[SLOTS-1:EVENT_MSHRS];
+    sweep_first = sweep_idle & ~(sweep_idle - 1'b1);
+    sweep_free  = slot_t'(EVENT_MSHRS);
+    for (int s = 0; s < SWEEP_SLOTS; s++) sweep_free |= sweep_first[s] ? slot_t'(s) : '0;
+  end
+
+  assign have_event_slot = event_free_valid_r;
+  assign have_sweep_slot = |sweep_idle;
+  assign new_slot = stage_sweep ? sweep_free : event_free_r;
+
+  assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] && stage_room[i_park_lane];
+  assign park_fire = stage_valid_r[stage_sel] && run_r && !captured_r && share_ok[stage_sel] &&
+      (park_hit || (stage_sweep ? have_sweep_slot : have_event_slot));
+  assign alloc = park_fire && !park_hit;
+  assign append_list = park_hit ? park_slot : new_slot;
+  assign wb_wait = alloc && !stage_resident && wb_lookup_hit;
+
+  // Stage registers
+  assign stage_load = (i_park_valid && o_park_ready) ? (i_park_lane ? 2'b10 : 2'b01) : 2'b00;
+  assign stage_leave = park_fire ? (stage_sel ? 2'b10 : 2'b01) : 2'b00;
+  assign stage_valid_nxt = (stage_valid_r & ~stage_leave) | stage_load;
+
+  always_comb begin
+    stage_older_nxt = stage_older_r;
+    if (stage_valid_nxt == 2'b01) stage_older_nxt = 1'b0;
+    else if (stage_valid_nxt == 2'b10) stage_older_nxt = 1'b1;
+    else if (stage_load != '0) stage_older_nxt = !stage_load[1];
+
+    for (int l = 0; l < 2; l++) stage_qpn_nxt[l] = stage_load[l] ? i_park_qpn : stage_qpn_r[l];
+    same_qpn_nxt = (stage_qpn_nxt[0] == stage_qpn_nxt[1]);
+    if (stage_valid_nxt == 2'b11) begin
+      stage_sel_nxt = (share_ok[stage_older_nxt] || same_qpn_nxt) ? stage_older_nxt :
+          !stage_older_nxt;
+    end else begin
+      stage_sel_nxt = stage_valid_nxt[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+      stage_older_r <= 1'b0;
+      stage_sel_r   <= 1'b0;
+    end else begin
+      stage_valid_r <= stage_valid_nxt;
+      stage_older_r <= stage_older_nxt;
+      stage_sel_r   <= stage_sel_nxt;
+    end
+  end
+
+  // The selected QPN has its own register, which keeps the select mux off the CAM inputs
+  always_ff @(posedge i_clk) begin
+    stage_qpn_sel_r <= stage_qpn_nxt[stage_sel_nxt];
+  end
+
+  // A staged event takes over the fill of its QPN, as the park queues do. Its list may drain before
+  // the stage is looked up, and the event must then find the line resident instead of reading it.
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < 2; l++) begin
+      if (stage_load[l]) begin
+        stage_resident_r[l] <= i_park_resident || (fill_fire && (o_fill_qpn == i_park_qpn));
+        stage_sweep_r[l] <= i_park_sweep;
+        stage_qpn_r[l] <= i_park_qpn;
+        stage_ev_r[l] <= i_park_ev;
+      end else if (fill_fire && (o_fill_qpn == stage_qpn_r[l])) begin
+        stage_resident_r[l] <= 1'b1;
       end
     end
   end
 
-  // Park lookup and slot allocation
+  // After a fatal error no new replay is offered, so waiting events are not applied. A replay
+  // already offered stays offered, because the lanes require it to be held until taken.
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      park_match[s] = active[s] && (qpn_r[s] == i_park_qpn);
+    for (int l = 0; l < 2; l++) begin
+      o_rpl_valid[l] = queue_rpl_valid[l] && (!captured_r || rpl_offered_r[l]);
+      queue_rpl_ready[l] = i_rpl_ready[l] && (!captured_r || rpl_offered_r[l]);
     end
-    park_hit = (park_match != '0);
-    park_slot = lowest_in(park_match, 0, SLOTS - 1);
-    have_event_slot = any_in(idle_slot, 0, EVENT_MSHRS - 1);
-    have_sweep_slot = any_in(idle_slot, EVENT_MSHRS, SLOTS - 1);
-    new_slot = i_park_sweep ? lowest_in(idle_slot, EVENT_MSHRS, SLOTS - 1) :
-        lowest_in(idle_slot, 0, EVENT_MSHRS - 1);
   end
 
-  assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] &&
-      (park_hit || (i_park_sweep ? have_sweep_slot : have_event_slot));
-  assign park_fire = i_park_valid && o_park_ready;
-  assign alloc = park_fire && !park_hit;
-  assign append_list = park_hit ? park_slot : new_slot;
-  assign wb_wait = alloc && !i_park_resident && wb_lookup_hit;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rpl_offered_r <= '0;
+    else rpl_offered_r <= o_rpl_valid & ~i_rpl_ready;
+  end
+
+  // A list drained before this cycle is done unless the stage appends to it now. Only a CAM hit can
+  // append to a drained list, so the one-hot match stands in for the queue's own list compare.
+  assign done = drained & ~(park_fire ? park_match : '0);
 
   // Replay starts once the fill is installed, or at once when the context is already resident
-  always_comb begin
-    go = '0;
-    if (fill_fire) go[fill_rdata.slot] = 1'b1;
-    if (alloc && i_park_resident) go[new_slot] = 1'b1;
-  end
+  assign go   = fill_onehot | slot_decode(alloc && stage_resident, new_slot);
 
   gv_order_queue #(
       .PARK_W(PARK_W),
@@ -276,23 +465,32 @@ module gv_ctx_miss
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_append_valid(park_fire),
-      .i_append_lane (i_park_lane),
+      .i_append_lane (stage_sel),
       .i_append_list (append_list),
       .i_append_new  (alloc),
-      .i_append_ev   (i_park_ev),
+      .i_append_ev   (stage_ev_r[stage_sel]),
       .o_share_ok    (share_ok),
       .i_go          (go),
-      .o_rpl_valid   (o_rpl_valid),
-      .i_rpl_ready   (i_rpl_ready),
+      .o_rpl_valid   (queue_rpl_valid),
+      .i_rpl_ready   (queue_rpl_ready),
       .o_rpl_ev      (o_rpl_ev),
-      .o_done        (done),
+      .o_done        (queue_done),
+      .o_drained     (drained),
       .o_empty       (queue_empty)
   );
 
-  // Read address: pick a slot, then form the address
-  assign ar_advance = pick_valid_r && (!ar_valid_r || i_axi_arready);
-  assign ar_pick = (ar_request != '0) && (!pick_valid_r || ar_advance);
-  assign ar_pick_slot = first_from(ar_request, ar_ptr_r);
+  // Read address: pick a slot in rotation, then form the address.
+  // An error response stops new reads in its own cycle. A read address already presented stays
+  // presented, because AXI does not allow ARVALID to fall before ARREADY.
+  assign halt = captured_r || r_error || wb_err_valid;
+  assign ar_advance = pick_valid_r && (!ar_valid_r || i_axi_arready) && !halt;
+  assign ar_pick = (ar_request != '0) && (!pick_valid_r || ar_advance) && !halt;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) ar_above[s] = ar_request[s] && (slot_t'(s) >= ar_ptr_r);
+    ar_first = (ar_above != '0) ? lowest_slot(ar_above) : lowest_slot(ar_request);
+    ar_pick_slot = slot_index(ar_first);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,13 +510,12 @@ module gv_ctx_miss
   end
 
   always_ff @(posedge i_clk) begin
-    if (ar_pick) begin
-      pick_slot_r <= ar_pick_slot;
-      pick_qpn_r  <= qpn_r[ar_pick_slot];
-    end
+    if (ar_pick) pick_slot_r <= ar_pick_slot;
     if (ar_advance) begin
       ar_slot_r <= pick_slot_r;
-      ar_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], pick_qpn_r);
+      ar_addr_r <= slot_address(
+          i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r, qpn_r[pick_slot_r]
+      );
     end
   end
 
@@ -332,115 +529,160 @@ module gv_ctx_miss
   assign o_axi_arprot = 3'b000;
   assign o_axi_arvalid = ar_valid_r;
 
-  // Read data into the fill queue
-  assign o_axi_rready = run_r && (!fill_full || captured_r);
+  // Read data goes to the fill RAM at its slot, and the slot index to the fill queue
+  assign o_axi_rready = run_r && (!fill_queue_full || captured_r);
   assign r_fire = i_axi_rvalid && o_axi_rready;
   assign r_slot = slot_t'(i_axi_rid);
+  assign r_qpn = qpn_r[r_slot];
   assign r_error = r_fire && (i_axi_rresp != RESP_OKAY);
-  assign fill_wdata.slot = r_slot;
+  assign r_keep = r_fire && !halt;
+  assign fill_wdata.qpn = r_qpn;
   assign fill_wdata.ctx = slot_to_ctx(i_axi_rdata);
 
-  gv_fifo #(
+  gv_ram_1r1w #(
       .WIDTH($bits(fill_t)),
+      .DEPTH(SLOTS)
+  ) u_fill_ram (
+      .i_clk  (i_clk),
+      .i_we   (r_keep),
+      .i_waddr(r_slot),
+      .i_wdata(fill_wdata),
+      .i_re   (fill_load),
+      .i_raddr(fill_queue_slot),
+      .o_rdata(fill_rdata)
+  );
+
+  gv_fifo #(
+      .WIDTH(SLOT_W),
       .DEPTH(FILL_DEPTH)
-  ) u_fill_fifo (
+  ) u_fill_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (r_fire && !r_error && !captured_r),
-      .i_wdata(fill_wdata),
-      .o_full (fill_full),
-      .i_pop  (fill_fire || fill_drop),
-      .o_rdata(fill_rdata),
-      .o_empty(fill_empty),
+      .i_push (r_keep),
+      .i_wdata(r_slot),
+      .o_full (fill_queue_full),
+      .i_pop  (fill_queue_pop),
+      .o_rdata(fill_queue_slot),
+      .o_empty(fill_queue_empty),
       .o_count(fill_count)
   );
 
-  // Fill offer, held back until the write-back path can take the victim.
-  // Lane T takes a fill into its pipe before the handshake, so a fill once
-  // offered stays offered after a fatal error. Fills not yet offered are then
+  // Fill offer, read from the RAM into its output register a cycle ahead and held back until the
+  // write-back path can take the victim. Lane T takes a fill into its pipe before the handshake,
+  // so a fill once offered stays offered after a fatal error. Fills not yet offered are then
   // dropped and read data is no longer queued, so responses are still taken.
-  assign o_fill_valid = run_r && !fill_empty && wb_evict_ready && (!captured_r || fill_held_r);
-  assign fill_drop = captured_r && !fill_held_r && !fill_empty;
-  assign o_fill_qpn = qpn_r[fill_rdata.slot];
+  assign fill_load = !fill_queue_empty && !captured_r && (!fill_out_valid_r || fill_fire);
+  assign fill_queue_pop = fill_load || (captured_r && !fill_queue_empty);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_out_valid_r <= 1'b0;
+    end else if (captured_r && !fill_held_r) begin
+      fill_out_valid_r <= 1'b0;
+    end else if (fill_load) begin
+      fill_out_valid_r <= 1'b1;
+    end else if (fill_fire) begin
+      fill_out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_load) fill_out_slot_r <= fill_queue_slot;
+  end
+
+  assign o_fill_valid = run_r && fill_out_valid_r && wb_evict_ready && (!captured_r || fill_held_r);
+  assign o_fill_qpn = fill_rdata.qpn;
   assign o_fill_ctx = fill_rdata.ctx;
-  assign o_fill_sweep = (int'(fill_rdata.slot) >= EVENT_MSHRS);
+  assign o_fill_sweep = (int'(fill_out_slot_r) >= EVENT_MSHRS);
   assign fill_fire = o_fill_valid && i_fill_ready;
 
   gv_ctx_wb #(
       .SLOTS  (SLOTS),
       .ID_BASE(SLOTS)
   ) u_wb (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ctx_base     (i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT]),
-      .i_qp_count     (i_cfg.qp_count),
-      .i_stop         (captured_r),
-      .o_evict_ready  (wb_evict_ready),
-      .i_evict_valid  (i_evict_valid),
-      .i_evict_qpn    (i_evict_qpn),
-      .i_evict_ctx    (i_evict_ctx),
-      .i_lookup_qpn   (i_park_qpn),
-      .o_lookup_hit   (wb_lookup_hit),
-      .i_wait_valid   (wb_wait),
-      .i_wait_slot    (new_slot),
-      .o_release_valid(wb_release_valid),
-      .o_release_slot (wb_release_slot),
-      .i_scrub_req    (i_scrub_req),
-      .o_scrub_done   (o_scrub_done),
-      .o_scrub_err    (o_scrub_err),
-      .o_err_valid    (wb_err_valid),
-      .o_err_qpn      (wb_err_qpn),
-      .o_err_resp     (wb_err_resp),
-      .o_idle         (wb_idle),
-      .o_axi_awid     (o_axi_awid),
-      .o_axi_awaddr   (o_axi_awaddr),
-      .o_axi_awvalid  (o_axi_awvalid),
-      .i_axi_awready  (i_axi_awready),
-      .o_axi_wdata    (o_axi_wdata),
-      .o_axi_wvalid   (o_axi_wvalid),
-      .i_axi_wready   (i_axi_wready),
-      .i_axi_bid      (i_axi_bid),
-      .i_axi_bresp    (i_axi_bresp),
-      .i_axi_bvalid   (i_axi_bvalid),
-      .o_axi_bready   (o_axi_bready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx_base      (i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT]),
+      .i_base_high_next(base_high_next_r),
+      .i_qp_count      (i_cfg.qp_count),
+      .i_stop          (captured_r),
+      .i_read_error    (r_error),
+      .o_evict_ready   (wb_evict_ready),
+      .i_evict_valid   (i_evict_valid),
+      .i_evict_qpn     (i_evict_qpn),
+      .i_evict_ctx     (i_evict_ctx),
+      .i_lookup_qpn    (stage_qpn),
+      .o_lookup_hit    (wb_lookup_hit),
+      .i_wait_valid    (wb_wait),
+      .i_wait_slot     (new_slot),
+      .o_release_valid (wb_release_valid),
+      .o_release_slot  (wb_release_slot),
+      .i_scrub_req     (i_scrub_req),
+      .o_scrub_done    (o_scrub_done),
+      .o_scrub_err     (o_scrub_err),
+      .o_err_valid     (wb_err_valid),
+      .o_err_qpn       (wb_err_qpn),
+      .o_err_resp      (wb_err_resp),
+      .o_idle          (wb_idle),
+      .o_axi_awid      (o_axi_awid),
+      .o_axi_awaddr    (o_axi_awaddr),
+      .o_axi_awvalid   (o_axi_awvalid),
+      .i_axi_awready   (i_axi_awready),
+      .o_axi_wdata     (o_axi_wdata),
+      .o_axi_wvalid    (o_axi_wvalid),
+      .i_axi_wready    (i_axi_wready),
+      .i_axi_bid       (i_axi_bid),
+      .i_axi_bresp     (i_axi_bresp),
+      .i_axi_bvalid    (i_axi_bvalid),
+      .o_axi_bready    (o_axi_bready)
   );
 
-  assign o_axi_awlen   = 8'd0;
-  assign o_axi_awsize  = 3'(SLOT_SHIFT);
+  assign o_axi_awlen = 8'd0;
+  assign o_axi_awsize = 3'(SLOT_SHIFT);
   assign o_axi_awburst = 2'b01;
-  assign o_axi_awlock  = 1'b0;
+  assign o_axi_awlock = 1'b0;
   assign o_axi_awcache = 4'b0011;
-  assign o_axi_awprot  = 3'b000;
-  assign o_axi_wstrb   = '1;
-  assign o_axi_wlast   = 1'b1;
+  assign o_axi_awprot = 3'b000;
+  assign o_axi_wstrb = '1;
+  assign o_axi_wlast = 1'b1;
 
-  // Slot state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int s = 0; s < SLOTS; s++) state_r[s] <= SLOT_FREE;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (alloc && (new_slot == slot_t'(s))) begin
-          if (i_park_resident) state_r[s] <= SLOT_LIVE;
-          else if (wb_lookup_hit) state_r[s] <= SLOT_WAIT_WB;
-          else state_r[s] <= SLOT_AR;
-        end else if (wb_release_valid && (wb_release_slot == slot_t'(s))) begin
-          state_r[s] <= SLOT_AR;
-        end else if (ar_pick && (ar_pick_slot == slot_t'(s))) begin
-          state_r[s] <= SLOT_READ;
-        end else if (r_fire && !r_error && (r_slot == slot_t'(s))) begin
-          state_r[s] <= SLOT_FILL;
-        end else if (fill_fire && (fill_rdata.slot == slot_t'(s))) begin
-          state_r[s] <= SLOT_LIVE;
-        end else if (done[s]) begin
-          state_r[s] <= SLOT_FREE;
-        end
+  // Slot events as one-hot vectors
+  assign alloc_onehot = slot_decode(alloc, new_slot);
+  assign release_onehot = slot_decode(wb_release_valid, wb_release_slot);
+  assign pick_onehot = ar_pick ? ar_first : '0;
+  assign read_onehot = slot_decode(r_fire && !r_error, r_slot);
+  assign fill_onehot = slot_decode(fill_fire, fill_out_slot_r);
+
+  // Slot state. Each event applies to one state only, so they never meet on a slot. A drained list
+  // is the last select because it arrives late, through the order queue.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      state_nxt[s] = state_r[s];
+      if (alloc_onehot[s]) begin
+        if (stage_resident) state_nxt[s] = SLOT_LIVE;
+        else if (wb_lookup_hit) state_nxt[s] = SLOT_WAIT_WB;
+        else state_nxt[s] = SLOT_AR;
       end
+      if (release_onehot[s]) state_nxt[s] = SLOT_AR;
+      if (pick_onehot[s]) state_nxt[s] = SLOT_READ;
+      if (read_onehot[s]) state_nxt[s] = SLOT_FILL;
+      if (fill_onehot[s]) state_nxt[s] = SLOT_LIVE;
+      if (done[s]) state_nxt[s] = SLOT_FREE;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) qpn_r[new_slot] <= i_park_qpn;
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) state_r[s] <= SLOT_FREE;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) state_r[s] <= state_nxt[s];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (alloc_onehot[s]) qpn_r[s] <= stage_qpn;
+    end
   end
 
   // Fatal error capture, first error only
@@ -455,7 +697,7 @@ module gv_ctx_miss
     end else begin
       if (!captured_r && r_error) begin
         captured_r <= 1'b1;
-        captured_qpn_r <= qpn_r[r_slot];
+        captured_qpn_r <= r_qpn;
         captured_write_r <= 1'b0;
         captured_resp_r <= i_axi_rresp;
       end else if (!captured_r && wb_err_valid) begin
@@ -466,7 +708,9 @@ module gv_ctx_miss
       end
       if (captured_r && !fatal_r) begin
         fatal_r <= 1'b1;
-        fatal_addr_r <= slot_address(i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], captured_qpn_r);
+        fatal_addr_r <= slot_address(
+            i_cfg.ctx_base[AXI_ADDR_W-1:SLOT_SHIFT], base_high_next_r, captured_qpn_r
+        );
       end
     end
   end
@@ -476,8 +720,8 @@ module gv_ctx_miss
   assign o_fatal_qpn = captured_qpn_r;
   assign o_fatal_write = captured_write_r;
   assign o_fatal_resp = captured_resp_r;
-  assign o_idle = (idle_slot == '1) && queue_empty && fill_empty && wb_idle && !pick_valid_r &&
-      !ar_valid_r;
+  assign o_idle = (idle_slot == '1) && (stage_valid_r == '0) && queue_empty && fill_queue_empty && !fill_out_valid_r &&
+      wb_idle && !pick_valid_r && !ar_valid_r;
 
   // Configuration fields this unit does not use
   logic cfg_unused;
@@ -539,7 +783,11 @@ module gv_ctx_miss
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> fill_fire);
   a_fill_slot_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fill_empty |-> state_r[fill_rdata.slot] == SLOT_FILL);
+      fill_out_valid_r && !captured_r |-> state_r[fill_out_slot_r] == SLOT_FILL);
+  a_event_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_free_valid_r |-> (int'(event_free_r) < EVENT_MSHRS) &&
+      (state_r[event_free_r] == SLOT_FREE));
 
   // Slot table invariants
   a_qpn_unique :
@@ -550,14 +798,41 @@ module gv_ctx_miss
   // After a fatal error, fills are dropped and their slots stay until reset
   a_fill_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !captured_r |-> 32'(fill_count) == fill_slots);
+      !captured_r |-> 32'(fill_count) + 32'(fill_out_valid_r) == fill_slots);
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    a_events_exclusive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {
+          alloc_onehot[s],
+          release_onehot[s],
+          pick_onehot[s],
+          read_onehot[s],
+          fill_onehot[s],
+          done[s]
+        }
+    ));
     a_done_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) done[s] |-> state_r[s] == SLOT_LIVE);
     a_replay_after_install :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         go[s] |-> (state_r[s] == SLOT_FILL) || (alloc && (new_slot == slot_t'(s))));
   end
+  // Park stages
+  a_stage_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_fire && (stage_valid_r == 2'b11) && same_qpn |-> stage_sel == stage_older_r);
+  a_stage_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[stage_sel] && stage_fits[stage_sel] && run_r && !captured_r |-> park_fire);
+  a_done_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done == queue_done);
+  a_stage_qpn_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[stage_sel] |-> stage_qpn_sel_r == stage_qpn_r[stage_sel]);
+  a_stage_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_load != '0 |-> ((stage_valid_r & ~stage_leave & stage_load) == '0));
+
   a_fatal_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fatal |=> o_fatal);
   a_fatal_stops_park :
