@@ -40,9 +40,15 @@ module gv_catchup
   localparam int SHIFT_W = 5;
   localparam int Z_W = 5;
 
-  // Comparator bank: lanes 1..19, the last one meaning saturation
+  // Cap search: z reaches 19 at saturation
   localparam int SAT_LANE = 19;
   localparam int BIG_BIT = 25;
+  localparam int COARSE_STEP = 4;
+  localparam int COARSE_LANES = 4;
+  localparam int COARSE_W = 3;
+  localparam int FINE_LANES = 3;
+  localparam int FINE_W = 2;
+  localparam int BANK_A3_W = RATE_W + 2;
 
   typedef logic signed [GAP_W-1:0] gap_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -189,6 +195,8 @@ module gv_catchup
   rate_t s3_a1;
   rate_t s3_a2;
   logic s3_single_nxt;
+  logic s3_case1_nxt;
+  rate_t s3_bank_a;
   logic [SHIFT_W-1:0] thr_shift;
   logic [TICK_W:0] stage_sum;
   logic [TICK_W:0] after_less;
@@ -198,6 +206,10 @@ module gv_catchup
   assign s3_a1 = step_a1(s2_a1_on_r, i_cfg.rate_ai);
   assign s3_a2 = step_a2(s2_a2_on_r, s2_a2_hai_r, i_cfg.rate_ai, i_cfg.rate_hai);
   assign s3_single_nxt = never_past || ({1'b0, s2_k_r} <= (TICK_W + 1)'(s2_thr_r));
+
+  // Cap inside the first of two segments, and the step of the capped segment
+  assign s3_case1_nxt = !s3_single_nxt && s2_a1_on_r && ai_nonzero && !s2_cut1_r[NEAR_W-1];
+  assign s3_bank_a = (s3_case1_nxt || s3_single_nxt) ? s3_a1 : s3_a2;
   assign thr_shift = (s2_thr_r > THR_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : s2_thr_r[SHIFT_W-1:0];
   assign stage_sum = (TICK_W + 1)'(s2_t_stage_r) + (TICK_W + 1)'(s2_k_r);
   assign after_count = (TICK_W + 1)'(s2_k_r) - (TICK_W + 1)'(s2_thr_r);
@@ -206,9 +218,11 @@ module gv_catchup
 
   carry_t s3_carry_r;
   logic s3_single_r;
+  logic s3_case1_r;
+  rate_t s3_bank_a_r;
+  logic [BANK_A3_W-1:0] s3_bank_a3_r;
   logic s3_a1_pos_r;
   logic s3_a2_pos_r;
-  logic s3_a2_hai_r;
   tstage_t s3_t_stage_r;
   tick_t s3_t_ref_r;
   tick_t s3_span_r;
@@ -228,9 +242,11 @@ module gv_catchup
   always_ff @(posedge i_clk) begin
     s3_carry_r <= s2_carry_r;
     s3_single_r <= s3_single_nxt;
+    s3_case1_r <= s3_case1_nxt;
+    s3_bank_a_r <= s3_bank_a;
+    s3_bank_a3_r <= BANK_A3_W'(s3_bank_a) + (BANK_A3_W'(s3_bank_a) << 1);
     s3_a1_pos_r <= s2_a1_on_r && ai_nonzero;
     s3_a2_pos_r <= s2_a2_on_r && (s2_a2_hai_r ? hai_nonzero : ai_nonzero);
-    s3_a2_hai_r <= s2_a2_hai_r;
     s3_t_stage_r <= (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
         stage_sum[TSTAGE_W-1:0];
     s3_t_ref_r <= s2_t_ref_r;
@@ -256,23 +272,36 @@ module gv_catchup
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: locate the cap with the comparator bank
+  // Stage 4: locate the cap, coarse lanes then fine lanes
 
   logic case1;
-  logic bank_hai;
   rate_t bank_a;
+  logic [LANE_W-1:0] bank_a1;
+  logic [LANE_W-1:0] bank_a2;
+  logic [LANE_W-1:0] bank_a3;
   logic [LANE_W-1:0] bank_upper;
   logic [LANE_W-1:0] bank_lower;
+  logic [LANE_W-1:0] bank_d;
   wide_t seg_d;
   logic seg_d_nonneg;
   logic seg_a_pos;
   logic case2;
   logic capped;
   logic big;
-  logic [SAT_LANE:0] therm;
-  logic [SAT_LANE-1:0] last_lane;
+  logic [LANE_W-1:0] coarse_step[1:COARSE_LANES];
+  logic [LANE_W-1:0] coarse_sum[COARSE_LANES+1];
+  logic [COARSE_LANES+1:0] coarse_ge;
+  logic [COARSE_LANES:0] coarse_hit;
+  logic [COARSE_W-1:0] coarse_count;
+  logic [LANE_W-1:0] residual;
+  logic [LANE_W-1:0] fine_step[1:FINE_LANES];
+  logic [FINE_LANES+1:0] fine_ge;
+  logic [FINE_LANES:0] fine_hit;
+  logic [FINE_W-1:0] fine_count;
+  logic bank_sat;
   logic [Z_W-1:0] z_count;
   logic [CLAMP_W-1:0] wa_base;
+  logic [SHIFT_W-1:0] wa_group[FINE_LANES+1];
   logic [SHIFT_W-1:0] wa_cap;
   logic [GAP_W-1:0] d_low;
   rate_t seg_a;
@@ -281,27 +310,25 @@ module gv_catchup
     return (value > CLAMP_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : value[SHIFT_W-1:0];
   endfunction
 
-  // Cap inside the first of two segments
-  assign case1 = !s3_single_r && s3_a1_pos_r && !s3_cut1_r[NEAR_W-1];
-  assign bank_hai = !case1 && !s3_single_r && s3_a2_hai_r;
-  assign bank_a = bank_hai ? i_cfg.rate_hai : i_cfg.rate_ai;
+  assign case1 = s3_case1_r;
+  assign bank_a = s3_bank_a_r;
 
   // Distance D = L - RMAX at the end of the capped segment, as two terms
   always_comb begin
-    if (case1) begin
+    if (s3_case1_r) begin
       bank_upper = LANE_W'(s3_cut1_r);
       bank_lower = '0;
-      d_low = GAP_W'(s3_cut1_r);
     end else if (s3_single_r) begin
       bank_upper = LANE_W'(s3_single_d_r);
       bank_lower = '0;
-      d_low = GAP_W'(s3_single_d_r);
     end else begin
       bank_upper = s3_upper_r[LANE_W-1:0];
       bank_lower = s3_lower_r[LANE_W-1:0];
-      d_low = seg_d[GAP_W-1:0];
     end
   end
+
+  assign bank_d = bank_upper + bank_lower;
+  assign d_low = bank_d[GAP_W-1:0];
 
   assign seg_d = s3_single_r ? wide_t'(s3_single_d_r) : (s3_upper_r + wide_t'(s3_lower_r));
   assign seg_d_nonneg = !seg_d[WIDE_W-1];
@@ -313,28 +340,81 @@ module gv_catchup
   // Only two segments can reach 2^25 (the first step is below 2^20 times 15)
   assign big = !case1 && !s3_single_r && (seg_d >= (wide_t'(1) <<< BIG_BIT));
 
-  // Lane t tests D >= t*a as the sign of t*a - D - 1. Only the low bits are
-  // summed, which is exact while 0 <= D < 2^25.
-  assign therm[0] = 1'b1;
-  for (genvar lane = 1; lane <= SAT_LANE; lane++) begin : g_bank
-    logic [LANE_W-1:0] lane_sum;
-    assign lane_sum = LANE_W'(lane) * LANE_W'(bank_a) + ~bank_upper + ~bank_lower + LANE_W'(1);
-    assign therm[lane] = lane_sum[LANE_W-1];
+  // z = min(19, floor(D / a)) in two steps. Coarse lane m tests D >= 4m*a, and the fine lanes
+  // test the residual D - 4q*a against a, 2a and 3a. The sums use only the low bits, which is
+  // exact while 0 <= D < 2^25.
+  assign bank_a1 = LANE_W'(bank_a);
+  assign bank_a2 = LANE_W'(bank_a) << 1;
+  assign bank_a3 = LANE_W'(s3_bank_a3_r);
+
+  assign coarse_step[1] = bank_a1 << 2;
+  assign coarse_step[2] = bank_a2 << 2;
+  assign coarse_step[3] = bank_a3 << 2;
+  assign coarse_step[4] = bank_a1 << 4;
+
+  assign coarse_sum[0] = bank_d;
+  assign coarse_ge[0] = 1'b1;
+  assign coarse_ge[COARSE_LANES+1] = 1'b0;
+
+  for (genvar lane = 1; lane <= COARSE_LANES; lane++) begin : g_coarse
+    assign coarse_sum[lane] = bank_upper + bank_lower - coarse_step[lane];
+    assign coarse_ge[lane]  = !coarse_sum[lane][LANE_W-1];
   end
 
-  // z firings after the cap, one-hot, and the shift before the cap for each z
-  assign wa_base = case1 ? s3_thr_less_r : s3_seg2_less_r;
+  // The lanes read as a thermometer, so the last one set picks the residual
   always_comb begin
-    z_count = '0;
-    wa_cap  = '0;
-    for (int lane = 0; lane < SAT_LANE; lane++) begin
-      last_lane[lane] = therm[lane] && !therm[lane+1];
-      if (last_lane[lane]) begin
-        z_count = Z_W'(lane);
-        wa_cap  = clamp_shift(wa_base - CLAMP_W'(lane));
+    coarse_count = '0;
+    residual = '0;
+    for (int lane = 0; lane <= COARSE_LANES; lane++) begin
+      coarse_hit[lane] = coarse_ge[lane] && !coarse_ge[lane+1];
+      if (coarse_hit[lane]) coarse_count = COARSE_W'(lane);
+      residual = residual | (coarse_sum[lane] & {LANE_W{coarse_hit[lane]}});
+    end
+  end
+
+  assign fine_step[1] = bank_a1;
+  assign fine_step[2] = bank_a2;
+  assign fine_step[3] = bank_a3;
+
+  assign fine_ge[0] = 1'b1;
+  assign fine_ge[FINE_LANES+1] = 1'b0;
+
+  for (genvar lane = 1; lane <= FINE_LANES; lane++) begin : g_fine
+    logic [LANE_W-1:0] fine_sum;
+    assign fine_sum = residual - fine_step[lane];
+    assign fine_ge[lane] = !fine_sum[LANE_W-1];
+  end
+
+  // Shift before the cap for each z, grouped by the coarse count before the fine lanes settle.
+  // z = 19 means saturation, where the shift reads zero.
+  assign wa_base = case1 ? s3_thr_less_r : s3_seg2_less_r;
+
+  always_comb begin
+    for (int fine = 0; fine <= FINE_LANES; fine++) begin
+      wa_group[fine] = '0;
+      for (int lane = 0; lane <= COARSE_LANES; lane++) begin
+        if (coarse_hit[lane] && (COARSE_STEP * lane + fine < SAT_LANE)) begin
+          wa_group[fine] = clamp_shift(wa_base - CLAMP_W'(COARSE_STEP * lane + fine));
+        end
       end
     end
   end
+
+  always_comb begin
+    fine_count = '0;
+    wa_cap = '0;
+    for (int fine = 0; fine <= FINE_LANES; fine++) begin
+      fine_hit[fine] = fine_ge[fine] && !fine_ge[fine+1];
+      if (fine_hit[fine]) begin
+        fine_count = FINE_W'(fine);
+        wa_cap = wa_group[fine];
+      end
+    end
+  end
+
+  // z firings after the cap. At saturation z reads zero.
+  assign bank_sat = coarse_hit[COARSE_LANES] && fine_hit[FINE_LANES];
+  assign z_count = bank_sat ? '0 : {coarse_count, fine_count};
 
   carry_t s4_carry_r;
   logic s4_sat_r;
@@ -351,7 +431,7 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     s4_carry_r <= s3_carry_r;
-    s4_sat_r <= capped && (big || therm[SAT_LANE]);
+    s4_sat_r <= capped && (big || bank_sat);
     s4_z_r <= capped ? z_count : '0;
     s4_wa_r <= capped ? wa_cap : clamp_shift(s3_seg2_r);
     s4_wb_base_r <= case1 ? ((CLAMP_W + 1)'(s3_after_r) + 1'b1) : (CLAMP_W + 1)'(case2);
@@ -482,11 +562,16 @@ module gv_catchup
                    (o_rp.rt >= in_rp_r[CATCHUP_LAT-1].rt) &&
                    (o_rp.t_stage >= in_rp_r[CATCHUP_LAT-1].t_stage));
 
-  // The bank reads as a thermometer whenever its distance is in range
+  // Both lane groups read as thermometers whenever the distance is in range
   a_bank_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    valid_r[2] && capped && !big |->
-                   ((therm & ~(therm << 1)) >> 1) == '0);
+                   ((coarse_ge & ~(coarse_ge << 1)) >> 1) == '0 &&
+                   ((fine_ge & ~(fine_ge << 1)) >> 1) == '0);
+
+  // A capped segment always has a nonzero step
+  a_bank_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] && capped |-> bank_a != '0);
 `endif
 
 endmodule
