@@ -135,9 +135,15 @@ result is ``rc = RMAX - 1``. We only need to locate the cap exactly when it lies
 firings.
 
 With ``D = L(end of segment) - RMAX``, the cap lies ``z = floor(D / a)`` firings before the end of
-the segment and ``delta = (z + 1) * a - D``. Because only ``z < 19`` matters, a bank of 19
-comparators tests ``D >= t * a`` for ``t = 1 .. 19`` in parallel. The bank reads as a thermometer
-code, the last lane set gives ``z``, and lane 19 set means saturation.
+the segment and ``delta = (z + 1) * a - D``. Because only ``z < 19`` matters, we find
+``min(19, z)`` in two steps within one stage. Four coarse lanes test ``D >= 4m * a`` for
+``m = 1 .. 4``, and the last lane set gives ``q`` and the residual ``D - 4q * a``. Three fine lanes
+then test the residual against ``a``, ``2a`` and ``3a`` and give ``r``, so ``z = 4q + r``, and
+``z = 19`` means saturation. Both lane groups read as thermometer codes. The multiple ``3a`` is
+formed a stage early, and ``12a`` is the same register shifted by two. The shift before the cap
+(``n2 - 1 - z``) is prepared for every ``z`` of the coarse group while the fine lanes settle, so
+only a four-way select follows them. Seven lanes replace the 19 a single bank would need, at the
+cost of one more carry chain in series.
 
 Example
 ~~~~~~~
@@ -224,18 +230,18 @@ part for that reason.
      - ``k = (age * m) >> (16 + l)``. ``D1 = L(n1) - RMAX`` and ``L(n1) - RMAX - n1 * a2``. A
        nonzero ``a1`` needs ``b_stage > F``, so ``F < 15`` and ``n1 * a1`` is a 4 by 20 product.
    * - 3
-     - Segment split (``k <= n1``), ``t_stage = min(1023, t_stage + k)``, ``k * TIMER``,
-       ``k * a2`` in two parts, and the inner ceiling ``y``.
+     - Segment split (``k <= n1``), which segment holds the cap if it lies in the first,
+       ``t_stage = min(1023, t_stage + k)``, ``k * TIMER``, ``k * a2`` in two parts, the step of
+       the capped segment and three times it, and the inner ceiling ``y``.
    * - 4
-     - Which segment holds the cap, the comparator bank, ``z`` and the first shift amount.
-       ``t_ref + k * TIMER``.
+     - Coarse and fine lanes, ``z`` and the first shift amount. ``t_ref + k * TIMER``.
    * - 5
      - ``(z + 2) * a - D - 1 + ceil(y / 2^w)`` with a 5 by 20 multiply.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
-The comparator lanes only use the low 27 bits of ``D``, which is exact while ``0 <= D < 2^25``. A
-larger ``D`` means the cap is at least 19 firings old, and the result is saturated.
+The lanes only use the low 27 bits of ``D``, which is exact while ``0 <= D < 2^25``. A larger ``D``
+means the cap is at least 19 firings old, and the result is saturated.
 
 Current alpha
 -------------
@@ -329,8 +335,9 @@ Assertions
      - Property
    * - ``gv_catchup``
      - ``o_valid`` follows ``i_valid`` by exactly six cycles. If ``RMIN <= rc <= rt <= RMAX`` held on
-       entry it holds on exit, and ``rc``, ``rt`` and ``t_stage`` never decrease. The comparator
-       bank is a thermometer code. Ops need a loaded reciprocal.
+       entry it holds on exit, and ``rc``, ``rt`` and ``t_stage`` never decrease. The coarse and
+       fine lanes are thermometer codes, and a capped segment has a nonzero step. Ops need a
+       loaded reciprocal.
    * - ``gv_rp_cut``
      - Eight-cycle latency, the rate order after a cut, no op while ``o_busy``, and both copies of
        the new ``t_stage`` agree.
