@@ -310,7 +310,7 @@ module gv_catchup
     return (value > CLAMP_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : value[SHIFT_W-1:0];
   endfunction
 
-  assign case1 = s3_case1_r;
+  assign case1  = s3_case1_r;
   assign bank_a = s3_bank_a_r;
 
   // Distance D = L - RMAX at the end of the capped segment, as two terms
@@ -414,7 +414,7 @@ module gv_catchup
 
   // z firings after the cap. At saturation z reads zero.
   assign bank_sat = coarse_hit[COARSE_LANES] && fine_hit[FINE_LANES];
-  assign z_count = bank_sat ? '0 : {coarse_count, fine_count};
+  assign z_count  = bank_sat ? '0 : {coarse_count, fine_count};
 
   carry_t s4_carry_r;
   logic s4_sat_r;
