@@ -6,6 +6,8 @@ gv_ram_1r1w.sv
 gv_ram_1rw.sv
 gv_fifo.sv
 gv_timebase.sv
+gv_reg_counters.sv
+gv_reg_sweep_rule.sv
 gv_regs.sv
 gv_cmd.sv
 gv_rx_intake.sv

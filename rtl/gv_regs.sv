@@ -67,7 +67,6 @@ module gv_regs
   localparam logic [31:0] ID_VALUE = 32'h4756_4343;
   localparam int CNT_COUNT = $bits(cnt_ev_t);
   localparam logic [5:0] CNT_LAST = 6'(CNT_COUNT - 1);
-  localparam int CNT_INC_W = ceil_log2(CNT_SRC + 1);
   localparam int CTX_WORDS = (CTX_W + 31) / 32;
   localparam logic [2:0] DATA_LAST = 3'(CTX_WORDS - 1);
 
@@ -117,8 +116,6 @@ module gv_regs
   // Rule limits
   localparam logic [15:0] SLACK_LIMIT = 16'd4096;
   localparam logic [3:0] ALPHA_GAIN_MAX = 4'd10;
-  localparam int SWEEP_LIMIT_W = 25;
-  localparam int SWEEP_LIMIT_SHIFT = 13;
   localparam logic [2:0] OP_CREATE = 3'd1;
   localparam logic [2:0] OP_SCRUB = 3'd5;
 
@@ -207,9 +204,7 @@ module gv_regs
   logic j_written_r;
   logic timer_written_r;
 
-  cnt_ev_t [CNT_SRC-1:0] cnt_ev_r;
-  logic [CNT_COUNT-1:0][31:0] counter_r;
-  logic [CNT_COUNT-1:0][CNT_INC_W-1:0] counter_inc;
+  logic [31:0] counter_value;
 
   // Access decode
   logic access;
@@ -246,21 +241,9 @@ module gv_regs
   logic [23:0] cand_sweep;
   logic [3:0] cand_tb_shift;
 
-  // Sweep rule pipeline
+  // Pending write and sweep rule
   logic [11:0] pend_addr_r;
   logic [31:0] pend_data_r;
-  logic [QPN_W:0] sweep_qp_r;
-  logic [23:0] sweep_interval_r;
-  logic [SWEEP_LIMIT_W-1:0] sweep_limit_r;
-  logic [31:0] prod_low_r;
-  logic [18:0] prod_qp_high_r;
-  logic [23:0] prod_sweep_high_r;
-  logic prod_top_r;
-  logic [SWEEP_LIMIT_W-1:0] limit_keep_r;
-  logic [32:0] headroom_r;
-  logic headroom_unused;
-  logic [24:0] prod_mid_r;
-  logic prod_top_keep_r;
   logic sweep_pass;
   logic sweep_last;
 
@@ -403,7 +386,7 @@ module gv_regs
         end else if (in_quota) begin
           read_value[12:0] = cfg_r.node_quota[tc_index];
         end else if (in_counters) begin
-          read_value = counter_r[counter_index];
+          read_value = counter_value;
           read_only  = 1'b1;
         end else if (in_cmd_data) begin
           read_value = cmd_ctx_words[data_index];
@@ -484,34 +467,22 @@ module gv_regs
   assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
   assign write_wait = access && i_pwrite && mapped && !write_fail && touches_sweep;
 
-  // Sweep rule QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT). The 19 x 24
-  // product is split into 16-bit halves over two stages, and the limit stays
-  // below 2^25, so a middle partial sum of 2^9 or more fails outright.
+  // Pending write and the sweep rule
   always_ff @(posedge i_clk) begin
     if (access) begin
       pend_addr_r <= addr;
       pend_data_r <= merged;
-      sweep_qp_r <= cand_qp_count;
-      sweep_interval_r <= cand_sweep;
-      sweep_limit_r <= SWEEP_LIMIT_W'(3) << (SWEEP_LIMIT_SHIFT + 32'(cand_tb_shift));
     end
-
-    prod_low_r <= 32'(sweep_qp_r[15:0]) * 32'(sweep_interval_r[15:0]);
-    prod_qp_high_r <= 19'(sweep_qp_r[QPN_W:16]) * 19'(sweep_interval_r[15:0]);
-    prod_sweep_high_r <= 24'(sweep_qp_r[15:0]) * 24'(sweep_interval_r[23:16]);
-    prod_top_r <= (sweep_qp_r[QPN_W:16] != '0) && (sweep_interval_r[23:16] != '0);
-    limit_keep_r <= sweep_limit_r;
-
-    headroom_r <= {8'b0, limit_keep_r} - {1'b0, prod_low_r};
-    prod_mid_r <= 25'(prod_qp_high_r) + 25'(prod_sweep_high_r);
-    prod_top_keep_r <= prod_top_r;
   end
 
-  // Only the sign and the bits at 2^16 and above decide the rule
-  assign headroom_unused = ^{headroom_r[31:25], headroom_r[15:0]};
-
-  assign sweep_pass = !prod_top_keep_r && !headroom_r[32] && (prod_mid_r[24:9] == '0) &&
-      (prod_mid_r[8:0] <= headroom_r[24:16]);
+  gv_reg_sweep_rule u_sweep_rule (
+      .i_clk     (i_clk),
+      .i_load    (access),
+      .i_qp_count(cand_qp_count),
+      .i_interval(cand_sweep),
+      .i_tb_shift(cand_tb_shift),
+      .o_pass    (sweep_pass)
+  );
 
   // APB sequencing
   assign sweep_last = (apb_state_r == APB_SWEEP) && (sweep_stage_r == 2'd2);
@@ -715,30 +686,16 @@ module gv_regs
     end
   end
 
-  // Event counters, fed through one register stage. The first cnt_ev_t field
-  // is the first counter, so counter k takes bit CNT_COUNT-1-k of the struct.
-  always_comb begin
-    for (int index = 0; index < CNT_COUNT; index++) begin
-      counter_inc[index] = '0;
-      for (int source = 0; source < CNT_SRC; source++) begin
-        counter_inc[index] = counter_inc[index] + CNT_INC_W'(cnt_ev_r[source][CNT_COUNT-1-index]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cnt_ev_r  <= '0;
-      counter_r <= '0;
-    end else begin
-      for (int source = 0; source < CNT_SRC; source++) begin
-        cnt_ev_r[source] <= i_cnt_ev[source];
-      end
-      for (int index = 0; index < CNT_COUNT; index++) begin
-        counter_r[index] <= counter_r[index] + 32'(counter_inc[index]);
-      end
-    end
-  end
+  // Event counters
+  gv_reg_counters #(
+      .CNT_SRC(CNT_SRC)
+  ) u_counters (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cnt_ev    (i_cnt_ev),
+      .i_read_index(counter_index),
+      .o_read_value(counter_value)
+  );
 
   // Outputs
   always_comb begin
@@ -780,7 +737,6 @@ module gv_regs
   logic [48:0] apb_q;
   static_cfg_t static_cfg;
   static_cfg_t static_cfg_q;
-  logic [CNT_COUNT-1:0][31:0] counter_q;
 
   assign static_cfg = '{
           tb_shift: cfg_r.tb_shift,
@@ -807,7 +763,6 @@ module gv_regs
     end
     apb_q <= {i_paddr, i_pwrite, i_pwdata, i_pstrb};
     static_cfg_q <= static_cfg;
-    counter_q <= counter_r;
   end
 
   // APB master behaviour
@@ -863,12 +818,6 @@ module gv_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cmd_write |-> !i_cmd_busy && !cmd_pending_r && !cmd_start_r);
 
-  // Counters step by at most the number of sources
-  for (genvar index = 0; index < CNT_COUNT; index++) begin : g_counter_step
-    a_counter_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     checked_q |-> (counter_r[index] - counter_q[index]) <= 32'(CNT_SRC));
-  end
 `endif
 
 endmodule
