@@ -57,9 +57,9 @@ fixed it.
 The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
 product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
 ``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for three cycles. The product
-is split into 16-bit halves. Because the limit is below 2^25, the check subtracts the low partial
-product from the limit and compares only the top nine bits of what is left with the middle partial
-sum. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
+is split into 16-bit halves in ``gv_reg_sweep_rule``. Because the limit is below 2^25, the check
+subtracts the low partial product from the limit and compares only the top nine bits of what is left
+with the middle partial sum. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
 ``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because 256 * 96 equals ``3 * 2^13``
 exactly. Writing ``TB_SHIFT`` 0 first would fail.
 
@@ -93,10 +93,11 @@ clear wins. ``o_irq`` is a flop that always equals ``|(IRQ_STATUS & IRQ_ENABLE)`
 ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are loaded once, in the first cycle of ``i_fatal``,
 so a second error never overwrites the first.
 
-The counters take one ``cnt_ev_t`` strobe vector from each of ``CNT_SRC`` sources (a parameter set by
-``gv_top``). Each vector is registered once, and every counter then adds the number of sources that
-raised its field. A counter
-therefore shows an event two cycles after its strobe. The first field of ``cnt_ev_t`` is the counter at
+The counters sit in ``gv_reg_counters`` and take one ``cnt_ev_t`` strobe vector from each of
+``CNT_SRC`` sources (a parameter set by ``gv_top``). Each vector is registered once, and every counter
+then adds the number of sources that raised its field. A counter therefore shows an event two cycles
+after its strobe. The count of sources is added to the low three bits only, and their carry steps an
+incrementer over the upper 29 bits, which is far smaller than 22 full 32-bit adders. The first field of ``cnt_ev_t`` is the counter at
 0x100, so counter ``k`` takes bit ``21 - k`` of each packed source vector.
 
 The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
@@ -185,13 +186,17 @@ Every accepted event raises exactly one strobe, one cycle after acceptance. ``i_
 ``i_rx_len`` are not used.
 
 The events for lane F go through a two-entry skid buffer. The head entry drives ``o_ev`` from a flop,
-and the second entry catches the event accepted in the cycle lane F stalls. The ready is
+and the second entry catches the event accepted in the cycle lane F stalls. ``o_rx_ready`` is a flop
+loaded with
 
-``o_rx_ready = out_of_reset && !skid_full && cfg.enable && i_block_ready``
+``!skid_full_next && cfg.enable && i_block_ready``
 
-where the first two terms are flops. While lane F takes an event every cycle, the skid entry stays
-empty and ``o_rx_ready`` never drops. A stall of lane F costs the parser one cycle per stalled cycle,
-after the skid entry has filled.
+so it is high exactly when the skid entry is empty, and a drop of ``cfg.enable`` or
+``i_block_ready`` reaches the parser one cycle late. The event accepted in that cycle lands in the
+buffer like any other. It is older than a command that caused the hold, and lane F takes it before
+the command because a command waits until the intake holds no event. While lane F takes an event
+every cycle, the skid entry stays empty and ``o_rx_ready`` never drops. A stall of lane F costs the
+parser one cycle per stalled cycle, after the skid entry has filled.
 
 CNP request queue
 -----------------
@@ -207,8 +212,9 @@ Assertions
 
 Each module checks its own handshakes at the end of its file. ``gv_regs`` checks the APB protocol on
 both sides, that every configuration rule holds at all times, that static registers never change
-while a QP is valid, and that no counter steps by more than ``CNT_SRC``. ``gv_cmd`` checks that the
+while a QP is valid. ``gv_cmd`` checks that the
 event to lane F holds while it waits, that lane F answers only when asked, that a create is never
-presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_rx_intake``
-checks the parser's handshake, the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
+presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_reg_counters`` checks that no counter steps by more than ``CNT_SRC``. ``gv_rx_intake`` checks
+the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
+the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.
