@@ -68,6 +68,10 @@ are high. Once the block raises an output valid, it holds valid and the payload 
 transfer. The block never waits for an input valid before raising an input ready, and an input ready
 may be high while valid is low.
 
+``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
+cleared, a fatal error, a command entering the pipeline or a full ordering-queue share), it falls one
+cycle after the cause, and an event accepted in that cycle is handled like any other.
+
 .. list-table:: Ports of ``gv_top``
    :header-rows: 1
    :widths: 22 6 8 64

@@ -2,7 +2,9 @@
 // and forwards CE marks and CNPs for provisioned QPs to lane F. A CNP flag wins
 // over the ECN bits, an out-of-range QPN is dropped whatever its kind, and the
 // rest is counted and dropped. A two-entry skid buffer keeps both the ready to
-// the parser and the event to lane F registered without losing a cycle.
+// the parser and the event to lane F registered without losing a cycle. The
+// ready is a flop, so a drop of enable or block ready reaches the parser one
+// cycle later, and the event taken in that cycle waits in the buffer.
 module gv_rx_intake
   import gv_pkg::*;
 #(
@@ -51,7 +53,8 @@ module gv_rx_intake
   logic forward;
   fev_t incoming;
 
-  logic live_r;
+  logic ready_r;
+  logic ready_nxt;
   logic head_valid_r;
   logic head_valid_nxt;
   fev_t head_r;
@@ -68,8 +71,8 @@ module gv_rx_intake
   logic cnt_other_r;
 
   // Acceptance
-  assign o_rx_ready = live_r && !skid_valid_r && i_cfg.enable && i_block_ready;
-  assign accept = i_rx_valid && o_rx_ready;
+  assign o_rx_ready = ready_r;
+  assign accept = i_rx_valid && ready_r;
 
   // Classification
   assign in_range = {1'b0, QPN_W'(i_rx_qpn)} < i_cfg.qp_count;
@@ -108,9 +111,12 @@ module gv_rx_intake
     end
   end
 
+  // Ready for the next cycle, when the skid entry will be free
+  assign ready_nxt = !skid_valid_nxt && i_cfg.enable && i_block_ready;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r <= 1'b0;
+      ready_r <= 1'b0;
       head_valid_r <= 1'b0;
       skid_valid_r <= 1'b0;
       cnt_ce_rx_r <= 1'b0;
@@ -118,7 +124,7 @@ module gv_rx_intake
       cnt_range_drop_r <= 1'b0;
       cnt_other_r <= 1'b0;
     end else begin
-      live_r <= 1'b1;
+      ready_r <= ready_nxt;
       head_valid_r <= head_valid_nxt;
       skid_valid_r <= skid_valid_nxt;
       cnt_ce_rx_r <= accept && in_range && is_ce;
@@ -152,6 +158,7 @@ module gv_rx_intake
 
 `ifndef SYNTHESIS
   logic checked_q;
+  logic gate_q;
   logic accept_q;
   logic rx_wait_q;
   logic ev_wait_q;
@@ -166,11 +173,13 @@ module gv_rx_intake
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       checked_q <= 1'b0;
+      gate_q    <= 1'b0;
       accept_q  <= 1'b0;
       rx_wait_q <= 1'b0;
       ev_wait_q <= 1'b0;
     end else begin
       checked_q <= 1'b1;
+      gate_q    <= i_cfg.enable && i_block_ready;
       accept_q  <= accept;
       rx_wait_q <= i_rx_valid && !o_rx_ready;
       ev_wait_q <= o_ev_valid && !i_ev_ready;
@@ -184,8 +193,7 @@ module gv_rx_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    rx_wait_q |-> i_rx_valid && (rx_payload == rx_q));
   a_rx_gated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rx_ready |-> i_cfg.enable && i_block_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_ready |-> checked_q && gate_q);
 
   // Lane F side handshake
   a_ev_hold :
