@@ -23,17 +23,14 @@ module gv_allowance
   end
 
   // Sum and floor. The sum is (rc * GRANT_BYTES) >> 4, so the allowance is its bits 31:16.
-  // The compare with ALLOW_MIN runs beside the add to keep the stage one adder deep.
   logic [31:0] scaled;
-  logic [32:0] margin;
-  logic unused;
   allow_t allowance_nxt;
   allow_t allowance_r;
+  logic unused;
 
   assign scaled = high_product_r + 32'(low_product_r >> RATE_LOW_W);
-  assign margin = {1'b0, high_product_r} + 33'(low_product_r >> RATE_LOW_W) - {1'b0, allow_min_r, 16'h0};
-  assign unused = ^{scaled[15:0], margin[31:0]};
-  assign allowance_nxt = margin[32] ? allow_min_r : scaled[31:16];
+  assign allowance_nxt = (scaled[31:16] < allow_min_r) ? allow_min_r : scaled[31:16];
+  assign unused = ^scaled[15:0];
 
   always_ff @(posedge i_clk) begin
     allowance_r <= allowance_nxt;

@@ -31,7 +31,7 @@ module gv_pacer
   localparam int TPB_W = 32;
   localparam int SHIFT_W = 5;
   localparam int EXP_W = 8;
-  localparam int ALLOW_DELAY = PACER_LAT - 2;
+  localparam int ALLOW_DELAY = PACER_LAT - 1 - ALLOW_LAT;
   localparam logic [31:0] INTERVAL_MAX = 32'h7FFF_FFFF;
 
   typedef logic [SEED_W-1:0] seed_t;
@@ -114,6 +114,7 @@ module gv_pacer
   logic [TPB_W-1:0] s1_tpb_mant_r;
   logic [SHIFT_W-1:0] s1_tpb_shift_r;
   logic s1_zero_r;
+  rate_t s1_rate_r;
   stamp_t s1_t_next_r;
   stamp_t s1_floor_r;
 
@@ -130,8 +131,9 @@ module gv_pacer
     s1_tpb_mant_r <= tpb_mant_r;
     s1_tpb_shift_r <= tpb_shift_r;
     s1_zero_r <= (i_bytes == '0) || tpb_zero_r;
+    s1_rate_r <= rate_nonzero;
     s1_t_next_r <= i_t_next;
-    s1_floor_r <= i_now - {i_cfg.slack, 16'h0};
+    s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};
   end
 
   // Stage 2: seed, partial products of bytes * TPB, base
@@ -139,8 +141,7 @@ module gv_pacer
   logic [TAG_W-1:0] s2_tag_r;
   rate_t s2_rate_mant_r;
   seed_t s2_seed_r;
-  logic [31:0] s2_product_hh_r;
-  logic [31:0] s2_product_hl_r;
+  logic [31:0] s2_product_high_r;
   logic [23:0] s2_product_lh_r;
   logic signed [EXP_W-1:0] s2_exponent_r;
   logic s2_zero_r;
@@ -150,8 +151,7 @@ module gv_pacer
     s2_tag_r <= s1_tag_r;
     s2_rate_mant_r <= s1_rate_mant_r;
     s2_seed_r <= seed_lookup(s1_rate_mant_r[RATE_W-2-:SEED_INDEX_W]);
-    s2_product_hh_r <= s1_bytes_mant_r[23:8] * s1_tpb_mant_r[31:16];
-    s2_product_hl_r <= s1_bytes_mant_r[23:8] * s1_tpb_mant_r[15:0];
+    s2_product_high_r <= 32'((48'(s1_bytes_mant_r[23:8]) * 48'(s1_tpb_mant_r)) >> 16);
     s2_product_lh_r <= s1_bytes_mant_r[7:0] * s1_tpb_mant_r[31:16];
     s2_exponent_r <= EXP_W'(17) + EXP_W'(s1_rate_shift_r) - EXP_W'(s1_bytes_shift_r)
         - EXP_W'(s1_tpb_shift_r);
@@ -173,7 +173,7 @@ module gv_pacer
     s3_tag_r <= s2_tag_r;
     s3_seed_r <= s2_seed_r;
     s3_estimate_r <= s2_rate_mant_r * s2_seed_r;
-    s3_product_r <= s2_product_hh_r + (s2_product_hl_r >> 16) + 32'(s2_product_lh_r >> 8);
+    s3_product_r <= s2_product_high_r + 32'(s2_product_lh_r >> 8);
     s3_exponent_r <= s2_exponent_r;
     s3_zero_r <= s2_zero_r;
     s3_base_r <= s2_base_r;
@@ -207,8 +207,7 @@ module gv_pacer
   // Stage 5: partial products of the quotient
   logic s5_valid_r;
   logic [TAG_W-1:0] s5_tag_r;
-  logic [31:0] s5_quotient_hh_r;
-  logic [19:0] s5_quotient_hl_r;
+  logic [31:0] s5_quotient_high_r;
   logic [31:0] s5_quotient_lh_r;
   logic signed [EXP_W-1:0] s5_exponent_r;
   logic s5_zero_r;
@@ -216,8 +215,7 @@ module gv_pacer
 
   always_ff @(posedge i_clk) begin
     s5_tag_r <= s4_tag_r;
-    s5_quotient_hh_r <= s4_product_r[31:16] * s4_reciprocal_r[19:4];
-    s5_quotient_hl_r <= s4_product_r[31:16] * s4_reciprocal_r[3:0];
+    s5_quotient_high_r <= 32'((36'(s4_product_r[31:16]) * 36'(s4_reciprocal_r)) >> 4);
     s5_quotient_lh_r <= s4_product_r[15:0] * s4_reciprocal_r[19:4];
     s5_exponent_r <= s4_exponent_r;
     s5_zero_r <= s4_zero_r;
@@ -234,7 +232,7 @@ module gv_pacer
 
   always_ff @(posedge i_clk) begin
     s6_tag_r <= s5_tag_r;
-    s6_quotient_r <= s5_quotient_hh_r + 32'(s5_quotient_hl_r >> 4) + (s5_quotient_lh_r >> 16);
+    s6_quotient_r <= s5_quotient_high_r + (s5_quotient_lh_r >> 16);
     s6_exponent_r <= s5_exponent_r;
     s6_zero_r <= s5_zero_r;
     s6_base_r <= s5_base_r;
@@ -291,13 +289,13 @@ module gv_pacer
     end
   end
 
-  // Allowance, delayed to the pacing result
+  // Allowance from the registered rate, delayed to the pacing result
   allow_t allowance;
   allow_t [ALLOW_DELAY-1:0] allowance_delay_r;
 
   gv_allowance u_allowance (
       .i_clk        (i_clk),
-      .i_rc         (rate_nonzero),
+      .i_rc         (s1_rate_r),
       .i_grant_bytes(i_cfg.grant_bytes),
       .i_allow_min  (i_cfg.allow_min),
       .o_allowance  (allowance)
