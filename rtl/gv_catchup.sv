@@ -69,23 +69,10 @@ module gv_catchup
   logic [MUL_W-1:0] recip_mul;
   logic [RSHIFT_W-1:0] recip_shift;
   logic never_past;
-  logic ai_nonzero;
-  logic hai_nonzero;
 
   assign recip_mul   = i_cfg.timer_recip[MUL_W-1:0];
   assign recip_shift = i_cfg.timer_recip[MUL_W+:RSHIFT_W];
   assign never_past  = (i_cfg.stage_f == tstage_t'(TSTAGE_MAX));
-  assign ai_nonzero  = (i_cfg.rate_ai != '0);
-  assign hai_nonzero = (i_cfg.rate_hai != '0);
-
-  // Segment steps from the registered selects
-  function automatic rate_t step_a1(logic a1_on, rate_t rate_ai);
-    return a1_on ? rate_ai : '0;
-  endfunction
-
-  function automatic rate_t step_a2(logic a2_on, logic a2_hai, rate_t rate_ai, rate_t rate_hai);
-    return !a2_on ? '0 : (a2_hai ? rate_hai : rate_ai);
-  endfunction
 
   // Fields that ride along unchanged
   typedef struct packed {
@@ -108,9 +95,10 @@ module gv_catchup
 
   carry_t s1_carry_r;
   tick_t s1_age_r;
-  logic s1_a1_on_r;
-  logic s1_a2_on_r;
-  logic s1_a2_hai_r;
+  rate_t s1_a1_r;
+  rate_t s1_a2_r;
+  logic [MUL_W-1:0] s1_recip_mul_r;
+  logic [RSHIFT_W-1:0] s1_recip_shift_r;
   logic [THR_W-1:0] s1_thr_r;
   tstage_t s1_t_stage_r;
   tick_t s1_t_ref_r;
@@ -125,9 +113,12 @@ module gv_catchup
         tag: i_tag
     };
     s1_age_r <= i_now - i_rp.t_ref;
-    s1_a1_on_r <= b_past && below_max;
-    s1_a2_on_r <= below_max;
-    s1_a2_hai_r <= b_past;
+    // Segment steps and the reciprocal go down the pipe with the op, so that no
+    // later stage starts from the configuration
+    s1_a1_r <= (b_past && below_max) ? i_cfg.rate_ai : '0;
+    s1_a2_r <= !below_max ? '0 : (b_past ? i_cfg.rate_hai : i_cfg.rate_ai);
+    s1_recip_mul_r <= recip_mul;
+    s1_recip_shift_r <= recip_shift;
     // Firings before t_stage passes F
     s1_thr_r <= (i_rp.t_stage > i_cfg.stage_f) ? '0 : (i_cfg.stage_f - i_rp.t_stage);
     s1_t_stage_r <= i_rp.t_stage;
@@ -146,19 +137,18 @@ module gv_catchup
   logic [RATE_W+SMALL_K_W-1:0] first_grow;
 
   // k = (age * m) >> (16 + l) with a static shift
-  assign age_prod = AGE_PROD_W'(s1_age_r) * AGE_PROD_W'(recip_mul);
-  assign k_wide = age_prod[TICK_W+:MUL_W] >> recip_shift;
-  assign s2_a1 = step_a1(s1_a1_on_r, i_cfg.rate_ai);
-  assign s2_a2 = step_a2(s1_a2_on_r, s1_a2_hai_r, i_cfg.rate_ai, i_cfg.rate_hai);
+  assign age_prod = AGE_PROD_W'(s1_age_r) * AGE_PROD_W'(s1_recip_mul_r);
+  assign k_wide = age_prod[TICK_W+:MUL_W] >> s1_recip_shift_r;
+  assign s2_a1 = s1_a1_r;
+  assign s2_a2 = s1_a2_r;
 
   // A nonzero first step needs b_stage > F, so thr < 16 wherever it counts
   assign first_grow = s1_thr_r[SMALL_K_W-1:0] * s2_a1;
 
   carry_t s2_carry_r;
   tick_t s2_k_r;
-  logic s2_a1_on_r;
-  logic s2_a2_on_r;
-  logic s2_a2_hai_r;
+  rate_t s2_a1_r;
+  rate_t s2_a2_r;
   logic [THR_W-1:0] s2_thr_r;
   logic [CLAMP_W-1:0] s2_thr_less_r;
   tstage_t s2_t_stage_r;
@@ -171,9 +161,8 @@ module gv_catchup
   always_ff @(posedge i_clk) begin
     s2_carry_r <= s1_carry_r;
     s2_k_r <= k_wide[TICK_W-1:0];
-    s2_a1_on_r <= s1_a1_on_r;
-    s2_a2_on_r <= s1_a2_on_r;
-    s2_a2_hai_r <= s1_a2_hai_r;
+    s2_a1_r <= s2_a1;
+    s2_a2_r <= s2_a2;
     s2_thr_r <= s1_thr_r;
     s2_thr_less_r <= clamp_small((TICK_W + 1)'(s1_thr_r) - 1'b1);
     s2_t_stage_r <= s1_t_stage_r;
@@ -203,12 +192,12 @@ module gv_catchup
   logic [TICK_W:0] after_count;
   logic [TICK_W:0] k_less;
 
-  assign s3_a1 = step_a1(s2_a1_on_r, i_cfg.rate_ai);
-  assign s3_a2 = step_a2(s2_a2_on_r, s2_a2_hai_r, i_cfg.rate_ai, i_cfg.rate_hai);
+  assign s3_a1 = s2_a1_r;
+  assign s3_a2 = s2_a2_r;
   assign s3_single_nxt = never_past || ({1'b0, s2_k_r} <= (TICK_W + 1)'(s2_thr_r));
 
   // Cap inside the first of two segments, and the step of the capped segment
-  assign s3_case1_nxt = !s3_single_nxt && s2_a1_on_r && ai_nonzero && !s2_cut1_r[NEAR_W-1];
+  assign s3_case1_nxt = !s3_single_nxt && (s3_a1 != '0) && !s2_cut1_r[NEAR_W-1];
   assign s3_bank_a = (s3_case1_nxt || s3_single_nxt) ? s3_a1 : s3_a2;
   assign thr_shift = (s2_thr_r > THR_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : s2_thr_r[SHIFT_W-1:0];
   assign stage_sum = (TICK_W + 1)'(s2_t_stage_r) + (TICK_W + 1)'(s2_k_r);
@@ -245,8 +234,8 @@ module gv_catchup
     s3_case1_r <= s3_case1_nxt;
     s3_bank_a_r <= s3_bank_a;
     s3_bank_a3_r <= BANK_A3_W'(s3_bank_a) + (BANK_A3_W'(s3_bank_a) << 1);
-    s3_a1_pos_r <= s2_a1_on_r && ai_nonzero;
-    s3_a2_pos_r <= s2_a2_on_r && (s2_a2_hai_r ? hai_nonzero : ai_nonzero);
+    s3_a1_pos_r <= (s3_a1 != '0);
+    s3_a2_pos_r <= (s3_a2 != '0);
     s3_t_stage_r <= (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
         stage_sum[TSTAGE_W-1:0];
     s3_t_ref_r <= s2_t_ref_r;
