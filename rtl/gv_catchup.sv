@@ -19,7 +19,10 @@ module gv_catchup
 
     output logic                o_valid,
     output rp_ctx_t             o_rp,
-    output logic    [TAG_W-1:0] o_tag
+    output logic    [TAG_W-1:0] o_tag,
+
+    // New t_stage, two cycles after the op
+    output tstage_t o_stage_early
 );
 
   // Reciprocal format from gv_timer_recip
@@ -188,6 +191,7 @@ module gv_catchup
   rate_t s3_bank_a;
   logic [SHIFT_W-1:0] thr_shift;
   logic [TICK_W:0] stage_sum;
+  tstage_t stage_new;
   logic [TICK_W:0] after_less;
   logic [TICK_W:0] after_count;
   logic [TICK_W:0] k_less;
@@ -201,6 +205,8 @@ module gv_catchup
   assign s3_bank_a = (s3_case1_nxt || s3_single_nxt) ? s3_a1 : s3_a2;
   assign thr_shift = (s2_thr_r > THR_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : s2_thr_r[SHIFT_W-1:0];
   assign stage_sum = (TICK_W + 1)'(s2_t_stage_r) + (TICK_W + 1)'(s2_k_r);
+  assign stage_new = (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
+      stage_sum[TSTAGE_W-1:0];
   assign after_count = (TICK_W + 1)'(s2_k_r) - (TICK_W + 1)'(s2_thr_r);
   assign after_less = (TICK_W + 1)'(s2_k_r) + ~(TICK_W + 1)'(s2_thr_r);
   assign k_less = (TICK_W + 1)'(s2_k_r) - 1'b1;
@@ -236,8 +242,7 @@ module gv_catchup
     s3_bank_a3_r <= BANK_A3_W'(s3_bank_a) + (BANK_A3_W'(s3_bank_a) << 1);
     s3_a1_pos_r <= (s3_a1 != '0);
     s3_a2_pos_r <= (s3_a2 != '0);
-    s3_t_stage_r <= (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
-        stage_sum[TSTAGE_W-1:0];
+    s3_t_stage_r <= stage_new;
     s3_t_ref_r <= s2_t_ref_r;
     s3_span_r <= s2_k_r * i_cfg.timer;
     s3_thr_less_r <= s2_thr_less_r;
@@ -496,6 +501,7 @@ module gv_catchup
   assign o_valid = valid_r[CATCHUP_LAT-1];
   assign o_rp = out_rp_r;
   assign o_tag = out_tag_r;
+  assign o_stage_early = stage_new;
 
   // Bits below the quotient, the spare top bit of k (k < 2^16) and wrapped rc bits
   logic unused;

@@ -27,9 +27,6 @@ module gv_rp_cut
     input  logic i_rebuild
 );
 
-  localparam int MUL_W = TICK_W + 1;
-  localparam int RSHIFT_W = 5;
-  localparam int AGE_PROD_W = TICK_W + MUL_W;
   localparam int PROD_W = RATE_W + ALPHA_W;
   localparam int CUT_SHIFT = ALPHA_W + 1;
 
@@ -44,57 +41,28 @@ module gv_rp_cut
   logic caught_valid;
   rp_ctx_t caught_rp;
   ride_t caught_ride;
+  tstage_t stage_new;
 
   assign ride = '{tag: i_tag, op: i_op, now: i_now};
 
   gv_catchup #(
       .TAG_W($bits(ride_t))
   ) u_catchup (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_rp   (i_rp),
-      .i_now  (i_now),
-      .i_tag  (ride),
-      .i_cfg  (i_cfg),
-      .o_valid(caught_valid),
-      .o_rp   (caught_rp),
-      .o_tag  (caught_ride)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .i_rp         (i_rp),
+      .i_now        (i_now),
+      .i_tag        (ride),
+      .i_cfg        (i_cfg),
+      .o_valid      (caught_valid),
+      .o_rp         (caught_rp),
+      .o_tag        (caught_ride),
+      .o_stage_early(stage_new)
   );
 
-  // New t_stage for the alpha lookup. The alpha tables need it four cycles
-  // before catch-up ends, so k is computed here a second time.
-  logic [MUL_W-1:0] recip_mul;
-  logic [RSHIFT_W-1:0] recip_shift;
-  tick_t age_r;
-  tstage_t stage1_r;
-  tstage_t stage2_r;
-  tick_t k_r;
-  logic [AGE_PROD_W-1:0] age_prod;
-  logic [MUL_W-1:0] k_wide;
-  logic [TICK_W:0] stage_sum;
-  tstage_t stage_new;
-
-  assign recip_mul   = i_cfg.timer_recip[MUL_W-1:0];
-  assign recip_shift = i_cfg.timer_recip[MUL_W+:RSHIFT_W];
-
-  always_ff @(posedge i_clk) begin
-    age_r <= i_now - i_rp.t_ref;
-    stage1_r <= i_rp.t_stage;
-    stage2_r <= stage1_r;
-    k_r <= k_wide[TICK_W-1:0];
-  end
-
-  assign age_prod = AGE_PROD_W'(age_r) * AGE_PROD_W'(recip_mul);
-  assign k_wide = age_prod[TICK_W+:MUL_W] >> recip_shift;
-  assign stage_sum = (TICK_W + 1)'(stage2_r) + (TICK_W + 1)'(k_r);
-
-  logic unused;
-  assign unused = ^{age_prod[TICK_W-1:0], k_wide[MUL_W-1]};
-  assign stage_new = (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
-      stage_sum[TSTAGE_W-1:0];
-
-  // Current alpha, ready with the caught-up context
+  // Current alpha, ready with the caught-up context. The tables take the new
+  // t_stage four cycles before catch-up ends, as soon as gv_catchup knows k.
   alpha_t alpha;
 
   gv_alpha_decay u_alpha (
