@@ -635,6 +635,7 @@ module gv_ctx_cache
   tick_t catch_now;
   logic [MAIN_TAG_W-1:0] catch_tag;
   logic catch_out_valid;
+  tstage_t catch_stage_early;
   rp_ctx_t catch_out_rp;
   logic [MAIN_TAG_W-1:0] catch_out_tag;
   logic pace_valid;
@@ -758,7 +759,8 @@ module gv_ctx_cache
       .i_tag  (catch_tag),
       .o_valid(catch_out_valid),
       .o_rp   (catch_out_rp),
-      .o_tag  (catch_out_tag)
+      .o_tag  (catch_out_tag),
+      .o_stage_early(catch_stage_early)
   );
 
   gv_pacer #(
@@ -876,7 +878,7 @@ module gv_ctx_cache
   // Outputs of the units that the cache does not use
   logic unused_signals;
   assign unused_signals = ^{i_rx_skid.stamp, i_rx_skid.arg, cut_out_alpha, fill_sweep, main_window_views, light_issue_view,
-                            victim_view.key};
+                            victim_view.key, catch_stage_early};
 
 `ifndef SYNTHESIS
   // Every array write was promised by the bank scheduler
