@@ -306,8 +306,8 @@ cycles (``J = 1``). A rebuild pulse during a build starts it again with the new 
 writes are registered before they reach their tables, so no path runs from one macro into another.
 
 The query is pipelined to match the catch-up. The node read is issued with the op, ``t`` arrives two
-cycles later from a second copy of the firing count inside ``gv_rp_cut`` (synthesis merges it with
-the one in ``gv_catchup``), and the alpha is registered in the same cycle as the caught-up rates.
+cycles later from ``gv_catchup`` (``o_stage_early``, the new ``t_stage`` formed as soon as ``k`` is
+known), and the alpha is registered in the same cycle as the caught-up rates.
 
 The cut
 -------
