@@ -1,67 +1,65 @@
 // Sweep rule of the register file: QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT).
-// The candidate values are taken with i_load and o_pass is valid two cycles later.
-// The 19 x 24 product is split into 16-bit halves over two stages, and the limit
-// stays below 2^25, so a middle partial sum of 2^9 or more fails outright.
+// The candidates are taken with i_load and o_pass is valid three cycles later,
+// while the APB write waits. One 19 by 12 multiplier forms the product from the
+// low and then the high half of the interval. The limit stays below 2^25, so we
+// subtract the low product from it and compare what is left, in units of 2^12,
+// with the high product.
 module gv_reg_sweep_rule
   import gv_pkg::*;
 (
     input logic i_clk,
 
-    input  logic           i_load,
     input  logic [QPN_W:0] i_qp_count,
     input  logic [   23:0] i_interval,
     input  logic [    3:0] i_tb_shift,
+    input  logic           i_load,
     output logic           o_pass
 );
 
+  localparam int QP_W = QPN_W + 1;
   localparam int LIMIT_W = 25;
   localparam int LIMIT_SHIFT = 13;
-  localparam int HALF_W = 16;
+  localparam int HALF_W = 12;
+  localparam int PROD_W = QP_W + HALF_W;
+  localparam int ROOM_W = PROD_W + 1;
+  localparam int STEP_W = LIMIT_W - HALF_W;
 
-  logic [QPN_W:0] qp_r;
+  logic [QP_W-1:0] qp_r;
   logic [23:0] interval_r;
   logic [LIMIT_W-1:0] limit_r;
+  logic low_phase_r;
 
-  logic [31:0] prod_low_r;
-  logic [18:0] prod_qp_high_r;
-  logic [23:0] prod_interval_high_r;
-  logic prod_top_r;
-  logic [LIMIT_W-1:0] limit_keep_r;
+  logic [HALF_W-1:0] half;
+  logic [PROD_W-1:0] product;
+  logic [PROD_W-1:0] low_product_r;
+  logic [PROD_W-1:0] high_product_r;
+  logic [ROOM_W-1:0] room_r;
 
-  logic [32:0] headroom_r;
-  logic [24:0] prod_mid_r;
-  logic prod_top_keep_r;
-
-  // Candidates
+  // Candidates, held while the write waits
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       qp_r <= i_qp_count;
       interval_r <= i_interval;
       limit_r <= LIMIT_W'(3) << (LIMIT_SHIFT + 32'(i_tb_shift));
     end
+    low_phase_r <= i_load;
   end
 
-  // Partial products
+  // Low half in the first cycle, high half in the second
+  assign half = low_phase_r ? interval_r[HALF_W-1:0] : interval_r[23:HALF_W];
+  assign product = PROD_W'(qp_r) * PROD_W'(half);
+
   always_ff @(posedge i_clk) begin
-    prod_low_r <= 32'(qp_r[HALF_W-1:0]) * 32'(interval_r[HALF_W-1:0]);
-    prod_qp_high_r <= 19'(qp_r[QPN_W:HALF_W]) * 19'(interval_r[HALF_W-1:0]);
-    prod_interval_high_r <= 24'(qp_r[HALF_W-1:0]) * 24'(interval_r[23:HALF_W]);
-    prod_top_r <= (qp_r[QPN_W:HALF_W] != '0) && (interval_r[23:HALF_W] != '0);
-    limit_keep_r <= limit_r;
+    if (low_phase_r) low_product_r <= product;
+    high_product_r <= product;
+    room_r <= ROOM_W'(limit_r) - ROOM_W'(low_product_r);
   end
 
-  // Headroom below the limit and the middle sum
-  always_ff @(posedge i_clk) begin
-    headroom_r <= {8'b0, limit_keep_r} - {1'b0, prod_low_r};
-    prod_mid_r <= 25'(prod_qp_high_r) + 25'(prod_interval_high_r);
-    prod_top_keep_r <= prod_top_r;
-  end
+  // Room left below the limit, against the high product
+  logic room_unused;
+  assign room_unused = ^{room_r[ROOM_W-2:LIMIT_W], room_r[HALF_W-1:0]};
 
-  // Only the sign and the bits at 2^16 and above decide the rule
-  logic headroom_unused;
-  assign headroom_unused = ^{headroom_r[31:25], headroom_r[15:0]};
-
-  assign o_pass = !prod_top_keep_r && !headroom_r[32] && (prod_mid_r[24:9] == '0) &&
-      (prod_mid_r[8:0] <= headroom_r[24:16]);
+  assign o_pass = !room_r[ROOM_W-1] && (high_product_r[PROD_W-1:STEP_W] == '0) &&
+      (high_product_r[STEP_W-1:0] <= room_r[LIMIT_W-1:HALF_W]);
 
 endmodule

@@ -56,10 +56,11 @@ fixed it.
 
 The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
 product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
-``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for three cycles. The product
-is split into 16-bit halves in ``gv_reg_sweep_rule``. Because the limit is below 2^25, the check
-subtracts the low partial product from the limit and compares only the top nine bits of what is left
-with the middle partial sum. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
+``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for three cycles.
+``gv_reg_sweep_rule`` uses those cycles to share one 19 by 12 multiplier between the two halves of
+the interval. The low product is taken first and subtracted from the limit. Because the limit is below
+2^25, what is left, in units of 2^12, has 13 bits, and the rule passes when it is not negative and
+the high product does not exceed it. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
 ``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because 256 * 96 equals ``3 * 2^13``
 exactly. Writing ``TB_SHIFT`` 0 first would fail.
 
