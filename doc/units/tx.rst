@@ -31,8 +31,9 @@ stall. It computes
 in units of 2^-16 tick. This is the interface formula ``bytes * TPB * 2^20 / rc`` with ``TPB`` read as
 Q8.24 and ``rc`` as a fraction of 2^20. The maximum uses the modular stamp order. We normalize the
 three operands so that each has its leading one at the top, look up a 12-bit reciprocal seed of ``rc``
-from a 128-entry table, refine it with one Newton step and multiply everything together from partial
-products of at most 16 by 16 bits (the two Newton products are 20 by 12). The exponent is tracked
+from a 128-entry table, refine it with one Newton step and multiply everything together from two
+partial products per step (16 by 32 and 8 by 16 for ``bytes * TPB``, 16 by 20 and 16 by 16 for the
+quotient, and 20 by 12 for each Newton product). The exponent is tracked
 beside the mantissas and applied by a shifter in the last stage.
 
 .. list-table:: Pacer stages
@@ -45,13 +46,13 @@ beside the mantissas and applied by a shifter in the last stage.
      - Leading-one detection and shift of ``rc`` and ``bytes``, ``now - SLACK``. ``TPB`` is normalized
        in a register in the background.
    * - 2
-     - Seed lookup, the three partial products of ``bytes * TPB``, base selection
+     - Seed lookup, the two partial products of ``bytes * TPB``, base selection
    * - 3
      - ``d = rc * seed`` (20 by 12), sum of the ``bytes * TPB`` partial products
    * - 4
      - ``y = seed * (2 - d)``, where the one's complement of ``d`` stands in for ``2 - d``
    * - 5
-     - Three partial products of the quotient
+     - Two partial products of the quotient
    * - 6
      - Quotient sum
    * - 7
@@ -66,8 +67,9 @@ register, so an operation uses the ``TPB`` of the cycle before it was issued.
 
 The allowance ``max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20)`` comes from ``gv_allowance``, a two-cycle
 pipeline without handshake that lane T's light slot can also use for doorbells. The product is split
-into a 16 by 16 and a 4 by 16 partial product, and the comparison with ``ALLOW_MIN`` runs beside the
-final add.
+into a 16 by 16 and a 4 by 16 partial product, and the comparison with ``ALLOW_MIN`` follows the
+final add. The pacer feeds it ``rc`` from its first stage register and delays the result by four
+more cycles, so no input reaches a multiplier in the cycle it arrives.
 
 .. list-table:: gv_pacer ports (plus ``i_clk``, ``i_rst_n``, ``i_cfg``)
    :header-rows: 1
