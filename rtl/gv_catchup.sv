@@ -35,8 +35,8 @@ module gv_catchup
   localparam int WIDE_W = 38;
   localparam int THR_W = TSTAGE_W;
   localparam int SMALL_K_W = 4;
-  localparam int LANE_W = 27;
-  localparam int NEAR_W = 27;
+  localparam int LANE_W = 26;
+  localparam int NEAR_W = 25;
   localparam int CLAMP_W = 6;
   localparam int CLAMP_MAX = 63;
   localparam int SHIFT_MAX = 23;
@@ -321,7 +321,7 @@ module gv_catchup
     end
   end
 
-  assign bank_d = bank_upper + bank_lower;
+  assign bank_d = s3_case1_r ? LANE_W'(s3_cut1_r) : seg_d[LANE_W-1:0];
   assign d_low = bank_d[GAP_W-1:0];
 
   assign seg_d = s3_single_r ? wide_t'(s3_single_d_r) : (s3_upper_r + wide_t'(s3_lower_r));

@@ -240,7 +240,7 @@ part for that reason.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
-The lanes only use the low 27 bits of ``D``, which is exact while ``0 <= D < 2^25``. A larger ``D``
+The lanes only use the low 26 bits of ``D``, which is exact while ``0 <= D < 2^25``. A larger ``D``
 means the cap is at least 19 firings old, and the result is saturated.
 
 Current alpha
