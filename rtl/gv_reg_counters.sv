@@ -1,7 +1,5 @@
 // Event counters of the register file: 32 bits each, wrapping, one read port.
 // Strobes are registered once, so a counter moves the cycle after its event.
-// Each counter adds its source count to the low bits and carries into an
-// incrementer above them, which is much smaller than a full 32-bit adder.
 module gv_reg_counters
   import gv_pkg::*;
 #(
@@ -20,7 +18,6 @@ module gv_reg_counters
 
   localparam int COUNT_W = 32;
   localparam int INC_W = ceil_log2(CNT_SRC + 1);
-  localparam int HIGH_W = COUNT_W - INC_W;
 
   cnt_ev_t [CNT_SRC-1:0] cnt_ev_r;
   logic [CNT_COUNT-1:0][COUNT_W-1:0] counter_r;
@@ -38,21 +35,9 @@ module gv_reg_counters
     end
   end
 
-  // Low bits add, high bits increment on the carry
+  // Count
   for (genvar index = 0; index < CNT_COUNT; index++) begin : g_counter
-    logic [INC_W:0] low_sum;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] carry;
-
-    assign low_sum = {1'b0, counter_r[index][INC_W-1:0]} + {1'b0, counter_inc[index]};
-    assign high = counter_r[index][COUNT_W-1:INC_W];
-    assign carry[0] = low_sum[INC_W];
-
-    for (genvar bit_index = 1; bit_index < HIGH_W; bit_index++) begin : g_bit
-      assign carry[bit_index] = carry[bit_index-1] & high[bit_index-1];
-    end
-
-    assign counter_nxt[index] = {high ^ carry, low_sum[INC_W-1:0]};
+    assign counter_nxt[index] = counter_r[index] + COUNT_W'(counter_inc[index]);
   end
 
   always_ff @(posedge i_clk) begin

@@ -97,9 +97,8 @@ so a second error never overwrites the first.
 The counters sit in ``gv_reg_counters`` and take one ``cnt_ev_t`` strobe vector from each of
 ``CNT_SRC`` sources (a parameter set by ``gv_top``). Each vector is registered once, and every counter
 then adds the number of sources that raised its field. A counter therefore shows an event two cycles
-after its strobe. The count of sources is added to the low three bits only, and their carry steps an
-incrementer over the upper 29 bits, which is far smaller than 22 full 32-bit adders. The first field of ``cnt_ev_t`` is the counter at
-0x100, so counter ``k`` takes bit ``21 - k`` of each packed source vector.
+after its strobe. The first field of ``cnt_ev_t`` is the counter at 0x100, so counter ``k`` takes bit
+``21 - k`` of each packed source vector.
 
 The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
 ``ALPHA_GAIN`` and ``TIMER``, and both once in the first cycle after reset. The alpha tables and the
