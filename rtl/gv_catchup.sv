@@ -321,7 +321,7 @@ module gv_catchup
     end
   end
 
-  assign bank_d = s3_case1_r ? LANE_W'(s3_cut1_r) : seg_d[LANE_W-1:0];
+  assign bank_d = bank_upper + bank_lower;
   assign d_low = bank_d[GAP_W-1:0];
 
   assign seg_d = s3_single_r ? wide_t'(s3_single_d_r) : (s3_upper_r + wide_t'(s3_lower_r));
