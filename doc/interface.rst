@@ -363,8 +363,9 @@ Timer firings are applied lazily. Whenever an event touches the RP fields of a Q
 (a handled CNP, a completion, a sweeper visit, a modify or a read), the block first applies
 ``k = floor(age(t_ref) / TIMER)`` timer firings, where ``age(t_ref) = (now.tick - t_ref) mod 2^16``,
 and advances ``t_ref`` by ``k * TIMER`` modulo 2^16. The result equals applying the ``k`` firings one
-at a time, bit for bit, for every ``k`` from 0 to 65,535. The sweeper keeps ``age(t_ref)`` below 2^15
-(see Sweeper).
+at a time, bit for bit, for every ``k`` from 0 to 65,535. The sweeper touches every QP again within
+half the wrap (see Sweeper), and a catch-up leaves less than ``TIMER`` of age behind, so with
+``TIMER`` at most 2^15 the age never wraps and no firing is lost.
 
 A completion adds its bytes to ``byte_count`` after the catch-up. If the sum reaches ``BYTE_THRESH``,
 exactly one byte firing is applied and ``byte_count`` becomes
@@ -619,7 +620,7 @@ Reads never fail at a mapped address. Fields not listed read as zero and ignore 
      - RW S
    * - 0x044
      - ``TIMER``
-     - 15:0 ticks, at least 1 and at least ``HOLDOFF``
+     - 15:0 ticks, at least 1, at least ``HOLDOFF`` and at most 2^15
      - 64
      - RW S
    * - 0x048

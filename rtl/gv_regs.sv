@@ -115,6 +115,9 @@ module gv_regs
 
   // Rule limits
   localparam logic [15:0] SLACK_LIMIT = 16'd4096;
+  // A QP is touched again within half the tick wrap, so TIMER is capped at
+  // 2^15 to keep the leftover age plus that gap below the wrap.
+  localparam logic [15:0] TIMER_MAX = 16'h8000;
   localparam logic [3:0] ALPHA_GAIN_MAX = 4'd10;
   localparam logic [2:0] OP_CREATE = 3'd1;
   localparam logic [2:0] OP_SCRUB = 3'd5;
@@ -434,7 +437,7 @@ module gv_regs
         touches_sweep = 1'b1;
       end
       ADDR_TIMER, ADDR_HOLDOFF: begin
-        rule_fail = (cand_timer == '0) || (cand_holdoff > cand_timer);
+        rule_fail = (cand_timer == '0) || (cand_timer > TIMER_MAX) || (cand_holdoff > cand_timer);
       end
       ADDR_ALPHA_GAIN: rule_fail = (merged[3:0] > ALPHA_GAIN_MAX);
       ADDR_RATE_MIN, ADDR_RATE_MAX, ADDR_RATE_INIT: begin
@@ -787,7 +790,8 @@ module gv_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (cfg_r.tb_shift <= 4'(TB_SHIFT_MAX)) &&
                    (cfg_r.alpha_gain <= ALPHA_GAIN_MAX) &&
-                   (cfg_r.timer != '0) && (cfg_r.holdoff <= cfg_r.timer) &&
+                   (cfg_r.timer != '0) && (cfg_r.timer <= TIMER_MAX) &&
+                   (cfg_r.holdoff <= cfg_r.timer) &&
                    (cfg_r.rate_min != '0) && (cfg_r.rate_min <= cfg_r.rate_init) &&
                    (cfg_r.rate_init <= cfg_r.rate_max) &&
                    (cfg_r.qp_count != '0) && (cfg_r.qp_count <= QP_COUNT_MAX) &&

@@ -32,7 +32,7 @@ fixed it.
    * - ``TB_SHIFT``
      - ``TB_SHIFT <= 10`` and the sweep rule
    * - ``TIMER``, ``HOLDOFF``
-     - ``TIMER >= 1`` and ``HOLDOFF <= TIMER``
+     - ``1 <= TIMER <= 2^15`` and ``HOLDOFF <= TIMER``
    * - ``ALPHA_GAIN``
      - ``ALPHA_GAIN <= 10``
    * - ``RATE_MIN``, ``RATE_INIT``, ``RATE_MAX``

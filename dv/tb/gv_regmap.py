@@ -14,6 +14,7 @@ SWEEP_INTERVAL_MIN = 96
 TB_SHIFT_MAX = 10
 ALPHA_GAIN_MAX = 10
 SLACK_LIMIT = 4096
+TIMER_MAX = 1 << 15
 
 COUNTERS = [
     "CE_RX",
@@ -172,7 +173,7 @@ def rule_violations(values, build):
             broken.append(name)
 
     rule("TB_SHIFT", values["TB_SHIFT"] <= TB_SHIFT_MAX)
-    rule("TIMER", values["TIMER"] >= 1)
+    rule("TIMER", 1 <= values["TIMER"] <= TIMER_MAX)
     rule("HOLDOFF", values["HOLDOFF"] <= values["TIMER"])
     rule("ALPHA_GAIN", values["ALPHA_GAIN"] <= ALPHA_GAIN_MAX)
     rule("RATE_MIN", values["RATE_MIN"] >= 1)

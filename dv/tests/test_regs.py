@@ -100,6 +100,8 @@ RULE_CASES = [
     ("HOLDOFF", 65, True),
     ("HOLDOFF", 64, False),
     ("TIMER", 63, True),
+    ("TIMER", 32769, True),
+    ("TIMER", 32768, False),
     ("TIMER", 200, False),
     ("ALPHA_GAIN", 11, True),
     ("ALPHA_GAIN", 10, False),

@@ -8,9 +8,9 @@ ever appended. A row is removed only when it does not build or its line is gone.
 | id | unit | file | line | old | new | kind | test |
 |----|------|------|------|-----|-----|------|------|
 | M001 | gv_regs | rtl/gv_reg_counters.sv | 31 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs |
-| M002 | gv_regs | rtl/gv_regs.sv | 509 | `end else if (!i_pwrite) begin` | `end else if (i_pwrite) begin` | control | tests:test_regs |
-| M003 | gv_regs | rtl/gv_regs.sv | 512 | `o_pslverr = 1'b1;` | `o_pslverr = 1'b0;` | data | tests:test_regs |
-| M004 | gv_regs | rtl/gv_regs.sv | 433 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs |
+| M002 | gv_regs | rtl/gv_regs.sv | 512 | `end else if (!i_pwrite) begin` | `end else if (i_pwrite) begin` | control | tests:test_regs |
+| M003 | gv_regs | rtl/gv_regs.sv | 515 | `o_pslverr = 1'b1;` | `o_pslverr = 1'b0;` | data | tests:test_regs |
+| M004 | gv_regs | rtl/gv_regs.sv | 436 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs |
 | M005 | gv_catchup | rtl/gv_catchup.sv | 331 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp |
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp |
 | M007 | gv_catchup | rtl/gv_catchup.sv | 328 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp |
