@@ -20,7 +20,7 @@ endif
 ifeq ($(TOP),gv_rp_cut)
 COMPILE_ARGS += -GTAG_W=9
 endif
-BUILD_DIR ?= sim_build
+BUILD_DIR ?= $(if $(GV_BUILD_DIR),$(GV_BUILD_DIR)/unit_rp,sim_build)
 SIM_BUILD = $(BUILD_DIR)/$(TOP)
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/$(TOP)/results.xml
 
@@ -30,11 +30,14 @@ VERILATOR ?= verilator
 
 .PHONY: regress recip_check alpha_exhaustive
 
-# Every unit test, the reciprocal proof and the exhaustive alpha check
+# Every unit test, the reciprocal proof and the exhaustive alpha check. This is
+# the folder's default goal, so the test runner runs all of them.
+.DEFAULT_GOAL := regress
+
 regress: recip_check alpha_exhaustive
-	$(MAKE) TOP=gv_timer_recip BUILD_DIR=$(BUILD_DIR)
-	$(MAKE) TOP=gv_catchup BUILD_DIR=$(BUILD_DIR)
-	$(MAKE) TOP=gv_rp_cut BUILD_DIR=$(BUILD_DIR)
+	$(MAKE) TOP=gv_timer_recip BUILD_DIR=$(BUILD_DIR) sim
+	$(MAKE) TOP=gv_catchup BUILD_DIR=$(BUILD_DIR) sim
+	$(MAKE) TOP=gv_rp_cut BUILD_DIR=$(BUILD_DIR) sim
 
 recip_check: $(BUILD_DIR)/recip_check
 	$(BUILD_DIR)/recip_check
