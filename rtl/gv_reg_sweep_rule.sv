@@ -1,0 +1,65 @@
+// Sweep rule of the register file: QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT).
+// The candidates are taken with i_load and o_pass is valid three cycles later,
+// while the APB write waits. One 19 by 12 multiplier forms the product from the
+// low and then the high half of the interval. The limit stays below 2^25, so we
+// subtract the low product from it and compare what is left, in units of 2^12,
+// with the high product.
+module gv_reg_sweep_rule
+  import gv_pkg::*;
+(
+    input logic i_clk,
+
+    input  logic [QPN_W:0] i_qp_count,
+    input  logic [   23:0] i_interval,
+    input  logic [    3:0] i_tb_shift,
+    input  logic           i_load,
+    output logic           o_pass
+);
+
+  localparam int QP_W = QPN_W + 1;
+  localparam int LIMIT_W = 25;
+  localparam int LIMIT_SHIFT = 13;
+  localparam int HALF_W = 12;
+  localparam int PROD_W = QP_W + HALF_W;
+  localparam int ROOM_W = PROD_W + 1;
+  localparam int STEP_W = LIMIT_W - HALF_W;
+
+  logic [QP_W-1:0] qp_r;
+  logic [23:0] interval_r;
+  logic [LIMIT_W-1:0] limit_r;
+  logic low_phase_r;
+
+  logic [HALF_W-1:0] half;
+  logic [PROD_W-1:0] product;
+  logic [PROD_W-1:0] low_product_r;
+  logic [PROD_W-1:0] high_product_r;
+  logic [ROOM_W-1:0] room_r;
+
+  // Candidates, held while the write waits
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      qp_r <= i_qp_count;
+      interval_r <= i_interval;
+      limit_r <= LIMIT_W'(3) << (LIMIT_SHIFT + 32'(i_tb_shift));
+    end
+    low_phase_r <= i_load;
+  end
+
+  // Low half in the first cycle, high half in the second
+  assign half = low_phase_r ? interval_r[HALF_W-1:0] : interval_r[23:HALF_W];
+  assign product = PROD_W'(qp_r) * PROD_W'(half);
+
+  always_ff @(posedge i_clk) begin
+    if (low_phase_r) low_product_r <= product;
+    high_product_r <= product;
+    room_r <= ROOM_W'(limit_r) - ROOM_W'(low_product_r);
+  end
+
+  // Room left below the limit, against the high product
+  logic room_unused;
+  assign room_unused = ^{room_r[ROOM_W-2:LIMIT_W], room_r[HALF_W-1:0]};
+
+  assign o_pass = !room_r[ROOM_W-1] && (high_product_r[PROD_W-1:STEP_W] == '0) &&
+      (high_product_r[STEP_W-1:0] <= room_r[LIMIT_W-1:HALF_W]);
+
+endmodule
