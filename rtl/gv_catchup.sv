@@ -52,6 +52,7 @@ module gv_catchup
   localparam int FINE_LANES = 3;
   localparam int FINE_W = 2;
   localparam int BANK_A3_W = RATE_W + 2;
+  localparam int BANK_A5_W = RATE_W + 3;
 
   typedef logic signed [GAP_W-1:0] gap_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -150,6 +151,8 @@ module gv_catchup
 
   carry_t s2_carry_r;
   tick_t s2_k_r;
+  tstage_t s2_k_low_not_r;
+  logic s2_k_over_r;
   rate_t s2_a1_r;
   rate_t s2_a2_r;
   logic [THR_W-1:0] s2_thr_r;
@@ -159,11 +162,15 @@ module gv_catchup
   gap_t s2_excess_r;
   gap_t s2_to_max_r;
   near_t s2_cut1_r;
-  wide_t s2_base2_r;
+  logic [THR_W+RATE_W-1:0] s2_thr_a2_r;
 
   always_ff @(posedge i_clk) begin
     s2_carry_r <= s1_carry_r;
     s2_k_r <= k_wide[TICK_W-1:0];
+    // Own copy of k for o_stage_early, away from the stage-3 multipliers. It is stored
+    // inverted so that synthesis does not merge it back into s2_k_r.
+    s2_k_low_not_r <= ~k_wide[TSTAGE_W-1:0];
+    s2_k_over_r <= |k_wide[TICK_W-1:TSTAGE_W];
     s2_a1_r <= s2_a1;
     s2_a2_r <= s2_a2;
     s2_thr_r <= s1_thr_r;
@@ -175,8 +182,8 @@ module gv_catchup
     s2_to_max_r <= s1_to_max_r;
     // L(n1) - RMAX
     s2_cut1_r <= near_t'(s1_to_max_r) + near_t'(first_grow);
-    // L(n1) - RMAX - thr*a2, completed in stage 3 by k*a2
-    s2_base2_r <= wide_t'(s1_to_max_r) + wide_t'(first_grow) - wide_t'(s1_thr_r) * wide_t'(s2_a2);
+    // thr*a2, which stage 3 takes from L(n1) - RMAX before adding k*a2
+    s2_thr_a2_r <= s1_thr_r * s2_a2;
   end
 
   // ---------------------------------------------------------------------------
@@ -190,7 +197,8 @@ module gv_catchup
   logic s3_case1_nxt;
   rate_t s3_bank_a;
   logic [SHIFT_W-1:0] thr_shift;
-  logic [TICK_W:0] stage_sum;
+  tstage_t stage_k_low;
+  logic [TSTAGE_W:0] stage_sum;
   tstage_t stage_new;
   logic [TICK_W:0] after_less;
   logic [TICK_W:0] after_count;
@@ -204,8 +212,9 @@ module gv_catchup
   assign s3_case1_nxt = !s3_single_nxt && (s3_a1 != '0) && !s2_cut1_r[NEAR_W-1];
   assign s3_bank_a = (s3_case1_nxt || s3_single_nxt) ? s3_a1 : s3_a2;
   assign thr_shift = (s2_thr_r > THR_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : s2_thr_r[SHIFT_W-1:0];
-  assign stage_sum = (TICK_W + 1)'(s2_t_stage_r) + (TICK_W + 1)'(s2_k_r);
-  assign stage_new = (stage_sum > (TICK_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
+  assign stage_k_low = ~s2_k_low_not_r;
+  assign stage_sum = (TSTAGE_W + 1)'(s2_t_stage_r) + (TSTAGE_W + 1)'(stage_k_low);
+  assign stage_new = (s2_k_over_r || stage_sum[TSTAGE_W]) ? tstage_t'(TSTAGE_MAX) :
       stage_sum[TSTAGE_W-1:0];
   assign after_count = (TICK_W + 1)'(s2_k_r) - (TICK_W + 1)'(s2_thr_r);
   assign after_less = (TICK_W + 1)'(s2_k_r) + ~(TICK_W + 1)'(s2_thr_r);
@@ -214,6 +223,8 @@ module gv_catchup
   carry_t s3_carry_r;
   logic s3_single_r;
   logic s3_case1_r;
+  logic s3_bank_far_r;
+  logic s3_bank_multi_r;
   rate_t s3_bank_a_r;
   logic [BANK_A3_W-1:0] s3_bank_a3_r;
   logic s3_a1_pos_r;
@@ -238,6 +249,10 @@ module gv_catchup
     s3_carry_r <= s2_carry_r;
     s3_single_r <= s3_single_nxt;
     s3_case1_r <= s3_case1_nxt;
+    // Own selects for the distance mux, encoded apart from case1 and single so that
+    // synthesis keeps them as separate low-fanout registers
+    s3_bank_far_r <= !s3_case1_nxt && !s3_single_nxt;
+    s3_bank_multi_r <= !s3_single_nxt;
     s3_bank_a_r <= s3_bank_a;
     s3_bank_a3_r <= BANK_A3_W'(s3_bank_a) + (BANK_A3_W'(s3_bank_a) << 1);
     s3_a1_pos_r <= (s3_a1 != '0);
@@ -261,7 +276,8 @@ module gv_catchup
     // Single segment: L(k) - RMAX, where k <= thr < 16 whenever a1 is nonzero
     s3_single_d_r <= near_t'(s2_to_max_r) + near_t'(s2_k_r[SMALL_K_W-1:0]) * near_t'(s3_a1);
     // Two segments: L(k) - RMAX = upper + lower, split to keep each product 16 bits wide
-    s3_upper_r <= s2_base2_r + ((wide_t'(s2_k_r) * wide_t'(s3_a2[RATE_W-1:HALF_W])) <<< HALF_W);
+    s3_upper_r <= wide_t'(s2_cut1_r) - wide_t'(s2_thr_a2_r) +
+        ((wide_t'(s2_k_r) * wide_t'(s3_a2[RATE_W-1:HALF_W])) <<< HALF_W);
     s3_lower_r <= (2 * HALF_W)'(s2_k_r) * (2 * HALF_W)'(s3_a2[HALF_W-1:0]);
   end
 
@@ -290,14 +306,8 @@ module gv_catchup
   logic [LANE_W-1:0] residual;
   logic [LANE_W-1:0] fine_step[1:FINE_LANES];
   logic [FINE_LANES+1:0] fine_ge;
-  logic [FINE_LANES:0] fine_hit;
-  logic [FINE_W-1:0] fine_count;
-  logic bank_sat;
-  logic [Z_W-1:0] z_count;
   logic [CLAMP_W-1:0] wa_base;
   logic [SHIFT_W-1:0] wa_group[FINE_LANES+1];
-  logic [SHIFT_W-1:0] wa_cap;
-  logic [GAP_W-1:0] d_low;
   rate_t seg_a;
 
   function automatic logic [SHIFT_W-1:0] clamp_shift(logic [CLAMP_W-1:0] value);
@@ -309,20 +319,19 @@ module gv_catchup
 
   // Distance D = L - RMAX at the end of the capped segment, as two terms
   always_comb begin
-    if (s3_case1_r) begin
-      bank_upper = LANE_W'(s3_cut1_r);
-      bank_lower = '0;
-    end else if (s3_single_r) begin
-      bank_upper = LANE_W'(s3_single_d_r);
-      bank_lower = '0;
-    end else begin
+    if (s3_bank_far_r) begin
       bank_upper = s3_upper_r[LANE_W-1:0];
       bank_lower = s3_lower_r[LANE_W-1:0];
+    end else if (s3_bank_multi_r) begin
+      bank_upper = LANE_W'(s3_cut1_r);
+      bank_lower = '0;
+    end else begin
+      bank_upper = LANE_W'(s3_single_d_r);
+      bank_lower = '0;
     end
   end
 
   assign bank_d = bank_upper + bank_lower;
-  assign d_low = bank_d[GAP_W-1:0];
 
   assign seg_d = s3_single_r ? wide_t'(s3_single_d_r) : (s3_upper_r + wide_t'(s3_lower_r));
   assign seg_d_nonneg = !seg_d[WIDE_W-1];
@@ -394,45 +403,41 @@ module gv_catchup
     end
   end
 
-  always_comb begin
-    fine_count = '0;
-    wa_cap = '0;
-    for (int fine = 0; fine <= FINE_LANES; fine++) begin
-      fine_hit[fine] = fine_ge[fine] && !fine_ge[fine+1];
-      if (fine_hit[fine]) begin
-        fine_count = FINE_W'(fine);
-        wa_cap = wa_group[fine];
-      end
-    end
-  end
-
-  // z firings after the cap. At saturation z reads zero.
-  assign bank_sat = coarse_hit[COARSE_LANES] && fine_hit[FINE_LANES];
-  assign z_count  = bank_sat ? '0 : {coarse_count, fine_count};
-
   carry_t s4_carry_r;
-  logic s4_sat_r;
-  logic [Z_W-1:0] s4_z_r;
-  logic [SHIFT_W-1:0] s4_wa_r;
+  logic s4_capped_r;
+  logic s4_sat_big_r;
+  logic s4_sat_coarse_r;
+  logic [COARSE_W-1:0] s4_coarse_r;
+  logic [FINE_LANES:1] s4_fine_ge_r;
+  logic [SHIFT_W-1:0] s4_wa_r[FINE_LANES+1];
   logic [CLAMP_W:0] s4_wb_base_r;
-  logic [Z_W-1:0] s4_mul_k_r;
   rate_t s4_mul_a_r;
-  gap_t s4_d_not_r;
+  logic [BANK_A3_W-1:0] s4_a3_r;
+  logic [BANK_A5_W-1:0] s4_a5_r;
+  gap_t s4_residual_r;
   gap_t s4_y_r;
   rate_t s4_rt_r;
   tstage_t s4_t_stage_r;
   tick_t s4_t_ref_r;
 
+  // The fine lanes end the stage at their sign bits. Stage 5 picks z, the shift and the
+  // multiple of a from them.
   always_ff @(posedge i_clk) begin
     s4_carry_r <= s3_carry_r;
-    s4_sat_r <= capped && (big || bank_sat);
-    s4_z_r <= capped ? z_count : '0;
-    s4_wa_r <= capped ? wa_cap : clamp_shift(s3_seg2_r);
+    s4_capped_r <= capped;
+    s4_sat_big_r <= capped && big;
+    s4_sat_coarse_r <= capped && coarse_hit[COARSE_LANES];
+    s4_coarse_r <= capped ? coarse_count : '0;
+    s4_fine_ge_r <= fine_ge[FINE_LANES:1];
+    for (int fine = 0; fine <= FINE_LANES; fine++) begin
+      s4_wa_r[fine] <= capped ? wa_group[fine] : clamp_shift(s3_seg2_r);
+    end
     s4_wb_base_r <= case1 ? ((CLAMP_W + 1)'(s3_after_r) + 1'b1) : (CLAMP_W + 1)'(case2);
-    // Capped: (z + 2)*a - D - 1 in stage 5. Uncapped: a - 1.
-    s4_mul_k_r <= capped ? (z_count + Z_W'(2)) : Z_W'(1);
+    // Capped: (f + 2)*a less the residual D - 4q*a, less one. Uncapped: a - 1.
     s4_mul_a_r <= capped ? bank_a : seg_a;
-    s4_d_not_r <= capped ? ~d_low : '1;
+    s4_a3_r <= s3_bank_a3_r;
+    s4_a5_r <= BANK_A5_W'(bank_a) + (BANK_A5_W'(bank_a) << 2);
+    s4_residual_r <= capped ? residual[GAP_W-1:0] : gap_t'(seg_a);
     s4_y_r <= (case1 || s3_single_r) ? s3_excess_r : s3_gap_far_r;
     s4_rt_r <= capped ? i_cfg.rate_max : rate_t'(i_cfg.rate_max + rate_t'(seg_d));
     s4_t_stage_r <= s3_t_stage_r;
@@ -441,6 +446,38 @@ module gv_catchup
 
   // ---------------------------------------------------------------------------
   // Stage 5: gap just before the cap (or final gap less one)
+
+  logic [FINE_LANES+1:0] fine_ge_r;
+  logic [FINE_LANES:0] fine_hit;
+  logic [FINE_W-1:0] fine_count;
+  logic [FINE_W-1:0] fine_pick;
+  logic [Z_W-1:0] z_count;
+  logic [SHIFT_W-1:0] wa_cap;
+  gap_t multiple_a;
+
+  assign fine_ge_r = {1'b0, s4_fine_ge_r, 1'b1};
+
+  always_comb begin
+    fine_count = '0;
+    for (int fine = 0; fine <= FINE_LANES; fine++) begin
+      fine_hit[fine] = fine_ge_r[fine] && !fine_ge_r[fine+1];
+      if (fine_hit[fine]) fine_count = FINE_W'(fine);
+    end
+  end
+
+  // z firings after the cap. At saturation z is unused.
+  assign fine_pick = s4_capped_r ? fine_count : '0;
+  assign z_count = {s4_coarse_r, fine_pick};
+  assign wa_cap = s4_wa_r[fine_count];
+
+  always_comb begin
+    case (fine_pick)
+      FINE_W'(0): multiple_a = gap_t'(s4_mul_a_r) <<< 1;
+      FINE_W'(1): multiple_a = gap_t'(s4_a3_r);
+      FINE_W'(2): multiple_a = gap_t'(s4_mul_a_r) <<< 2;
+      default: multiple_a = gap_t'(s4_a5_r);
+    endcase
+  end
 
   carry_t s5_carry_r;
   logic s5_sat_r;
@@ -452,11 +489,9 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     s5_carry_r <= s4_carry_r;
-    s5_sat_r <= s4_sat_r;
-    s5_wb_r <= s4_wb_base_r + (CLAMP_W + 1)'(s4_z_r);
-    s5_sum_r <= gap_t'(GAP_W'(s4_mul_k_r) * GAP_W'(s4_mul_a_r)) + s4_d_not_r + ceil_shift(
-        s4_y_r, s4_wa_r
-    );
+    s5_sat_r <= s4_sat_big_r || (s4_sat_coarse_r && s4_fine_ge_r[FINE_LANES]);
+    s5_wb_r <= s4_wb_base_r + (CLAMP_W + 1)'(z_count);
+    s5_sum_r <= multiple_a + ~s4_residual_r + ceil_shift(s4_y_r, wa_cap);
     s5_rt_r <= s4_rt_r;
     s5_t_stage_r <= s4_t_stage_r;
     s5_t_ref_r <= s4_t_ref_r;

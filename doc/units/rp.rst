@@ -136,14 +136,20 @@ firings.
 
 With ``D = L(end of segment) - RMAX``, the cap lies ``z = floor(D / a)`` firings before the end of
 the segment and ``delta = (z + 1) * a - D``. Because only ``z < 19`` matters, we find
-``min(19, z)`` in two steps within one stage. Four coarse lanes test ``D >= 4m * a`` for
-``m = 1 .. 4``, and the last lane set gives ``q`` and the residual ``D - 4q * a``. Three fine lanes
-then test the residual against ``a``, ``2a`` and ``3a`` and give ``r``, so ``z = 4q + r``, and
-``z = 19`` means saturation. Both lane groups read as thermometer codes. The multiple ``3a`` is
-formed a stage early, and ``12a`` is the same register shifted by two. The shift before the cap
-(``n2 - 1 - z``) is prepared for every ``z`` of the coarse group while the fine lanes settle, so
-only a four-way select follows them. Seven lanes replace the 19 a single bank would need, at the
-cost of one more carry chain in series.
+``min(19, z)`` in two steps. Four coarse lanes test ``D >= 4m * a`` for ``m = 1 .. 4``, and the
+last lane set gives ``q`` and the residual ``D - 4q * a``. Three fine lanes then test the residual
+against ``a``, ``2a`` and ``3a`` and give ``r``, so ``z = 4q + r``, and ``z = 19`` means
+saturation. Both lane groups read as thermometer codes. The multiple ``3a`` is formed a stage
+early, and ``12a`` is the same register shifted by two. Seven lanes replace the 19 a single bank
+would need, at the cost of one more carry chain in series.
+
+Stage 4 ends at the sign bits of the fine lanes, because two carry chains already fill it. The
+shift before the cap (``n2 - 1 - z``) is registered for each of the four values of ``r``, and
+stage 5 picks one. Stage 5 also needs ``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the
+residual less one, so a four-way select of ``2a``, ``3a``, ``4a`` and ``5a`` takes the place of a
+multiply. For example, with ``a = 1000`` and ``D = 6500`` the coarse lanes give ``q = 1`` and a
+residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms ``4000 - 2500 - 1 = 1499``,
+which is ``(6 + 2) * 1000 - 6500 - 1``.
 
 Example
 ~~~~~~~
@@ -227,16 +233,18 @@ part for that reason.
      - ``age``, ``rt - rc``, ``rt - RMAX``, ``F - t_stage`` and the segment selects. This is the
        only logic on the inputs.
    * - 2
-     - ``k = (age * m) >> (16 + l)``. ``D1 = L(n1) - RMAX`` and ``L(n1) - RMAX - n1 * a2``. A
-       nonzero ``a1`` needs ``b_stage > F``, so ``F < 15`` and ``n1 * a1`` is a 4 by 20 product.
+     - ``k = (age * m) >> (16 + l)``. ``D1 = L(n1) - RMAX`` and ``n1 * a2``. A nonzero ``a1``
+       needs ``b_stage > F``, so ``F < 15`` and ``n1 * a1`` is a 4 by 20 product.
    * - 3
      - Segment split (``k <= n1``), which segment holds the cap if it lies in the first,
-       ``t_stage = min(1023, t_stage + k)``, ``k * TIMER``, ``k * a2`` in two parts, the step of
-       the capped segment and three times it, and the inner ceiling ``y``.
+       ``t_stage = min(1023, t_stage + k)``, ``k * TIMER``, ``D1 - n1 * a2 + k * a2`` with
+       ``k * a2`` in two parts, the step of the capped segment and three times it, and the inner
+       ceiling ``y``.
    * - 4
-     - Coarse and fine lanes, ``z`` and the first shift amount. ``t_ref + k * TIMER``.
+     - Coarse and fine lanes, the residual, five times the step, and the first shift amount for
+       every ``r``. ``t_ref + k * TIMER``.
    * - 5
-     - ``(z + 2) * a - D - 1 + ceil(y / 2^w)`` with a 5 by 20 multiply.
+     - ``z``, and ``(r + 2) * a - (D - 4q * a) - 1 + ceil(y / 2^w)``.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
