@@ -399,7 +399,7 @@ Limitations
 
 The catch-up takes about 12,500 cells in ASAP7 synthesis, and lane F's ``gv_rp_cut`` about 17,400
 plus the table macros. Most of it is the multipliers and the pipeline registers. The tables map to
-16 one-port macros (512 x 8) and 8 register-file tiles. Synthesized alone, the catch-up misses the
-clock by about 13 ps at the slow corner and by about 200 ps once high-fanout nets are buffered before
-placement. The longest paths are the cap search of stage 4 (two carry chains in series), the segment
-product of stage 2, and ``o_stage_early``, whose ``k`` register also feeds every stage-3 multiplier.
+16 one-port macros (512 x 8) and 8 register-file tiles. Synthesized alone, the catch-up meets the
+clock at the slow corner with about 38 ps to spare once high-fanout nets are buffered before
+placement. The longest paths are the cap search of stage 4 (two carry chains in series), the sum of
+stage 5, and the uncapped ``rt`` of stage 4 (``RMAX + D``).
