@@ -1,12 +1,16 @@
 // Per-slot node lists for one wheel level. A push appends a node to its slot's list. A take
 // detaches a slot's whole list as a chain {head, tail} and empties the slot, and the caller then
-// walks the chain through the link port. Once taken, a chain is never written again, so pushes
-// and walks do not interfere. Each array sees at most one read and one write per cycle.
+// walks the chain through the link port. Occupancy is kept in 32-slot words with one summary bit
+// per word, so a search reads the summary and one word, and an update touches one word.
 module gv_slot_lists #(
-    parameter  int NODES     = 4096,
-    parameter  int SLOTS     = 1024,
-    localparam int NODE_BITS = $clog2(NODES),
-    localparam int SLOT_W    = $clog2(SLOTS)
+    parameter  int NODES        = 4096,
+    parameter  int SLOTS        = 1024,
+    parameter  int WORD_W       = 5,
+    localparam int NODE_BITS    = $clog2(NODES),
+    localparam int SLOT_W       = $clog2(SLOTS),
+    localparam int WORD_SIZE    = 1 << WORD_W,
+    localparam int WORDS        = SLOTS / WORD_SIZE,
+    localparam int WORD_INDEX_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,7 +20,7 @@ module gv_slot_lists #(
     input logic [   SLOT_W-1:0] i_push_slot,
     input logic [NODE_BITS-1:0] i_push_node,
 
-    // Detach a slot's list, chain returned the next cycle
+    // Detach a slot's list, chain returned the next cycle. The slot lies in the word read below.
     input  logic                 i_take_valid,
     input  logic [   SLOT_W-1:0] i_take_slot,
     output logic                 o_chain_valid,
@@ -28,40 +32,89 @@ module gv_slot_lists #(
     input  logic [NODE_BITS-1:0] i_link_node,
     output logic [NODE_BITS-1:0] o_link_next,
 
-    // Non-empty slots
-    output logic [SLOTS-1:0] o_occupied
+    // Occupancy: one word read by index, and the summary of non-empty words
+    input  logic [WORD_INDEX_W-1:0] i_word_index,
+    output logic [   WORD_SIZE-1:0] o_word,
+    output logic [       WORDS-1:0] o_summary
 );
 
-  logic [SLOTS-1:0] occupied_r;
-  logic [SLOTS-1:0] occupied_nxt;
+  typedef logic [WORD_SIZE-1:0] word_t;
+
+  word_t [WORDS-1:0] words_r;
+  word_t [WORDS-1:0] words_nxt;
+  logic [WORDS-1:0] summary_r;
+  logic [WORDS-1:0] summary_nxt;
+
+  // Slot addresses split into word and bit
+  logic [WORD_INDEX_W-1:0] push_word;
+  logic [WORD_INDEX_W-1:0] take_word;
+  logic [WORD_W-1:0] push_bit;
+  logic [WORD_W-1:0] take_bit;
+
+  if (WORDS > 1) begin : g_words
+    assign push_word = i_push_slot[SLOT_W-1:WORD_W];
+    assign take_word = i_take_slot[SLOT_W-1:WORD_W];
+  end else begin : g_one_word
+    assign push_word = '0;
+    assign take_word = '0;
+  end
+
+  assign push_bit = i_push_slot[WORD_W-1:0];
+  assign take_bit = i_take_slot[WORD_W-1:0];
+
+  // Word read port
+  assign o_word = words_r[i_word_index];
+  assign o_summary = summary_r;
+
+  // A push in the cycle of a take on its slot starts a new list
   logic take_same_slot;
+  logic push_occupied;
   logic push_to_list;
   logic push_first;
 
-  // A push in the cycle of a take on its slot starts a new list
   assign take_same_slot = i_take_valid && (i_take_slot == i_push_slot);
-  assign push_to_list = i_push_valid && occupied_r[i_push_slot] && !take_same_slot;
+  assign push_occupied = words_r[push_word][push_bit];
+  assign push_to_list = i_push_valid && push_occupied && !take_same_slot;
   assign push_first = i_push_valid && !push_to_list;
 
+  // Occupancy update. Only a take clears bits, and the take's word is the one on the read port,
+  // so a single reduction tells whether the word empties.
+  word_t take_mask;
+  word_t push_mask;
+  logic take_leaves_bits;
+
+  assign take_mask = i_take_valid ? (word_t'(1) << take_bit) : '0;
+  assign push_mask = i_push_valid ? (word_t'(1) << push_bit) : '0;
+  assign take_leaves_bits = |(o_word & ~take_mask);
+
   always_comb begin
-    occupied_nxt = occupied_r;
-    if (i_take_valid) begin
-      occupied_nxt[i_take_slot] = 1'b0;
-    end
-    if (i_push_valid) begin
-      occupied_nxt[i_push_slot] = 1'b1;
+    for (int word = 0; word < WORDS; word++) begin
+      logic push_here;
+      logic take_here;
+      push_here = (push_word == WORD_INDEX_W'(word));
+      take_here = (take_word == WORD_INDEX_W'(word));
+      words_nxt[word] = words_r[word];
+      summary_nxt[word] = summary_r[word];
+      if (take_here) begin
+        words_nxt[word] = words_nxt[word] & ~take_mask;
+        summary_nxt[word] = summary_r[word] && !(i_take_valid && !take_leaves_bits);
+      end
+      if (push_here) begin
+        words_nxt[word] = words_nxt[word] | push_mask;
+        summary_nxt[word] = summary_nxt[word] || i_push_valid;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occupied_r <= '0;
+      words_r   <= '0;
+      summary_r <= '0;
     end else begin
-      occupied_r <= occupied_nxt;
+      words_r   <= words_nxt;
+      summary_r <= summary_nxt;
     end
   end
-
-  assign o_occupied = occupied_r;
 
   // Head, written only by a push into an empty slot
   gv_ram_1r1w #(
@@ -148,8 +201,18 @@ module gv_slot_lists #(
 
 `ifndef SYNTHESIS
   a_take_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> occupied_r[i_take_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> words_r[take_word][take_bit])
   else $error("take of an empty slot");
+
+  a_take_in_read_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take_valid |-> (take_word == i_word_index));
+
+  // A summary bit is set exactly when its word has an occupied slot
+  for (genvar word = 0; word < WORDS; word++) begin : g_summary_check
+    a_summary_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) summary_r[word] == (words_r[word] != '0));
+  end
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

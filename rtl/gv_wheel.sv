@@ -71,6 +71,11 @@ module gv_wheel
   localparam int INSERT_DEPTH = 4;
   localparam int CHAIN_DEPTH = 4;
   localparam int STAMP_W = TICK_W + FRAC_W;
+  localparam int WORD_W = (SLOT_BITS < 5) ? SLOT_BITS : 5;
+  localparam int WORD_SIZE = 1 << WORD_W;
+  localparam int LEVEL1_WORDS = SLOTS / WORD_SIZE;
+  localparam int LEVEL1_INDEX_W = (LEVEL1_WORDS > 1) ? $clog2(LEVEL1_WORDS) : 1;
+  localparam int LEVEL0_INDEX_W = $clog2(2 * LEVEL1_WORDS);
 
   typedef logic [NODE_BITS-1:0] tag_t;
   typedef logic [TIME_W-1:0] wheel_time_t;
@@ -244,7 +249,10 @@ module gv_wheel
 
   // Cascade: level-1 slot of the next period, walked into level 0
   logic [SLOT_BITS-1:0] cascade_slot;
-  logic [SLOTS-1:0] level1_occupied;
+  logic [WORD_SIZE-1:0] level1_word;
+  logic [LEVEL1_WORDS-1:0] level1_summary;
+  logic [LEVEL1_INDEX_W-1:0] cascade_word;
+  logic cascade_occupied;
   logic cascade_take;
   logic cascade_take_r;
   logic cascade_chain_valid;
@@ -267,15 +275,22 @@ module gv_wheel
   logic cascade_done;
 
   assign cascade_slot = cursor_period[SLOT_BITS-1:0] + 1'b1;
+  assign cascade_occupied = level1_word[cascade_slot[WORD_W-1:0]];
+
+  if (LEVEL1_WORDS > 1) begin : g_cascade_word
+    assign cascade_word = cascade_slot[SLOT_BITS-1:WORD_W];
+  end else begin : g_cascade_one_word
+    assign cascade_word = '0;
+  end
   assign cascade_continue = cascade_walk_r && (cascade_node_r != cascade_last_r);
   assign cascade_issue = cascade_continue || cascade_chain_valid;
   assign cascade_issue_node = cascade_continue ? level1_next : cascade_chain_head;
   assign cascade_busy = cascade_take_r || cascade_walk_r || cascade_push_valid_r;
-  assign cascade_take = level1_occupied[cascade_slot] && !cascade_busy;
+  assign cascade_take = cascade_occupied && !cascade_busy;
   // The cursor may enter the period while the last node is still on its way: that node is
   // pushed in the next cycle at the latest, when the cursor stands on the period's first slot
   // and stops at the pushed slot.
-  assign cascade_done = !level1_occupied[cascade_slot] && !cascade_take_r && !cascade_continue;
+  assign cascade_done = !cascade_occupied && !cascade_take_r && !cascade_continue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -355,8 +370,9 @@ module gv_wheel
 
   // Level 1
   gv_slot_lists #(
-      .NODES(NODES),
-      .SLOTS(SLOTS)
+      .NODES (NODES),
+      .SLOTS (SLOTS),
+      .WORD_W(WORD_W)
   ) u_level1 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -371,7 +387,9 @@ module gv_wheel
       .i_link_read  (cascade_issue),
       .i_link_node  (cascade_issue_node),
       .o_link_next  (level1_next),
-      .o_occupied   (level1_occupied)
+      .i_word_index (cascade_word),
+      .o_word       (level1_word),
+      .o_summary    (level1_summary)
   );
 
   // Due time copy for the cascade
@@ -389,7 +407,10 @@ module gv_wheel
   );
 
   // Level 0 and the cursor
-  logic [2*SLOTS-1:0] level0_occupied;
+  logic [LEVEL0_INDEX_W-1:0] cursor_word;
+  logic [WORD_SIZE-1:0] level0_word;
+  logic [2*LEVEL1_WORDS-1:0] level0_summary;
+  logic cursor_hold;
   logic expiry_take;
   logic [RING_W-1:0] expiry_take_slot;
   logic expiry_take_r;
@@ -413,15 +434,30 @@ module gv_wheel
 
   assign chain_room = (32'(chain_count) + 32'(expiry_take_r)) < CHAIN_DEPTH;
 
+  // Pushes into the cursor's period are stops for this cycle's cursor move, found through the
+  // occupancy words from the next cycle on. A push into or behind the cursor's slot holds it.
+  logic [1:0] cursor_stop;
+  logic [1:0][SLOT_BITS-1:0] cursor_stop_offset;
+
+  assign cursor_stop = {cascade_push_valid_r && (cascade_push_ahead_r == '0),
+                        x_valid_r && (x_ahead_r == '0)};
+  assign cursor_stop_offset = {cascade_push_due_r[SLOT_BITS-1:0], x_due_r[SLOT_BITS-1:0]};
+  assign cursor_hold = (x_valid_r && (x_ahead_r < 0)) ||
+      (cursor_stop[0] && (cursor_stop_offset[0] <= cursor_offset)) ||
+      (cursor_stop[1] && (cursor_stop_offset[1] <= cursor_offset));
+
   gv_wheel_cursor #(
       .SLOT_BITS  (SLOT_BITS),
       .PERIOD_BITS(PERIOD_BITS)
   ) u_cursor (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_occupied    (level0_occupied),
-      .i_push_valid  (level0_push),
-      .i_push_slot   (level0_push_slot),
+      .i_summary     (level0_summary),
+      .i_word        (level0_word),
+      .o_word_index  (cursor_word),
+      .i_stop_valid  (cursor_stop),
+      .i_stop_offset (cursor_stop_offset),
+      .i_hold        (cursor_hold),
       .i_chain_room  (chain_room),
       .i_cascade_done(cascade_done),
       .o_take_valid  (expiry_take),
@@ -433,8 +469,9 @@ module gv_wheel
   );
 
   gv_slot_lists #(
-      .NODES(NODES),
-      .SLOTS(2 * SLOTS)
+      .NODES (NODES),
+      .SLOTS (2 * SLOTS),
+      .WORD_W(WORD_W)
   ) u_level0 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -449,7 +486,9 @@ module gv_wheel
       .i_link_read  (expiry_issue),
       .i_link_node  (expiry_issue_node),
       .o_link_next  (level0_next),
-      .o_occupied   (level0_occupied)
+      .i_word_index (cursor_word),
+      .o_word       (level0_word),
+      .o_summary    (level0_summary)
   );
 
   // Taken chains wait in slot order for the expiry walk
@@ -595,7 +634,7 @@ module gv_wheel
   end
 
   logic unused;
-  assign unused = ^{i_cfg, shifted_delta, chain_full, x_entry_r.node.due};
+  assign unused = ^{i_cfg, shifted_delta, chain_full, x_entry_r.node.due, level1_summary};
 
 `ifndef SYNTHESIS
   // Level 1 is never pushed into the slot being cascaded
@@ -611,6 +650,12 @@ module gv_wheel
   // The cascade is finished before the cursor enters the period
   a_cross_after_cascade :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cursor_cross |-> cascade_done);
+
+  // A level-0 push never lands behind the cursor
+  a_push_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      level0_push && (level0_push_slot[SLOT_BITS] == cursor_period[0]) |->
+      level0_push_slot[SLOT_BITS-1:0] >= cursor_offset);
 
   a_chain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) expiry_chain_valid |-> !chain_full);
