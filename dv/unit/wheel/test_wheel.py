@@ -343,3 +343,59 @@ async def test_random_mix(dut):
     for qp in qps:
         if not qp.destroyed:
             assert qp.grants == qp.work, f"qpn {qp.qpn}: {qp.grants} of {qp.work}"
+
+
+# Level-0 positions around the 32-slot words, the page ends and the ring wrap
+BOUNDARY_SLOTS = (0, 1, 30, 31, 32, 33, 63, 64, 65, 511, 512, 991, 992, 1022, 1023, 1024, 1025,
+                  1055, 1056, 2015, 2016, 2046, 2047, 2048, 2049, 4095, 4096)
+
+
+@cocotb.test()
+async def test_word_boundaries(dut):
+    """Nodes on word, page and ring boundaries of level 0, alone and all at once."""
+    bench = Bench(dut, tb_shift=4, seed=31)
+    await bench.start()
+    # One node at a time: nothing else in the wheel, so the search crosses empty words. Each
+    # node goes to the next cycle whose level-0 slot is the one wanted.
+    qp = bench.add_qp(Qp(1, 2, 0, work=1))
+    for slot in sorted({slot % 2048 for slot in BOUNDARY_SLOTS}):
+        qp.grants = 0
+        due = bench.cycle + 40 + (slot - bench.cycle - 40) % 2048
+        bench.doorbell(qp, due_cycle=due)
+        assert await bench.wait_until(lambda: qp.grants == 1 and not qp.busy, 4000)
+    bench.check()
+    dut._log.info("alone at boundaries, lateness %s", bench.late)
+    assert max(bench.late) <= 16
+    # All at once, inserted well ahead so they arrive through level 1
+    start = len(bench.late)
+    base = (bench.cycle // 2048 + 3) * 2048
+    for index, slot in enumerate(BOUNDARY_SLOTS):
+        for copy in range(2):
+            qpn = 100 + 2 * index + copy
+            bench.doorbell(bench.add_qp(Qp(qpn, qpn % TC_COUNT, 0, work=1)), due_cycle=base + slot)
+    await drain(bench, 20000)
+    dut._log.info("together at boundaries, lateness %s", bench.late[start:])
+    assert len(bench.late) - start == 2 * len(BOUNDARY_SLOTS)
+    assert max(bench.late[start:]) <= 16
+
+
+@cocotb.test()
+async def test_all_slots_full(dut):
+    """Every level-0 slot of both pages holds a node: one grant per cycle, each on time."""
+    bench = Bench(dut, tb_shift=4, seed=32, cpl_latency=3)
+    await bench.start()
+    base = 3 * 2048
+    for qpn in range(2048):
+        bench.doorbell(bench.add_qp(Qp(qpn, qpn % TC_COUNT, 2048, work=3)), due_cycle=base + qpn)
+    await bench.wait(base + 16)
+    start = bench.cycle
+    first = len(bench.grant_cycles)
+    await bench.wait(3 * 2048)
+    rate = (len(bench.grant_cycles) - first) / (bench.cycle - start)
+    await drain(bench, 20000)
+    late = sorted(bench.late)
+    dut._log.info("grant rate %.4f, lateness median %d max %d", rate, late[len(late) // 2],
+                  late[-1])
+    assert all(qp.grants == 3 for qp in bench.qps.values())
+    assert rate >= 0.99, f"grant rate {rate:.3f}"
+    assert late[-1] <= 16
