@@ -86,6 +86,13 @@ module gv_wheel
     tag_t  tag;
   } insert_t;
 
+  // Due period relative to the cursor's period, as kept in the pipeline: the difference taken
+  // against the cursor, and whether the cursor has entered the next period since
+  typedef struct packed {
+    period_delta_t ahead;
+    logic          lag;
+  } distance_t;
+
   // Placement of a node relative to the cursor
   typedef struct packed {
     logic                 to_level0;
@@ -101,14 +108,24 @@ module gv_wheel
   // Due period relative to the cursor period: behind or early in the cursor slot go to the
   // cursor slot, this and the next period to level 0, up to the horizon to their level-1 slot,
   // and beyond it to the level-1 slot that is cascaded last.
-  function automatic placement_t place(period_delta_t periods_ahead, logic [2*SLOT_BITS-1:0] due,
+  function automatic logic this_period(distance_t distance);
+    return distance.ahead == period_delta_t'(distance.lag);
+  endfunction
+
+  function automatic logic before_period(distance_t distance);
+    return (distance.ahead < 0) || (distance.lag && (distance.ahead == '0));
+  endfunction
+
+  function automatic placement_t place(distance_t distance, logic [2*SLOT_BITS-1:0] due,
                                        logic [SLOT_BITS-1:0] period, logic [SLOT_BITS-1:0] offset);
     placement_t placement;
     logic late;
     logic beyond;
-    late = (periods_ahead < 0) || ((periods_ahead == 0) && (due[SLOT_BITS-1:0] < offset));
-    beyond = (periods_ahead > period_delta_t'(SLOTS));
-    placement.to_level0 = late || (periods_ahead == 0) || (periods_ahead == 1);
+    logic next_period;
+    next_period = (distance.ahead == period_delta_t'(distance.lag) + 1'b1);
+    late = before_period(distance) || (this_period(distance) && (due[SLOT_BITS-1:0] < offset));
+    beyond = (distance.ahead > period_delta_t'(SLOTS) + period_delta_t'(distance.lag));
+    placement.to_level0 = late || this_period(distance) || next_period;
     placement.level0_slot = late ? {period[0], offset} : due[RING_W-1:0];
     placement.level1_slot = beyond ? period : due[2*SLOT_BITS-1:SLOT_BITS];
     return placement;
@@ -199,10 +216,9 @@ module gv_wheel
   logic x_valid_r;
   insert_t x_entry_r;
   wheel_time_t x_due_r;
-  period_delta_t x_ahead_r;
+  distance_t x_distance_r;
 
   period_delta_t c_ahead;
-  period_delta_t c_ahead_less;
   logic [STAMP_W-1:0] shifted_delta;
   logic below_cycle;
 
@@ -211,7 +227,6 @@ module gv_wheel
   assign shifted_delta = STAMP_W'($signed(a_delta_r) >>> cycle_shift);
   assign below_cycle = |(a_delta_r & ((STAMP_W'(1) << cycle_shift) - 1'b1));
   assign c_ahead = period_delta_t'(c_due_r[TIME_W-1:SLOT_BITS] - cursor_period);
-  assign c_ahead_less = period_delta_t'(c_due_r[TIME_W-1:SLOT_BITS] + ~cursor_period);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,11 +255,12 @@ module gv_wheel
       c_due_r   <= b_now_r + b_delta_r + TIME_W'(b_round_r);
       x_entry_r <= c_entry_r;
       x_due_r   <= c_due_r;
-      x_ahead_r <= cursor_cross ? c_ahead_less : c_ahead;
-    end else if (cursor_cross) begin
+      x_distance_r.ahead <= c_ahead;
+    end else begin
       // Held at placement: follow the cursor into the next period
-      x_ahead_r <= x_ahead_r - 1'b1;
+      x_distance_r.ahead <= x_distance_r.ahead - period_delta_t'(x_distance_r.lag);
     end
+    x_distance_r.lag <= cursor_cross;
   end
 
   // Cascade: level-1 slot of the next period, walked into level 0
@@ -270,7 +286,7 @@ module gv_wheel
   logic cascade_push_valid_r;
   tag_t cascade_push_node_r;
   logic [2*SLOT_BITS-1:0] cascade_push_due_r;
-  period_delta_t cascade_push_ahead_r;
+  distance_t cascade_push_distance_r;
   logic cascade_busy;
   logic cascade_done;
 
@@ -311,9 +327,8 @@ module gv_wheel
     end
     cascade_push_node_r <= cascade_node_r;
     cascade_push_due_r <= cascade_due[2*SLOT_BITS-1:0];
-    cascade_push_ahead_r <= cursor_cross ?
-        period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] + ~cursor_period) :
-        period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] - cursor_period);
+    cascade_push_distance_r.ahead <= period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] - cursor_period);
+    cascade_push_distance_r.lag <= cursor_cross;
   end
 
   // Push ports: the cascade has priority, the insert waits
@@ -328,10 +343,10 @@ module gv_wheel
   tag_t level1_push_node;
 
   assign insert_place = place(
-      x_ahead_r, x_due_r[2*SLOT_BITS-1:0], cursor_period[SLOT_BITS-1:0], cursor_offset
+      x_distance_r, x_due_r[2*SLOT_BITS-1:0], cursor_period[SLOT_BITS-1:0], cursor_offset
   );
   assign cascade_place = place(
-      cascade_push_ahead_r, cascade_push_due_r, cursor_period[SLOT_BITS-1:0], cursor_offset
+      cascade_push_distance_r, cascade_push_due_r, cursor_period[SLOT_BITS-1:0], cursor_offset
   );
 
   always_comb begin
@@ -439,16 +454,17 @@ module gv_wheel
   logic [1:0] cursor_stop;
   logic [1:0][SLOT_BITS-1:0] cursor_stop_offset;
 
-  assign cursor_stop = {cascade_push_valid_r && (cascade_push_ahead_r == '0),
-                        x_valid_r && (x_ahead_r == '0)};
+  assign cursor_stop = {cascade_push_valid_r && this_period(cascade_push_distance_r),
+                        x_valid_r && this_period(x_distance_r)};
   assign cursor_stop_offset = {cascade_push_due_r[SLOT_BITS-1:0], x_due_r[SLOT_BITS-1:0]};
-  assign cursor_hold = (x_valid_r && (x_ahead_r < 0)) ||
+  assign cursor_hold = (x_valid_r && before_period(x_distance_r)) ||
       (cursor_stop[0] && (cursor_stop_offset[0] <= cursor_offset)) ||
       (cursor_stop[1] && (cursor_stop_offset[1] <= cursor_offset));
 
   gv_wheel_cursor #(
       .SLOT_BITS  (SLOT_BITS),
-      .PERIOD_BITS(PERIOD_BITS)
+      .PERIOD_BITS(PERIOD_BITS),
+      .STOPS      (2)
   ) u_cursor (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -645,7 +661,7 @@ module gv_wheel
   // Cascaded nodes are due in the cursor's period or later
   a_cascade_not_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cascade_push_valid_r |-> cascade_push_ahead_r >= 0);
+      cascade_push_valid_r |-> !before_period(cascade_push_distance_r));
 
   // The cascade is finished before the cursor enters the period
   a_cross_after_cascade :

@@ -8,6 +8,7 @@
 module gv_wheel_cursor #(
     parameter  int SLOT_BITS    = 10,
     parameter  int PERIOD_BITS  = 16,
+    parameter  int STOPS        = 2,
     localparam int SLOTS        = 1 << SLOT_BITS,
     localparam int RING_W       = SLOT_BITS + 1,
     localparam int TIME_W       = PERIOD_BITS + SLOT_BITS,
@@ -24,10 +25,10 @@ module gv_wheel_cursor #(
     input  logic [   WORD_SIZE-1:0] i_word,
     output logic [WORD_INDEX_W-1:0] o_word_index,
 
-    // Pushes into the cursor's page this cycle: stops ahead, and a hold for the cursor's slot
-    input logic [1:0]                i_stop_valid,
-    input logic [1:0][SLOT_BITS-1:0] i_stop_offset,
-    input logic                      i_hold,
+    // Pushes into the cursor's page: stops ahead, and a hold for the cursor's slot
+    input logic [STOPS-1:0]                i_stop_valid,
+    input logic [STOPS-1:0][SLOT_BITS-1:0] i_stop_offset,
+    input logic                            i_hold,
 
     input logic i_chain_room,
     input logic i_cascade_done,
@@ -101,7 +102,7 @@ module gv_wheel_cursor #(
   always_comb begin
     stop_bits  = '0;
     stop_words = '0;
-    for (int port = 0; port < 2; port++) begin
+    for (int port = 0; port < STOPS; port++) begin
       int stop_word;
       logic [WORD_W-1:0] stop_bit;
       stop_word = 32'(i_stop_offset[port]) >> WORD_W;

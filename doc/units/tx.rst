@@ -141,14 +141,35 @@ A slot list is appended at its tail. The cursor and the cascade take a slot's wh
 take), which empties the slot, and then walk the detached chain one node per cycle. A push into a slot
 in the cycle of its take starts a new list, so a chain never changes once it is taken.
 
+Occupancy
+---------
+
+Each level keeps one occupancy bit per slot in 32-slot words, and one summary bit per word that is set
+exactly when its word is non-zero. Level 0 has 64 words (32 per page) and level 1 has 32. The words and
+summaries are flops. A push sets one bit, and a take clears one bit of the word that the level also
+reads for its searcher (the cursor's word in level 0, the cascade slot's word in level 1). Because only
+a take clears bits, the new summary bit of that word comes from that one read word, and the other
+summary bits only ever get set by pushes.
+
 Cursor
 ------
 
 The cursor stands on one level-0 slot. In every cycle it takes that slot if it is occupied and the
-chain queue has room, and then moves on unless a node is being pushed into it. It moves to the nearest
-of these stops: the next occupied slot in its 32-slot word, the first slot of the next occupied word,
-the current cycle, or a slot that is being pushed this cycle. It never passes the current cycle. At the
-end of a period it waits until the cascade of the next period is done and then enters it.
+chain queue has room, and then moves to the nearest of these stops: the next occupied slot in its
+32-slot word, the first slot of the next occupied word in its page (from the summary), or the current
+cycle. It never passes the current cycle. At the end of a period it waits until the cascade of the next
+period is done and then enters it.
+
+The search reads only registered state, the word under the cursor and the summary of its page, so a
+push shows in it from the next cycle. The insertion and the cascade move of the current cycle are
+added to the search as extra stops when they go to the cursor's page. A stop is placed in the word and
+summary vectors before the priority encoders, so no comparison follows the search. When one of these
+pushes is at or behind the cursor's slot (a late insertion goes to the cursor's own slot), the cursor
+holds for that cycle and takes the slot in the next one.
+
+For example, with the cursor on slot 40 of its page and the current cycle at slot 300, an insertion due
+in slot 100 is pushed in cycle ``t``. The cursor moves to slot 100 or before in cycle ``t``, and from
+cycle ``t + 1`` the occupancy word shows the node.
 
 Taken chains wait in a 4-entry queue in slot order. The expiry walk reads one node per cycle from the
 level-0 link array and the class copy and appends it to its class's ready list. Nodes therefore leave
@@ -165,10 +186,14 @@ same port waits in its FIFO. The slot of ``p + 1`` never receives pushes while t
 so one take per period empties it.
 
 The take and the first chain read cost two cycles before the first node moves, and the cursor may
-enter the period while the last node is still being pushed, because that push lands on a slot at or
-after the cursor's first stop. A period whose level-1 slot holds ``n`` nodes is therefore cascaded in
-about ``n + 2`` cycles. At 1,024 cycles per period this is hidden unless a single period holds more
-than about 1,020 level-1 nodes.
+enter the period while the last node is still being pushed, because that push is a stop of the
+cursor. A period whose level-1 slot holds ``n`` nodes is therefore cascaded in about ``n + 2`` cycles.
+At 1,024 cycles per period this is hidden unless a single period holds more than about 1,020 level-1
+nodes.
+
+The distance of a node's due period from the cursor's period is computed one stage before it is used,
+together with a bit that records whether the cursor entered the next period in that cycle. The
+placement decodes the distance and that bit, so the subtraction never waits for the cursor.
 
 Reads and writes per cycle
 --------------------------
