@@ -263,6 +263,12 @@ module gv_wheel
     x_distance_r.lag <= cursor_cross;
   end
 
+  // Insertion that waited at placement, and the cascade stall it causes
+  logic insert_waited_r;
+  logic cascade_stall;
+
+  assign cascade_stall = x_valid_r && insert_waited_r && cascade_push_valid_r;
+
   // Cascade: level-1 slot of the next period, walked into level 0
   logic [SLOT_BITS-1:0] cascade_slot;
   logic [WORD_SIZE-1:0] level1_word;
@@ -299,14 +305,15 @@ module gv_wheel
     assign cascade_word = '0;
   end
   assign cascade_continue = cascade_walk_r && (cascade_node_r != cascade_last_r);
-  assign cascade_issue = cascade_continue || cascade_chain_valid;
+  assign cascade_issue = (cascade_continue || cascade_chain_valid) && !cascade_stall;
   assign cascade_issue_node = cascade_continue ? level1_next : cascade_chain_head;
   assign cascade_busy = cascade_take_r || cascade_walk_r || cascade_push_valid_r;
   assign cascade_take = cascade_occupied && !cascade_busy;
-  // The cursor may enter the period while the last node is still on its way: that node is
-  // pushed in the next cycle at the latest, when the cursor stands on the period's first slot
-  // and stops at the pushed slot.
-  assign cascade_done = !cascade_occupied && !cascade_take_r && !cascade_continue;
+  // The cursor may enter the period while the last node is still in the push stage, because
+  // that node is a stop of the cursor until it is pushed. A stalled walk stage keeps the period
+  // open, as its node is not a stop yet.
+  assign cascade_done = !cascade_occupied && !cascade_take_r && !cascade_continue &&
+      !(cascade_walk_r && cascade_stall);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,23 +322,34 @@ module gv_wheel
       cascade_push_valid_r <= 1'b0;
     end else begin
       cascade_take_r <= cascade_take;
-      cascade_walk_r <= cascade_issue;
-      cascade_push_valid_r <= cascade_walk_r;
+      if (!cascade_stall) begin
+        cascade_walk_r <= cascade_issue;
+        cascade_push_valid_r <= cascade_walk_r;
+      end
     end
   end
 
+  // A stalled cascade holds its walk and push stages. The read data of the walk stage holds too,
+  // as no read is issued.
   always_ff @(posedge i_clk) begin
     if (cascade_issue) begin
       cascade_node_r <= cascade_issue_node;
       cascade_last_r <= cascade_continue ? cascade_last_r : cascade_chain_tail;
     end
-    cascade_push_node_r <= cascade_node_r;
-    cascade_push_due_r <= cascade_due[2*SLOT_BITS-1:0];
-    cascade_push_distance_r.ahead <= period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] - cursor_period);
+    if (!cascade_stall) begin
+      cascade_push_node_r <= cascade_node_r;
+      cascade_push_due_r <= cascade_due[2*SLOT_BITS-1:0];
+      cascade_push_distance_r.ahead <= period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] -
+                                                       cursor_period);
+    end else begin
+      cascade_push_distance_r.ahead <= cascade_push_distance_r.ahead -
+          period_delta_t'(cascade_push_distance_r.lag);
+    end
     cascade_push_distance_r.lag <= cursor_cross;
   end
 
-  // Push ports: the cascade has priority, the insert waits
+  // Push ports: the cascade has priority, and an insertion that waited a cycle goes first while
+  // the cascade stalls for a cycle, so a large level-1 slot never holds insertions for long
   placement_t insert_place;
   placement_t cascade_place;
   logic insert_go;
@@ -358,7 +376,7 @@ module gv_wheel
     level1_push_node = x_entry_r.tag;
     insert_go = 1'b0;
 
-    if (cascade_push_valid_r) begin
+    if (cascade_push_valid_r && !cascade_stall) begin
       if (cascade_place.to_level0) begin
         level0_push = 1'b1;
         level0_push_slot = cascade_place.level0_slot;
@@ -382,6 +400,14 @@ module gv_wheel
   end
 
   assign freeze = x_valid_r && !insert_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insert_waited_r <= 1'b0;
+    end else begin
+      insert_waited_r <= freeze;
+    end
+  end
 
   // Level 1
   gv_slot_lists #(
@@ -672,6 +698,14 @@ module gv_wheel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       level0_push && (level0_push_slot[SLOT_BITS] == cursor_period[0]) |->
       level0_push_slot[SLOT_BITS-1:0] >= cursor_offset);
+
+  // An insertion waits at most one cycle at placement
+  a_insert_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freeze |=> !freeze);
+
+  // A take is returned while the cascade pipeline is empty, so a stall never drops it
+  a_chain_not_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cascade_chain_valid |-> !cascade_stall);
 
   a_chain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) expiry_chain_valid |-> !chain_full);

@@ -181,9 +181,14 @@ Cascade
 While the cursor is in period ``p``, the cascade works on the level-1 slot of period ``p + 1``. It
 takes the slot when it is occupied, walks the chain one node per cycle through the level-1 link array
 and the due copy, and places each node again: into level 0 (page of ``p + 1``) or, for a parked
-node, back into level 1. The cascade has priority on both push ports. An insertion that needs the
-same port waits in its FIFO. The slot of ``p + 1`` never receives pushes while the cursor is in ``p``,
-so one take per period empties it.
+node, back into level 1. The cascade has priority on both push ports, except that an insertion which
+waited one cycle at placement goes first in the next cycle while the cascade holds its walk and push
+stages for that cycle. An insertion therefore never waits more than one cycle at placement, the
+insert pipeline advances at least every other cycle, and an accepted insertion is placed at most 24
+cycles later (eight FIFO pops, three pipeline steps and the placement, each at most two cycles). A
+level-1 slot of a few thousand nodes thus slows the cascade to half rate while insertions compete
+for its port, but never holds lane T. The slot of ``p + 1`` never receives pushes while the cursor is
+in ``p``, so one take per period empties it.
 
 The take and the first chain read cost two cycles before the first node moves, and the cursor may
 enter the period while the last node is still being pushed, because that push is a stop of the
@@ -570,8 +575,8 @@ Limitations
 * A period whose level-1 slot holds more than about 1,020 nodes takes longer to cascade than the
   cursor takes to cross the period before it, so releases fall behind by the excess. The grant rate
   only suffers when the ready lists run dry meanwhile.
-* Insertion and the cascade share the level-0 and level-1 push ports, so an insertion can wait while a
-  large slot is cascaded. The insert FIFOs then fill and lane T sees ``o_ins_ready`` low.
+* Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
+  and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
 * The design has not been through synthesis yet. The paths we expect to be longest are the deficit
   update in ``gv_tc_arb`` (tombstone compare, class pick and a four-input sum), the push stage of the

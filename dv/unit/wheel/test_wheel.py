@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tx_bench import TC_COUNT, Bench, Qp
 
@@ -399,3 +400,38 @@ async def test_all_slots_full(dut):
     assert all(qp.grants == 3 for qp in bench.qps.values())
     assert rate >= 0.99, f"grant rate {rate:.3f}"
     assert late[-1] <= 16
+
+
+@cocotb.test()
+async def test_insert_during_large_cascade(dut):
+    """A level-1 slot of 3,000 nodes cascades while a few fast QPs keep inserting into level 0."""
+    bench = Bench(dut, tb_shift=4, seed=33, cpl_latency=3)
+    await bench.start()
+    rng = random.Random(34)
+    base = 4 * 1024
+    fast = [bench.add_qp(Qp(4000 + index, 2, 40, work=None)) for index in range(4)]
+    for qp in fast:
+        bench.doorbell(qp)
+    for qpn in range(3000):
+        qp = bench.add_qp(Qp(qpn, 1, 0, allowance=64, work=1))
+        bench.doorbell(qp, due_cycle=base + rng.randrange(1024))
+
+    # Longest run of cycles in which the main insert port holds an entry it cannot hand over
+    longest = 0
+    run = 0
+    for _ in range(base + 1024):
+        await RisingEdge(dut.i_clk)
+        blocked = (int(dut.i_ins_valid.value) & 1) and not (int(dut.o_ins_ready.value) & 1)
+        run = run + 1 if blocked else 0
+        longest = max(longest, run)
+    bench.check()
+    granted = {qp.qpn: sum(1 for cycle, qpn, _, _ in bench.grant_log
+                           if qpn == qp.qpn and base - 1024 <= cycle < base + 1024)
+               for qp in fast}
+    dut._log.info("longest insert wait %d cycles, fast grants around the cascade %s", longest,
+                  granted)
+    assert longest <= 8, f"main insert port held for {longest} cycles"
+    assert all(count >= 20 for count in granted.values()), granted
+    for qp in fast:
+        qp.work = qp.grants + 1
+    await drain(bench, 20000)
