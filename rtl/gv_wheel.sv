@@ -267,8 +267,6 @@ module gv_wheel
   logic insert_waited_r;
   logic cascade_stall;
 
-  assign cascade_stall = x_valid_r && insert_waited_r && cascade_push_valid_r;
-
   // Cascade: level-1 slot of the next period, walked into level 0
   logic [SLOT_BITS-1:0] cascade_slot;
   logic [WORD_SIZE-1:0] level1_word;
@@ -304,6 +302,7 @@ module gv_wheel
   end else begin : g_cascade_one_word
     assign cascade_word = '0;
   end
+  assign cascade_stall = x_valid_r && insert_waited_r && cascade_push_valid_r;
   assign cascade_continue = cascade_walk_r && (cascade_node_r != cascade_last_r);
   assign cascade_issue = (cascade_continue || cascade_chain_valid) && !cascade_stall;
   assign cascade_issue_node = cascade_continue ? level1_next : cascade_chain_head;

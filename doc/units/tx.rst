@@ -512,6 +512,12 @@ class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares 
        a stray completion clears its tombstone
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
+   * - Level-0 word, page and ring boundaries, one node at a time and 54 together
+     - 8 cycles from the due cycle alone, at most 12 together
+   * - Every level-0 slot of both pages full, three rounds
+     - 0.996 grants per cycle, at most 13 cycles from the due cycle
+   * - A level-1 slot of 3,000 nodes cascaded while four fast QPs insert into level 0
+     - The main insert port never refuses an insertion
    * - Small wheel (32 slots a level): due times up to 30 horizons ahead, stamp wrap
      - All on time
    * - Small wheel, all 256 nodes through level 1
