@@ -86,10 +86,16 @@ module gv_wheel
     tag_t  tag;
   } insert_t;
 
-  // Due period relative to the cursor's period, as kept in the pipeline: the difference taken
-  // against the cursor, and whether the cursor has entered the next period since
+  // Due period relative to the cursor's period, as kept in the pipeline beside the difference
+  // itself: its comparisons, decoded as it is registered, and whether the cursor has entered the
+  // next period since
   typedef struct packed {
-    period_delta_t ahead;
+    logic          negative;
+    logic          zero;
+    logic          one;
+    logic          two;
+    logic          above_horizon;
+    logic          above_horizon_next;
     logic          lag;
   } distance_t;
 
@@ -108,12 +114,24 @@ module gv_wheel
   // Due period relative to the cursor period: behind or early in the cursor slot go to the
   // cursor slot, this and the next period to level 0, up to the horizon to their level-1 slot,
   // and beyond it to the level-1 slot that is cascaded last.
-  function automatic logic this_period(distance_t distance);
-    return distance.ahead == period_delta_t'(distance.lag);
+  function automatic distance_t distance_of(period_delta_t ahead, logic lag);
+    distance_t distance;
+    distance.negative = (ahead < 0);
+    distance.zero = (ahead == '0);
+    distance.one = (ahead == period_delta_t'(1));
+    distance.two = (ahead == period_delta_t'(2));
+    distance.above_horizon = (ahead > period_delta_t'(SLOTS));
+    distance.above_horizon_next = (ahead > period_delta_t'(SLOTS + 1));
+    distance.lag = lag;
+    return distance;
   endfunction
 
-  function automatic logic before_period(distance_t distance);
-    return (distance.ahead < 0) || (distance.lag && (distance.ahead == '0));
+  function automatic logic this_period(logic lag, logic zero, logic one);
+    return lag ? one : zero;
+  endfunction
+
+  function automatic logic before_period(logic lag, logic negative, logic zero);
+    return negative || (lag && zero);
   endfunction
 
   function automatic placement_t place(distance_t distance, logic [2*SLOT_BITS-1:0] due,
@@ -122,10 +140,12 @@ module gv_wheel
     logic late;
     logic beyond;
     logic next_period;
-    next_period = (distance.ahead == period_delta_t'(distance.lag) + 1'b1);
-    late = before_period(distance) || (this_period(distance) && (due[SLOT_BITS-1:0] < offset));
-    beyond = (distance.ahead > period_delta_t'(SLOTS) + period_delta_t'(distance.lag));
-    placement.to_level0 = late || this_period(distance) || next_period;
+    next_period = distance.lag ? distance.two : distance.one;
+    late = before_period(distance.lag, distance.negative, distance.zero) ||
+        (this_period(distance.lag, distance.zero, distance.one) && (due[SLOT_BITS-1:0] < offset));
+    beyond = distance.lag ? distance.above_horizon_next : distance.above_horizon;
+    placement.to_level0 = late || this_period(distance.lag, distance.zero, distance.one) ||
+        next_period;
     placement.level0_slot = late ? {period[0], offset} : due[RING_W-1:0];
     placement.level1_slot = beyond ? period : due[2*SLOT_BITS-1:SLOT_BITS];
     return placement;
@@ -216,6 +236,7 @@ module gv_wheel
   logic x_valid_r;
   insert_t x_entry_r;
   wheel_time_t x_due_r;
+  period_delta_t x_ahead_r;
   distance_t x_distance_r;
 
   period_delta_t c_ahead;
@@ -255,12 +276,13 @@ module gv_wheel
       c_due_r   <= b_now_r + b_delta_r + TIME_W'(b_round_r);
       x_entry_r <= c_entry_r;
       x_due_r   <= c_due_r;
-      x_distance_r.ahead <= c_ahead;
+      x_ahead_r <= c_ahead;
+      x_distance_r <= distance_of(c_ahead, cursor_cross);
     end else begin
       // Held at placement: follow the cursor into the next period
-      x_distance_r.ahead <= x_distance_r.ahead - period_delta_t'(x_distance_r.lag);
+      x_ahead_r <= x_ahead_r - period_delta_t'(x_distance_r.lag);
+      x_distance_r <= distance_of(x_ahead_r - period_delta_t'(x_distance_r.lag), cursor_cross);
     end
-    x_distance_r.lag <= cursor_cross;
   end
 
   // Insertion that waited at placement, and the cascade stall it causes
@@ -290,7 +312,10 @@ module gv_wheel
   logic cascade_push_valid_r;
   tag_t cascade_push_node_r;
   logic [2*SLOT_BITS-1:0] cascade_push_due_r;
+  period_delta_t cascade_push_ahead_r;
   distance_t cascade_push_distance_r;
+  period_delta_t cascade_ahead;
+  period_delta_t cascade_ahead_held;
   logic cascade_busy;
   logic cascade_done;
 
@@ -328,6 +353,9 @@ module gv_wheel
     end
   end
 
+  assign cascade_ahead = period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] - cursor_period);
+  assign cascade_ahead_held = cascade_push_ahead_r - period_delta_t'(cascade_push_distance_r.lag);
+
   // A stalled cascade holds its walk and push stages. The read data of the walk stage holds too,
   // as no read is issued.
   always_ff @(posedge i_clk) begin
@@ -338,13 +366,12 @@ module gv_wheel
     if (!cascade_stall) begin
       cascade_push_node_r <= cascade_node_r;
       cascade_push_due_r <= cascade_due[2*SLOT_BITS-1:0];
-      cascade_push_distance_r.ahead <= period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] -
-                                                       cursor_period);
+      cascade_push_ahead_r <= cascade_ahead;
+      cascade_push_distance_r <= distance_of(cascade_ahead, cursor_cross);
     end else begin
-      cascade_push_distance_r.ahead <= cascade_push_distance_r.ahead -
-          period_delta_t'(cascade_push_distance_r.lag);
+      cascade_push_ahead_r <= cascade_ahead_held;
+      cascade_push_distance_r <= distance_of(cascade_ahead_held, cursor_cross);
     end
-    cascade_push_distance_r.lag <= cursor_cross;
   end
 
   // Push ports: the cascade has priority, and an insertion that waited a cycle goes first while
@@ -479,10 +506,16 @@ module gv_wheel
   logic [1:0] cursor_stop;
   logic [1:0][SLOT_BITS-1:0] cursor_stop_offset;
 
-  assign cursor_stop = {cascade_push_valid_r && this_period(cascade_push_distance_r),
-                        x_valid_r && this_period(x_distance_r)};
+  assign cursor_stop = {
+    cascade_push_valid_r && this_period(
+        cascade_push_distance_r.lag, cascade_push_distance_r.zero, cascade_push_distance_r.one
+    ),
+    x_valid_r && this_period(x_distance_r.lag, x_distance_r.zero, x_distance_r.one)
+  };
   assign cursor_stop_offset = {cascade_push_due_r[SLOT_BITS-1:0], x_due_r[SLOT_BITS-1:0]};
-  assign cursor_hold = (x_valid_r && before_period(x_distance_r)) ||
+  assign cursor_hold = (x_valid_r && before_period(
+      x_distance_r.lag, x_distance_r.negative, x_distance_r.zero
+  )) ||
       (cursor_stop[0] && (cursor_stop_offset[0] <= cursor_offset)) ||
       (cursor_stop[1] && (cursor_stop_offset[1] <= cursor_offset));
 
@@ -686,7 +719,9 @@ module gv_wheel
   // Cascaded nodes are due in the cursor's period or later
   a_cascade_not_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cascade_push_valid_r |-> !before_period(cascade_push_distance_r));
+      cascade_push_valid_r |-> !before_period(
+      cascade_push_distance_r.lag, cascade_push_distance_r.negative, cascade_push_distance_r.zero
+  ));
 
   // The cascade is finished before the cursor enters the period
   a_cross_after_cascade :

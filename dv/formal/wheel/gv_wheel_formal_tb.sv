@@ -57,7 +57,7 @@ module gv_wheel_formal_tb #(
     if (rst_n) begin
       pops <= pops + int'(u_harness.grant_pop) + int'(u_harness.discard_pop);
       if (u_harness.u_wheel.insert_go && !u_harness.u_wheel.insert_place.to_level0 &&
-          (u_harness.u_wheel.x_distance_r.ahead > (1 << SLOT_BITS) +
+          (u_harness.u_wheel.x_ahead_r > (1 << SLOT_BITS) +
            u_harness.u_wheel.x_distance_r.lag)) begin
         parked <= parked + 1;
       end
