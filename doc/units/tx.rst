@@ -533,7 +533,9 @@ reaches a head within ``PROGRESS`` cycles of its due cycle or its insertion, whi
 (nothing lost), while the arbiter pops eagerly. SymbiYosys runs it as a bounded model check
 (``wheel.sby``) with 4 slots a level, due times from 4 cycles behind to 20 ahead (all four
 placements, parking included) and ``PROGRESS`` 20. It passes to depth 24 with two nodes and to depth
-19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). At these depths the
+19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). Those runs predate the
+occupancy words. With them, the two-node task was rerun with a ten-minute limit and passed to depth
+20, and the four-node task was not rerun. At these depths the
 progress property only reaches the first nodes inserted after reset, and a parked node does not
 come back within the trace, so the simulation below carries most of the weight. The same properties run as concurrent SVA in
 Verilator (``make -C dv/unit/wheel VARIANT=sva sva``) under random legal stimulus for 200,000
@@ -543,9 +545,42 @@ times up to 120 cycles ahead (several horizons).
 Size
 ----
 
-These figures come from a plain Yosys synthesis to its generic gate library (2-input gates, muxes
-and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out. They show
-where the logic goes rather than the final cell count.
+``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
+flow. The table gives the standard cells of each instance before buffering, not counting its RAM
+wrappers, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``. The whole
+wheel has 59,545 cells and 360 register-file macros and meets timing with 37 ps to spare. The
+occupancy words cost more cells than the flat bitmaps they replace, while the cursor's search over
+1,024 bits is gone.
+
+.. list-table:: gv_wheel, large build, ASAP7 synthesis
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Instance
+     - Cells
+     - Worst slack (ps)
+   * - ``gv_wheel`` (insert pipeline, cascade, push ports)
+     - 7,434
+     - 163
+   * - Level 0 (``gv_slot_lists``, 64 words)
+     - 17,406
+     - 39
+   * - Level 1 (``gv_slot_lists``, 32 words)
+     - 9,565
+     - 37
+   * - ``gv_wheel_cursor``
+     - 1,202
+     - 351
+   * - ``gv_node_pool``
+     - 2,252
+     - 278
+   * - ``gv_ready_lists``
+     - 11,630
+     - 297
+
+The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
+gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
+They show where the logic goes rather than the final cell count.
 
 .. list-table:: Generic gates, large build
    :header-rows: 1
@@ -554,10 +589,6 @@ where the logic goes rather than the final cell count.
    * - Unit
      - Gates
      - Largest parts
-   * - ``gv_wheel``
-     - 46,900
-     - Level-0 occupancy (2,048 flops with push and take decoders), level 1 (1,024), cursor search,
-       head buffers
    * - ``gv_pacer``
      - 14,700
      - Ten partial-product multipliers
@@ -571,9 +602,8 @@ where the logic goes rather than the final cell count.
      - 500
      -
 
-With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles of 128 x 64 bits, because a
-4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused. The tiles' read
-multiplexers add about 11,700 gates.
+With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles, most of them 128 x 64 bits,
+because a 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused.
 
 Limitations
 -----------
@@ -584,7 +614,8 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
   and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* The design has not been through synthesis yet. The paths we expect to be longest are the deficit
-  update in ``gv_tc_arb`` (tombstone compare, class pick and a four-input sum), the push stage of the
-  wheel (placement, port choice and the level-0 occupancy lookup) and the pointer chases, where a
-  link RAM's read data is the next read address.
+* The wheel's longest paths run from the placement decision through the level-0 occupancy lookup
+  to the head and tail RAM enables, and through the pointer chases, where a link RAM's read data is
+  the next read address. Both meet 600 MHz after synthesis with little margin, and neither has been
+  through placement. The longest path expected in ``gv_tc_arb`` is the deficit update (tombstone
+  compare, class pick and a four-input sum).
