@@ -73,8 +73,11 @@ The stall is bounded by the length of the cut path and never reaches the receive
 Ordering
 --------
 
-Every event carries a sequence number from the cycle of its acceptance and the port it came through.
-Per QP, the lanes issue in sequence order. Misses send the event to the ordering queue, where each
+Every event carries a 12-bit sequence number from the cycle of its acceptance and the port it came
+through. Per QP, the lanes issue in sequence order, comparing numbers modulo the wrap. Because a miss
+can keep an event waiting for any time, the sequence advances only in cycles that accept an event,
+and an order hold closes the inputs before it would carry a new key half a wrap past the oldest
+event still waiting. Outstanding events are counted per quarter of the sequence space for this. Misses send the event to the ordering queue, where each
 missing QPN has a list in arrival order. While the list is not empty, later events of that QPN append
 to it, so a replay is never overtaken. The queue holds only events that wait for a fill. There are no
 lists for busy lines or for scheduler nodes, so a paused class or a long computation can never fill it.
@@ -90,8 +93,9 @@ transmit engine, which retries it. This keeps a paused class from holding any QP
 Protocol models
 ---------------
 
-Two Murphi models were checked before the cache RTL was written. ``make model`` builds and runs them
-(rumur, then the C compiler at ``-O2 -mcx16``), each under a five-minute limit, outside CI.
+Two Murphi models were checked before the cache RTL was written, and a third checks the order hold.
+``make model`` builds and runs them (rumur, then the C compiler at ``-O2 -mcx16``), each under a
+five-minute limit, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -107,9 +111,14 @@ Two Murphi models were checked before the cache RTL was written. ``make model`` 
        the cut queue and bank booking
      - 2 QPNs in one bank, cut queue of 2, write distances shortened to 3, 2, 4 and 1 cycles, 4 events
      - 0.9 million
+   * - ``dv/model/gv_order.m``: keys compared modulo the wrap, quarter counts and the order hold
+     - 1 QPN, a 3-bit sequence, 3 outstanding events, a miss list of any latency
+     - 17,580
 
-Both check ownership (one current copy of a context), data (a version count per QPN that no copy may
-lose), per-QP order and deadlock. Each rule below was confirmed by switching it off in the model and
+The first two check ownership (one current copy of a context), data (a version count per QPN that
+no copy may lose), per-QP order and deadlock. They order events by unbounded counts, so the wrap of
+the sequence number is left to the third, which checks key order, issue order and that every order
+hold ends. Each rule below was confirmed by switching it off in the model and
 getting a counterexample, and the RTL keeps every one of them.
 
 * A lookup waits while the other lane's lookup holds an older event of the same QPN. Otherwise a
@@ -125,6 +134,9 @@ getting a counterexample, and the RTL keeps every one of them.
   doorbell three cycles apart write the same TX bank in one cycle.
 * A read waits for the BRESP of its QPN, a victim has no operation in a lane, no MSHR and no queued
   replays, and a dirty victim is written back. Removing any of these loses data or deadlocks.
+* The sequence stops at the start of a quarter while the quarter two back still has outstanding
+  events. Without the hold, or with a hold on the quarter three back, a completion stalled at lookup
+  is overtaken by a receive event accepted four accepting cycles later.
 
 The models leave out values (they track versions), the hold-off path, the sweeper's NP writes, misses
 in the lanes model, and any bound on waiting. Starvation freedom is therefore checked only by the

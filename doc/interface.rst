@@ -229,6 +229,21 @@ the same edge take effect in the order receive event, completion, doorbell, swee
 are placed in this order as described under Commands. Events of different QPs are independent, and the
 order between them is free.
 
+This order holds for any AXI latency. To keep it, the block may raise an order hold while an event
+waits for a long time behind a miss. During an order hold ``o_rx_ready``, ``o_cpl_ready`` and
+``o_db_ready`` are low, no sweeper visit is taken and no command starts (a command written meanwhile
+stays busy). The rules a testbench can check are these.
+
+* A hold starts only in a cycle in which some event accepted at least 1,024 cycles earlier has not
+  yet taken effect, or took effect no more than two cycles before. With every context resident no
+  hold occurs.
+* A hold ends without any further input at the ports, once the AXI reads that the waiting events
+  depend on have returned.
+* Per-QP order, the counter identities and the rate bounds hold whatever the memory latency.
+
+The block counts only cycles in which it accepts an event, so under light traffic a hold needs a much
+longer wait than 1,024 cycles.
+
 Context
 -------
 
@@ -893,6 +908,8 @@ Errors
    * - Ordering-queue share of a lane full (misses only)
      - That lane's inputs are held (``o_rx_ready`` for receive events, ``o_cpl_ready`` and
        ``o_db_ready`` for the transmit side) until entries free
+   * - Event still waiting behind a miss 1,024 or more accepting cycles after its acceptance
+     - Order hold, see Time and event order
    * - Tombstone table full at a destroy
      - The destroy waits
    * - AXI error response (``RRESP`` or ``BRESP`` not OKAY)

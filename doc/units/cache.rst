@@ -26,6 +26,8 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
      - Read and write ports of the RP and TX banks, reserved at issue
    * - ``gv_ctx_hazard``
      - Order and scoreboard checks for every issuing slot, victim checks for fills
+   * - ``gv_ctx_order``
+     - Sequence counter, outstanding events per quarter of the key space, order hold
    * - ``gv_park_arb``
      - Park queues of the three lookup slots and the single park port
    * - ``gv_lane_f``
@@ -245,10 +247,10 @@ assertion checks for every bank.
 Order and the scoreboard
 ------------------------
 
-Every event carries its acceptance key: the sequence number of its acceptance cycle and the port
-rank (receive < completion < doorbell < sweep < command). Keys are compared modulo the 12-bit wrap,
-so an event of a QP must not stay parked for more than 2,048 cycles. An operation issues only when
-all of these hold.
+Every event carries its acceptance key: the 12-bit sequence number of its acceptance cycle and the
+port rank (receive < completion < doorbell < sweep < command). Keys are compared modulo the wrap,
+which is correct as long as no two events still being compared are half a wrap apart (see
+Ordering under slow memory below). An operation issues only when all of these hold.
 
 * No older event of its QP is still before its issue in another slot, including the two receive
   events the intake may hold.
@@ -263,6 +265,97 @@ waiting in any queue parks behind it, so the miss unit builds each list in accep
 parked event remembers whether its line was resident at its lookup, and the park queues set that
 flag on every entry of a QPN at the QPN's fill handshake. Otherwise an entry that reaches the miss
 unit after the list has drained would start a second read of a resident context.
+
+Ordering under slow memory
+--------------------------
+
+Keys are compared in these places, always between events of one QP that have not yet issued.
+
+.. list-table:: Key comparisons
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Where
+     - Compared
+     - Why
+   * - ``gv_ctx_hazard``, cut queue heads
+     - Lane T compare stage, issue window and light slot
+     - A cut or command waits for older completions, sweeps and doorbells of its QP
+   * - ``gv_ctx_hazard``, lane T issue
+     - Lane F compare, read and decide stages, the intake's two entries
+     - A lane T operation waits for older receive events and commands
+   * - ``gv_ctx_hazard``, lane T issue
+     - Queued cuts and commands of its line
+     - A lane T operation waits for older cuts
+   * - ``gv_ctx_hazard``, sweep issue
+     - Lane F CE views
+     - A sweep's NP update must not reach an older CE
+   * - ``gv_ctx_hazard``, main and light issue
+     - The other lane T slot's compare and issue stages
+     - Completions, sweeps and doorbells of a QP keep their order across the two slots
+   * - ``gv_park_arb``
+     - Park queue heads, the other compare stages, the intake's two entries
+     - Lists in the miss unit are built in acceptance order
+
+Nothing bounds how long an event waits. A miss behind a 4 us AXI read, or a list queued behind many
+misses, keeps its events outstanding for thousands of cycles, and a younger event accepted 2,048
+cycles later would look older. We therefore keep every outstanding pair within half the wrap by
+holding the ports, not by widening the key. A wider key only moves the limit, and the comparators
+of ``gv_ctx_hazard`` grow with every bit.
+
+``gv_ctx_order`` owns the sequence counter, and the intake, ``gv_cmd`` and both lane T slots take
+their keys from its ``o_seq``. The counter advances after every cycle in which an event was accepted
+(a receive event at the intake, a completion, a doorbell, a sweeper visit or a command), so two
+accepting cycles never share a value and idle cycles do not age anything. The key space is split
+into four quarters of 1,024 values, and a counter per quarter holds the number of outstanding events
+whose key lies in it. An event counts from its acceptance until it issues, which is the last time
+its key is compared.
+
+.. list-table:: Where an event stops counting
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Last compared
+   * - CE, ignored CNP, event of an invalid QP
+     - Lane F decide stage
+   * - Handled CNP, command
+     - Cut queue issue
+   * - Completion, sweep
+     - Main slot issue from the window
+   * - Doorbell
+     - Light slot issue
+
+A parked event keeps counting through the park queue, the miss unit and its replay. The intake's two
+entries are not counted, because lane F has not taken them yet. Their keys are checked directly
+against the quarter instead.
+
+The rule is simple. When the counter is about to enter quarter ``q + 1`` while quarter ``q - 1``
+still has outstanding events, it stops on the first value of ``q + 1`` and the order hold is raised.
+No event is accepted during the hold, so the counter does not move, and every outstanding key lies
+in quarters ``q - 1`` and ``q``, less than half the wrap apart. The hold drops once quarter
+``q - 1`` is empty, and the counter then moves on with outstanding keys in ``q`` and ``q + 1``
+only. For example, a CE whose context read takes 5,000 cycles parks with a key in quarter
+``q - 1``. With other QPs keeping a port busy in every cycle, the counter reaches the end of quarter
+``q`` between 1,024 and 2,048 cycles later. It waits there until the CE has been replayed and
+decided, about 3,000 to 4,000 cycles, and then runs on.
+
+The hold is a register. It is computed from the counter value of the next cycle and the quarter
+counts of the current one. Those counts can be a cycle stale, but only in the safe direction,
+because the quarter two back receives no new events and can only shrink. While the hold is set,
+``o_order_hold`` closes the receive port in ``gv_rx_intake``, and ``o_cpl_ready``, ``o_db_ready``,
+``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes the intake's two entries, which
+already carry their keys. The hold cannot deadlock, because every outstanding event drains without a
+new one: fills, replays and issue need no input from the ports. After a fatal AXI error the counts
+stop draining, but the inputs are closed anyway.
+
+``dv/model/gv_order.m`` checks the rule with a three-bit sequence (quarters of two values), one QPN,
+one lookup and one issue stage per lane and a miss list that waits as long as the checker likes.
+Events of other QPNs only advance the counter. It checks that every outstanding pair is ordered
+correctly by its keys, that events issue in acceptance order and that every hold ends. Without the
+hold, or with the hold testing the quarter three back instead of two, a completion stalled at
+lookup is overtaken by a receive event accepted four accepting cycles later. The model leaves out
+the cache states (covered by ``gv_cache.m``), the data, the park queues and the counter widths.
 
 Reset
 -----

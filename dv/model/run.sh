@@ -10,8 +10,9 @@ mkdir -p "$build_dir"
 
 # Model name and its deadlock mode. The cache model ends in a terminal state, so it uses
 # "stuck" plus a liveness property. The lanes model restarts from reset at the end, so
-# the default stuttering check applies.
-models=("gv_cache stuck" "gv_lanes stuttering")
+# the default stuttering check applies. The order model has a clock rule that is always
+# enabled, so it relies on its liveness property.
+models=("gv_cache stuck" "gv_lanes stuttering" "gv_order stuck")
 
 status=0
 for entry in "${models[@]}"; do
