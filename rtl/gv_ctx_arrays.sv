@@ -112,11 +112,12 @@ module gv_ctx_arrays
   assign o_np_sweep_entry = sweep_entry_r;
 
   // NP copies
-  gv_ram_1r1w #(
+  gv_ctx_ram #(
       .WIDTH(NP_ENTRY_W),
       .DEPTH(LINES)
   ) u_np_lane_f (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (np_write.valid),
       .i_waddr(line_index(np_write.line)),
       .i_wdata(np_write.entry),
@@ -125,11 +126,12 @@ module gv_ctx_arrays
       .o_rdata(o_np1_data)
   );
 
-  gv_ram_1r1w #(
+  gv_ctx_ram #(
       .WIDTH(NP_ENTRY_W),
       .DEPTH(LINES)
   ) u_np_sweep (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (np_write.valid),
       .i_waddr(line_index(np_write.line)),
       .i_wdata(np_write.entry),
@@ -212,11 +214,12 @@ module gv_ctx_arrays
     assign tx_re = |tx_read_hit[bank];
     assign tx_we = |tx_write_hit[bank];
 
-    gv_ram_1r1w #(
+    gv_ctx_ram #(
         .WIDTH(RP_CTX_W),
         .DEPTH(SETS)
     ) u_rp (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_we   (rp_we),
         .i_waddr(rp_waddr),
         .i_wdata(rp_wdata),
@@ -225,11 +228,12 @@ module gv_ctx_arrays
         .o_rdata(rp_bank_rdata[bank])
     );
 
-    gv_ram_1r1w #(
+    gv_ctx_ram #(
         .WIDTH(TX_CTX_W),
         .DEPTH(SETS)
     ) u_tx (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_we   (tx_we),
         .i_waddr(tx_waddr),
         .i_wdata(tx_wdata),

@@ -361,6 +361,8 @@ module gv_ctx_cache
   logic [2:0] compare_busy;
   order_view_t rx_head;
   order_view_t rx_skid;
+  order_view_t [1:0] main_skid_views;
+  order_view_t [1:0] light_skid_views;
 
   always_comb begin
     rx_head.valid = i_rx_ev_valid;
@@ -390,6 +392,7 @@ module gv_ctx_cache
       .i_compare_views(compare_views),
       .i_rx_head      (rx_head),
       .i_rx_skid      (rx_skid),
+      .i_port_skids   ({light_skid_views, main_skid_views}),
       .o_park_valid   (park_valid),
       .i_park_ready   (park_ready),
       .o_park_lane    (park_lane),
@@ -470,6 +473,8 @@ module gv_ctx_cache
       .i_main_window_lines(main_window_lines),
       .i_main_window_sweep(main_window_sweep),
       .i_main_lines       (main_lines),
+      .i_main_skid_views  (main_skid_views),
+      .i_light_skid_views (light_skid_views),
       .i_light_issue_views(light_issue_views),
       .i_light_line       (light_line),
       .i_light_lines      (light_lines),
@@ -742,6 +747,7 @@ module gv_ctx_cache
       .o_compare_busy   (compare_busy[SLOT_MAIN]),
       .o_compare_view   (compare_views[SLOT_MAIN]),
       .o_issue_views    (main_views),
+      .o_skid_views     (main_skid_views),
       .o_line_views     (main_lines),
       .o_cnt            (o_cnt_t)
   );
@@ -869,6 +875,7 @@ module gv_ctx_cache
       .o_compare_busy    (compare_busy[SLOT_LIGHT]),
       .o_compare_view    (compare_views[SLOT_LIGHT]),
       .o_issue_views     (light_issue_views),
+      .o_skid_views      (light_skid_views),
       .o_line_views      (light_lines),
       .o_cnt             (o_cnt_l)
   );

@@ -32,6 +32,10 @@ module gv_ctx_hazard
     input logic [MAIN_WINDOW-1:0] i_main_window_sweep,
     input line_view_t [MAIN_STAGES:0] i_main_lines,
 
+    // Port skids of both lane T slots, not yet looked up
+    input order_view_t [1:0] i_main_skid_views,
+    input order_view_t [1:0] i_light_skid_views,
+
     // Lane T light slot
     input order_view_t [           1:0] i_light_issue_views,
     input line_t                        i_light_line,
@@ -79,6 +83,8 @@ module gv_ctx_hazard
       end
       for (int view = 0; view < 2; view++) begin
         if (older_same_qp(i_light_issue_views[view], head)) o_cut_ok[slot] = 1'b0;
+        if (older_same_qp(i_main_skid_views[view], head)) o_cut_ok[slot] = 1'b0;
+        if (older_same_qp(i_light_skid_views[view], head)) o_cut_ok[slot] = 1'b0;
       end
       for (int stage = 0; stage < CUT_STAGES; stage++) begin
         if (pending_on(i_cut_pipe_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
@@ -146,6 +152,9 @@ module gv_ctx_hazard
         if (older_same_qp(i_light_issue_views[view], i_main_views[entry+1])) begin
           o_main_ok[entry] = 1'b0;
         end
+        if (older_same_qp(i_light_skid_views[view], i_main_views[entry+1])) begin
+          o_main_ok[entry] = 1'b0;
+        end
       end
     end
     o_light_ok = lane_t_clear(
@@ -161,6 +170,9 @@ module gv_ctx_hazard
     );
     for (int view = 0; view <= MAIN_WINDOW; view++) begin
       if (older_same_qp(i_main_views[view], i_light_issue_views[1])) o_light_ok = 1'b0;
+    end
+    for (int view = 0; view < 2; view++) begin
+      if (older_same_qp(i_main_skid_views[view], i_light_issue_views[1])) o_light_ok = 1'b0;
     end
   end
 

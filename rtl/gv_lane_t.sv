@@ -124,6 +124,7 @@ module gv_lane_t
     output logic                     o_compare_busy,
     output order_view_t              o_compare_view,
     output order_view_t [  WINDOW:0] o_issue_views,
+    output order_view_t [       1:0] o_skid_views,
     output line_view_t  [TX_WRITE:0] o_line_views,
 
     output cnt_ev_t o_cnt
@@ -207,17 +208,37 @@ module gv_lane_t
     end
   end
 
+  // Completion skid. The port ready is a register, so a completion taken
+  // in a cycle the lane cannot use waits here, in acceptance order.
+  localparam int SKID_DEPTH = 2;
+
+  tev_t [SKID_DEPTH-1:0] skid_r;
+  logic [SKID_DEPTH-1:0] skid_valid_r;
+  logic cpl_ready_r;
+  logic port_take;
+  logic cpl_source;
+  tev_t cpl_source_ev;
+  logic take_cpl;
+
+  assign o_cpl_ready = cpl_ready_r && !i_block && !i_fill_block;
+  assign port_take = i_cpl_valid && o_cpl_ready;
+  assign cpl_source = skid_valid_r[0] || port_take;
+
   // Input: replays first, then completions, then sweeper visits
   logic can_take;
   logic new_ok;
+  logic skid_ok;
   tev_t cpl_ev;
   tev_t sweep_ev;
 
   assign can_take = !compare_valid_r || !compare_hold;
   assign new_ok = !i_block && !i_fill_block && can_take && (i_park_free >= 3'd2);
+  // An accepted event is never held for a starving fill: a park queue head
+  // may be waiting for it, and the fill for that head's line.
+  assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
   assign o_rpl_ready = !i_block && can_take;
-  assign o_cpl_ready = new_ok && !i_rpl_valid;
-  assign o_sweep_ready = new_ok && !i_rpl_valid && !i_cpl_valid;
+  assign take_cpl = cpl_source && skid_ok && !i_rpl_valid;
+  assign o_sweep_ready = new_ok && !i_rpl_valid && !cpl_source;
 
   always_comb begin
     cpl_ev = '0;
@@ -230,6 +251,7 @@ module gv_lane_t
     cpl_ev.more = i_cpl_more;
     cpl_ev.incarnation = i_cpl_incarnation;
     cpl_ev.tc = i_cpl_tc;
+    cpl_source_ev = skid_valid_r[0] ? skid_r[0] : cpl_ev;
     sweep_ev = '0;
     sweep_ev.kind = TEV_SWEEP;
     sweep_ev.qpn = i_sweep_qpn;
@@ -241,13 +263,55 @@ module gv_lane_t
       incoming.valid = 1'b1;
       incoming.replay = 1'b1;
       incoming.ev = i_rpl_ev;
-    end else if (i_cpl_valid && o_cpl_ready) begin
+    end else if (take_cpl) begin
       incoming.valid = 1'b1;
-      incoming.ev = cpl_ev;
+      incoming.ev = cpl_source_ev;
     end else if (i_sweep_valid && o_sweep_ready) begin
       incoming.valid = 1'b1;
       incoming.ev = sweep_ev;
     end
+  end
+
+  // Skid update: the head leaves when the lane takes it, a port completion
+  // the lane did not take joins behind
+  logic skid_pop;
+  logic skid_push;
+  logic [SKID_DEPTH-1:0] skid_valid_nxt;
+  tev_t [SKID_DEPTH-1:0] skid_nxt;
+
+  assign skid_pop  = take_cpl && skid_valid_r[0];
+  assign skid_push = port_take && !(take_cpl && !skid_valid_r[0]);
+
+  always_comb begin
+    skid_valid_nxt = skid_valid_r;
+    skid_nxt = skid_r;
+    if (skid_pop) begin
+      skid_valid_nxt = {1'b0, skid_valid_r[SKID_DEPTH-1:1]};
+      skid_nxt[0] = skid_r[1];
+    end
+    if (skid_push) begin
+      if (!skid_valid_nxt[0]) begin
+        skid_valid_nxt[0] = 1'b1;
+        skid_nxt[0] = cpl_ev;
+      end else begin
+        skid_valid_nxt[1] = 1'b1;
+        skid_nxt[1] = cpl_ev;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= '0;
+      cpl_ready_r <= 1'b0;
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      cpl_ready_r <= !skid_valid_nxt[SKID_DEPTH-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_r <= skid_nxt;
   end
 
   assign o_look_en = compare_hold || incoming.valid;
@@ -641,6 +705,11 @@ module gv_lane_t
     o_issue_views[0].qpn = compare_r.ev.qpn;
     o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
     o_issue_views[WINDOW:1] = o_window_views;
+    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
+      o_skid_views[entry].valid = skid_valid_r[entry];
+      o_skid_views[entry].qpn = skid_r[entry].qpn;
+      o_skid_views[entry].key = tev_key(TEV_CPL, skid_r[entry].seq);
+    end
     o_line_views[0] = line_view(1'b0, window_r[0].line, 1'b0, 1'b0);
     for (int stage = 1; stage <= TX_WRITE; stage++) begin
       o_line_views[stage] =
@@ -694,6 +763,13 @@ module gv_lane_t
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_cpl_valid, i_sweep_valid, i_rpl_valid}
   ));
+
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_valid_r[SKID_DEPTH-1])
+  else $error("completion skid overflow");
+
+  a_skid_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r != 2'b10);
 
   a_cpl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -114,6 +114,7 @@ module gv_lane_t_light
     output logic                     o_compare_busy,
     output order_view_t              o_compare_view,
     output order_view_t [       1:0] o_issue_views,
+    output order_view_t [       1:0] o_skid_views,
     output line_view_t  [TX_WRITE:0] o_line_views,
 
     output cnt_ev_t o_cnt
@@ -182,16 +183,42 @@ module gv_lane_t_light
     end
   end
 
+  // Doorbell skid. The port ready is a register, so a doorbell taken in a
+  // cycle the slot cannot use waits here, in acceptance order.
+  localparam int SKID_DEPTH = 2;
+
+  tev_t [SKID_DEPTH-1:0] skid_r;
+  logic [SKID_DEPTH-1:0] skid_valid_r;
+  logic db_ready_r;
+  logic port_take;
+  logic db_source;
+  tev_t port_ev;
+  logic take_db;
+
+  assign o_db_ready = db_ready_r && !i_block && !i_fill_block;
+  assign port_take = i_db_valid && o_db_ready;
+  assign db_source = skid_valid_r[0] || port_take;
+
+  always_comb begin
+    port_ev = '0;
+    port_ev.kind = TEV_DB;
+    port_ev.qpn = i_db_qpn;
+    port_ev.stamp = i_stamp;
+    port_ev.seq = i_seq;
+  end
+
   // Input: replays, then a fill, then doorbells
   logic can_take;
-  logic new_ok;
+  logic skid_ok;
   logic take_fill;
 
   assign can_take = !compare_valid_r || !compare_hold;
-  assign new_ok = !i_block && !i_fill_block && can_take && (i_park_free >= 3'd2);
+  // An accepted event is never held for a starving fill: a park queue head
+  // may be waiting for it, and the fill for that head's line.
+  assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
   assign o_rpl_ready = !i_block && can_take;
   assign take_fill = !i_block && can_take && !i_rpl_valid && i_fill_valid && !fill_in_pipe_r;
-  assign o_db_ready = new_ok && !i_rpl_valid && !take_fill;
+  assign take_db = db_source && skid_ok && !i_rpl_valid && !take_fill;
 
   always_comb begin
     incoming = '0;
@@ -202,15 +229,53 @@ module gv_lane_t_light
       incoming.fill   = 1'b1;
       incoming.ev.qpn = i_fill_qpn;
     end else begin
-      incoming.ev.kind  = TEV_DB;
-      incoming.ev.qpn   = i_db_qpn;
-      incoming.ev.stamp = i_stamp;
-      incoming.ev.seq   = i_seq;
+      incoming.ev = skid_valid_r[0] ? skid_r[0] : port_ev;
     end
   end
 
   logic incoming_valid;
-  assign incoming_valid = (i_rpl_valid && o_rpl_ready) || take_fill || (i_db_valid && o_db_ready);
+  assign incoming_valid = (i_rpl_valid && o_rpl_ready) || take_fill || take_db;
+
+  // Skid update
+  logic skid_pop;
+  logic skid_push;
+  logic [SKID_DEPTH-1:0] skid_valid_nxt;
+  tev_t [SKID_DEPTH-1:0] skid_nxt;
+
+  assign skid_pop  = take_db && skid_valid_r[0];
+  assign skid_push = port_take && !(take_db && !skid_valid_r[0]);
+
+  always_comb begin
+    skid_valid_nxt = skid_valid_r;
+    skid_nxt = skid_r;
+    if (skid_pop) begin
+      skid_valid_nxt = {1'b0, skid_valid_r[SKID_DEPTH-1:1]};
+      skid_nxt[0] = skid_r[1];
+    end
+    if (skid_push) begin
+      if (!skid_valid_nxt[0]) begin
+        skid_valid_nxt[0] = 1'b1;
+        skid_nxt[0] = port_ev;
+      end else begin
+        skid_valid_nxt[1] = 1'b1;
+        skid_nxt[1] = port_ev;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= '0;
+      db_ready_r <= 1'b0;
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      db_ready_r <= !skid_valid_nxt[SKID_DEPTH-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_r <= skid_nxt;
+  end
 
   assign o_look_en = compare_hold || incoming_valid;
   assign o_look_qpn = compare_hold ? compare_r.ev.qpn : incoming.ev.qpn;
@@ -612,6 +677,11 @@ module gv_lane_t_light
     o_issue_views[0].qpn = compare_r.ev.qpn;
     o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
     o_issue_views[1] = o_issue_view;
+    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
+      o_skid_views[entry].valid = skid_valid_r[entry];
+      o_skid_views[entry].qpn = skid_r[entry].qpn;
+      o_skid_views[entry].key = tev_key(TEV_DB, skid_r[entry].seq);
+    end
     o_line_views[0] = line_view(issue_valid_r && !issue_r.fill, issue_r.line, 1'b0, 1'b0);
     o_line_views[1] = line_view(db_valid_r[1], db_r[1].line, 1'b0, 1'b1);
     o_line_views[2] = line_view(db_valid_r[2], db_r[2].line, 1'b0, 1'b1);
@@ -654,6 +724,13 @@ module gv_lane_t_light
 
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) compare_park |-> i_park_free != '0);
+
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_valid_r[SKID_DEPTH-1])
+  else $error("doorbell skid overflow");
+
+  a_skid_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r != 2'b10);
 
   a_dbr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

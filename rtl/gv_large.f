@@ -16,6 +16,7 @@ gv_cut_path.sv
 gv_rp_cut.sv
 gv_timer_recip.sv
 gv_ctx_tags.sv
+gv_ctx_ram.sv
 gv_ctx_arrays.sv
 gv_ctx_hazard.sv
 gv_bank_sched.sv

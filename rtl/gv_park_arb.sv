@@ -31,6 +31,7 @@ module gv_park_arb
     input order_view_t [SLOTS-1:0] i_compare_views,
     input order_view_t             i_rx_head,
     input order_view_t             i_rx_skid,
+    input order_view_t [      3:0] i_port_skids,
 
     // Park port of the miss unit
     output logic              o_park_valid,
@@ -102,6 +103,15 @@ module gv_park_arb
             i_rx_skid.key, head_key
         )) begin
       eligible = 1'b0;
+    end
+
+    // Nor may any event overtake an older completion or doorbell of its QP in a port skid
+    for (int entry = 0; entry < 4; entry++) begin
+      if (i_port_skids[entry].valid && (i_port_skids[entry].qpn == head_qpn) && key_older(
+              i_port_skids[entry].key, head_key
+          )) begin
+        eligible = 1'b0;
+      end
     end
   end
 

@@ -20,6 +20,8 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
      - Line index, order key and the views the lanes exchange
    * - ``gv_ctx_tags``
      - Tags, one copy per lookup port, and the clear walk after reset
+   * - ``gv_ctx_ram``
+     - Array with a registered write port and a read bypass for the word in flight
    * - ``gv_ctx_arrays``
      - NP array (two copies, two side entries), RP and TX arrays in four banks
    * - ``gv_bank_sched``
@@ -80,6 +82,12 @@ The NP array has a single write port and lane F may use it in every cycle. Fills
 therefore post their NP updates into two side entries, which land in a cycle without a lane F
 write. Every NP reader forwards from them, so a posted update is visible at once. A lane F write to
 the line drops a pending entry, because lane F wrote a value that already included it.
+
+Every array sits behind ``gv_ctx_ram``, which registers the write port, so the macros see write
+addresses and data straight from flops. The word lands a cycle later than it is presented, and a
+read of that word in the cycle between takes it from the write register instead. The lanes
+therefore see the timing of an unregistered write, and the scoreboard and the bank tables need no
+extra cycle.
 
 Lane F
 ------
@@ -150,9 +158,12 @@ registered in the cycle after the command is taken, well before its result stage
 Lane T main slot
 ----------------
 
-Completions and sweeper visits enter the main slot, replays first. After the lookup an operation
-waits in a four-entry issue window. The oldest entry that passes its checks issues, but never ahead
-of an older entry of its own QP. After the issue every stage is fixed.
+Completions and sweeper visits enter the main slot, replays first. A completion taken at the port in
+a cycle the slot cannot use waits in a two-entry skid, so ``o_cpl_ready`` comes from a register
+(doorbells have the same skid in the light slot). A skid entry is an accepted event, so it is never
+held for a starving fill, and the order checks see it like the intake's entries. After the lookup an
+operation waits in a four-entry issue window. The oldest entry that passes its checks issues, but
+never ahead of an older entry of its own QP. After the issue every stage is fixed.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
@@ -253,7 +264,7 @@ which is correct as long as no two events still being compared are half a wrap a
 Ordering under slow memory below). An operation issues only when all of these hold.
 
 * No older event of its QP is still before its issue in another slot, including the two receive
-  events the intake may hold.
+  events the intake may hold and the completions and doorbells in the lane T skids.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
   scoreboard, and a stage stays pending until the cycle after its write.

@@ -13,6 +13,7 @@
 ../../../rtl/gv_order_queue.sv
 ../../../rtl/gv_ctx_miss.sv
 ../../../rtl/gv_ctx_tags.sv
+../../../rtl/gv_ctx_ram.sv
 ../../../rtl/gv_ctx_arrays.sv
 ../../../rtl/gv_bank_sched.sv
 ../../../rtl/gv_park_arb.sv
