@@ -22,6 +22,7 @@ gv_ctx_hazard.sv
 gv_bank_sched.sv
 gv_lane_f.sv
 gv_lane_t_light.sv
+gv_byte_step.sv
 gv_lane_t.sv
 gv_park_arb.sv
 gv_ctx_wb.sv

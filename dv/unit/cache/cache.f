@@ -20,6 +20,7 @@
 ../../../rtl/gv_ctx_hazard.sv
 ../../../rtl/gv_lane_f.sv
 ../../../rtl/gv_cut_path.sv
+../../../rtl/gv_byte_step.sv
 ../../../rtl/gv_lane_t.sv
 ../../../rtl/gv_lane_t_light.sv
 ../../../rtl/gv_ctx_cache.sv

@@ -67,6 +67,9 @@ class CacheTb:
         self.dbr_ready_prob = 1.0
         self.hold_seen = 0
         self.max_rx_wait = 0
+        self.read_latency = None
+        self.ar_times = []
+        self.read_waits = []
         trace = os.environ.get("CACHE_TRACE")
         self.trace_qpn = int(trace, 0) if trace else None
 
@@ -214,6 +217,12 @@ class CacheTb:
             qpn = self.sweep_queue.pop(0)
             self.events.append(Event(self.key("sweep"), "sweep", qpn, self.stamp()))
 
+        # Context reads, for the slow store
+        if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
+            self.ar_times.append(cycle)
+        if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and self.ar_times:
+            self.read_waits.append(cycle - self.ar_times.pop(0))
+
         # Outputs
         if int(dut.o_cnp_push.value):
             self.cnp_out.setdefault(int(dut.o_cnp_qpn.value), []).append(cycle)
@@ -272,6 +281,15 @@ class CacheTb:
                         self.ram.write_if.aw_channel, self.ram.write_if.w_channel,
                         self.ram.write_if.b_channel):
             channel.set_pause_generator(pauses())
+
+    def slow_reads(self, latency):
+        """Every context read answers no earlier than latency cycles after its AR."""
+        self.read_latency = latency
+
+        def pauses():
+            while True:
+                yield not (self.ar_times and self.cycle - self.ar_times[0] >= latency)
+        self.ram.read_if.r_channel.set_pause_generator(pauses())
 
     async def cycles(self, count):
         for _ in range(count):
