@@ -136,7 +136,6 @@ module gv_ctx_cache
   localparam int LIGHT_STAGES = 2;
   localparam int CUT_FREE_W = $clog2(CUT_DEPTH + 1);
   localparam int CUT_TAG_W = 1 + $bits(line_t);
-  localparam int MAIN_TAG_W = 1 + $bits(line_t);
   localparam int SLOT_F = 0;
   localparam int SLOT_MAIN = 1;
   localparam int SLOT_LIGHT = 2;
@@ -635,154 +634,86 @@ module gv_ctx_cache
   );
 
   // Lane T main slot with gv_catchup and gv_pacer
-  logic catch_valid;
-  rp_ctx_t catch_rp;
-  tick_t catch_now;
-  logic [MAIN_TAG_W-1:0] catch_tag;
-  logic catch_out_valid;
-  rp_ctx_t catch_out_rp;
-  logic [MAIN_TAG_W-1:0] catch_out_tag;
-  logic pace_valid;
-  rate_t pace_rc;
-  stamp_t pace_t_next;
-  bytes_t pace_bytes;
-  stamp_t pace_now;
-  logic [MAIN_TAG_W-1:0] pace_tag;
-  logic pace_out_valid;
-  stamp_t pace_out_t_next;
-  allow_t pace_out_allowance;
-  logic [MAIN_TAG_W-1:0] pace_out_tag;
-
-  gv_lane_t #(
+  gv_main_slot #(
       .NODE_BITS(NODE_BITS),
       .WINDOW   (MAIN_WINDOW)
-  ) u_lane_t (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_cfg            (i_cfg),
-      .i_stamp          (i_stamp),
-      .i_seq            (i_seq),
-      .i_block          (block),
-      .i_fill_block     (fill_block),
-      .i_cpl_valid      (i_cpl_valid),
-      .o_cpl_ready      (o_cpl_ready),
-      .i_cpl_qpn        (i_cpl_qpn),
-      .i_cpl_tag        (i_cpl_tag),
-      .i_cpl_incarnation(i_cpl_incarnation),
-      .i_cpl_tc         (i_cpl_tc),
-      .i_cpl_bytes      (i_cpl_bytes),
-      .i_cpl_more       (i_cpl_more),
-      .i_sweep_valid    (i_sweep_valid),
-      .o_sweep_ready    (o_sweep_ready),
-      .i_sweep_qpn      (i_sweep_qpn),
-      .i_rpl_valid      (rpl_valid[1] && !replay_is_db),
-      .o_rpl_ready      (main_rpl_ready),
-      .i_rpl_ev         (t_replay),
-      .o_look_en        (look_en[SLOT_MAIN]),
-      .o_look_qpn       (look_qpn[SLOT_MAIN]),
-      .i_hit            (hit[SLOT_MAIN]),
-      .i_line           (hit_line[SLOT_MAIN]),
-      .o_cam_qpn        (cam_qpn[SLOT_MAIN]),
-      .i_cam_hit        (cam_hit[SLOT_MAIN]),
-      .i_must_park      (query_hit[SLOT_MAIN]),
-      .i_victim_wait    (victim_wait[SLOT_MAIN]),
-      .i_park_free      (park_free[SLOT_MAIN]),
-      .o_park_push      (park_push[SLOT_MAIN]),
-      .o_park           (park_record[SLOT_MAIN]),
-      .o_window_views   (main_window_views),
-      .o_window_lines   (main_window_lines),
-      .o_window_sweep   (main_window_sweep),
-      .i_order_ok       (main_ok),
-      .o_bank_req       (bank_req[SLOT_MAIN]),
-      .i_grant          (grant[SLOT_MAIN]),
-      .o_rp_re          (rp_re[SLOT_MAIN]),
-      .o_rp_rline       (rp_rline[SLOT_MAIN]),
-      .i_rp_rdata       (rp_rdata[SLOT_MAIN]),
-      .o_tx_re          (tx_re[SLOT_MAIN]),
-      .o_tx_rline       (tx_rline[SLOT_MAIN]),
-      .i_tx_rdata       (tx_rdata[SLOT_MAIN]),
-      .o_rp_we          (rp_we[SLOT_MAIN]),
-      .o_rp_wline       (rp_wline[SLOT_MAIN]),
-      .o_rp_wdata       (rp_wdata[SLOT_MAIN]),
-      .o_tx_we          (tx_we[SLOT_MAIN]),
-      .o_tx_wline       (tx_wline[SLOT_MAIN]),
-      .o_tx_wdata       (tx_wdata[SLOT_MAIN]),
-      .o_np2_re         (main_np2_re),
-      .o_np2_line       (main_np2_line),
-      .i_np2_data       (np2_data),
-      .i_np_last        (np_last),
-      .i_np_fill_entry  (np_fill_entry),
-      .i_np_sweep_entry (np_sweep_entry),
-      .o_np_sweep       (np_sweep),
-      .o_catch_valid    (catch_valid),
-      .o_catch_rp       (catch_rp),
-      .o_catch_now      (catch_now),
-      .o_catch_tag      (catch_tag),
-      .i_catch_valid    (catch_out_valid),
-      .i_catch_rp       (catch_out_rp),
-      .i_catch_tag      (catch_out_tag),
-      .o_pace_valid     (pace_valid),
-      .o_pace_rc        (pace_rc),
-      .o_pace_t_next    (pace_t_next),
-      .o_pace_bytes     (pace_bytes),
-      .o_pace_now       (pace_now),
-      .o_pace_tag       (pace_tag),
-      .i_pace_valid     (pace_out_valid),
-      .i_pace_t_next    (pace_out_t_next),
-      .i_pace_allowance (pace_out_allowance),
-      .i_pace_tag       (pace_out_tag),
-      .o_ins_valid      (o_ins_valid[0]),
-      .i_ins_ready      (i_ins_ready[0]),
-      .o_ins_node       (o_ins_node[0]),
-      .o_ins_tag        (o_ins_tag[0]),
-      .o_free_valid     (o_free_valid),
-      .o_free_tag       (o_free_tag),
-      .o_cpl_corr_valid (o_cpl_corr_valid),
-      .o_cpl_corr_tc    (o_cpl_corr_tc),
-      .o_cpl_corr_tag   (o_cpl_corr_tag),
-      .o_cpl_corr_bytes (o_cpl_corr_bytes),
-      .o_tomb_clr_valid (o_tomb_clr_valid),
-      .o_tomb_clr_qpn   (o_tomb_clr_qpn),
-      .o_tomb_clr_inc   (o_tomb_clr_inc),
-      .o_compare_busy   (compare_busy[SLOT_MAIN]),
-      .o_compare_view   (compare_views[SLOT_MAIN]),
-      .o_issue_views    (main_views),
-      .o_skid_views     (main_skid_views),
-      .o_line_views     (main_lines),
-      .o_cnt            (o_cnt_t)
-  );
-
-  gv_catchup #(
-      .TAG_W(MAIN_TAG_W)
-  ) u_catchup (
-      .i_clk  (i_clk),
+  ) u_main (
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(catch_valid),
-      .i_rp   (catch_rp),
-      .i_now  (catch_now),
-      .i_tag  (catch_tag),
-      .o_valid(catch_out_valid),
-      .o_rp   (catch_out_rp),
-      .o_tag  (catch_out_tag)
-  );
-
-  gv_pacer #(
-      .TAG_W(MAIN_TAG_W)
-  ) u_pacer (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (i_cfg),
-      .i_valid    (pace_valid),
-      .i_rc       (pace_rc),
-      .i_t_next   (pace_t_next),
-      .i_bytes    (pace_bytes),
-      .i_now      (pace_now),
-      .i_tag      (pace_tag),
-      .o_valid    (pace_out_valid),
-      .o_t_next   (pace_out_t_next),
-      .o_allowance(pace_out_allowance),
-      .o_tag      (pace_out_tag)
+      .i_cfg(i_cfg),
+      .i_stamp(i_stamp),
+      .i_seq(i_seq),
+      .i_block(block),
+      .i_fill_block(fill_block),
+      .i_cpl_valid(i_cpl_valid),
+      .o_cpl_ready(o_cpl_ready),
+      .i_cpl_qpn(i_cpl_qpn),
+      .i_cpl_tag(i_cpl_tag),
+      .i_cpl_incarnation(i_cpl_incarnation),
+      .i_cpl_tc(i_cpl_tc),
+      .i_cpl_bytes(i_cpl_bytes),
+      .i_cpl_more(i_cpl_more),
+      .i_sweep_valid(i_sweep_valid),
+      .o_sweep_ready(o_sweep_ready),
+      .i_sweep_qpn(i_sweep_qpn),
+      .i_rpl_valid(rpl_valid[1] && !replay_is_db),
+      .o_rpl_ready(main_rpl_ready),
+      .i_rpl_ev(t_replay),
+      .o_look_en(look_en[SLOT_MAIN]),
+      .o_look_qpn(look_qpn[SLOT_MAIN]),
+      .i_hit(hit[SLOT_MAIN]),
+      .i_line(hit_line[SLOT_MAIN]),
+      .o_cam_qpn(cam_qpn[SLOT_MAIN]),
+      .i_cam_hit(cam_hit[SLOT_MAIN]),
+      .i_must_park(query_hit[SLOT_MAIN]),
+      .i_victim_wait(victim_wait[SLOT_MAIN]),
+      .i_park_free(park_free[SLOT_MAIN]),
+      .o_park_push(park_push[SLOT_MAIN]),
+      .o_park(park_record[SLOT_MAIN]),
+      .o_window_views(main_window_views),
+      .o_window_lines(main_window_lines),
+      .o_window_sweep(main_window_sweep),
+      .i_order_ok(main_ok),
+      .o_bank_req(bank_req[SLOT_MAIN]),
+      .i_grant(grant[SLOT_MAIN]),
+      .o_rp_re(rp_re[SLOT_MAIN]),
+      .o_rp_rline(rp_rline[SLOT_MAIN]),
+      .i_rp_rdata(rp_rdata[SLOT_MAIN]),
+      .o_tx_re(tx_re[SLOT_MAIN]),
+      .o_tx_rline(tx_rline[SLOT_MAIN]),
+      .i_tx_rdata(tx_rdata[SLOT_MAIN]),
+      .o_rp_we(rp_we[SLOT_MAIN]),
+      .o_rp_wline(rp_wline[SLOT_MAIN]),
+      .o_rp_wdata(rp_wdata[SLOT_MAIN]),
+      .o_tx_we(tx_we[SLOT_MAIN]),
+      .o_tx_wline(tx_wline[SLOT_MAIN]),
+      .o_tx_wdata(tx_wdata[SLOT_MAIN]),
+      .o_np2_re(main_np2_re),
+      .o_np2_line(main_np2_line),
+      .i_np2_data(np2_data),
+      .i_np_last(np_last),
+      .i_np_fill_entry(np_fill_entry),
+      .i_np_sweep_entry(np_sweep_entry),
+      .o_np_sweep(np_sweep),
+      .o_ins_valid(o_ins_valid[0]),
+      .i_ins_ready(i_ins_ready[0]),
+      .o_ins_node(o_ins_node[0]),
+      .o_ins_tag(o_ins_tag[0]),
+      .o_free_valid(o_free_valid),
+      .o_free_tag(o_free_tag),
+      .o_cpl_corr_valid(o_cpl_corr_valid),
+      .o_cpl_corr_tc(o_cpl_corr_tc),
+      .o_cpl_corr_tag(o_cpl_corr_tag),
+      .o_cpl_corr_bytes(o_cpl_corr_bytes),
+      .o_tomb_clr_valid(o_tomb_clr_valid),
+      .o_tomb_clr_qpn(o_tomb_clr_qpn),
+      .o_tomb_clr_inc(o_tomb_clr_inc),
+      .o_compare_busy(compare_busy[SLOT_MAIN]),
+      .o_compare_view(compare_views[SLOT_MAIN]),
+      .o_issue_views(main_views),
+      .o_skid_views(main_skid_views),
+      .o_line_views(main_lines),
+      .o_cnt(o_cnt_t)
   );
 
   // Lane T light slot

@@ -24,6 +24,7 @@ gv_lane_f.sv
 gv_lane_t_light.sv
 gv_byte_step.sv
 gv_lane_t.sv
+gv_main_slot.sv
 gv_park_arb.sv
 gv_ctx_wb.sv
 gv_ctx_miss.sv

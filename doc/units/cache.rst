@@ -36,8 +36,12 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
      - Lane F input, lookup, NP read, CE and CNP decisions
    * - ``gv_cut_path``
      - Lane F RP path: cut queue, cuts and commands through ``gv_rp_cut``
+   * - ``gv_main_slot``
+     - Lane T main slot with ``gv_catchup`` and ``gv_pacer``
    * - ``gv_lane_t``
-     - Lane T main slot: completions and sweeper visits
+     - Main slot control: completions and sweeper visits, issue window, wheel outputs
+   * - ``gv_byte_step``
+     - Byte counter step of a completion after its catch-up
    * - ``gv_lane_t_light``
      - Lane T light slot: doorbells, fills and evictions
 

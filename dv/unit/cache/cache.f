@@ -22,5 +22,6 @@
 ../../../rtl/gv_cut_path.sv
 ../../../rtl/gv_byte_step.sv
 ../../../rtl/gv_lane_t.sv
+../../../rtl/gv_main_slot.sv
 ../../../rtl/gv_lane_t_light.sv
 ../../../rtl/gv_ctx_cache.sv

@@ -329,8 +329,8 @@ class CacheTb:
             "cmd_block": int(cache.u_lane_f.cmd_block_r.value),
             "cmd_parked": int(cache.u_lane_f.cmd_parked_r.value),
             "cut_count": int(cache.u_cut_path.count_r.value),
-            "main_compare": int(cache.u_lane_t.compare_valid_r.value),
-            "main_window": int(cache.u_lane_t.window_valid_r.value),
+            "main_compare": int(cache.u_main.u_lane_t.compare_valid_r.value),
+            "main_window": int(cache.u_main.u_lane_t.window_valid_r.value),
             "light_compare": int(cache.u_lane_light.compare_valid_r.value),
             "light_issue": int(cache.u_lane_light.issue_valid_r.value),
             "fill_state": int(cache.u_lane_light.fill_state_r.value),
@@ -656,7 +656,7 @@ async def test_resident_throughput(dut):
             blocked += 1
         if os.environ.get("CACHE_STALLS"):
             lane_f = dut.u_cache.u_lane_f
-            lane_t = dut.u_cache.u_lane_t
+            lane_t = dut.u_cache.u_main.u_lane_t
             waiting = int(lane_t.window_valid_r.value) != 0
             for name, value in (("no_cut_room", not int(lane_f.cut_room.value)),
                                 ("main_idle", waiting and not int(lane_t.issue.value)),
