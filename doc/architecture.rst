@@ -117,12 +117,15 @@ five-minute limit, outside CI.
 
 The first two check ownership (one current copy of a context), data (a version count per QPN that
 no copy may lose), per-QP order and deadlock. They order events by unbounded counts, so the wrap of
-the sequence number is left to the third, which checks key order, issue order and that every order
-hold ends. Each rule below was confirmed by switching it off in the model and
+the sequence number is left to the third, which checks key order and issue order. Its liveness
+property is reachability only (from every state a state without the hold can be reached), so the
+bound on a hold rests on an RTL assertion instead. Each rule below was confirmed by switching it off in the model and
 getting a counterexample, and the RTL keeps every one of them.
 
 * A lookup waits while the other lane's lookup holds an older event of the same QPN. Otherwise a
-  sweep visit held at lookup for a free fetch slot is overtaken by a CE of its QP.
+  sweep visit held at lookup for a free fetch slot is overtaken by a CE of its QP. In the RTL the
+  wait happens in the park queue, not in the lookup: the younger event parks and goes to the miss
+  unit only after the older one has passed its lookup, so lane F itself keeps flowing.
 * A QPN found only in the write-back buffer allocates an MSHR that waits for the BRESP. Appending
   it to a list instead deadlocks, because nothing would ever fetch it.
 * A lane T operation waits for older cuts and commands of its QP from the moment they are accepted,

@@ -238,7 +238,8 @@ stays busy). The rules a testbench can check are these.
   yet taken effect, or took effect no more than two cycles before. With every context resident no
   hold occurs.
 * A hold ends without any further input at the ports, once the AXI reads that the waiting events
-  depend on have returned.
+  depend on have returned. This needs ``i_dbr_ready`` not to wait for ``o_db_ready``, because a
+  doorbell that cannot be handed back stays outstanding.
 * Per-QP order, the counter identities and the rate bounds hold whatever the memory latency.
 
 The block counts only cycles in which it accepts an event, so under light traffic a hold needs a much
@@ -908,8 +909,8 @@ Errors
    * - Ordering-queue share of a lane full (misses only)
      - That lane's inputs are held (``o_rx_ready`` for receive events, ``o_cpl_ready`` and
        ``o_db_ready`` for the transmit side) until entries free
-   * - Event still waiting behind a miss 1,024 or more accepting cycles after its acceptance
-     - Order hold, see Time and event order
+   * - An event not yet applied was accepted at least 1,024 cycles earlier
+     - An order hold may occur, see Time and event order
    * - Tombstone table full at a destroy
      - The destroy waits
    * - AXI error response (``RRESP`` or ``BRESP`` not OKAY)

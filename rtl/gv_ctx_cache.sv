@@ -10,12 +10,14 @@ module gv_ctx_cache
     parameter build_e BUILD = BUILD_LARGE,
     localparam int NODE_BITS = ceil_log2(node_count(BUILD))
 ) (
-    input logic   i_clk,
-    input logic   i_rst_n,
-    input cfg_t   i_cfg,
-    input stamp_t i_stamp,
-    input seq_t   i_seq,
-    input logic   i_rebuild,
+    input  logic   i_clk,
+    input  logic   i_rst_n,
+    input  cfg_t   i_cfg,
+    input  stamp_t i_stamp,
+    output seq_t   o_seq,
+    output logic   o_order_hold,
+    input  logic   i_rx_accept,
+    input  logic   i_rebuild,
 
     // Lane F
     input  logic     i_rx_ev_valid,
@@ -491,6 +493,52 @@ module gv_ctx_cache
       .o_light_ok         (light_ok)
   );
 
+  // Acceptance sequence and the order hold
+  localparam int LEAVE_CUT = 3;
+
+  logic [2:0] enter_valid;
+  seq_t [2:0] enter_seq;
+  logic [3:0] leave_valid;
+  seq_t [3:0] leave_seq;
+  logic [5:0] waiting_valid;
+  seq_t [5:0] waiting_seq;
+  logic accept;
+
+  assign accept = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
+      || (i_sweep_valid && o_sweep_ready) || (i_cmd_ev_valid && o_cmd_ev_ready);
+
+  always_comb begin
+    waiting_valid[0] = i_rx_ev_valid;
+    waiting_seq[0]   = i_rx_ev.seq;
+    waiting_valid[1] = i_rx_skid_valid;
+    waiting_seq[1]   = i_rx_skid.seq;
+    for (int entry = 0; entry < 2; entry++) begin
+      waiting_valid[2+entry] = main_skid_views[entry].valid;
+      waiting_seq[2+entry]   = main_skid_views[entry].key.seq;
+      waiting_valid[4+entry] = light_skid_views[entry].valid;
+      waiting_seq[4+entry]   = light_skid_views[entry].key.seq;
+    end
+  end
+
+  gv_ctx_order #(
+      .ENTERS (3),
+      .LEAVES (4),
+      .WAITING(6)
+  ) u_order (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_accept       (accept),
+      .i_enter_valid  (enter_valid),
+      .i_enter_seq    (enter_seq),
+      .i_leave_valid  (leave_valid),
+      .i_leave_seq    (leave_seq),
+      .i_waiting_valid(waiting_valid),
+      .i_waiting_seq  (waiting_seq),
+      .i_mem_idle     (o_mem_idle),
+      .o_seq          (o_seq),
+      .o_hold         (o_order_hold)
+  );
+
   // Lane F front
   logic [CUT_FREE_W-1:0] cut_free;
   logic cut_push;
@@ -506,6 +554,7 @@ module gv_ctx_cache
       .i_cfg           (i_cfg),
       .i_block         (block),
       .i_fill_block    (fill_block),
+      .i_order_hold    (o_order_hold),
       .i_rx_ev_valid   (i_rx_ev_valid),
       .o_rx_ev_ready   (o_rx_ev_ready),
       .i_rx_ev         (i_rx_ev),
@@ -548,6 +597,10 @@ module gv_ctx_cache
       .o_issue_views   (f_issue_views),
       .o_ce_views      (f_ce_views),
       .o_line_views    (f_line_views),
+      .o_enter_valid   (enter_valid[SLOT_F]),
+      .o_enter_seq     (enter_seq[SLOT_F]),
+      .o_leave_valid   (leave_valid[SLOT_F]),
+      .o_leave_seq     (leave_seq[SLOT_F]),
       .o_cnt           (o_cnt_f)
   );
 
@@ -611,7 +664,9 @@ module gv_ctx_cache
       .o_cmd_rsp         (o_cmd_rsp),
       .o_cut_views       (cut_views),
       .o_queue_line_views(cut_queue_lines),
-      .o_pipe_line_views (cut_pipe_lines)
+      .o_pipe_line_views (cut_pipe_lines),
+      .o_leave_valid     (leave_valid[LEAVE_CUT]),
+      .o_leave_seq       (leave_seq[LEAVE_CUT])
   );
 
   gv_rp_cut #(
@@ -642,9 +697,10 @@ module gv_ctx_cache
       .i_rst_n(i_rst_n),
       .i_cfg(i_cfg),
       .i_stamp(i_stamp),
-      .i_seq(i_seq),
+      .i_seq(o_seq),
       .i_block(block),
       .i_fill_block(fill_block),
+      .i_order_hold(o_order_hold),
       .i_cpl_valid(i_cpl_valid),
       .o_cpl_ready(o_cpl_ready),
       .i_cpl_qpn(i_cpl_qpn),
@@ -713,6 +769,10 @@ module gv_ctx_cache
       .o_issue_views(main_views),
       .o_skid_views(main_skid_views),
       .o_line_views(main_lines),
+      .o_enter_valid(enter_valid[SLOT_MAIN]),
+      .o_enter_seq(enter_seq[SLOT_MAIN]),
+      .o_leave_valid(leave_valid[SLOT_MAIN]),
+      .o_leave_seq(leave_seq[SLOT_MAIN]),
       .o_cnt(o_cnt_t)
   );
 
@@ -728,9 +788,10 @@ module gv_ctx_cache
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_stamp           (i_stamp),
-      .i_seq             (i_seq),
+      .i_seq             (o_seq),
       .i_block           (block),
       .i_fill_block      (fill_block),
+      .i_order_hold      (o_order_hold),
       .o_fill_waiting    (fill_waiting),
       .i_db_valid        (i_db_valid),
       .o_db_ready        (o_db_ready),
@@ -808,6 +869,10 @@ module gv_ctx_cache
       .o_issue_views     (light_issue_views),
       .o_skid_views      (light_skid_views),
       .o_line_views      (light_lines),
+      .o_enter_valid     (enter_valid[SLOT_LIGHT]),
+      .o_enter_seq       (enter_seq[SLOT_LIGHT]),
+      .o_leave_valid     (leave_valid[SLOT_LIGHT]),
+      .o_leave_seq       (leave_seq[SLOT_LIGHT]),
       .o_cnt             (o_cnt_l)
   );
 

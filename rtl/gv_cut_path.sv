@@ -73,7 +73,11 @@ module gv_cut_path
     // Views
     output cut_view_t  [   CUT_DEPTH-1:0] o_cut_views,
     output line_view_t [   CUT_DEPTH-1:0] o_queue_line_views,
-    output line_view_t [WRITE_OFFSET-1:0] o_pipe_line_views
+    output line_view_t [WRITE_OFFSET-1:0] o_pipe_line_views,
+
+    // The issued entry leaves the order checks
+    output logic o_leave_valid,
+    output seq_t o_leave_seq
 );
 
   typedef struct packed {
@@ -170,6 +174,8 @@ module gv_cut_path
   end
 
   assign pop = o_bank_req.valid && i_grant;
+  assign o_leave_valid = pop;
+  assign o_leave_seq = head.ev.seq;
   assign o_rp_re = pop;
   assign o_rp_rline = head.line;
   assign o_tx_re = pop && head_cmd;

@@ -16,6 +16,7 @@ module gv_lane_f
     // Gating from the wrapper
     input logic i_block,
     input logic i_fill_block,
+    input logic i_order_hold,
 
     // Receive events, commands and replays
     input  logic i_rx_ev_valid,
@@ -73,6 +74,12 @@ module gv_lane_f
     output order_view_t [2:0] o_ce_views,
     output line_view_t  [1:0] o_line_views,
 
+    // Events entering the lane and leaving its order checks
+    output logic o_enter_valid,
+    output seq_t o_enter_seq,
+    output logic o_leave_valid,
+    output seq_t o_leave_seq,
+
     output cnt_ev_t o_cnt
 );
 
@@ -93,6 +100,7 @@ module gv_lane_f
   logic   read_valid_r;
   logic   decide_valid_r;
   logic   cmd_block_r;
+  logic   rx_hold_r;
   logic   cmd_parked_r;
 
   function automatic logic uses_cut(fev_kind_e kind);
@@ -160,10 +168,13 @@ module gv_lane_f
       i_rpl_ev.kind
   )) && (!cmd_block_r || cmd_parked_r);
   // A command is stamped when it is taken, so it waits until the intake has
-  // handed over every receive event it holds; those are older.
+  // handed over every receive event it holds; those are older. It also waits
+  // a cycle after raising the intake hold, because the receive port's ready
+  // is a register and may still take an event in the cycle of the raise.
   assign o_rx_hold = i_cmd_ev_valid || cmd_block_r;
   assign o_rpl_ready = replay_ok;
-  assign o_cmd_ev_ready = new_ok && cut_room && !i_fill_block && !i_rpl_valid && !i_rx_ev_valid;
+  assign o_cmd_ev_ready = new_ok && cut_room && !i_fill_block && !i_rpl_valid && !i_rx_ev_valid
+      && rx_hold_r && !i_order_hold;
   assign o_rx_ev_ready = new_ok && rx_room && !i_rpl_valid;
 
   always_comb begin
@@ -207,7 +218,9 @@ module gv_lane_f
       decide_valid_r <= 1'b0;
       cmd_block_r <= 1'b0;
       cmd_parked_r <= 1'b0;
+      rx_hold_r <= 1'b0;
     end else begin
+      rx_hold_r <= o_rx_hold;
       if (!compare_hold) compare_valid_r <= incoming.valid;
       read_valid_r   <= compare_pass;
       decide_valid_r <= read_valid_r;
@@ -305,6 +318,13 @@ module gv_lane_f
   assign o_cut_line = decide_r.line;
   assign o_cut_np = entry;
 
+  // Order counts: a new event enters at its take, and leaves at the decision
+  // unless it goes on to the cut queue
+  assign o_enter_valid = incoming.valid && !incoming.replay;
+  assign o_enter_seq = incoming.ev.seq;
+  assign o_leave_valid = decide_valid_r && !o_cut_push;
+  assign o_leave_seq = decide_r.ev.seq;
+
   // Views
   assign o_compare_busy = compare_valid_r;
 
@@ -367,6 +387,37 @@ module gv_lane_f
       i_rx_ev_valid && !o_rx_ev_ready |=> i_rx_ev_valid && $stable(
       i_rx_ev
   ));
+
+  // Replays are never refused for park space, only while the slot holds, the
+  // cut queue is short or an unparked command runs
+  a_replay_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rpl_valid && !o_rpl_ready |-> i_block || compare_hold
+      || (uses_cut(
+      i_rpl_ev.kind
+  ) && !cut_room) || (cmd_block_r && !cmd_parked_r));
+
+  // An unparked command answers within a bound, so it holds replays briefly
+  logic [9:0] cmd_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !cmd_block_r || cmd_parked_r) begin
+      cmd_run_r <= '0;
+    end else if (cmd_run_r != '1) begin
+      cmd_run_r <= cmd_run_r + 1'b1;
+    end
+  end
+
+  a_cmd_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_run_r != '1)
+  else $error("command holds lane F replays for 1,023 cycles");
+
+  // No receive event is accepted in the cycle a command is taken
+  a_cmd_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_ev_valid && o_cmd_ev_ready |-> $past(
+      o_rx_hold
+  ) && !i_rx_ev_valid);
 
   a_rpl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

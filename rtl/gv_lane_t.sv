@@ -11,6 +11,7 @@ module gv_lane_t
     localparam int RP_WRITE = CATCHUP_LAT + 4,
     localparam int TX_WRITE = RP_WRITE + PACER_LAT,
     localparam int INSERT_DEPTH = 32,
+    localparam int INSERT_WAIT_MAX = 256,
     parameter int WINDOW = 4,
     localparam int STAGE_TAG_W = 1 + $bits(line_t),
     localparam int PICK_W = $clog2(WINDOW)
@@ -23,6 +24,7 @@ module gv_lane_t
 
     input logic i_block,
     input logic i_fill_block,
+    input logic i_order_hold,
 
     // Completions, sweeper visits and replays
     input  logic                   i_cpl_valid,
@@ -127,6 +129,12 @@ module gv_lane_t
     output order_view_t [       1:0] o_skid_views,
     output line_view_t  [TX_WRITE:0] o_line_views,
 
+    // Events entering the slot and leaving its order checks
+    output logic o_enter_valid,
+    output seq_t o_enter_seq,
+    output logic o_leave_valid,
+    output seq_t o_leave_seq,
+
     output cnt_ev_t o_cnt
 );
 
@@ -201,9 +209,9 @@ module gv_lane_t
   tev_t cpl_source_ev;
   logic take_cpl;
 
-  assign o_cpl_ready = cpl_ready_r && !i_block && !i_fill_block;
-  assign port_take = i_cpl_valid && o_cpl_ready;
-  assign cpl_source = skid_valid_r[0] || port_take;
+  assign o_cpl_ready = cpl_ready_r && !i_block && !i_fill_block && !i_order_hold;
+  assign port_take   = i_cpl_valid && o_cpl_ready;
+  assign cpl_source  = skid_valid_r[0] || port_take;
 
   // Input: replays first, then completions, then sweeper visits
   logic can_take;
@@ -219,7 +227,7 @@ module gv_lane_t
   assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
   assign o_rpl_ready = !i_block && can_take;
   assign take_cpl = cpl_source && skid_ok && !i_rpl_valid;
-  assign o_sweep_ready = new_ok && !i_rpl_valid && !cpl_source;
+  assign o_sweep_ready = new_ok && !i_rpl_valid && !cpl_source && !i_order_hold;
 
   always_comb begin
     cpl_ev = '0;
@@ -284,10 +292,10 @@ module gv_lane_t
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skid_valid_r <= '0;
-      cpl_ready_r <= 1'b0;
+      cpl_ready_r  <= 1'b0;
     end else begin
       skid_valid_r <= skid_valid_nxt;
-      cpl_ready_r <= !skid_valid_nxt[SKID_DEPTH-1];
+      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1];
     end
   end
 
@@ -612,6 +620,12 @@ module gv_lane_t
     o_cnt.cpl_stray = last_valid && !last.sweep && !last.live;
   end
 
+  // Order counts
+  assign o_enter_valid = incoming.valid && !incoming.replay;
+  assign o_enter_seq = incoming.ev.seq;
+  assign o_leave_valid = issue;
+  assign o_leave_seq = chosen.ev.seq;
+
   // Views
   assign o_compare_busy = compare_valid_r;
 
@@ -625,8 +639,8 @@ module gv_lane_t
     o_issue_views[WINDOW:1] = o_window_views;
     for (int entry = 0; entry < SKID_DEPTH; entry++) begin
       o_skid_views[entry].valid = skid_valid_r[entry];
-      o_skid_views[entry].qpn = skid_r[entry].qpn;
-      o_skid_views[entry].key = tev_key(TEV_CPL, skid_r[entry].seq);
+      o_skid_views[entry].qpn   = skid_r[entry].qpn;
+      o_skid_views[entry].key   = tev_key(TEV_CPL, skid_r[entry].seq);
     end
     o_line_views[0] = line_view(1'b0, window_r[0].line, 1'b0, 1'b0);
     for (int stage = 1; stage <= TX_WRITE; stage++) begin
@@ -681,6 +695,24 @@ module gv_lane_t
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_cpl_valid, i_sweep_valid, i_rpl_valid}
   ));
+
+  // The order hold needs every issued operation to leave its window in
+  // bounded time, so the wheel must take an insert within INSERT_WAIT_MAX
+  logic [$clog2(INSERT_WAIT_MAX+1)-1:0] insert_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_ins_valid || i_ins_ready) begin
+      insert_wait_r <= '0;
+    end else if (insert_wait_r != INSERT_WAIT_MAX[$bits(insert_wait_r)-1:0]) begin
+      insert_wait_r <= insert_wait_r + 1'b1;
+    end
+  end
+
+  a_insert_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_wait_r != INSERT_WAIT_MAX[$bits(
+      insert_wait_r
+  )-1:0])
+  else $error("main slot insert waits %0d cycles for the wheel", INSERT_WAIT_MAX);
 
   a_skid_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_valid_r[SKID_DEPTH-1])

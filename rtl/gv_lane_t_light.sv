@@ -21,6 +21,7 @@ module gv_lane_t_light
 
     input  logic i_block,
     input  logic i_fill_block,
+    input  logic i_order_hold,
     output logic o_fill_waiting,
 
     // Doorbells and replays
@@ -115,6 +116,10 @@ module gv_lane_t_light
     output order_view_t              o_compare_view,
     output order_view_t [       1:0] o_issue_views,
     output order_view_t [       1:0] o_skid_views,
+    output logic                     o_enter_valid,
+    output seq_t                     o_enter_seq,
+    output logic                     o_leave_valid,
+    output seq_t                     o_leave_seq,
     output line_view_t  [TX_WRITE:0] o_line_views,
 
     output cnt_ev_t o_cnt
@@ -195,9 +200,9 @@ module gv_lane_t_light
   tev_t port_ev;
   logic take_db;
 
-  assign o_db_ready = db_ready_r && !i_block && !i_fill_block;
-  assign port_take = i_db_valid && o_db_ready;
-  assign db_source = skid_valid_r[0] || port_take;
+  assign o_db_ready = db_ready_r && !i_block && !i_fill_block && !i_order_hold;
+  assign port_take  = i_db_valid && o_db_ready;
+  assign db_source  = skid_valid_r[0] || port_take;
 
   always_comb begin
     port_ev = '0;
@@ -266,10 +271,10 @@ module gv_lane_t_light
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skid_valid_r <= '0;
-      db_ready_r <= 1'b0;
+      db_ready_r   <= 1'b0;
     end else begin
       skid_valid_r <= skid_valid_nxt;
-      db_ready_r <= !skid_valid_nxt[SKID_DEPTH-1];
+      db_ready_r   <= !skid_valid_nxt[SKID_DEPTH-1];
     end
   end
 
@@ -277,9 +282,9 @@ module gv_lane_t_light
     skid_r <= skid_nxt;
   end
 
-  assign o_look_en = compare_hold || incoming_valid;
+  assign o_look_en  = compare_hold || incoming_valid;
   assign o_look_qpn = compare_hold ? compare_r.ev.qpn : incoming.ev.qpn;
-  assign o_cam_qpn = compare_r.ev.qpn;
+  assign o_cam_qpn  = compare_r.ev.qpn;
 
   always_comb begin
     o_park = '0;
@@ -666,6 +671,12 @@ module gv_lane_t_light
     o_cnt.eviction = o_evict_valid;
   end
 
+  // Order counts
+  assign o_enter_valid = take_db;
+  assign o_enter_seq = incoming.ev.seq;
+  assign o_leave_valid = db_issue;
+  assign o_leave_seq = issue_r.ev.seq;
+
   // Views
   assign o_compare_busy = compare_valid_r && !compare_r.fill;
 
@@ -679,8 +690,8 @@ module gv_lane_t_light
     o_issue_views[1] = o_issue_view;
     for (int entry = 0; entry < SKID_DEPTH; entry++) begin
       o_skid_views[entry].valid = skid_valid_r[entry];
-      o_skid_views[entry].qpn = skid_r[entry].qpn;
-      o_skid_views[entry].key = tev_key(TEV_DB, skid_r[entry].seq);
+      o_skid_views[entry].qpn   = skid_r[entry].qpn;
+      o_skid_views[entry].key   = tev_key(TEV_DB, skid_r[entry].seq);
     end
     o_line_views[0] = line_view(issue_valid_r && !issue_r.fill, issue_r.line, 1'b0, 1'b0);
     o_line_views[1] = line_view(db_valid_r[1], db_r[1].line, 1'b0, 1'b1);

@@ -19,6 +19,7 @@ gv_ctx_tags.sv
 gv_ctx_ram.sv
 gv_ctx_arrays.sv
 gv_ctx_hazard.sv
+gv_ctx_order.sv
 gv_bank_sched.sv
 gv_lane_f.sv
 gv_lane_t_light.sv

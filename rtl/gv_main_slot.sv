@@ -18,6 +18,7 @@ module gv_main_slot
 
     input logic i_block,
     input logic i_fill_block,
+    input logic i_order_hold,
 
     // Completions, sweeper visits and replays
     input  logic                   i_cpl_valid,
@@ -100,6 +101,10 @@ module gv_main_slot
     output order_view_t [  WINDOW:0] o_issue_views,
     output order_view_t [       1:0] o_skid_views,
     output line_view_t  [TX_WRITE:0] o_line_views,
+    output logic                     o_enter_valid,
+    output seq_t                     o_enter_seq,
+    output logic                     o_leave_valid,
+    output seq_t                     o_leave_seq,
 
     output cnt_ev_t o_cnt
 );
@@ -133,6 +138,7 @@ module gv_main_slot
       .i_seq(i_seq),
       .i_block(i_block),
       .i_fill_block(i_fill_block),
+      .i_order_hold(i_order_hold),
       .i_cpl_valid(i_cpl_valid),
       .o_cpl_ready(o_cpl_ready),
       .i_cpl_qpn(i_cpl_qpn),
@@ -218,6 +224,10 @@ module gv_main_slot
       .o_issue_views(o_issue_views),
       .o_skid_views(o_skid_views),
       .o_line_views(o_line_views),
+      .o_enter_valid(o_enter_valid),
+      .o_enter_seq(o_enter_seq),
+      .o_leave_valid(o_leave_valid),
+      .o_leave_seq(o_leave_seq),
       .o_cnt(o_cnt)
   );
 

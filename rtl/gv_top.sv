@@ -249,6 +249,8 @@ module gv_top
   logic                                                            fatal_write;
   logic        [                               1:0]                fatal_resp;
   logic                                                            mem_idle;
+  logic                                                            order_hold;
+  seq_t                                                            cycle_seq;
 
   // Time base
   gv_timebase u_timebase (
@@ -256,7 +258,7 @@ module gv_top
       .i_rst_n   (i_rst_n),
       .i_tb_shift(cfg.tb_shift),
       .o_stamp   (stamp),
-      .o_seq     (seq)
+      .o_seq     (cycle_seq)
   );
 
   // Reciprocal of the recovery timer
@@ -357,7 +359,7 @@ module gv_top
   assign scrub_start = scrub_req && !scrub_req_r;
 
   // Receive intake
-  assign block_ready = !init_busy && !fatal && !rx_hold;
+  assign block_ready = !init_busy && !fatal && !rx_hold && !order_hold;
   assign port_open   = !init_busy && !fatal && cfg.enable;
 
   gv_rx_intake #(
@@ -416,7 +418,9 @@ module gv_top
       .i_rst_n          (i_rst_n),
       .i_cfg            (cfg),
       .i_stamp          (stamp),
-      .i_seq            (seq),
+      .o_seq            (seq),
+      .o_order_hold     (order_hold),
+      .i_rx_accept      (i_rx_valid && o_rx_ready),
       .i_rebuild        (rebuild),
       .i_rx_ev_valid    (rx_ev_valid),
       .o_rx_ev_ready    (rx_ev_ready),

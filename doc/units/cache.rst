@@ -124,7 +124,11 @@ both. A QP can take a CE in every cycle.
 Lane F waits in its compare stage in one case only: while a fill is about to evict the event's
 line. It refuses a new CNP when fewer cut queue entries are free than CNPs and commands are ahead of
 cycle 3 (a CE never needs one), and it refuses every new event while a command runs, while its park
-queue has fewer than two free entries, and during reset and the alpha table build.
+queue has fewer than two free entries, during an order hold, and during reset and the alpha table
+build. Replays are exempt from the park-space refusal, because a replay always hits (its line is
+pinned by the miss unit until the list has drained). While a command runs they wait for its answer,
+unless the command itself parked, in which case they are taken so that the command's own list can
+drain. An assertion checks both rules.
 
 Cut path
 --------
@@ -152,7 +156,9 @@ measures this figure.
 
 A command is stamped in the cycle lane F takes it, so it is taken only once the intake has handed
 over every receive event it holds (they are older), and ``o_rx_hold`` keeps the intake from taking
-new ones until the answer. The command reads the NP line in cycle 3, follows any sweep update to
+new ones until the answer. Lane F also waits for a cycle after raising ``o_rx_hold``, because the
+receive port's ready may be a register that still takes an event in the cycle of the raise, and
+that event would carry the command's own key with the lower rank. The command reads the NP line in cycle 3, follows any sweep update to
 that line while it waits, and applies create, modify, destroy or read at the result stage. A
 destroy of a busy QP inserts a tombstone in the same cycle, and answers ``CMD_ERR_STATE`` without
 any change when the table is full. A modify of a valid QP whose ``SET_RATE`` rate lies outside
@@ -322,9 +328,10 @@ of ``gv_ctx_hazard`` grow with every bit.
 their keys from its ``o_seq``. The counter advances after every cycle in which an event was accepted
 (a receive event at the intake, a completion, a doorbell, a sweeper visit or a command), so two
 accepting cycles never share a value and idle cycles do not age anything. The key space is split
-into four quarters of 1,024 values, and a counter per quarter holds the number of outstanding events
-whose key lies in it. An event counts from its acceptance until it issues, which is the last time
-its key is compared.
+into four quarters of 1,024 values, and a 10-bit count per quarter holds the number of events with
+a key in it that a lane has taken and not yet issued. At most about 300 events can be outstanding
+(256 in the ordering queue, 12 in the park queues, 8 in the cut queue and about 20 in the lane
+stages), and an assertion checks that no count overflows or underflows.
 
 .. list-table:: Where an event stops counting
    :header-rows: 1
@@ -336,14 +343,19 @@ its key is compared.
      - Lane F decide stage
    * - Handled CNP, command
      - Cut queue issue
-   * - Completion, sweep
-     - Main slot issue from the window
-   * - Doorbell
-     - Light slot issue
+   * - Completion, sweep, including a stray completion and one with a QPN at or above
+       ``QP_COUNT``
+     - Main slot issue from the window (the drop comes after it)
+   * - Doorbell, including one for an invalid or out-of-range QP
+     - Light slot issue (the drop comes after it)
 
-A parked event keeps counting through the park queue, the miss unit and its replay. The intake's two
-entries are not counted, because lane F has not taken them yet. Their keys are checked directly
-against the quarter instead.
+Every event that gets a key issues exactly once. A parked event keeps counting through the park
+queue, the miss unit and its replay. Receive events the intake drops never get a key, and neither
+does a command that ends before lane F takes it. The accepted events in front of the lanes, the
+intake's two entries and the two entries of each lane T skid, are not counted. Their keys are
+checked directly, in every cycle in which they are present, including the cycle in which a lane
+takes one, so an event is always seen either there or in the counts. The testbench checks that all
+counts are zero once the lanes have drained.
 
 The rule is simple. When the counter is about to enter quarter ``q + 1`` while quarter ``q - 1``
 still has outstanding events, it stops on the first value of ``q + 1`` and the order hold is raised.
@@ -352,25 +364,36 @@ in quarters ``q - 1`` and ``q``, less than half the wrap apart. The hold drops o
 ``q - 1`` is empty, and the counter then moves on with outstanding keys in ``q`` and ``q + 1``
 only. For example, a CE whose context read takes 5,000 cycles parks with a key in quarter
 ``q - 1``. With other QPs keeping a port busy in every cycle, the counter reaches the end of quarter
-``q`` between 1,024 and 2,048 cycles later. It waits there until the CE has been replayed and
+``q`` between 1,025 and 2,048 cycles later. It waits there until the CE has been replayed and
 decided, about 3,000 to 4,000 cycles, and then runs on.
 
-The hold is a register. It is computed from the counter value of the next cycle and the quarter
-counts of the current one. Those counts can be a cycle stale, but only in the safe direction,
-because the quarter two back receives no new events and can only shrink. While the hold is set,
+The hold is a register. It is computed from the counter value of the next cycle, the quarter counts
+of the current one and the entries in front of the lanes in the current cycle. The counts can be a
+cycle stale, but only in the safe direction: taken together with the waiting entries, the quarter
+two back gains nothing while the counter is in the quarters after it. While the hold is set,
 ``o_order_hold`` closes the receive port in ``gv_rx_intake``, and ``o_cpl_ready``, ``o_db_ready``,
-``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes the intake's two entries, which
-already carry their keys. The hold cannot deadlock, because every outstanding event drains without a
-new one: fills, replays and issue need no input from the ports. After a fatal AXI error the counts
-stop draining, but the inputs are closed anyway.
+``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes the intake's entries and lane T
+still drains its skids, because those events already carry their keys.
+
+A hold ends once its old events have issued, and none of them waits for a new event: fills,
+replays and issue need no input from the ports. Two outside conditions are needed for this. The
+wheel must take a main slot insert within 256 cycles, since an issue waits for room in the insert
+queue (an assertion in ``gv_lane_t`` checks the bound), and the transmit engine must take
+handed-back doorbells without waiting for ``o_db_ready``. With the store idle, an assertion
+requires the hold to drop within 2,048 cycles. After a fatal AXI error the counts stop draining,
+but the inputs are closed anyway.
 
 ``dv/model/gv_order.m`` checks the rule with a three-bit sequence (quarters of two values), one QPN,
 one lookup and one issue stage per lane and a miss list that waits as long as the checker likes.
 Events of other QPNs only advance the counter. It checks that every outstanding pair is ordered
-correctly by its keys, that events issue in acceptance order and that every hold ends. Without the
-hold, or with the hold testing the quarter three back instead of two, a completion stalled at
-lookup is overtaken by a receive event accepted four accepting cycles later. The model leaves out
-the cache states (covered by ``gv_cache.m``), the data, the park queues and the counter widths.
+correctly by its keys and that events issue in acceptance order. Its liveness property only says
+that from every state a state without the hold can be reached, since a checked "eventually" would
+need fairness the model does not have. Without the hold, or with the hold testing the quarter three
+back instead of two, a completion stalled at lookup is overtaken by a receive event accepted four
+accepting cycles later. The model counts events from acceptance and leaves out the intake and the
+skids, the cache states (covered by ``gv_cache.m``), the data, the park queues and the count widths.
+The unit tests ``test_slow_memory_5k`` and ``test_slow_memory_40k`` replay that counterexample in
+the RTL with reads of 5,000 and 40,000 cycles.
 
 Reset
 -----

@@ -18,6 +18,7 @@
 ../../../rtl/gv_bank_sched.sv
 ../../../rtl/gv_park_arb.sv
 ../../../rtl/gv_ctx_hazard.sv
+../../../rtl/gv_ctx_order.sv
 ../../../rtl/gv_lane_f.sv
 ../../../rtl/gv_cut_path.sv
 ../../../rtl/gv_byte_step.sv

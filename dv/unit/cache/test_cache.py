@@ -10,7 +10,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 from cache_model import (CMD_OK, CMD_RSP, CNT, CTX, FEV, FEV_CE, FEV_CNP, FEV_CREATE,
@@ -48,6 +48,8 @@ class CacheTb:
         self.rx_queue = []
         self.rx_head = None
         self.rx_skid = None
+        self.rx_lag = False
+        self.rx_arriving = None
         self.cmd_queue = []
         self.cmd_head = None
         self.cpl_queue = []
@@ -67,6 +69,7 @@ class CacheTb:
         self.dbr_ready_prob = 1.0
         self.hold_seen = 0
         self.max_rx_wait = 0
+        self.order_hold_cycles = 0
         self.read_latency = None
         self.ar_times = []
         self.read_waits = []
@@ -85,7 +88,7 @@ class CacheTb:
         packed, width = self.cfg.packed()
         assert width == len(dut.i_cfg), f"cfg width {width} != {len(dut.i_cfg)}"
         dut.i_cfg.value = packed
-        for name in ("i_rx_ev_valid", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
+        for name in ("i_rx_ev_valid", "i_rx_accept", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
                      "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
                      "i_rx_ev", "i_cmd_ev", "i_cpl_qpn", "i_cpl_tag", "i_cpl_incarnation",
                      "i_cpl_tc", "i_cpl_bytes", "i_cpl_more", "i_db_qpn", "i_sweep_qpn",
@@ -120,7 +123,6 @@ class CacheTb:
 
     def drive_time(self):
         self.dut.i_stamp.value = self.stamp()
-        self.dut.i_seq.value = self.cycle & 0xFFF
 
     # Per-cycle driver and monitor
     async def run(self):
@@ -128,6 +130,8 @@ class CacheTb:
         while True:
             await RisingEdge(dut.i_clk)
             self.cycle += 1
+            # The sequence and the hold are registers: read them once the edge has settled
+            await Timer(1, unit="ps")
             self.drive_time()
             self.drive()
             await ReadOnly()
@@ -139,18 +143,35 @@ class CacheTb:
         # The intake: a head and a skid entry, each stamped when it was taken
         if self.rx_head is None and self.rx_skid is not None:
             self.rx_head, self.rx_skid = self.rx_skid, None
-        if self.rx_skid is None and self.rx_queue and not self.hold_seen:
-            kind, qpn = self.rx_queue.pop(0)
+        # With rx_lag an event reaches lane F a cycle after the port took it,
+        # as behind the real intake
+        if self.rx_arriving is not None:
             if self.rx_head is None:
-                self.rx_head = (kind, qpn, self.cycle)
+                self.rx_head = self.rx_arriving
             else:
-                self.rx_skid = (kind, qpn, self.cycle)
+                self.rx_skid = self.rx_arriving
+            self.rx_arriving = None
+        # and keyed with the block's sequence; it takes nothing during an order hold
+        seq = int(dut.o_seq.value)
+        order_hold = int(dut.o_order_hold.value)
+        self.order_hold_cycles += order_hold
+        dut.i_rx_accept.value = 0
+        room = self.rx_skid is None and not (self.rx_lag and self.rx_head is not None)
+        if room and self.rx_queue and not self.hold_seen and not order_hold:
+            kind, qpn = self.rx_queue.pop(0)
+            if self.rx_lag:
+                self.rx_arriving = (kind, qpn, self.cycle, seq)
+            elif self.rx_head is None:
+                self.rx_head = (kind, qpn, self.cycle, seq)
+            else:
+                self.rx_skid = (kind, qpn, self.cycle, seq)
+            dut.i_rx_accept.value = 1
         for entry, data, valid in ((self.rx_head, dut.i_rx_ev, dut.i_rx_ev_valid),
                                    (self.rx_skid, dut.i_rx_skid, dut.i_rx_skid_valid)):
             if entry is not None:
-                kind, qpn, cycle = entry
+                kind, qpn, cycle, key = entry
                 data.value = FEV.pack({"kind": kind, "qpn": qpn, "stamp": self.stamp(cycle),
-                                       "seq": cycle & 0xFFF})
+                                       "seq": key})
             valid.value = int(entry is not None)
 
         # Commands are stamped in the cycle they are taken
@@ -159,7 +180,7 @@ class CacheTb:
         if self.cmd_head is not None:
             op, qpn, args = self.cmd_head
             dut.i_cmd_ev.value = FEV.pack({"kind": op, "qpn": qpn, "stamp": self.stamp(),
-                                           "seq": self.cycle & 0xFFF, **args})
+                                           "seq": seq, **args})
         dut.i_cmd_ev_valid.value = int(self.cmd_head is not None)
 
         if self.cpl_queue:
@@ -193,7 +214,7 @@ class CacheTb:
         cycle = self.cycle
         self.hold_seen = int(dut.o_rx_hold.value)
         if int(dut.i_rx_ev_valid.value) and int(dut.o_rx_ev_ready.value):
-            kind, qpn, first = self.rx_head
+            kind, qpn, first, _ = self.rx_head
             self.max_rx_wait = max(self.max_rx_wait, cycle - first)
             name = "ce" if kind == FEV_CE else "cnp"
             self.events.append(Event((first, RANK["rx"]), name, qpn, self.stamp(first),
@@ -288,7 +309,7 @@ class CacheTb:
 
         def pauses():
             while True:
-                yield not (self.ar_times and self.cycle - self.ar_times[0] >= latency)
+                yield not (self.ar_times and self.cycle - self.ar_times[0] >= self.read_latency)
         self.ram.read_if.r_channel.set_pause_generator(pauses())
 
     async def cycles(self, count):
@@ -314,7 +335,8 @@ class CacheTb:
                 self.granted.add(tag)
                 self.cpl_queue.append((node["qpn"], tag, node["incarnation"], node["tc"],
                                        self.rng.randint(0, node["allowance"]), 0))
-            busy = (self.rx_queue or self.rx_head or self.rx_skid or self.cpl_queue or self.db_queue
+            busy = (self.rx_queue or self.rx_head or self.rx_skid or self.rx_arriving
+                    or self.cpl_queue or self.db_queue
                     or self.sweep_queue or self.cmd_queue or self.cmd_head or self.node_of_tag)
             if not busy:
                 await self.cycles(60)
@@ -384,6 +406,10 @@ class CacheTb:
         if self.counts["cache_hit"] + self.counts["cache_miss"] != lookups:
             errors.append(f"hits {self.counts['cache_hit']} + misses "
                           f"{self.counts['cache_miss']} != {lookups} events")
+        # Every accepted event has left its quarter count
+        counts = int(self.dut.u_cache.u_order.count_r.value)
+        if counts:
+            errors.append(f"order counts not empty after the drain: {counts:#x}")
         for error in errors[:40]:
             self.dut._log.error(error)
         if errors and os.environ.get("CACHE_TRACE"):
@@ -664,6 +690,7 @@ async def test_resident_throughput(dut):
                                  and not int(dut.u_cache.u_cut_path.pop.value))):
                 if value:
                     stalls[name] = stalls.get(name, 0) + 1
+    assert tb.order_hold_cycles == 0, "order hold with every context resident"
     taken = tb.events[first:]
     receive = sum(1 for ev in taken if ev.kind in ("ce", "cnp"))
     completions = sum(1 for ev in taken if ev.kind == "cpl")
@@ -779,3 +806,85 @@ async def test_cnp_latency_busy(dut):
     for qpn in qpns:
         await tb.command(FEV_READ, qpn)
     tb.check(qpns)
+
+
+async def slow_memory_order(dut, latency, seed):
+    """One QP waits for a slow read while resident traffic runs on every cycle."""
+    tb = await setup(dut, Config(byte_thresh=3000, holdoff=4), seed=seed)
+    target = qpn_in_set(5, 1)
+    neighbours = [qpn_in_set(5, upper) for upper in range(2, 10)]
+    resident = [qpn_in_set(set_index, 1) for set_index in (20, 21, 22, 23)]
+    qpns = [target] + neighbours + resident
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for qpn in resident:
+        tb.db_queue.append(qpn)
+    await tb.cycles(200)
+    tb.slow_reads(latency)
+
+    # Events of the waiting QP, spread over the read and beyond half the sequence wrap
+    plan = {0: ("rx", FEV_CNP), 150: ("rx", FEV_CE), 400: ("db", None), 700: ("sweep", None),
+            2300: ("rx", FEV_CNP), 2600: ("rx", FEV_CE), 3100: ("db", None),
+            4200: ("cmd", None), latency + 200: ("rx", FEV_CNP), latency + 400: ("rx", FEV_CE)}
+    for step in range(latency + 3000):
+        if step in plan:
+            port, kind = plan[step]
+            if port == "rx":
+                tb.rx_queue.append((kind, target))
+            elif port == "db":
+                tb.db_queue.append(target)
+            elif port == "sweep":
+                tb.sweep_queue.append(target)
+            else:
+                tb.cmd_queue.append((FEV_MODIFY, target, {"set_rate": 1, "rate": 0x30000}))
+        if len(tb.rx_queue) < 2:
+            kind = FEV_CNP if tb.rng.random() < 0.1 else FEV_CE
+            tb.rx_queue.append((kind, tb.rng.choice(resident)))
+        tb.grant_some(more_prob=0.7, prob=0.5)
+        await RisingEdge(dut.i_clk)
+    await tb.drain(limit=latency + 20000)
+    tb.read_latency = 0
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    dut._log.info(f"read waits up to {max(tb.read_waits)} cycles, order hold for "
+                  f"{tb.order_hold_cycles} cycles")
+    assert max(tb.read_waits) >= latency, "no read was as slow as asked"
+    assert tb.order_hold_cycles > 0, "the sequence never reached the waiting event"
+
+
+@cocotb.test()
+async def test_slow_memory_5k(dut):
+    """Reads of 5,000 cycles: per-QP order across the sequence wrap, with order holds."""
+    await slow_memory_order(dut, 5000, seed=11)
+
+
+@cocotb.test()
+async def test_slow_memory_40k(dut):
+    """Reads of 40,000 cycles: a hold lasts until the read returns, nothing is lost."""
+    await slow_memory_order(dut, 40000, seed=12)
+
+
+@cocotb.test()
+async def test_command_beside_receive(dut):
+    """A receive event of the QP taken at the port in the cycle lane F takes a command."""
+    tb = await setup(dut, Config(holdoff=2, np_interval=1), seed=13)
+    qpn = qpn_in_set(9, 2)
+    await tb.command(FEV_CREATE, qpn, tc=2)
+    tb.rx_lag = True
+    ops = [FEV_DESTROY, FEV_CREATE, FEV_MODIFY, FEV_DESTROY, FEV_CREATE, FEV_READ]
+    for op in ops:
+        before = len(tb.responses)
+        args = {"set_rate": 1, "rate": 0x40000} if op == FEV_MODIFY else {}
+        tb.cmd_queue.append((op, qpn, args))
+        for _ in range(400):
+            if not tb.rx_queue:
+                tb.rx_queue.append((FEV_CE if tb.rng.random() < 0.6 else FEV_CNP, qpn))
+            await RisingEdge(dut.i_clk)
+            if len(tb.responses) > before:
+                break
+        assert len(tb.responses) > before, f"command {op} got no response"
+    tb.rx_queue.clear()
+    await tb.drain()
+    await tb.command(FEV_READ, qpn)
+    tb.check([qpn])

@@ -1,0 +1,182 @@
+// Acceptance sequence of the context cache and the order hold. Keys are
+// compared modulo the 12-bit wrap, so we count the events not yet issued per
+// quarter of the key space and stop the sequence at the start of a quarter
+// while the quarter two back still has one; every pair of outstanding keys
+// then stays less than half the wrap apart, whatever the memory latency.
+module gv_ctx_order
+  import gv_pkg::*;
+#(
+    parameter  int ENTERS    = 3,
+    parameter  int LEAVES    = 4,
+    parameter  int WAITING   = 6,
+    parameter  int COUNT_W   = 10,
+    // Longest hold once the backing store has answered every read
+    parameter  int DRAIN_MAX = 2048,
+    localparam int QUARTERS  = 4,
+    localparam int QUARTER_W = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // A port, the sweeper or a command took an event this cycle
+    input logic i_accept,
+
+    // Events entering a lane (counted from then on) and leaving their last
+    // order check
+    input logic [ENTERS-1:0] i_enter_valid,
+    input seq_t [ENTERS-1:0] i_enter_seq,
+    input logic [LEAVES-1:0] i_leave_valid,
+    input seq_t [LEAVES-1:0] i_leave_seq,
+
+    // Accepted events in front of the lanes: the intake and the lane T skids
+    input logic [WAITING-1:0] i_waiting_valid,
+    input seq_t [WAITING-1:0] i_waiting_seq,
+
+    // No read or fill outstanding in the miss unit
+    input logic i_mem_idle,
+
+    output seq_t o_seq,
+    output logic o_hold
+);
+
+  localparam int OFFSET_W = SEQ_W - QUARTER_W;
+
+  function automatic logic [QUARTER_W-1:0] quarter_of(logic [SEQ_W-1:0] key);
+    logic [OFFSET_W-1:0] unused_offset;
+    unused_offset = key[OFFSET_W-1:0];
+    return key[SEQ_W-1-:QUARTER_W];
+  endfunction
+
+  seq_t seq_r;
+  seq_t seq_nxt;
+  logic hold_r;
+  logic hold_nxt;
+  logic [QUARTERS-1:0][COUNT_W-1:0] count_r;
+  logic [QUARTERS-1:0][COUNT_W-1:0] count_nxt;
+  logic [QUARTERS-1:0][COUNT_W:0] count_up;
+  logic [QUARTERS-1:0][COUNT_W:0] count_down;
+
+  // Sequence: one step after every accepting cycle
+  assign seq_nxt = seq_r + SEQ_W'(i_accept);
+
+  // Counts per quarter
+  always_comb begin
+    for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+      count_up[quarter]   = {1'b0, count_r[quarter]};
+      count_down[quarter] = '0;
+      for (int port = 0; port < ENTERS; port++) begin
+        if (i_enter_valid[port] && (quarter_of(i_enter_seq[port]) == QUARTER_W'(quarter))) begin
+          count_up[quarter] = count_up[quarter] + 1'b1;
+        end
+      end
+      for (int port = 0; port < LEAVES; port++) begin
+        if (i_leave_valid[port] && (quarter_of(i_leave_seq[port]) == QUARTER_W'(quarter))) begin
+          count_down[quarter] = count_down[quarter] + 1'b1;
+        end
+      end
+      count_nxt[quarter] = COUNT_W'(count_up[quarter] - count_down[quarter]);
+    end
+  end
+
+  // Hold: the next key starts a quarter while the quarter two back is busy.
+  // The counts are a cycle old, which errs toward holding, and the entries in
+  // front of the lanes are those of this cycle, including one being taken.
+  logic [QUARTER_W-1:0] two_back;
+  logic old_waiting;
+
+  assign two_back = quarter_of(seq_nxt) ^ QUARTER_W'(2);
+
+  always_comb begin
+    old_waiting = (count_r[two_back] != '0);
+    for (int entry = 0; entry < WAITING; entry++) begin
+      if (i_waiting_valid[entry] && (quarter_of(i_waiting_seq[entry]) == two_back)) begin
+        old_waiting = 1'b1;
+      end
+    end
+  end
+
+  assign hold_nxt = (seq_nxt[OFFSET_W-1:0] == '0) && old_waiting;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r   <= '0;
+      hold_r  <= 1'b0;
+      count_r <= '0;
+    end else begin
+      seq_r   <= seq_nxt;
+      hold_r  <= hold_nxt;
+      count_r <= count_nxt;
+    end
+  end
+
+  assign o_seq  = seq_r;
+  assign o_hold = hold_r;
+
+`ifndef SYNTHESIS
+  // Nothing is accepted during a hold, so the sequence stays put
+  a_no_accept_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_accept);
+
+  a_hold_at_quarter_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> seq_r[OFFSET_W-1:0] == '0);
+
+  // Every key still compared lies less than half the wrap behind the newest
+  function automatic logic recent(seq_t seq);
+    seq_t behind;
+    behind = seq_r - seq;
+    return !behind[SEQ_W-1];
+  endfunction
+
+  for (genvar port = 0; port < ENTERS; port++) begin : g_enter
+    a_enter_recent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enter_valid[port] |-> recent(
+        i_enter_seq[port]
+    ))
+    else $error("event of key %0h enters a lane at sequence %0h", i_enter_seq[port], seq_r);
+  end
+
+  for (genvar port = 0; port < LEAVES; port++) begin : g_leave
+    a_leave_recent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leave_valid[port] |-> recent(
+        i_leave_seq[port]
+    ))
+    else $error("event of key %0h issues at sequence %0h", i_leave_seq[port], seq_r);
+  end
+
+  for (genvar entry = 0; entry < WAITING; entry++) begin : g_waiting
+    a_waiting_recent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting_valid[entry] |-> recent(
+        i_waiting_seq[entry]
+    ));
+  end
+
+  // Each event leaves its quarter once, and the counts never wrap
+  for (genvar quarter = 0; quarter < QUARTERS; quarter++) begin : g_count
+    a_no_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        count_down[quarter] <= count_up[quarter])
+    else $error("quarter %0d released more events than it holds", quarter);
+
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_up[quarter][COUNT_W])
+    else $error("quarter %0d count overflow", quarter);
+  end
+
+  // With the store idle, the waiting events only need the lanes, so a hold
+  // must end within a bound
+  logic [$clog2(DRAIN_MAX+1)-1:0] drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !hold_r || !i_mem_idle) begin
+      drain_r <= '0;
+    end else if (drain_r != DRAIN_MAX[$bits(drain_r)-1:0]) begin
+      drain_r <= drain_r + 1'b1;
+    end
+  end
+
+  a_hold_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r != DRAIN_MAX[$bits(drain_r)-1:0])
+  else $error("order hold outlasts %0d cycles with the store idle", DRAIN_MAX);
+`endif
+
+endmodule
