@@ -156,3 +156,4 @@ Unit pages
    units/cache
    units/memory
    units/tx
+   synthesis
