@@ -68,6 +68,10 @@ are high. Once the block raises an output valid, it holds valid and the payload 
 transfer. The block never waits for an input valid before raising an input ready, and an input ready
 may be high while valid is low.
 
+``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
+cleared, a fatal error, a command entering the pipeline or a full ordering-queue share), it falls one
+cycle after the cause, and an event accepted in that cycle is handled like any other.
+
 .. list-table:: Ports of ``gv_top``
    :header-rows: 1
    :widths: 22 6 8 64
@@ -375,8 +379,9 @@ Timer firings are applied lazily. Whenever an event touches the RP fields of a Q
 (a handled CNP, a completion, a sweeper visit, a modify or a read), the block first applies
 ``k = floor(age(t_ref) / TIMER)`` timer firings, where ``age(t_ref) = (now.tick - t_ref) mod 2^16``,
 and advances ``t_ref`` by ``k * TIMER`` modulo 2^16. The result equals applying the ``k`` firings one
-at a time, bit for bit, for every ``k`` from 0 to 65,535. The sweeper keeps ``age(t_ref)`` below 2^15
-(see Sweeper).
+at a time, bit for bit, for every ``k`` from 0 to 65,535. The sweeper touches every QP again within
+half the wrap (see Sweeper), and a catch-up leaves less than ``TIMER`` of age behind, so with
+``TIMER`` at most 2^15 the age never wraps and no firing is lost.
 
 A completion adds its bytes to ``byte_count`` after the catch-up. If the sum reaches ``BYTE_THRESH``,
 exactly one byte firing is applied and ``byte_count`` becomes
@@ -637,7 +642,7 @@ Reads never fail at a mapped address. Fields not listed read as zero and ignore 
      - RW S
    * - 0x044
      - ``TIMER``
-     - 15:0 ticks, at least 1 and at least ``HOLDOFF``
+     - 15:0 ticks, at least 1, at least ``HOLDOFF`` and at most 2^15
      - 64
      - RW S
    * - 0x048
@@ -922,13 +927,36 @@ Errors
    * - AXI error response (``RRESP`` or ``BRESP`` not OKAY)
      - Fatal, see below
 
-An AXI error response is fatal. The block latches the address, QPN, direction and response in
-``ERR_ADDR_*`` and ``ERR_INFO``, sets ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL``, and from then on takes
-no receive event, doorbell or completion. It issues no new AXI transaction, still accepts the responses
-of those outstanding, and presents no new grant or CNP request. A transfer already presented stays
-presented until taken. The APB port keeps working, so the counters and error registers can be read.
-Commands end with ``FATAL``. Only a reset leaves this state, after which the backing store must be
-scrubbed.
+An AXI error response is fatal. We call the cycle in which the first response with ``RRESP`` or
+``BRESP`` other than OKAY is taken (``RVALID`` and ``RREADY``, or ``BVALID`` and ``BREADY``, high)
+the error cycle. The block latches the address (``CTX_BASE + 32 * QPN``), QPN, direction and response of
+that transfer in ``ERR_ADDR_*`` and ``ERR_INFO``. When a read error and a write error are taken in
+the same cycle, the read is latched. Later error responses are not latched. ``o_rx_ready``,
+``o_db_ready`` and ``o_cpl_ready`` are low from the second cycle after the error cycle.
+``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` read as set, and ``o_irq`` is high if
+``IRQ_ENABLE.FATAL`` is set, from the third cycle after the error cycle. The block presents no new
+grant or CNP request, but a transfer already presented stays presented until taken. The APB port
+keeps working, so the counters and error registers can be read. Commands end with ``FATAL``. Only a
+reset leaves this state, after which the backing store must be scrubbed.
+
+The AXI valids are registered, so what is presented in the error cycle was decided before the
+error. These rules hold from the cycle after the error cycle until reset.
+
+* No ``ARVALID``, ``AWVALID`` or ``WVALID`` rises. No new read or write starts, including reads for
+  misses that are already waiting and write-backs that are already queued. Their data is discarded.
+* A read address whose ``ARVALID`` is high in the error cycle stays presented until ``ARREADY``, as
+  AXI requires. It is the only AR handshake that can follow the error cycle.
+* The block presents the AW and W beats of a write in the same cycle. A write whose ``AWVALID`` or
+  ``WVALID`` is high in the error cycle completes the handshake still missing on each of the two
+  channels. No other AW or W handshake follows, so no W beat is sent for a write whose address was
+  not presented by the error cycle.
+* ``RREADY`` and ``BREADY`` are high. Every response of a transaction already issued is taken and
+  dropped. Read data taken in or after the error cycle installs nothing.
+* Of the events that wait for a context, at most two are still applied: on each side (receive
+  events and commands, or completions, doorbells and sweeper visits) the one offered to the
+  pipeline in the error cycle. The others are never applied, so the counters need not balance after
+  a fatal error.
+* A scrub in progress stops and its command ends with ``FATAL``.
 
 Conflicts on shared state
 -------------------------
