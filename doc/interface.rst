@@ -70,7 +70,9 @@ may be high while valid is low.
 
 ``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
 cleared, a fatal error, a command entering the pipeline or a full ordering-queue share), it falls one
-cycle after the cause, and an event accepted in that cycle is handled like any other.
+cycle after the cause, and an event accepted in that cycle is handled like any other. The order hold
+(see Time and event order) is the exception: ``o_rx_ready`` is low in every cycle of the hold,
+including its first.
 
 .. list-table:: Ports of ``gv_top``
    :header-rows: 1

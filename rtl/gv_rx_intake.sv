@@ -27,6 +27,7 @@ module gv_rx_intake
     input seq_t   i_seq,
     input cfg_t   i_cfg,
     input logic   i_block_ready,
+    input logic   i_order_hold,
 
     // Events to lane F
     output logic o_ev_valid,
@@ -71,8 +72,10 @@ module gv_rx_intake
   logic cnt_other_r;
 
   // Acceptance
-  assign o_rx_ready = ready_r;
-  assign accept = i_rx_valid && ready_r;
+  // The order hold is a register that can rise while ready_r is still set,
+  // so it also closes the port directly to keep its first cycle free of events.
+  assign o_rx_ready = ready_r && !i_order_hold;
+  assign accept = i_rx_valid && o_rx_ready;
 
   // Classification
   assign in_range = {1'b0, QPN_W'(i_rx_qpn)} < i_cfg.qp_count;
