@@ -42,7 +42,7 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
        later ``np_stale`` write lets a second CNP out within the interval.
      - high
      - The sweeper's NP write is dropped if lane F wrote the entry after the sweeper read it.
-     - Random CE storms with the sweeper running (``NpStormOneQp``, ``NpStormManyQps``); no directed test
+     - ``SweepRaceCeMark`` (the mark at every phase from -8 to +8 cycles around a visit), ``NpStormOneQp``, ``NpStormManyQps``
    * - 5
      - A CNP for a QP already waiting in the wheel leaves its next grant on the old rate for up to one
        old interval.
@@ -122,10 +122,194 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - high
      - ``SWEEP_INTERVAL`` must be at least 96 cycles, and a pass that runs past its limit sets
        ``SWEEP_LATE``.
-     - ``RegRules`` (interval floor); a sweep at the limit with slow memory has no test yet
+     - ``RegRules`` (interval floor), ``SweepLimitFastStore``, ``SweepLimitSlowStore``
    * - 18
      - Every CNP reads the RP banks, so a CNP flood starves the lane T main slot and caps grants.
      - high
      - The hold-off decision reads only the NP line, so only handled CNPs use the RP banks, and lane T
        wins a bank after waiting two cycles.
      - ``PerfGrantRate`` (CNP flood during the measurement)
+
+Findings on the built design
+----------------------------
+
+Reading the landed RTL, its tests and its measurements gave the cases below. Rows 19 to 29 come from
+that reading and from the top-level tests written for it, and rows 30 to 43 from a review of the
+revised ordering design by a reviewer who had only the requirements and the design documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - Events of one QP wait behind a fill for more than 2,048 cycles (a store slower than 3 us, or
+       a fill queued behind others). The 12-bit sequence keys wrap, so a younger event looks older
+       and is applied first.
+     - high
+     - The sequence advances only in accepting cycles, outstanding events are counted per quarter of
+       the key space, and an order hold closes the inputs before a key could reach half a wrap past
+       the oldest outstanding one (``gv_ctx_order``, ``dv/model/gv_order.m``).
+     - ``SlowOneQp1500``, ``SlowOneQp5k``, ``SlowOneQp40k``, ``SlowRandomInOrder``,
+       ``SlowRandomJitterReceive``; ``dv/unit/cache`` ``test_slow_memory_5k``, ``test_slow_memory_40k``
+   * - 20
+     - An AXI error response arrives while misses wait on a low ``ARREADY``. The waiting misses still
+       issue their reads after the error, and queued write-backs their writes.
+     - high
+     - No ``ARVALID``, ``AWVALID`` or ``WVALID`` rises after the error cycle. Later responses are taken
+       and dropped, and at most the replay already offered is applied.
+     - ``ErrReadArHeld``, ``ErrEvictionWriteBack``; ``dv/unit/ctx_miss``
+       ``test_read_error_stops_reads``, ``test_write_error_stops_writes``
+   * - 21
+     - Reads of different IDs return out of order from a store whose latency varies from 300 to 5,000
+       cycles. The fill at the head of the fill queue finds every way of its set pinned by parked
+       events that need a free MSHR, ``RREADY`` stays low and the inputs stall for good.
+     - high
+     - See the known issues in the README for the state of the fix.
+     - ``SlowRandomJitter``
+   * - 22
+     - A fill of a set returns while a list of that set is replaying, and the fill needs a victim
+       (protocol-model case C3 b).
+     - medium
+     - None needed, the victim rules already exclude a line with queued replays.
+     - ``SlowReplayWhileFillEvicts``
+   * - 23
+     - An event of a resident QP hits in the cycle in which a fill of its set returns and picks its
+       victim (protocol-model case C3 c).
+     - medium
+     - None needed.
+     - ``SlowHitAsFillReturns``
+   * - 24
+     - A completion and a modify of one QP enter in the same cycle (protocol-model case L5).
+     - medium
+     - None needed, the port rank orders them.
+     - ``OrderCompletionModifySameCycle``
+   * - 25
+     - While a list replays, an event of another set and one of the list's own set miss.
+     - medium
+     - None needed.
+     - ``SlowMissDuringReplay``
+   * - 26
+     - ``QP_COUNT * SWEEP_INTERVAL`` at the limit of the sweep rule with a 1 us store. Visits come
+       every ``SWEEP_INTERVAL + 1`` cycles, so a legal configuration raises ``SWEEP_LATE``.
+     - medium
+     - Visits fall due on a fixed schedule, and a refused visit is made up without moving later ones.
+     - ``SweepLimitFastStore``, ``SweepLimitSlowStore``; ``dv/unit/sweeper``
+   * - 27
+     - The closed-loop test checked that the two shares were within 0.1 of each other and summed to at
+       least 0.7, weaker than each flow within 10% of half the port. Its settings left a sixth of the
+       port idle, because ``RATE_MIN`` stayed at its reset value and the suppression interval was
+       shorter than the feedback delay.
+     - medium
+     - The required check (each share between 0.45 and 0.55, queue below the marking range), the
+       reference case's settings, and the same loop run around the reference model for comparison.
+     - ``LoopTwoSenders`` (``make test`` and ``make -C dv/tests measure``)
+   * - 28
+     - The mutant runner reported a passing baseline as failing, because a caller's ``BUILD_DIR`` reached
+       a test folder's own make variable of that name. The reaction-point rows stayed out of CI, and
+       ``dv/unit/rp`` ran only one of its five checks by default.
+     - medium
+     - The runner and ``dv/run_tests.py`` drop the caller's make variables, and ``dv/unit/rp`` runs every
+       check by default.
+     - ``make mutants``, ``make test``
+   * - 29
+     - Targets were measured only in part: pacing at two rates, receive throughput without cuts back
+       to back, and the single-packet grant rate without knowing where the idle grant slots go.
+     - medium
+     - One measurement target with pacing at 1%, 10%, 50% and 100% of line for 64-byte and 1 KB
+       packets, receive runs with CNPs that cut on different QPs back to back, and an account of every
+       idle grant slot.
+     - ``make -C dv/tests measure`` (``MeasurePacing*``, ``MeasureRxCuts*``,
+       ``MeasureSinglePacketMessages``)
+   * - 30
+     - With every context resident, thousands of QPs whose doorbells fill one level-1 slot make its
+       cascade take thousands of cycles with priority on both push ports. A completion waits for the
+       wheel, lane T stalls, and the order hold closes ``o_rx_ready``.
+     - high
+     - An insertion that has waited a cycle goes before the cascade, so placement never waits two
+       cycles in a row. The order unit asserts that lane T gets a wheel insertion within 256 cycles.
+     - ``dv/unit/wheel`` (a 3,000-node level-1 slot cascading while four fast QPs insert)
+   * - 31
+     - The sweep rule cannot be met by 8 fetch slots when the store answers in more than about
+       ``8 * SWEEP_INTERVAL`` cycles, so with a slow store idle QPs age past the wrap.
+     - high
+     - The store latency that the sweep rule needs is specified, and ``SWEEP_LATE`` tells software that
+       stored ticks are suspect.
+     - ``SweepLimitSlowStore``
+   * - 32
+     - A legal ``TIMER`` above 40,960 ticks loses timer firings, because ages are compared modulo 2^16
+       and the sweeper keeps them only below three eighths of the wrap.
+     - high
+     - ``TIMER`` is at most 2^15, checked on write.
+     - ``RegRules``
+   * - 33
+     - A command and a CE of one QP in the same cycle. The registered ``o_rx_ready`` still accepts the
+       CE while lane F takes the command, so the CE is applied after a destroy.
+     - high
+     - Lane F raises the receive hold and takes the command only a cycle later, with the intake empty.
+     - ``dv/unit/cache`` ``test_command_beside_receive``
+   * - 34
+     - Lane F refuses new events while its park share is short or a command runs. Read literally, that
+       includes replays, which would deadlock with a full share.
+     - high
+     - Replays are exempt from both refusals, stated and asserted.
+     - ``dv/unit/cache`` (assertion in every test)
+   * - 35
+     - A completion or doorbell that is dropped (QPN out of range) is never released from its quarter
+       count, so the order hold rises and never falls.
+     - medium
+     - Every drop point releases its count, and the tests check that every count is zero after a
+       drain.
+     - ``dv/unit/cache`` (every test); no top-level test with an out-of-range completion during a hold
+   * - 36
+     - Events waiting in front of the lanes (intake, completion and doorbell skids) are outside the
+       counts for a cycle, so the sequence can enter a new quarter with an old event outstanding.
+     - medium
+     - Those entries are checked directly in the cycle they are present, and the skids drain during a
+       hold. The receive port is also closed in the first cycle of a hold.
+     - ``gv_ctx_order`` assertions in every top-level test; not in the Murphi model
+   * - 37
+     - A hold can wait for a doorbell that cannot be handed back while ``i_dbr_ready`` is low.
+     - medium
+     - The requirement on ``i_dbr_ready`` is specified.
+     - Specification only
+   * - 38
+     - The hold threshold was stated as 1,024 accepting cycles, while the design raises it after 1,025 to
+       2,048, so a verifier could not check it.
+     - medium
+     - The specification gives the "only if" bound.
+     - Specification only
+   * - 39
+     - The error rule said issuing stops in the error cycle itself, which needs a combinational path from
+       the response to ``ARVALID``.
+     - medium
+     - Issuing stops from the cycle after the error cycle, and an address already valid completes.
+     - ``ErrReadArHeld``, ``ErrEvictionWriteBack``
+   * - 40
+     - A fill already offered could still be installed after a fatal error and its list replayed, while
+       the specification said nothing is applied.
+     - medium
+     - At most the replay offered in the error cycle is applied, as specified.
+     - ``dv/unit/ctx_miss`` ``test_read_error_stops_reads``
+   * - 41
+     - The lane F compare-stage wait was described two ways, and one of them lets a CNP overtake a sweep
+       that waits for a fetch slot.
+     - medium
+     - One rule: the wait happens in the park queue.
+     - ``dv/unit/cache``
+   * - 42
+     - The Murphi model's check that every hold ends is a reachability check, and the model's fills are
+       unconditional.
+     - low
+     - Stated in the architecture page. A bounded assertion checks that a hold ends within 2,048 cycles
+       once the store is idle.
+     - ``gv_ctx_order`` ``a_hold_drains``
+   * - 43
+     - The width of the quarter counts and the largest number of outstanding events were not given.
+     - low
+     - 10-bit counts for about 300 outstanding events at most, asserted against overflow.
+     - ``gv_ctx_order`` ``a_no_overflow``
