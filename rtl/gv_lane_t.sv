@@ -11,6 +11,7 @@ module gv_lane_t
     localparam int RP_WRITE = CATCHUP_LAT + 4,
     localparam int TX_WRITE = RP_WRITE + PACER_LAT,
     localparam int INSERT_DEPTH = 32,
+    localparam int INSERT_WAIT_MAX = 256,
     parameter int WINDOW = 4,
     localparam int STAGE_TAG_W = 1 + $bits(line_t),
     localparam int PICK_W = $clog2(WINDOW)
@@ -23,6 +24,7 @@ module gv_lane_t
 
     input logic i_block,
     input logic i_fill_block,
+    input logic i_order_hold,
 
     // Completions, sweeper visits and replays
     input  logic                   i_cpl_valid,
@@ -124,7 +126,14 @@ module gv_lane_t
     output logic                     o_compare_busy,
     output order_view_t              o_compare_view,
     output order_view_t [  WINDOW:0] o_issue_views,
+    output order_view_t [       1:0] o_skid_views,
     output line_view_t  [TX_WRITE:0] o_line_views,
+
+    // Events entering the slot and leaving its order checks
+    output logic o_enter_valid,
+    output seq_t o_enter_seq,
+    output logic o_leave_valid,
+    output seq_t o_leave_seq,
 
     output cnt_ev_t o_cnt
 );
@@ -144,25 +153,6 @@ module gv_lane_t
     tx_ctx_t tx;
   } stage_t;
 
-  typedef struct packed {
-    rp_ctx_t          rp;
-    logic             cpl;
-    logic [BYTES_W:0] sum;
-    logic [RATE_W:0]  raised_ai;
-    logic [RATE_W:0]  raised_hai;
-    logic             t_past;
-    bstage_t          b_next;
-    logic             b_past_next;
-  } step1_t;
-
-  typedef struct packed {
-    rp_ctx_t          rp;
-    logic             cpl;
-    logic             fire;
-    logic [BYTES_W:0] count;
-    logic [RATE_W:0]  rt_capped;
-    bstage_t          b_next;
-  } step2_t;
 
   localparam int INSERT_W = $bits(node_t) + NODE_BITS;
   localparam int INSERT_COUNT_W = $clog2(INSERT_DEPTH + 1);
@@ -207,17 +197,37 @@ module gv_lane_t
     end
   end
 
+  // Completion skid. The port ready is a register, so a completion taken
+  // in a cycle the lane cannot use waits here, in acceptance order.
+  localparam int SKID_DEPTH = 2;
+
+  tev_t [SKID_DEPTH-1:0] skid_r;
+  logic [SKID_DEPTH-1:0] skid_valid_r;
+  logic cpl_ready_r;
+  logic port_take;
+  logic cpl_source;
+  tev_t cpl_source_ev;
+  logic take_cpl;
+
+  assign o_cpl_ready = cpl_ready_r && !i_block && !i_fill_block && !i_order_hold;
+  assign port_take   = i_cpl_valid && o_cpl_ready;
+  assign cpl_source  = skid_valid_r[0] || port_take;
+
   // Input: replays first, then completions, then sweeper visits
   logic can_take;
   logic new_ok;
+  logic skid_ok;
   tev_t cpl_ev;
   tev_t sweep_ev;
 
   assign can_take = !compare_valid_r || !compare_hold;
   assign new_ok = !i_block && !i_fill_block && can_take && (i_park_free >= 3'd2);
+  // An accepted event is never held for a starving fill: a park queue head
+  // may be waiting for it, and the fill for that head's line.
+  assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
   assign o_rpl_ready = !i_block && can_take;
-  assign o_cpl_ready = new_ok && !i_rpl_valid;
-  assign o_sweep_ready = new_ok && !i_rpl_valid && !i_cpl_valid;
+  assign take_cpl = cpl_source && skid_ok && !i_rpl_valid;
+  assign o_sweep_ready = new_ok && !i_rpl_valid && !cpl_source && !i_order_hold;
 
   always_comb begin
     cpl_ev = '0;
@@ -230,6 +240,7 @@ module gv_lane_t
     cpl_ev.more = i_cpl_more;
     cpl_ev.incarnation = i_cpl_incarnation;
     cpl_ev.tc = i_cpl_tc;
+    cpl_source_ev = skid_valid_r[0] ? skid_r[0] : cpl_ev;
     sweep_ev = '0;
     sweep_ev.kind = TEV_SWEEP;
     sweep_ev.qpn = i_sweep_qpn;
@@ -241,13 +252,55 @@ module gv_lane_t
       incoming.valid = 1'b1;
       incoming.replay = 1'b1;
       incoming.ev = i_rpl_ev;
-    end else if (i_cpl_valid && o_cpl_ready) begin
+    end else if (take_cpl) begin
       incoming.valid = 1'b1;
-      incoming.ev = cpl_ev;
+      incoming.ev = cpl_source_ev;
     end else if (i_sweep_valid && o_sweep_ready) begin
       incoming.valid = 1'b1;
       incoming.ev = sweep_ev;
     end
+  end
+
+  // Skid update: the head leaves when the lane takes it, a port completion
+  // the lane did not take joins behind
+  logic skid_pop;
+  logic skid_push;
+  logic [SKID_DEPTH-1:0] skid_valid_nxt;
+  tev_t [SKID_DEPTH-1:0] skid_nxt;
+
+  assign skid_pop  = take_cpl && skid_valid_r[0];
+  assign skid_push = port_take && !(take_cpl && !skid_valid_r[0]);
+
+  always_comb begin
+    skid_valid_nxt = skid_valid_r;
+    skid_nxt = skid_r;
+    if (skid_pop) begin
+      skid_valid_nxt = {1'b0, skid_valid_r[SKID_DEPTH-1:1]};
+      skid_nxt[0] = skid_r[1];
+    end
+    if (skid_push) begin
+      if (!skid_valid_nxt[0]) begin
+        skid_valid_nxt[0] = 1'b1;
+        skid_nxt[0] = cpl_ev;
+      end else begin
+        skid_valid_nxt[1] = 1'b1;
+        skid_nxt[1] = cpl_ev;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= '0;
+      cpl_ready_r  <= 1'b0;
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_r <= skid_nxt;
   end
 
   assign o_look_en = compare_hold || incoming.valid;
@@ -472,79 +525,16 @@ module gv_lane_t
   end
 
   // Byte step, three stages after the catch-up
-  step1_t step1_nxt;
-  step1_t step1_r;
-  step2_t step2_nxt;
-  step2_t step2_r;
-  rp_ctx_t step3_nxt;
-  logic step3_half;
   rp_ctx_t step3_r;
-  bytes_t thresh_less_one_r;
 
-  always_ff @(posedge i_clk) begin
-    thresh_less_one_r <= i_cfg.byte_thresh - 1'b1;
-  end
-
-  always_comb begin
-    rp_ctx_t caught;
-    caught = i_catch_rp;
-    step1_nxt.rp = caught;
-    step1_nxt.cpl = !stage_r[CATCH_STAGE].sweep;
-    step1_nxt.sum = {1'b0, caught.byte_count} + {1'b0, stage_r[CATCH_STAGE].ev.bytes};
-    step1_nxt.raised_ai = {1'b0, caught.rt} + {1'b0, i_cfg.rate_ai};
-    step1_nxt.raised_hai = {1'b0, caught.rt} + {1'b0, i_cfg.rate_hai};
-    step1_nxt.t_past = (caught.t_stage > i_cfg.stage_f);
-    step1_nxt.b_next = (caught.b_stage == bstage_t'(BSTAGE_MAX)) ? caught.b_stage
-        : caught.b_stage + 1'b1;
-    step1_nxt.b_past_next = (tstage_t'(step1_nxt.b_next) > i_cfg.stage_f);
-  end
-
-  always_comb begin
-    logic [BYTES_W+1:0] over;
-    logic [RATE_W:0] raised;
-    over = {1'b0, step1_r.sum} - {2'b0, i_cfg.byte_thresh};
-    step2_nxt.rp = step1_r.rp;
-    step2_nxt.cpl = step1_r.cpl;
-    step2_nxt.fire = step1_r.cpl && !over[BYTES_W+1];
-    step2_nxt.count = step2_nxt.fire ? over[BYTES_W:0] : step1_r.sum;
-    if (step1_r.t_past && step1_r.b_past_next) begin
-      raised = step1_r.raised_hai;
-    end else if (step1_r.t_past || step1_r.b_past_next) begin
-      raised = step1_r.raised_ai;
-    end else begin
-      raised = {1'b0, step1_r.rp.rt};
-    end
-    step2_nxt.rt_capped = (raised > {1'b0, i_cfg.rate_max}) ? {1'b0, i_cfg.rate_max} : raised;
-    step2_nxt.b_next = step1_r.b_next;
-  end
-
-  always_comb begin
-    logic [  RATE_W:0] sum;
-    logic [RATE_W-1:0] mean;
-    sum = {1'b0, step2_r.rp.rc} + step2_r.rt_capped;
-    mean = sum[RATE_W:1];
-    step3_half = sum[0];
-    step3_nxt = step2_r.rp;
-    if (step2_r.fire) begin
-      step3_nxt.rc = mean;
-      step3_nxt.rt = rate_t'(step2_r.rt_capped);
-      step3_nxt.b_stage = step2_r.b_next;
-    end
-    if (step2_r.cpl) begin
-      step3_nxt.byte_count = (step2_r.count > {1'b0, thresh_less_one_r}) ? thresh_less_one_r
-          : bytes_t'(step2_r.count);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    step1_r <= step1_nxt;
-    step2_r <= step2_nxt;
-    step3_r <= step3_nxt;
-  end
-
-  // Bit 0 of the rate sum is the dropped half
-  logic unused_half;
-  assign unused_half = step3_half;
+  gv_byte_step u_byte_step (
+      .i_clk  (i_clk),
+      .i_cfg  (i_cfg),
+      .i_rp   (i_catch_rp),
+      .i_cpl  (!stage_r[CATCH_STAGE].sweep),
+      .i_bytes(stage_r[CATCH_STAGE].ev.bytes),
+      .o_rp   (step3_r)
+  );
 
   // Early RP write and pacer
   stage_t rp_stage;
@@ -630,6 +620,12 @@ module gv_lane_t
     o_cnt.cpl_stray = last_valid && !last.sweep && !last.live;
   end
 
+  // Order counts
+  assign o_enter_valid = incoming.valid && !incoming.replay;
+  assign o_enter_seq = incoming.ev.seq;
+  assign o_leave_valid = issue;
+  assign o_leave_seq = chosen.ev.seq;
+
   // Views
   assign o_compare_busy = compare_valid_r;
 
@@ -641,6 +637,11 @@ module gv_lane_t
     o_issue_views[0].qpn = compare_r.ev.qpn;
     o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
     o_issue_views[WINDOW:1] = o_window_views;
+    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
+      o_skid_views[entry].valid = skid_valid_r[entry];
+      o_skid_views[entry].qpn   = skid_r[entry].qpn;
+      o_skid_views[entry].key   = tev_key(TEV_CPL, skid_r[entry].seq);
+    end
     o_line_views[0] = line_view(1'b0, window_r[0].line, 1'b0, 1'b0);
     for (int stage = 1; stage <= TX_WRITE; stage++) begin
       o_line_views[stage] =
@@ -694,6 +695,31 @@ module gv_lane_t
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_cpl_valid, i_sweep_valid, i_rpl_valid}
   ));
+
+  // The order hold needs every issued operation to leave its window in
+  // bounded time, so the wheel must take an insert within INSERT_WAIT_MAX
+  logic [$clog2(INSERT_WAIT_MAX+1)-1:0] insert_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_ins_valid || i_ins_ready) begin
+      insert_wait_r <= '0;
+    end else if (insert_wait_r != INSERT_WAIT_MAX[$bits(insert_wait_r)-1:0]) begin
+      insert_wait_r <= insert_wait_r + 1'b1;
+    end
+  end
+
+  a_insert_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_wait_r != INSERT_WAIT_MAX[$bits(
+      insert_wait_r
+  )-1:0])
+  else $error("main slot insert waits %0d cycles for the wheel", INSERT_WAIT_MAX);
+
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_valid_r[SKID_DEPTH-1])
+  else $error("completion skid overflow");
+
+  a_skid_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r != 2'b10);
 
   a_cpl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

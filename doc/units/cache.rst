@@ -20,20 +20,28 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
      - Line index, order key and the views the lanes exchange
    * - ``gv_ctx_tags``
      - Tags, one copy per lookup port, and the clear walk after reset
+   * - ``gv_ctx_ram``
+     - Array with a registered write port and a read bypass for the word in flight
    * - ``gv_ctx_arrays``
      - NP array (two copies, two side entries), RP and TX arrays in four banks
    * - ``gv_bank_sched``
      - Read and write ports of the RP and TX banks, reserved at issue
    * - ``gv_ctx_hazard``
      - Order and scoreboard checks for every issuing slot, victim checks for fills
+   * - ``gv_ctx_order``
+     - Sequence counter, outstanding events per quarter of the key space, order hold
    * - ``gv_park_arb``
      - Park queues of the three lookup slots and the single park port
    * - ``gv_lane_f``
      - Lane F input, lookup, NP read, CE and CNP decisions
    * - ``gv_cut_path``
      - Lane F RP path: cut queue, cuts and commands through ``gv_rp_cut``
+   * - ``gv_main_slot``
+     - Lane T main slot with ``gv_catchup`` and ``gv_pacer``
    * - ``gv_lane_t``
-     - Lane T main slot: completions and sweeper visits
+     - Main slot control: completions and sweeper visits, issue window, wheel outputs
+   * - ``gv_byte_step``
+     - Byte counter step of a completion after its catch-up
    * - ``gv_lane_t_light``
      - Lane T light slot: doorbells, fills and evictions
 
@@ -79,6 +87,12 @@ therefore post their NP updates into two side entries, which land in a cycle wit
 write. Every NP reader forwards from them, so a posted update is visible at once. A lane F write to
 the line drops a pending entry, because lane F wrote a value that already included it.
 
+Every array sits behind ``gv_ctx_ram``, which registers the write port, so the macros see write
+addresses and data straight from flops. The word lands a cycle later than it is presented, and a
+read of that word in the cycle between takes it from the write register instead. The lanes
+therefore see the timing of an unregistered write, and the scoreboard and the bank tables need no
+extra cycle.
+
 Lane F
 ------
 
@@ -110,7 +124,11 @@ both. A QP can take a CE in every cycle.
 Lane F waits in its compare stage in one case only: while a fill is about to evict the event's
 line. It refuses a new CNP when fewer cut queue entries are free than CNPs and commands are ahead of
 cycle 3 (a CE never needs one), and it refuses every new event while a command runs, while its park
-queue has fewer than two free entries, and during reset and the alpha table build.
+queue has fewer than two free entries, during an order hold, and during reset and the alpha table
+build. Replays are exempt from the park-space refusal, because a replay always hits (its line is
+pinned by the miss unit until the list has drained). While a command runs they wait for its answer,
+unless the command itself parked, in which case they are taken so that the command's own list can
+drain. An assertion checks both rules.
 
 Cut path
 --------
@@ -138,7 +156,9 @@ measures this figure.
 
 A command is stamped in the cycle lane F takes it, so it is taken only once the intake has handed
 over every receive event it holds (they are older), and ``o_rx_hold`` keeps the intake from taking
-new ones until the answer. The command reads the NP line in cycle 3, follows any sweep update to
+new ones until the answer. Lane F also waits for a cycle after raising ``o_rx_hold``, because the
+receive port's ready may be a register that still takes an event in the cycle of the raise, and
+that event would carry the command's own key with the lower rank. The command reads the NP line in cycle 3, follows any sweep update to
 that line while it waits, and applies create, modify, destroy or read at the result stage. A
 destroy of a busy QP inserts a tombstone in the same cycle, and answers ``CMD_ERR_STATE`` without
 any change when the table is full. A modify of a valid QP whose ``SET_RATE`` rate lies outside
@@ -148,9 +168,12 @@ registered in the cycle after the command is taken, well before its result stage
 Lane T main slot
 ----------------
 
-Completions and sweeper visits enter the main slot, replays first. After the lookup an operation
-waits in a four-entry issue window. The oldest entry that passes its checks issues, but never ahead
-of an older entry of its own QP. After the issue every stage is fixed.
+Completions and sweeper visits enter the main slot, replays first. A completion taken at the port in
+a cycle the slot cannot use waits in a two-entry skid, so ``o_cpl_ready`` comes from a register
+(doorbells have the same skid in the light slot). A skid entry is an accepted event, so it is never
+held for a starving fill, and the order checks see it like the intake's entries. After the lookup an
+operation waits in a four-entry issue window. The oldest entry that passes its checks issues, but
+never ahead of an older entry of its own QP. After the issue every stage is fixed.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
@@ -245,13 +268,13 @@ assertion checks for every bank.
 Order and the scoreboard
 ------------------------
 
-Every event carries its acceptance key: the sequence number of its acceptance cycle and the port
-rank (receive < completion < doorbell < sweep < command). Keys are compared modulo the 12-bit wrap,
-so an event of a QP must not stay parked for more than 2,048 cycles. An operation issues only when
-all of these hold.
+Every event carries its acceptance key: the 12-bit sequence number of its acceptance cycle and the
+port rank (receive < completion < doorbell < sweep < command). Keys are compared modulo the wrap,
+which is correct as long as no two events still being compared are half a wrap apart (see
+Ordering under slow memory below). An operation issues only when all of these hold.
 
 * No older event of its QP is still before its issue in another slot, including the two receive
-  events the intake may hold.
+  events the intake may hold and the completions and doorbells in the lane T skids.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
   scoreboard, and a stage stays pending until the cycle after its write.
@@ -263,6 +286,114 @@ waiting in any queue parks behind it, so the miss unit builds each list in accep
 parked event remembers whether its line was resident at its lookup, and the park queues set that
 flag on every entry of a QPN at the QPN's fill handshake. Otherwise an entry that reaches the miss
 unit after the list has drained would start a second read of a resident context.
+
+Ordering under slow memory
+--------------------------
+
+Keys are compared in these places, always between events of one QP that have not yet issued.
+
+.. list-table:: Key comparisons
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Where
+     - Compared
+     - Why
+   * - ``gv_ctx_hazard``, cut queue heads
+     - Lane T compare stage, issue window and light slot
+     - A cut or command waits for older completions, sweeps and doorbells of its QP
+   * - ``gv_ctx_hazard``, lane T issue
+     - Lane F compare, read and decide stages, the intake's two entries
+     - A lane T operation waits for older receive events and commands
+   * - ``gv_ctx_hazard``, lane T issue
+     - Queued cuts and commands of its line
+     - A lane T operation waits for older cuts
+   * - ``gv_ctx_hazard``, sweep issue
+     - Lane F CE views
+     - A sweep's NP update must not reach an older CE
+   * - ``gv_ctx_hazard``, main and light issue
+     - The other lane T slot's compare and issue stages
+     - Completions, sweeps and doorbells of a QP keep their order across the two slots
+   * - ``gv_park_arb``
+     - Park queue heads, the other compare stages, the intake's two entries
+     - Lists in the miss unit are built in acceptance order
+
+Nothing bounds how long an event waits. A miss behind a 4 us AXI read, or a list queued behind many
+misses, keeps its events outstanding for thousands of cycles, and a younger event accepted 2,048
+cycles later would look older. We therefore keep every outstanding pair within half the wrap by
+holding the ports, not by widening the key. A wider key only moves the limit, and the comparators
+of ``gv_ctx_hazard`` grow with every bit.
+
+``gv_ctx_order`` owns the sequence counter, and the intake, ``gv_cmd`` and both lane T slots take
+their keys from its ``o_seq``. The counter advances after every cycle in which an event was accepted
+(a receive event at the intake, a completion, a doorbell, a sweeper visit or a command), so two
+accepting cycles never share a value and idle cycles do not age anything. The key space is split
+into four quarters of 1,024 values, and a 10-bit count per quarter holds the number of events with
+a key in it that a lane has taken and not yet issued. At most about 300 events can be outstanding
+(256 in the ordering queue, 12 in the park queues, 8 in the cut queue and about 20 in the lane
+stages), and an assertion checks that no count overflows or underflows.
+
+.. list-table:: Where an event stops counting
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Last compared
+   * - CE, ignored CNP, event of an invalid QP
+     - Lane F decide stage
+   * - Handled CNP, command
+     - Cut queue issue
+   * - Completion, sweep, including a stray completion and one with a QPN at or above
+       ``QP_COUNT``
+     - Main slot issue from the window (the drop comes after it)
+   * - Doorbell, including one for an invalid or out-of-range QP
+     - Light slot issue (the drop comes after it)
+
+Every event that gets a key issues exactly once. A parked event keeps counting through the park
+queue, the miss unit and its replay. Receive events the intake drops never get a key, and neither
+does a command that ends before lane F takes it. The accepted events in front of the lanes, the
+intake's two entries and the two entries of each lane T skid, are not counted. Their keys are
+checked directly, in every cycle in which they are present, including the cycle in which a lane
+takes one, so an event is always seen either there or in the counts. The testbench checks that all
+counts are zero once the lanes have drained.
+
+The rule is simple. When the counter is about to enter quarter ``q + 1`` while quarter ``q - 1``
+still has outstanding events, it stops on the first value of ``q + 1`` and the order hold is raised.
+No event is accepted during the hold, so the counter does not move, and every outstanding key lies
+in quarters ``q - 1`` and ``q``, less than half the wrap apart. The hold drops once quarter
+``q - 1`` is empty, and the counter then moves on with outstanding keys in ``q`` and ``q + 1``
+only. For example, a CE whose context read takes 5,000 cycles parks with a key in quarter
+``q - 1``. With other QPs keeping a port busy in every cycle, the counter reaches the end of quarter
+``q`` between 1,025 and 2,048 cycles later. It waits there until the CE has been replayed and
+decided, about 3,000 to 4,000 cycles, and then runs on.
+
+The hold is a register. It is computed from the counter value of the next cycle, the quarter counts
+of the current one and the entries in front of the lanes in the current cycle. The counts can be a
+cycle stale, but only in the safe direction: taken together with the waiting entries, the quarter
+two back gains nothing while the counter is in the quarters after it. While the hold is set,
+``o_order_hold`` closes the receive port in ``gv_rx_intake``, and ``o_cpl_ready``, ``o_db_ready``,
+``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes the intake's entries and lane T
+still drains its skids, because those events already carry their keys.
+
+A hold ends once its old events have issued, and none of them waits for a new event: fills,
+replays and issue need no input from the ports. Two outside conditions are needed for this. The
+wheel must take a main slot insert within 256 cycles, since an issue waits for room in the insert
+queue (an assertion in ``gv_lane_t`` checks the bound), and the transmit engine must take
+handed-back doorbells without waiting for ``o_db_ready``. With the store idle, an assertion
+requires the hold to drop within 2,048 cycles. After a fatal AXI error the counts stop draining,
+but the inputs are closed anyway.
+
+``dv/model/gv_order.m`` checks the rule with a three-bit sequence (quarters of two values), one QPN,
+one lookup and one issue stage per lane and a miss list that waits as long as the checker likes.
+Events of other QPNs only advance the counter. It checks that every outstanding pair is ordered
+correctly by its keys and that events issue in acceptance order. Its liveness property only says
+that from every state a state without the hold can be reached, since a checked "eventually" would
+need fairness the model does not have. Without the hold, or with the hold testing the quarter three
+back instead of two, a completion stalled at lookup is overtaken by a receive event accepted four
+accepting cycles later. The model counts events from acceptance and leaves out the intake and the
+skids, the cache states (covered by ``gv_cache.m``), the data, the park queues and the count widths.
+The unit tests ``test_slow_memory_5k`` and ``test_slow_memory_40k`` replay that counterexample in
+the RTL with reads of 5,000 and 40,000 cycles.
 
 Reset
 -----
