@@ -57,7 +57,8 @@ After reset is released, the block clears its cache tags and builds its alpha ta
 most 8,192 cycles. ``STATUS.INIT_BUSY`` is set
 meanwhile. While reset is asserted and while ``INIT_BUSY`` is set, ``o_rx_ready``, ``o_db_ready`` and
 ``o_cpl_ready`` are low, and no output stream presents a transfer. The APB port is served from the
-first cycle after reset: a register access in that cycle completes normally and reads reset values.
+first cycle after reset: a transfer whose access phase starts in that cycle completes normally and
+reads reset values.
 A command written during initialisation starts when initialisation ends.
 
 Ports
@@ -544,8 +545,16 @@ aliases.
 Registers
 ---------
 
-Registers are 32 bits wide. Reads complete without wait states. A write may take a few cycles
-(``o_pready`` low) while its rules are checked. A write gives PSLVERR and is discarded when
+Registers are 32 bits wide. Every read and write takes exactly one wait state, so ``o_pready`` is
+low in the first access cycle and high in the second. A write to ``TB_SHIFT``, ``QP_COUNT`` or
+``SWEEP_INTERVAL`` that passes its other checks takes four wait states instead, while the sweep rule
+is checked. ``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from flops.
+
+A read returns the value that the register holds in the first access cycle. ``o_prdata`` is valid
+only in the PREADY cycle of a read. A write that is kept is stored at the end of its PREADY cycle, so
+the register reads the new value, and its effect starts, from the next cycle on. Cycle counts given
+for the effect of a write, such as the input readies following ``CTRL.ENABLE`` within 2 cycles,
+count from its PREADY cycle. A write gives PSLVERR and is discarded when
 
 * the address is not mapped, or the register is read-only,
 * the register is static (S) and any QP is valid or a command is busy, or

@@ -1,8 +1,9 @@
 // Register file: an APB4 slave holding the configuration, status, interrupt,
-// error capture, event counters and the command registers. Reads and most
-// writes complete without wait states, and a write is checked against the
-// rules of the configuration it would produce before it is kept. Writes that
-// touch the sweep rule take three wait states for its multiply.
+// error capture, event counters and the command registers. The request is
+// registered in the setup phase and answered from flops, so every transfer
+// takes one wait state, and a write that touches the sweep rule takes four for
+// its multiply. A write is checked against the rules of the configuration it
+// would produce and is kept in the cycle of its PREADY.
 module gv_regs
   import gv_pkg::*;
 #(
@@ -244,9 +245,21 @@ module gv_regs
   logic [23:0] cand_sweep;
   logic [3:0] cand_tb_shift;
 
-  // Pending write and sweep rule
-  logic [11:0] pend_addr_r;
-  logic [31:0] pend_data_r;
+  // Request captured in the setup phase
+  logic [11:2] req_addr_r;
+  logic req_write_r;
+  logic [31:0] req_wdata_r;
+  logic [3:0] req_strb_r;
+
+  // Response flops
+  logic pready_r;
+  logic pready_nxt;
+  logic pslverr_r;
+  logic pslverr_nxt;
+  logic [31:0] prdata_r;
+  logic commit_r;
+  logic commit_nxt;
+
   logic sweep_pass;
   logic sweep_last;
 
@@ -255,8 +268,19 @@ module gv_regs
   logic [11:0] commit_addr;
   logic [31:0] commit_data;
 
-  assign access = i_psel && i_penable && (apb_state_r == APB_IDLE);
-  assign addr = {i_paddr[11:2], 2'b00};
+  // Request capture. It also runs in reset, so that an access in the first
+  // cycle after reset finds its own setup phase.
+  always_ff @(posedge i_clk) begin
+    if (i_psel && !i_penable) begin
+      req_addr_r  <= i_paddr[11:2];
+      req_write_r <= i_pwrite;
+      req_wdata_r <= i_pwdata;
+      req_strb_r  <= i_pstrb;
+    end
+  end
+
+  assign access = i_psel && i_penable && !pready_r && (apb_state_r == APB_IDLE);
+  assign addr = {req_addr_r, 2'b00};
   assign in_quantum = (addr[11:5] == ADDR_QUANTUM[11:5]);
   assign in_quota = (addr[11:5] == ADDR_NODE_QUOTA[11:5]);
   assign in_counters = (addr[11:8] == ADDR_COUNTERS[11:8]) && (addr[7:2] <= CNT_LAST);
@@ -405,15 +429,15 @@ module gv_regs
   // rather than stores (W1C and CMD), where they count as zero.
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
-      byte_mask[lane*8+:8] = {8{i_pstrb[lane]}};
+      byte_mask[lane*8+:8] = {8{req_strb_r[lane]}};
     end
   end
 
   always_comb begin
     if (is_w1c || (addr == ADDR_CMD)) begin
-      merged = i_pwdata & byte_mask;
+      merged = req_wdata_r & byte_mask;
     end else begin
-      merged = (i_pwdata & byte_mask) | (read_value & ~byte_mask);
+      merged = (req_wdata_r & byte_mask) | (read_value & ~byte_mask);
     end
   end
 
@@ -468,16 +492,9 @@ module gv_regs
   assign cmd_fail = (addr == ADDR_CMD) &&
       (cmd_busy || (merged[2:0] < OP_CREATE) || (merged[2:0] > OP_SCRUB));
   assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
-  assign write_wait = access && i_pwrite && mapped && !write_fail && touches_sweep;
+  assign write_wait = access && req_write_r && mapped && !write_fail && touches_sweep;
 
-  // Pending write and the sweep rule
-  always_ff @(posedge i_clk) begin
-    if (access) begin
-      pend_addr_r <= addr;
-      pend_data_r <= merged;
-    end
-  end
-
+  // Sweep rule
   gv_reg_sweep_rule u_sweep_rule (
       .i_clk     (i_clk),
       .i_load    (access),
@@ -493,12 +510,9 @@ module gv_regs
   always_comb begin
     apb_state_nxt = apb_state_r;
     sweep_stage_nxt = sweep_stage_r;
-    o_pready = 1'b0;
-    o_pslverr = 1'b0;
-    o_prdata = '0;
-    commit = 1'b0;
-    commit_addr = addr;
-    commit_data = merged;
+    pready_nxt = 1'b0;
+    pslverr_nxt = 1'b0;
+    commit_nxt = 1'b0;
 
     case (apb_state_r)
       APB_IDLE: begin
@@ -506,15 +520,11 @@ module gv_regs
           sweep_stage_nxt = '0;
           apb_state_nxt   = APB_SWEEP;
         end else if (access) begin
-          o_pready = 1'b1;
-          if (!mapped) begin
-            o_pslverr = 1'b1;
-          end else if (!i_pwrite) begin
-            o_prdata = read_value;
-          end else if (write_fail) begin
-            o_pslverr = 1'b1;
+          pready_nxt = 1'b1;
+          if (!mapped || (req_write_r && write_fail)) begin
+            pslverr_nxt = 1'b1;
           end else begin
-            commit = 1'b1;
+            commit_nxt = req_write_r;
           end
         end
       end
@@ -522,12 +532,10 @@ module gv_regs
       // TB_SHIFT and QP_COUNT are static, so the lock is checked again here
       APB_SWEEP: begin
         sweep_stage_nxt = sweep_stage_r + 1'b1;
-        commit_addr = pend_addr_r;
-        commit_data = pend_data_r;
         if (sweep_last) begin
-          commit = sweep_pass && !((pend_addr_r != ADDR_SWEEP_INTERVAL) && static_locked);
-          o_pready = 1'b1;
-          o_pslverr = !commit;
+          commit_nxt = sweep_pass && !((addr != ADDR_SWEEP_INTERVAL) && static_locked);
+          pready_nxt = 1'b1;
+          pslverr_nxt = !commit_nxt;
           apb_state_nxt = APB_IDLE;
         end
       end
@@ -535,6 +543,33 @@ module gv_regs
       default: apb_state_nxt = APB_IDLE;
     endcase
   end
+
+  // The write is stored in its PREADY cycle. The request and the configuration
+  // are unchanged since the check, so the merged value is formed again here.
+  assign commit = commit_r;
+  assign commit_addr = addr;
+  assign commit_data = merged;
+
+  // Response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+      commit_r  <= 1'b0;
+      prdata_r  <= '0;
+    end else begin
+      pready_r  <= pready_nxt;
+      pslverr_r <= pslverr_nxt;
+      commit_r  <= commit_nxt;
+      if (access && !req_write_r) begin
+        prdata_r <= read_value;
+      end
+    end
+  end
+
+  assign o_pready  = pready_r;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata  = prdata_r;
 
   // Configuration update
   always_comb begin
@@ -784,6 +819,8 @@ module gv_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
   a_ready_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !o_pready);
+  a_commit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> o_pready && !o_pslverr);
 
   // Configuration rules that every accepted write keeps
   a_cfg_rules :

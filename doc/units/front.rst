@@ -11,11 +11,19 @@ register map itself is in :doc:`../interface`, and this page explains how it is 
 Register file
 -------------
 
-Reads and most writes complete in the first access cycle, so ``o_pready`` is high as soon as
-``i_penable`` is. The read data comes straight from a multiplexer on ``i_paddr``. Address bits 1:0
-are ignored. A write is merged with the current value of the register under ``i_pstrb`` (an
-unstrobed byte keeps its value), and the merged value is what the rules see and what is stored. Two
-registers act instead of store: for ``IRQ_STATUS`` and ``CMD`` an unstrobed byte counts as zero.
+The register file takes ``i_paddr``, ``i_pwrite``, ``i_pwdata`` and ``i_pstrb`` into flops in the
+setup phase, because the APB inputs arrive late in the cycle and the decode, read multiplexer and
+rules do not fit behind them at 600 MHz. The first access cycle then decodes the captured request,
+selects the read value and checks the rules, and the second presents the response from flops. Every
+transfer therefore has one wait state. Address bits 1:0 are ignored. A write is merged with the
+current value of the register under ``i_pstrb`` (an unstrobed byte keeps its value), and the merged
+value is what the rules see and what is stored. Two registers act instead of store: for
+``IRQ_STATUS`` and ``CMD`` an unstrobed byte counts as zero.
+
+A write that passes is stored one cycle after its check, in the PREADY cycle. Nothing else can
+write the register file in between, so the merged value is simply formed again from the captured
+request. The static lock cannot rise in that cycle either, because only a command can raise it and
+a command starts only after a write of ``CMD``.
 
 Every write is checked against the configuration it would produce, and it is discarded with PSLVERR
 if that breaks a rule. We check only the rules that involve the register being written. The reset
@@ -56,7 +64,7 @@ fixed it.
 
 The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
 product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
-``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for three cycles.
+``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for four cycles instead of one.
 ``gv_reg_sweep_rule`` uses those cycles to share one 19 by 12 multiplier between the two halves of
 the interval. The low product is taken first and subtracted from the limit. Because the limit is below
 2^25, what is left, in units of 2^12, has 13 bits, and the rule passes when it is not negative and
