@@ -561,9 +561,7 @@ module gv_regs
       pready_r  <= pready_nxt;
       pslverr_r <= pslverr_nxt;
       commit_r  <= commit_nxt;
-      if (access && !req_write_r) begin
-        prdata_r <= read_value;
-      end
+      prdata_r  <= read_value;
     end
   end
 
