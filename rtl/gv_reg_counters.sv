@@ -52,7 +52,15 @@ module gv_reg_counters
     end
   end
 
-  assign o_read_value = (i_read_index < INDEX_W'(CNT_COUNT)) ? counter_r[i_read_index] : '0;
+  // Read port, an AND-OR over the counters
+  always_comb begin
+    o_read_value = '0;
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      if (i_read_index == INDEX_W'(index)) begin
+        o_read_value = o_read_value | counter_r[index];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   logic checked_q;

@@ -234,6 +234,9 @@ module gv_regs
   logic static_locked;
   logic write_wait;
   logic [CTX_WORDS-1:0][31:0] cmd_ctx_words;
+  logic [15:0] quantum_value;
+  logic [12:0] quota_value;
+  logic [31:0] cmd_data_value;
 
   // Candidate configuration for the rules
   tick_t cand_timer;
@@ -289,6 +292,27 @@ module gv_regs
   assign counter_index = addr[6:2];
   assign data_index = addr[4:2];
   assign cmd_ctx_words = (CTX_WORDS * 32)'(i_cmd_ctx);
+
+  // Read of the indexed groups, as AND-OR trees
+  always_comb begin
+    quantum_value = '0;
+    quota_value   = '0;
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      if (tc_index == 3'(tc)) begin
+        quantum_value = quantum_value | cfg_r.quantum[tc];
+        quota_value   = quota_value | cfg_r.node_quota[tc];
+      end
+    end
+  end
+
+  always_comb begin
+    cmd_data_value = '0;
+    for (int word = 0; word < CTX_WORDS; word++) begin
+      if (data_index == 3'(word)) begin
+        cmd_data_value = cmd_data_value | cmd_ctx_words[word];
+      end
+    end
+  end
 
   // Read values and register classes
   always_comb begin
@@ -409,14 +433,14 @@ module gv_regs
       end
       default: begin
         if (in_quantum) begin
-          read_value[15:0] = cfg_r.quantum[tc_index];
+          read_value[15:0] = quantum_value;
         end else if (in_quota) begin
-          read_value[12:0] = cfg_r.node_quota[tc_index];
+          read_value[12:0] = quota_value;
         end else if (in_counters) begin
           read_value = counter_value;
           read_only  = 1'b1;
         end else if (in_cmd_data) begin
-          read_value = cmd_ctx_words[data_index];
+          read_value = cmd_data_value;
           read_only  = 1'b1;
         end else begin
           mapped = 1'b0;
