@@ -36,72 +36,148 @@ module gv_bank_sched
   logic [AGE_W-1:0] light_wait_r;
   logic main_aged;
   logic light_aged;
-  logic [REQUESTERS-1:0] table_ok;
-  logic [REQUESTERS-1:0][1:0] order;
-
-  function automatic logic clash(bank_req_t first, bank_req_t second);
-    logic same_bank;
-    same_bank = first.valid && second.valid && (first.bank == second.bank);
-    return (same_bank && first.rp_read && second.rp_read)
-        || (same_bank && first.tx_read && second.tx_read)
-        || (first.valid && second.valid && first.np2_read && second.np2_read)
-        || (same_bank && first.rp_write && second.rp_write
-            && (first.rp_offset == second.rp_offset))
-        || (same_bank && first.tx_write && second.tx_write
-            && (first.tx_offset == second.tx_offset));
-  endfunction
 
   assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));
   assign light_aged = (light_wait_r >= AGE_W'(LIGHT_AGE_LIMIT));
 
-  // Promised writes
+  // Precedence, from registers only: ahead[first][second] is set when
+  // first goes ahead of second
+  logic [REQUESTERS-1:0][REQUESTERS-1:0] ahead;
+
   always_comb begin
-    for (int req = 0; req < REQUESTERS; req++) begin
-      table_ok[req] = !(i_req[req].rp_write && rp_table_r[i_req[req].bank][i_req[req].rp_offset])
-          && !(i_req[req].tx_write && tx_table_r[i_req[req].bank][i_req[req].tx_offset]);
+    ahead = '0;
+    ahead[REQ_F][REQ_MAIN] = !main_aged;
+    ahead[REQ_MAIN][REQ_F] = main_aged;
+    ahead[REQ_LIGHT][REQ_F] = light_aged;
+    ahead[REQ_LIGHT][REQ_MAIN] = light_aged;
+    ahead[REQ_F][REQ_LIGHT] = !light_aged;
+    ahead[REQ_MAIN][REQ_LIGHT] = !light_aged;
+  end
+
+  // Pair clashes, leaving out the valids, which come last
+  logic [REQUESTERS-1:0][REQUESTERS-1:0] clash;
+
+  always_comb begin
+    for (int first = 0; first < REQUESTERS; first++) begin
+      for (int second = 0; second < REQUESTERS; second++) begin
+        logic same_bank;
+        same_bank = (i_req[first].bank == i_req[second].bank);
+        clash[first][second] = (first != second) && (
+            (same_bank && i_req[first].rp_read && i_req[second].rp_read)
+            || (same_bank && i_req[first].tx_read && i_req[second].tx_read)
+            || (i_req[first].np2_read && i_req[second].np2_read)
+            || (same_bank && i_req[first].rp_write && i_req[second].rp_write
+                && (i_req[first].rp_offset == i_req[second].rp_offset))
+            || (same_bank && i_req[first].tx_write && i_req[second].tx_write
+                && (i_req[first].tx_offset == i_req[second].tx_offset)));
+      end
     end
   end
 
-  // Priority order
-  always_comb begin
-    if (light_aged) begin
-      order[0] = 2'(REQ_LIGHT);
-      order[1] = main_aged ? 2'(REQ_MAIN) : 2'(REQ_F);
-      order[2] = main_aged ? 2'(REQ_F) : 2'(REQ_MAIN);
+
+  // Grants of the last cycle. Their writes join the tables a cycle late, so
+  // that a grant drives a few flops instead of every table bit.
+  logic [REQUESTERS-1:0] pending_r;
+  logic [REQUESTERS-1:0][WAYS-1:0] pending_rp_bank_r;
+  logic [REQUESTERS-1:0][WAYS-1:0] pending_tx_bank_r;
+  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_rp_slot_r;
+  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_tx_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
     end else begin
-      order[0] = main_aged ? 2'(REQ_MAIN) : 2'(REQ_F);
-      order[1] = main_aged ? 2'(REQ_F) : 2'(REQ_MAIN);
-      order[2] = 2'(REQ_LIGHT);
+      pending_r <= o_grant;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      for (int bank = 0; bank < WAYS; bank++) begin
+        pending_rp_bank_r[req][bank] <= i_req[req].rp_write && (i_req[req].bank == WAY_W'(bank));
+        pending_tx_bank_r[req][bank] <= i_req[req].tx_write && (i_req[req].bank == WAY_W'(bank));
+      end
+      pending_rp_slot_r[req] <= i_req[req].rp_offset - 1'b1;
+      pending_tx_slot_r[req] <= i_req[req].tx_offset - 1'b1;
+    end
+  end
+
+  // Table bits of the pending writes, as the tables would hold them now
+  logic [WAYS-1:0][HORIZON-1:0] rp_pending;
+  logic [WAYS-1:0][HORIZON-1:0] tx_pending;
+
   always_comb begin
-    o_grant = '0;
-    for (int rank = 0; rank < REQUESTERS; rank++) begin
-      logic free;
-      free = i_req[order[rank]].valid && table_ok[order[rank]];
-      for (int earlier = 0; earlier < rank; earlier++) begin
-        if (o_grant[order[earlier]] && clash(i_req[order[earlier]], i_req[order[rank]])) begin
-          free = 1'b0;
+    rp_pending = '0;
+    tx_pending = '0;
+    for (int req = 0; req < REQUESTERS; req++) begin
+      for (int bank = 0; bank < WAYS; bank++) begin
+        for (int slot = 0; slot < HORIZON; slot++) begin
+          if (pending_r[req] && pending_rp_bank_r[req][bank]
+              && (pending_rp_slot_r[req] == OFFSET_W'(slot))) begin
+            rp_pending[bank][slot] = 1'b1;
+          end
+          if (pending_r[req] && pending_tx_bank_r[req][bank]
+              && (pending_tx_slot_r[req] == OFFSET_W'(slot))) begin
+            tx_pending[bank][slot] = 1'b1;
+          end
         end
       end
-      o_grant[order[rank]] = free;
     end
   end
 
-  // Tables advance one cycle
+  // Promised writes, looked up by offset for every bank and then by bank
+  logic [REQUESTERS-1:0][WAYS-1:0] booked;
+  logic [REQUESTERS-1:0] able;
+
+  always_comb begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      for (int bank = 0; bank < WAYS; bank++) begin
+        logic rp_pending_hit;
+        logic tx_pending_hit;
+        rp_pending_hit = 1'b0;
+        tx_pending_hit = 1'b0;
+        for (int other = 0; other < REQUESTERS; other++) begin
+          rp_pending_hit |= pending_r[other] && pending_rp_bank_r[other][bank]
+              && (pending_rp_slot_r[other] == i_req[req].rp_offset);
+          tx_pending_hit |= pending_r[other] && pending_tx_bank_r[other][bank]
+              && (pending_tx_slot_r[other] == i_req[req].tx_offset);
+        end
+        booked[req][bank] = (i_req[req].rp_write
+            && (rp_table_r[bank][i_req[req].rp_offset] || rp_pending_hit))
+            || (i_req[req].tx_write && (tx_table_r[bank][i_req[req].tx_offset] || tx_pending_hit));
+      end
+      able[req] = i_req[req].valid && !booked[req][i_req[req].bank];
+    end
+  end
+
+  // A requester is refused by an earlier one that is granted and clashes.
+  // The earlier one is granted unless the third requester goes ahead of it
+  // and refuses it, so two levels cover three requesters.
+  always_comb begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      logic refused;
+      refused = 1'b0;
+      for (int earlier = 0; earlier < REQUESTERS; earlier++) begin
+        logic earlier_refused;
+        earlier_refused = 1'b0;
+        for (int first = 0; first < REQUESTERS; first++) begin
+          if ((first != req) && (first != earlier)) begin
+            earlier_refused |= ahead[first][earlier] && clash[earlier][first] && able[first];
+          end
+        end
+        if (ahead[earlier][req] && clash[req][earlier] && able[earlier] && !earlier_refused) begin
+          refused = 1'b1;
+        end
+      end
+      o_grant[req] = able[req] && !refused;
+    end
+  end
+
+  // Booked writes move a cycle closer
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      rp_table_nxt[bank] = rp_table_r[bank] >> 1;
-      tx_table_nxt[bank] = tx_table_r[bank] >> 1;
-    end
-    for (int req = 0; req < REQUESTERS; req++) begin
-      if (o_grant[req] && i_req[req].rp_write) begin
-        rp_table_nxt[i_req[req].bank][i_req[req].rp_offset-1'b1] = 1'b1;
-      end
-      if (o_grant[req] && i_req[req].tx_write) begin
-        tx_table_nxt[i_req[req].bank][i_req[req].tx_offset-1'b1] = 1'b1;
-      end
+      rp_table_nxt[bank] = (rp_table_r[bank] | rp_pending[bank]) >> 1;
+      tx_table_nxt[bank] = (tx_table_r[bank] | tx_pending[bank]) >> 1;
     end
   end
 
@@ -129,13 +205,13 @@ module gv_bank_sched
 
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      o_rp_write_due[bank] = rp_table_r[bank][0];
-      o_tx_write_due[bank] = tx_table_r[bank][0];
+      o_rp_write_due[bank] = rp_table_r[bank][0] || rp_pending[bank][0];
+      o_tx_write_due[bank] = tx_table_r[bank][0] || tx_pending[bank][0];
     end
   end
 
 `ifndef SYNTHESIS
-  // Writes are never scheduled for the issue cycle itself
+  // Writes are never booked for the issue cycle itself
   for (genvar req = 0; req < REQUESTERS; req++) begin : g_check
     a_rp_offset :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -145,6 +221,22 @@ module gv_bank_sched
         i_req[req].valid && i_req[req].tx_write |-> i_req[req].tx_offset != '0);
     a_grant_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant[req] |-> i_req[req].valid);
+
+    // Grants never clash, and a refusal comes from an earlier grant
+    logic [REQUESTERS-1:0] granted_clash;
+    logic [REQUESTERS-1:0] earlier_clash;
+
+    for (genvar other = 0; other < REQUESTERS; other++) begin : g_other
+      assign granted_clash[other] = o_grant[other] && clash[req][other];
+      assign earlier_clash[other] = granted_clash[other] && ahead[other][req];
+    end
+
+    a_grants_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant[req] |-> !(|granted_clash));
+
+    a_refused_by_earlier :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        able[req] && !o_grant[req] |-> |earlier_clash);
   end
 `endif
 

@@ -1,9 +1,9 @@
-// Context arrays of the cache. The NP array has two copies, one read by lane
-// F and one by sweeps and evictions, and two side entries that hold fill and
-// sweep updates until a cycle in which lane F writes nothing. The RP and TX
-// arrays each sit in four banks, bank = way, and serve three requesters
-// (0 lane F cut path, 1 lane T main slot, 2 lane T light slot) whose port use
-// the bank scheduler has already made conflict free.
+// Context arrays of the cache. The NP array has two copies behind one write
+// register, one read by lane F and one by sweeps and evictions, and two side
+// entries that hold fill and sweep updates until a cycle in which lane F
+// writes nothing. The RP and TX arrays each sit in four banks, bank = way, and
+// serve three requesters (0 lane F cut path, 1 lane T main slot, 2 lane T
+// light slot) whose port use the bank scheduler has already made conflict free.
 module gv_ctx_arrays
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -74,28 +74,36 @@ module gv_ctx_arrays
   always_comb begin
     fill_entry_nxt = fill_entry_r;
     if (land_fill) fill_entry_nxt.valid = 1'b0;
-    if (i_np_write.valid && (i_np_write.line == fill_entry_r.line)) fill_entry_nxt.valid = 1'b0;
+    if (i_np_write.valid && (line_index(i_np_write.line) == line_index(fill_entry_r.line)))
+      fill_entry_nxt.valid = 1'b0;
     if (i_np_fill.valid) fill_entry_nxt = i_np_fill;
 
     // A lane F write or a new fill of the line makes the sweep result stale
     sweep_entry_nxt = sweep_entry_r;
     if (land_sweep) sweep_entry_nxt.valid = 1'b0;
     if (i_np_sweep.valid) sweep_entry_nxt = i_np_sweep;
-    if (i_np_write.valid && (i_np_write.line == sweep_entry_nxt.line)) begin
+    if (i_np_write.valid && (line_index(i_np_write.line) == line_index(sweep_entry_nxt.line))) begin
       sweep_entry_nxt.valid = 1'b0;
     end
-    if (i_np_fill.valid && (i_np_fill.line == sweep_entry_nxt.line)) sweep_entry_nxt.valid = 1'b0;
+    if (i_np_fill.valid && (line_index(i_np_fill.line) == line_index(sweep_entry_nxt.line))) begin
+      sweep_entry_nxt.valid = 1'b0;
+    end
   end
+
+  // Write register, shared by both copies and seen by the lanes as o_np_last
+  np_write_t last_r;
+  np_entry_t landed_r;
+  logic [LINE_BITS-1:0] last_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_entry_r.valid <= 1'b0;
       sweep_entry_r.valid <= 1'b0;
-      o_np_last.valid <= 1'b0;
+      last_r.valid <= 1'b0;
     end else begin
       fill_entry_r.valid <= fill_entry_nxt.valid;
       sweep_entry_r.valid <= sweep_entry_nxt.valid;
-      o_np_last.valid <= np_write.valid;
+      last_r.valid <= np_write.valid;
     end
   end
 
@@ -104,158 +112,92 @@ module gv_ctx_arrays
     fill_entry_r.entry <= fill_entry_nxt.entry;
     sweep_entry_r.line <= sweep_entry_nxt.line;
     sweep_entry_r.entry <= sweep_entry_nxt.entry;
-    o_np_last.line <= np_write.line;
-    o_np_last.entry <= np_write.entry;
+    last_r.line <= np_write.line;
+    last_r.entry <= np_write.entry;
+    landed_r <= last_r.entry;
   end
 
-  assign o_np_fill_entry  = fill_entry_r;
+  assign last_index = line_index(last_r.line);
+  assign o_np_last = last_r;
+  assign o_np_fill_entry = fill_entry_r;
   assign o_np_sweep_entry = sweep_entry_r;
 
-  // NP copies
-  gv_ctx_ram #(
+  // NP copies. A read of the line being written takes the word from
+  // landed_r a cycle later.
+  logic np1_bypass_r;
+  logic np2_bypass_r;
+  np_entry_t np1_ram_data;
+  np_entry_t np2_ram_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      np1_bypass_r <= 1'b0;
+      np2_bypass_r <= 1'b0;
+    end else begin
+      np1_bypass_r <= last_r.valid && (line_index(i_np1_line) == last_index);
+      np2_bypass_r <= last_r.valid && (line_index(i_np2_line) == last_index);
+    end
+  end
+
+  gv_ram_1r1w #(
       .WIDTH(NP_ENTRY_W),
       .DEPTH(LINES)
   ) u_np_lane_f (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (np_write.valid),
-      .i_waddr(line_index(np_write.line)),
-      .i_wdata(np_write.entry),
+      .i_we   (last_r.valid),
+      .i_waddr(last_index),
+      .i_wdata(last_r.entry),
       .i_re   (i_np1_re),
       .i_raddr(line_index(i_np1_line)),
-      .o_rdata(o_np1_data)
+      .o_rdata(np1_ram_data)
   );
 
-  gv_ctx_ram #(
+  gv_ram_1r1w #(
       .WIDTH(NP_ENTRY_W),
       .DEPTH(LINES)
   ) u_np_sweep (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (np_write.valid),
-      .i_waddr(line_index(np_write.line)),
-      .i_wdata(np_write.entry),
+      .i_we   (last_r.valid),
+      .i_waddr(last_index),
+      .i_wdata(last_r.entry),
       .i_re   (i_np2_re),
       .i_raddr(line_index(i_np2_line)),
-      .o_rdata(o_np2_data)
+      .o_rdata(np2_ram_data)
   );
 
-  // Requester to bank routing
-  logic [WAYS-1:0][REQUESTERS-1:0] rp_read_hit;
-  logic [WAYS-1:0][REQUESTERS-1:0] rp_write_hit;
-  logic [WAYS-1:0][REQUESTERS-1:0] tx_read_hit;
-  logic [WAYS-1:0][REQUESTERS-1:0] tx_write_hit;
-  logic [REQUESTERS-1:0][WAY_W-1:0] rp_read_bank_r;
-  logic [REQUESTERS-1:0][WAY_W-1:0] tx_read_bank_r;
-  rp_ctx_t [WAYS-1:0] rp_bank_rdata;
-  tx_ctx_t [WAYS-1:0] tx_bank_rdata;
+  assign o_np1_data = np1_bypass_r ? landed_r : np1_ram_data;
+  assign o_np2_data = np2_bypass_r ? landed_r : np2_ram_data;
 
-  always_comb begin
-    for (int bank = 0; bank < WAYS; bank++) begin
-      for (int req = 0; req < REQUESTERS; req++) begin
-        rp_read_hit[bank][req]  = i_rp_re[req] && (i_rp_rline[req].way == WAY_W'(bank));
-        rp_write_hit[bank][req] = i_rp_we[req] && (i_rp_wline[req].way == WAY_W'(bank));
-        tx_read_hit[bank][req]  = i_tx_re[req] && (i_tx_rline[req].way == WAY_W'(bank));
-        tx_write_hit[bank][req] = i_tx_we[req] && (i_tx_wline[req].way == WAY_W'(bank));
-      end
-    end
-  end
+  // RP and TX banks
+  gv_ctx_ram #(
+      .WIDTH     (RP_CTX_W),
+      .SETS      (SETS),
+      .REQUESTERS(REQUESTERS)
+  ) u_rp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_re   (i_rp_re),
+      .i_rline(i_rp_rline),
+      .o_rdata(o_rp_rdata),
+      .i_we   (i_rp_we),
+      .i_wline(i_rp_wline),
+      .i_wdata(i_rp_wdata)
+  );
 
-  always_ff @(posedge i_clk) begin
-    for (int req = 0; req < REQUESTERS; req++) begin
-      if (i_rp_re[req]) rp_read_bank_r[req] <= i_rp_rline[req].way;
-      if (i_tx_re[req]) tx_read_bank_r[req] <= i_tx_rline[req].way;
-    end
-  end
-
-  always_comb begin
-    for (int req = 0; req < REQUESTERS; req++) begin
-      o_rp_rdata[req] = rp_bank_rdata[rp_read_bank_r[req]];
-      o_tx_rdata[req] = tx_bank_rdata[tx_read_bank_r[req]];
-    end
-  end
-
-  for (genvar bank = 0; bank < WAYS; bank++) begin : g_bank
-    logic rp_re;
-    logic rp_we;
-    logic tx_re;
-    logic tx_we;
-    logic [SET_BITS-1:0] rp_raddr;
-    logic [SET_BITS-1:0] rp_waddr;
-    logic [SET_BITS-1:0] tx_raddr;
-    logic [SET_BITS-1:0] tx_waddr;
-    rp_ctx_t rp_wdata;
-    tx_ctx_t tx_wdata;
-
-    // Port muxes
-    always_comb begin
-      rp_raddr = '0;
-      rp_waddr = '0;
-      tx_raddr = '0;
-      tx_waddr = '0;
-      rp_wdata = '0;
-      tx_wdata = '0;
-      for (int req = 0; req < REQUESTERS; req++) begin
-        if (rp_read_hit[bank][req]) rp_raddr = i_rp_rline[req].set[SET_BITS-1:0];
-        if (rp_write_hit[bank][req]) begin
-          rp_waddr = i_rp_wline[req].set[SET_BITS-1:0];
-          rp_wdata = i_rp_wdata[req];
-        end
-        if (tx_read_hit[bank][req]) tx_raddr = i_tx_rline[req].set[SET_BITS-1:0];
-        if (tx_write_hit[bank][req]) begin
-          tx_waddr = i_tx_wline[req].set[SET_BITS-1:0];
-          tx_wdata = i_tx_wdata[req];
-        end
-      end
-    end
-
-    assign rp_re = |rp_read_hit[bank];
-    assign rp_we = |rp_write_hit[bank];
-    assign tx_re = |tx_read_hit[bank];
-    assign tx_we = |tx_write_hit[bank];
-
-    gv_ctx_ram #(
-        .WIDTH(RP_CTX_W),
-        .DEPTH(SETS)
-    ) u_rp (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (rp_we),
-        .i_waddr(rp_waddr),
-        .i_wdata(rp_wdata),
-        .i_re   (rp_re),
-        .i_raddr(rp_raddr),
-        .o_rdata(rp_bank_rdata[bank])
-    );
-
-    gv_ctx_ram #(
-        .WIDTH(TX_CTX_W),
-        .DEPTH(SETS)
-    ) u_tx (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_we   (tx_we),
-        .i_waddr(tx_waddr),
-        .i_wdata(tx_wdata),
-        .i_re   (tx_re),
-        .i_raddr(tx_raddr),
-        .o_rdata(tx_bank_rdata[bank])
-    );
-
-`ifndef SYNTHESIS
-    // One user per port and bank
-    a_rp_read_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rp_read_hit[bank]));
-    a_rp_write_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rp_write_hit[bank]))
-    else $error("two RP writes to bank %0d", bank);
-    a_tx_read_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tx_read_hit[bank]));
-    a_tx_write_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tx_write_hit[bank]))
-    else $error("two TX writes to bank %0d", bank);
-`endif
-  end
+  gv_ctx_ram #(
+      .WIDTH     (TX_CTX_W),
+      .SETS      (SETS),
+      .REQUESTERS(REQUESTERS)
+  ) u_tx (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_re   (i_tx_re),
+      .i_rline(i_tx_rline),
+      .o_rdata(o_tx_rdata),
+      .i_we   (i_tx_we),
+      .i_wline(i_tx_wline),
+      .i_wdata(i_tx_wdata)
+  );
 
 `ifndef SYNTHESIS
   // A side entry is only replaced by an update of its own line

@@ -20,10 +20,10 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
      - Line index, order key and the views the lanes exchange
    * - ``gv_ctx_tags``
      - Tags, one copy per lookup port, and the clear walk after reset
-   * - ``gv_ctx_ram``
-     - Array with a registered write port and a read bypass for the word in flight
    * - ``gv_ctx_arrays``
-     - NP array (two copies, two side entries), RP and TX arrays in four banks
+     - NP array (two copies, two side entries, one write register), RP and TX arrays
+   * - ``gv_ctx_ram``
+     - RP or TX array: four banks, a write register per requester, read bypass
    * - ``gv_bank_sched``
      - Read and write ports of the RP and TX banks, reserved at issue
    * - ``gv_ctx_hazard``
@@ -87,11 +87,46 @@ therefore post their NP updates into two side entries, which land in a cycle wit
 write. Every NP reader forwards from them, so a posted update is visible at once. A lane F write to
 the line drops a pending entry, because lane F wrote a value that already included it.
 
-Every array sits behind ``gv_ctx_ram``, which registers the write port, so the macros see write
-addresses and data straight from flops. The word lands a cycle later than it is presented, and a
-read of that word in the cycle between takes it from the write register instead. The lanes
-therefore see the timing of an unregistered write, and the scoreboard and the bank tables need no
-extra cycle.
+Every write is registered before it reaches the macros, so their write pins are driven from flops.
+The NP array has one write register for both copies, which the lanes also read as ``o_np_last``.
+``gv_ctx_ram`` gives each of the three RP and TX requesters its own write register, which reaches
+its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. A
+read in that cycle compares its line with the write registers, and when one matches, the read data
+of the next cycle comes from a copy of that register (``landed_r``) instead of the macro. The lanes
+thus see the timing of an unregistered write, and the scoreboard and the bank tables need no extra
+cycle. Read data is valid in the cycle after the read only, which is when every lane takes it.
+
+For example, the main slot writes line (way 2, set 17) in cycle 10 and the cut path reads it in
+cycle 11. In cycle 11 the word sits in the main slot's write register and goes into bank 2, and the
+cut path's read matches that register. In cycle 12 the cut path gets the main slot's ``landed_r``,
+while the macro still returns the old word.
+
+.. list-table:: ``gv_ctx_ram`` registers (one set for RP, one for TX)
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Register
+     - One per
+     - Holds
+   * - ``wbank_r``
+     - Requester
+     - One-hot bank of the registered write, zero when there is none (reset)
+   * - ``wset_r``, ``wdata_r``
+     - Requester
+     - Set and word of the registered write, loaded in every cycle
+   * - ``landed_r``
+     - Requester
+     - ``wdata_r`` of the previous cycle, the word that a matching read returns
+   * - ``bypass_r``
+     - Requester and writer
+     - The read of the previous cycle matched that writer's register (reset)
+   * - ``bank_r``
+     - Requester and bank
+     - The read of the previous cycle went to that bank and matched no register (reset)
+
+Read data is an AND-OR of the four bank outputs and the three ``landed_r`` words under these
+registered selects. The scheduler never lets two requesters write one bank in a cycle, so a read
+matches one write register at most (an assertion checks both).
 
 Lane F
 ------
@@ -262,8 +297,17 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - 1
 
 Lane F goes first, except that the main slot goes first after it has waited two cycles and the
-light slot after four. The booking means that no two writes ever meet on one bank port, which an
-assertion checks for every bank.
+light slot after four. Two requests clash when they read the same bank of one array, both read NP
+copy 2, or write the same bank of one array at the same offset. A request is granted when its
+writes meet no booked write and no earlier request that is granted clashes with it. The precedence
+comes from registers and the valids enter last, so a grant is only a few gates behind its request.
+The booking means that no two writes ever meet on one bank port, which an assertion checks for
+every bank.
+
+A grant's writes reach the tables a cycle late. For one cycle they wait in a pending register per
+slot (bank, slot index and the grant itself), and a lookup checks the tables and the pending
+registers together, so each grant drives a few flops rather than every table bit.
+``o_rp_write_due`` and ``o_tx_write_due`` include the pending writes.
 
 Order and the scoreboard
 ------------------------
