@@ -2,6 +2,9 @@
 """Run every unit and top-level test folder under dv/ and summarise the results."""
 
 import argparse
+import fnmatch
+import hashlib
+import json
 import os
 import subprocess
 import sys
@@ -11,6 +14,25 @@ from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
 GROUPS = ("unit", "tests")
+# Variables of a calling make stay out of the folder runs, see dv/mutants/run.py
+INHERITED = ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD_DIR")
+
+
+IGNORED = ("build", "sim_build", "__pycache__", "results.xml", "*.vcd", "*.fst", "*.pyc")
+
+
+def tree_fingerprint(repo):
+    """Hash of the sources a test run sees, so a later run can tell it checks the same tree."""
+    digest = hashlib.sha256()
+    for top in ("rtl", "dv", "Makefile"):
+        paths = [repo / top] if (repo / top).is_file() else sorted((repo / top).rglob("*"))
+        for path in paths:
+            relative = path.relative_to(repo)
+            if any(fnmatch.fnmatch(part, pattern) for part in relative.parts for pattern in IGNORED):
+                continue
+            if path.is_file():
+                digest.update(str(relative).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
 
 
 def is_test_folder(folder):
@@ -62,7 +84,7 @@ def assertions_enabled(folder):
 
 
 def run_one(folder, seed, build_dir, timeout, log_path):
-    env = dict(os.environ)
+    env = {name: value for name, value in os.environ.items() if name not in INHERITED}
     env["SEED"] = str(seed)
     env["COCOTB_RANDOM_SEED"] = str(seed)
     env["GV_BUILD_DIR"] = str(build_dir)
@@ -94,6 +116,13 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     tests = find_tests(args.only)
     known = read_known_issues()
+    fingerprint = tree_fingerprint(DV_DIR.parent)
+
+    # Longest folders first, from the last run's times, so that the slowest does not start last
+    status_path = build_dir / "test_status.json"
+    previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
+    seconds = previous.get("seconds", {})
+    tests.sort(key=lambda test: -seconds.get(test[0], 0.0))
     if not tests:
         print("test: no test folders found under dv/unit or dv/tests")
         return 1
@@ -111,8 +140,9 @@ def main():
 
     failures = 0
     rows = []
+    statuses = {}
     with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        for test_id, status, seconds, log_path in pool.map(run, tests):
+        for test_id, status, elapsed, log_path in pool.map(run, tests):
             if status != "pass" and test_id in known:
                 verdict = f"known issue ({known[test_id]})"
             elif status != "pass":
@@ -123,7 +153,15 @@ def main():
             else:
                 verdict = "passed"
             rows.append(test_id)
-            print(f"test: {test_id:32} {status:8} {seconds:7.1f} s  {verdict}", flush=True)
+            statuses[test_id] = status
+            seconds[test_id] = round(elapsed, 1)
+            print(f"test: {test_id:32} {status:8} {elapsed:7.1f} s  {verdict}", flush=True)
+
+    # The mutant runner takes passing folders of this tree and seed as its baselines
+    folders = previous.get("folders", {}) if previous.get("tree") == fingerprint and previous.get("seed") == args.seed else {}
+    folders.update(statuses)
+    status_path.write_text(json.dumps({"tree": fingerprint, "seed": args.seed, "folders": folders,
+                                       "seconds": seconds}, indent=1))
 
     print(f"test: {len(rows)} folders, {failures} failed")
     return 1 if failures else 0

@@ -116,6 +116,7 @@ module gv_main_slot
   logic catch_out_valid;
   rp_ctx_t catch_out_rp;
   logic [MAIN_TAG_W-1:0] catch_out_tag;
+  tstage_t catch_stage_early;
   logic pace_valid;
   rate_t pace_rc;
   stamp_t pace_t_next;
@@ -234,17 +235,22 @@ module gv_main_slot
   gv_catchup #(
       .TAG_W(MAIN_TAG_W)
   ) u_catchup (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (i_cfg),
-      .i_valid(catch_valid),
-      .i_rp   (catch_rp),
-      .i_now  (catch_now),
-      .i_tag  (catch_tag),
-      .o_valid(catch_out_valid),
-      .o_rp   (catch_out_rp),
-      .o_tag  (catch_out_tag)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_valid      (catch_valid),
+      .i_rp         (catch_rp),
+      .i_now        (catch_now),
+      .i_tag        (catch_tag),
+      .o_valid      (catch_out_valid),
+      .o_rp         (catch_out_rp),
+      .o_tag        (catch_out_tag),
+      .o_stage_early(catch_stage_early)
   );
+
+  // The early stage feeds the cut unit only
+  logic unused_stage_early;
+  assign unused_stage_early = ^catch_stage_early;
 
   gv_pacer #(
       .TAG_W(MAIN_TAG_W)

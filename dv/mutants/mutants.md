@@ -7,13 +7,13 @@ ever appended. A row is removed only when it does not build or its line is gone.
 
 | id | unit | file | line | old | new | kind | test |
 |----|------|------|------|-----|-----|------|------|
-| M001 | gv_regs | rtl/gv_regs.sv | 722 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs |
-| M002 | gv_regs | rtl/gv_regs.sv | 538 | `end else if (!i_pwrite) begin` | `end else if (i_pwrite) begin` | control | tests:test_regs |
-| M003 | gv_regs | rtl/gv_regs.sv | 541 | `o_pslverr = 1'b1;` | `o_pslverr = 1'b0;` | data | tests:test_regs |
-| M004 | gv_regs | rtl/gv_regs.sv | 450 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs |
-| M005 | gv_catchup | rtl/gv_catchup.sv | 310 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp |
+| M001 | gv_regs | rtl/gv_reg_counters.sv | 31 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs |
+| M002 | gv_regs | rtl/gv_regs.sv | 512 | `end else if (!i_pwrite) begin` | `end else if (i_pwrite) begin` | control | tests:test_regs |
+| M003 | gv_regs | rtl/gv_regs.sv | 515 | `o_pslverr = 1'b1;` | `o_pslverr = 1'b0;` | data | tests:test_regs |
+| M004 | gv_regs | rtl/gv_regs.sv | 436 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs |
+| M005 | gv_catchup | rtl/gv_catchup.sv | 331 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp |
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp |
-| M007 | gv_catchup | rtl/gv_catchup.sv | 307 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp |
+| M007 | gv_catchup | rtl/gv_catchup.sv | 328 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp |
 | M008 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 225 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss |
 | M009 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 307 | `pick_valid_r <= 1'b0;` | `pick_valid_r <= 1'b1;` | control | unit/ctx_miss |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 125 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss |
@@ -40,11 +40,19 @@ ever appended. A row is removed only when it does not build or its line is gone.
 
 ## Results
 
-Last run of every row drawn so far with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M004
-and M024 to M030 have not been run yet, and M008 to M010 wait for a passing run of their unit test.
+Every row has now been run once with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M010,
+M012 and M024 to M030 were run together in a clean clone with `BUILD_DIR` set by the calling make,
+which is the case that used to make the `dv/unit/rp` baseline look failed. Every baseline passed.
+The other rows come from the run before it.
 
 | result | ids |
 |--------|-----|
-| killed | M005, M006, M007, M013, M015, M018, M019, M021, M022 |
-| killed by the assertion `a_np_valid_matches` | M012 |
-| survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023 |
+| killed | M001, M002, M003, M004, M005, M006, M007, M008, M009, M010, M013, M015, M018, M019, M021, M022, M024, M025, M026, M027, M029, M030 |
+| killed by an RTL assertion (`a_np_valid_matches` for M012) | M012 |
+| survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023, M028 |
+
+The units in `enabled.txt` are those whose rows are all killed. `run.py` finds a row by its old
+text: at the recorded line if it still reads so, or else at the one line of the file with exactly
+that text. A row whose text is missing or ambiguous is reported as line gone, which fails the run.
+After the RAM wrapper change M021, M022 and M023 sit at lines 107, 111 and 55, and
+`run.py --relocate` rewrites such line numbers and lists the gone rows.
