@@ -152,7 +152,8 @@ def main():
     drawn = [(item, "control") for item in shuf_pick(control, control_count, args.seed, "control")]
     drawn += [(item, "data") for item in shuf_pick(data, data_count, args.seed, "data")]
 
-    next_id = len(existing) + 1
+    # Ids of removed rows are never reused
+    next_id = max((int(re.match(r"^\| *M(\d+) ", row).group(1)) for row in existing), default=0) + 1
     rows = []
     for item, kind in drawn:
         unit, number = item.split(":")
