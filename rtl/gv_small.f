@@ -16,12 +16,16 @@ gv_cut_path.sv
 gv_rp_cut.sv
 gv_timer_recip.sv
 gv_ctx_tags.sv
+gv_ctx_ram.sv
 gv_ctx_arrays.sv
 gv_ctx_hazard.sv
+gv_ctx_order.sv
 gv_bank_sched.sv
 gv_lane_f.sv
 gv_lane_t_light.sv
+gv_byte_step.sv
 gv_lane_t.sv
+gv_main_slot.sv
 gv_park_arb.sv
 gv_ctx_wb.sv
 gv_ctx_miss.sv

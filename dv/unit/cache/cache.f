@@ -13,12 +13,16 @@
 ../../../rtl/gv_order_queue.sv
 ../../../rtl/gv_ctx_miss.sv
 ../../../rtl/gv_ctx_tags.sv
+../../../rtl/gv_ctx_ram.sv
 ../../../rtl/gv_ctx_arrays.sv
 ../../../rtl/gv_bank_sched.sv
 ../../../rtl/gv_park_arb.sv
 ../../../rtl/gv_ctx_hazard.sv
+../../../rtl/gv_ctx_order.sv
 ../../../rtl/gv_lane_f.sv
 ../../../rtl/gv_cut_path.sv
+../../../rtl/gv_byte_step.sv
 ../../../rtl/gv_lane_t.sv
+../../../rtl/gv_main_slot.sv
 ../../../rtl/gv_lane_t_light.sv
 ../../../rtl/gv_ctx_cache.sv
