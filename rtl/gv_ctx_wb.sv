@@ -15,8 +15,10 @@ module gv_ctx_wb
     input logic i_clk,
     input logic i_rst_n,
     input logic [AXI_ADDR_W-1:SLOT_SHIFT] i_ctx_base,
+    input logic [AXI_ADDR_W-SLOT_SHIFT-QPN_W-1:0] i_base_high_next,
     input logic [QPN_W:0] i_qp_count,
     input logic i_stop,
+    input logic i_read_error,
 
     // Victim from an install
     output logic o_evict_ready,
@@ -59,55 +61,71 @@ module gv_ctx_wb
     output logic                  o_axi_bready
 );
 
-  localparam int QUEUE_W = WB_W + QPN_W + CTX_W;
+  localparam int HIGH_W = AXI_ADDR_W - SLOT_SHIFT - QPN_W;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef logic [WB_W-1:0] wb_index_t;
+  typedef logic [WB_SLOTS-1:0] wb_set_t;
   typedef logic [SLOT_W-1:0] slot_t;
 
   typedef struct packed {
     wb_index_t index;
     qpn_t      qpn;
-    ctx_t      ctx;
   } write_t;
 
-  function automatic logic [AXI_ADDR_W-1:0] slot_address(logic [AXI_ADDR_W-1:SLOT_SHIFT] base,
-                                                         qpn_t qpn);
-    logic [AXI_ADDR_W-SLOT_SHIFT-1:0] upper;
-    upper = base + (AXI_ADDR_W - SLOT_SHIFT)'(qpn);
-    return {upper, SLOT_SHIFT'(0)};
+  function automatic logic [AXI_ADDR_W-1:0] slot_address(
+      logic [AXI_ADDR_W-1:SLOT_SHIFT] base, logic [HIGH_W-1:0] base_high_next, qpn_t qpn);
+    logic [QPN_W:0] low;
+    logic [HIGH_W-1:0] high;
+    low  = {1'b0, base[SLOT_SHIFT+QPN_W-1:SLOT_SHIFT]} + {1'b0, qpn};
+    high = low[QPN_W] ? base_high_next : base[AXI_ADDR_W-1:SLOT_SHIFT+QPN_W];
+    return {high, low[QPN_W-1:0], SLOT_SHIFT'(0)};
   endfunction
 
-  // Write slot table
-  logic [WB_SLOTS-1:0] busy_r;
+  // Index of a one-hot (or empty) vector
+  function automatic wb_index_t wb_index(wb_set_t onehot);
+    wb_index_t index;
+    index = '0;
+    for (int w = 0; w < WB_SLOTS; w++) index |= onehot[w] ? wb_index_t'(w) : '0;
+    return index;
+  endfunction
+
+  // Write slot table: QPNs in flops for the lookup, contexts in a RAM
+  wb_set_t busy_r;
   qpn_t qpn_r[WB_SLOTS];
-  logic [WB_SLOTS-1:0] waiter_valid_r;
+  wb_set_t waiter_valid_r;
   slot_t waiter_r[WB_SLOTS];
   logic run_r;
 
   // Allocation
+  wb_set_t free;
+  wb_set_t free_below;
+  wb_set_t free_first;
   logic have_free;
   wb_index_t free_index;
   logic alloc;
   logic alloc_scrub;
+  qpn_t alloc_qpn;
+  ctx_t alloc_ctx;
   write_t queue_wdata;
   write_t queue_rdata;
   logic queue_full;
   logic queue_empty;
   logic queue_pop;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  ctx_t out_ctx;
 
   // Output beat
   logic aw_valid_r;
   logic w_valid_r;
   wb_index_t out_index_r;
   logic [AXI_ADDR_W-1:0] out_addr_r;
-  logic [AXI_DATA_W-1:0] out_data_r;
   logic out_free;
 
   // Responses
   logic b_fire;
   wb_index_t b_index;
+  wb_set_t lookup_set;
   logic lookup_match;
   wb_index_t lookup_index;
   logic lookup_on_evict;
@@ -119,38 +137,52 @@ module gv_ctx_wb
   logic scrub_done;
   logic scrub_done_r;
   logic scrub_err_r;
+  logic halt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) run_r <= 1'b0;
     else run_r <= 1'b1;
   end
 
-  // First free write slot
+  // Lowest free write slot, through a log-depth prefix OR
   always_comb begin
-    have_free  = 1'b0;
-    free_index = '0;
-    for (int w = WB_SLOTS - 1; w >= 0; w--) begin
-      if (!busy_r[w]) begin
-        have_free  = 1'b1;
-        free_index = wb_index_t'(w);
-      end
-    end
+    free = ~busy_r;
+    free_below = free << 1;
+    for (int d = 1; d < WB_SLOTS; d *= 2) free_below |= free_below << d;
+    free_first = free & ~free_below;
+    have_free  = |free;
+    free_index = wb_index(free_first);
   end
 
-  assign o_evict_ready = run_r && have_free && !queue_full;
-  assign scrub_issue = scrub_active_r && !i_stop && !i_evict_valid && have_free && !queue_full &&
+  // After a fatal error victims are taken and dropped, because no write may start any more
+  assign halt = i_stop || i_read_error || o_err_valid;
+  assign o_evict_ready = run_r && (i_stop || (have_free && !queue_full));
+  assign scrub_issue = scrub_active_r && !halt && !i_evict_valid && have_free && !queue_full &&
       (scrub_next_r < i_qp_count);
   assign alloc_scrub = scrub_issue;
-  assign alloc = i_evict_valid || alloc_scrub;
+  assign alloc = (i_evict_valid && !halt) || alloc_scrub;
+  assign alloc_qpn = i_evict_valid ? i_evict_qpn : qpn_t'(scrub_next_r);
+  assign alloc_ctx = i_evict_valid ? i_evict_ctx : '0;
 
-  always_comb begin
-    queue_wdata.index = free_index;
-    queue_wdata.qpn   = i_evict_valid ? i_evict_qpn : qpn_t'(scrub_next_r);
-    queue_wdata.ctx   = i_evict_valid ? i_evict_ctx : '0;
-  end
+  gv_ram_1r1w #(
+      .WIDTH(CTX_W),
+      .DEPTH(WB_SLOTS)
+  ) u_data_ram (
+      .i_clk  (i_clk),
+      .i_we   (alloc),
+      .i_waddr(free_index),
+      .i_wdata(alloc_ctx),
+      .i_re   (queue_pop),
+      .i_raddr(queue_rdata.index),
+      .o_rdata(out_ctx)
+  );
+
+  // The queue carries the QPN as well, which is cheaper than a second read port on the QPN flops
+  assign queue_wdata.index = free_index;
+  assign queue_wdata.qpn   = alloc_qpn;
 
   gv_fifo #(
-      .WIDTH(QUEUE_W),
+      .WIDTH($bits(write_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .i_clk  (i_clk),
@@ -164,9 +196,10 @@ module gv_ctx_wb
       .o_count(queue_count)
   );
 
-  // AW and W beat
+  // AW and W beat. The data RAM is read as the beat is loaded and holds its output until the next
+  // pop, which waits for both handshakes.
   assign out_free  = (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready);
-  assign queue_pop = out_free && !queue_empty;
+  assign queue_pop = out_free && !queue_empty && !halt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -184,15 +217,14 @@ module gv_ctx_wb
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
       out_index_r <= queue_rdata.index;
-      out_addr_r  <= slot_address(i_ctx_base, queue_rdata.qpn);
-      out_data_r  <= ctx_to_slot(queue_rdata.ctx);
+      out_addr_r  <= slot_address(i_ctx_base, i_base_high_next, queue_rdata.qpn);
     end
   end
 
   assign o_axi_awid = AXI_ID_W'(ID_BASE) + AXI_ID_W'(out_index_r);
   assign o_axi_awaddr = out_addr_r;
   assign o_axi_awvalid = aw_valid_r;
-  assign o_axi_wdata = out_data_r;
+  assign o_axi_wdata = ctx_to_slot(out_ctx);
   assign o_axi_wvalid = w_valid_r;
 
   // Write responses
@@ -206,17 +238,16 @@ module gv_ctx_wb
   assign o_err_qpn = qpn_r[b_index];
   assign o_err_resp = i_axi_bresp;
 
-  // A write finishing this cycle no longer holds back a read, and a victim arriving this cycle does
+  // A write finishing this cycle no longer holds back a read, and a victim arriving this cycle does.
+  // A QPN has at most one write in flight that a read can wait for, so the match is one-hot.
   always_comb begin
-    lookup_match = 1'b0;
-    lookup_index = '0;
     for (int w = 0; w < WB_SLOTS; w++) begin
-      if (busy_r[w] && (qpn_r[w] == i_lookup_qpn) && !(b_fire && (b_index == wb_index_t'(w)))) begin
-        lookup_match = 1'b1;
-        lookup_index = wb_index_t'(w);
-      end
+      lookup_set[w] = busy_r[w] && (qpn_r[w] == i_lookup_qpn) &&
+          !(b_fire && (b_index == wb_index_t'(w)));
     end
-    lookup_on_evict = i_evict_valid && (i_evict_qpn == i_lookup_qpn);
+    lookup_match = |lookup_set;
+    lookup_index = wb_index(lookup_set);
+    lookup_on_evict = i_evict_valid && !halt && (i_evict_qpn == i_lookup_qpn);
     o_lookup_hit = lookup_match || lookup_on_evict;
   end
 
@@ -238,11 +269,12 @@ module gv_ctx_wb
     end
   end
 
+  // The waiter is written on every lookup match without a waiter yet, so that the park decision
+  // only gates waiter_valid_r. A slot that already has a waiter is never given a second one.
   always_ff @(posedge i_clk) begin
-    if (alloc) qpn_r[free_index] <= queue_wdata.qpn;
-    if (i_wait_valid) begin
-      if (lookup_on_evict) waiter_r[free_index] <= i_wait_slot;
-      else waiter_r[lookup_index] <= i_wait_slot;
+    if (alloc) qpn_r[free_index] <= alloc_qpn;
+    for (int w = 0; w < WB_SLOTS; w++) begin
+      if ((lookup_set[w] || free_first[w]) && !waiter_valid_r[w]) waiter_r[w] <= i_wait_slot;
     end
   end
 
@@ -319,6 +351,8 @@ module gv_ctx_wb
   a_wait_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wait_valid && !lookup_on_evict |-> !waiter_valid_r[lookup_index]);
+  a_lookup_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_set));
   a_waiter_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiter_valid_r & ~busy_r) == '0);
   a_slots_accounted :

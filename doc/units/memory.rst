@@ -9,15 +9,18 @@ instantiates ``gv_ctx_miss``, which contains the ordering queue and the write-ba
 We keep 72 miss slots. Slots 0 to 63 are the event MSHRs and slots 64 to 71 are the sweeper fetch
 slots. Both builds have the same 72 slots, because the miss rate they are sized for (one miss every
 10 cycles over 1 us of memory latency) does not depend on the number of QPs. A slot holds a QPN, a
-state and one list in the ordering queue. The QPNs of all active slots form a CAM, and that CAM is
-what the lanes query on every lookup.
+state and one list in the ordering queue. Only the QPNs and states are flops, because they are
+compared in parallel: the QPNs of all active slots form a CAM, and that CAM is what the lanes query
+on every lookup. The fetched context of a slot waits in a RAM until it is installed.
 
 Normal operation
 ----------------
 
 A lane looks up the tags and the CAM in the same cycle. An event whose line is resident and whose
 QPN is not in the CAM goes ahead in the lane. Every other event is parked: the lane presents it on
-the park port, and the unit then does one of three things in that cycle.
+the park port, and the unit takes it into the park stage of its lane. From the next cycle the
+staged QPN counts as a CAM hit for every lookup port, and the unit looks it up and does one of three
+things.
 
 .. list-table:: What a park does
    :header-rows: 1
@@ -34,12 +37,26 @@ the park port, and the unit then does one of three things in that cycle.
      - A free slot is taken and its list replays at once, without AXI. This covers an event that
        waited between its lookup and its park while the QPN's list drained.
 
-The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context goes
-into a four-entry fill queue and is offered to the lanes on the fill port. The lanes install it and,
-in the same cycle, may hand over the context they replaced. From the next cycle on the list replays.
-A list hands out only its head, one event at a time, on the replay stream of the lane the event came
-from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
-both streams: it moves to the other stream only after the lane has taken everything it was given.
+There are two park stages, one per lane, and one of them is looked up per cycle. The older goes
+first. The younger may pass it only when the older one's lane has no ordering-queue share left and
+the two QPNs differ, so events of one QPN always reach the lists in the order they were parked. The
+choice is made a cycle ahead from that cycle's share flags and registered, and the lookup checks
+the share again before it appends. A stage with a free slot of its kind and share in the queue
+always leaves in the cycle it is looked up, so the park port can take a new event of that lane in
+the same cycle. Without a free slot the stage leaves only if its QPN hits, and the port of that
+lane waits. A fill handshake for a staged QPN marks the stage resident, as the park queues do,
+because the list can drain before a blocked stage is looked up.
+
+The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context and
+the slot's QPN are written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot)
+and the slot index goes into a four-entry fill queue. The head of the queue is read from the RAM
+into the fill output one cycle later and offered to the lanes on the fill port, so a fill is
+offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken.
+The lanes install it and, in the same cycle, may hand over the context they replaced. From the
+next cycle on the list replays. A list hands out only its head, one event at a time, on the replay
+stream of the lane the event came from (lane F events on stream 0, lane T events on stream 1). A
+list never has events outstanding on both streams: it moves to the other stream only after the lane
+has taken everything it was given.
 
 The slot and its CAM entry stay active until the list is empty and every replayed event has been
 taken. Until then new events for that QPN keep parking behind the list, so none can overtake a
@@ -47,18 +64,21 @@ replay. The lanes must not evict a line whose QPN hits the CAM. The sweeper slot
 with the sweeper visit as the first event of their list.
 
 Here is an example with two events for QPN 7, which is not resident. A CNP (lane F) parks at cycle
-100 and takes slot 3, which issues its AR. A completion (lane T) for QPN 7 looks up at cycle 104,
-finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes install it at cycle 700,
-the CNP leaves on stream 0 at cycle 701 or later, and the completion leaves on stream 1 once lane F
-has taken the CNP. Slot 3 frees after lane T takes the completion.
+100 and takes slot 3 in cycle 101, which then issues its AR. A completion (lane T) for QPN 7 looks
+up at cycle 104, finds QPN 7 in the CAM and parks behind the CNP. The beat returns, the lanes
+install it at cycle 700, the CNP leaves on stream 0 at cycle 701 or later, and the completion
+leaves on stream 1 once lane F has taken the CNP. Slot 3 frees after lane T takes the completion.
 
 Write-back
 ----------
 
 The lanes hand every valid victim to the unit (we keep no dirty bit). A victim takes one of 56 write
 slots, is queued for the AW and W channels as one beat with AWID = 72 + write slot, and holds its
-slot until its BRESP. The write queue is four deep. The fill port is only offered while a write slot
-and queue space are free, so a victim can always be taken.
+slot until its BRESP. The context goes to a ``gv_ram_1r1w`` of 56 words at its write slot, and only
+the write slot and the QPN wait in the four-deep write queue. When the queue head is loaded into
+the AW and W beat, its address is formed from the QPN and the RAM is read, and the RAM output is
+the W data until both handshakes are done. The fill port is only offered while a write slot and
+queue space are free, so a victim can always be taken.
 
 A QPN that was just evicted may miss again before its write has completed. When a new miss slot is
 taken, its QPN is compared with the write slots. On a match the miss slot waits, registered as that
@@ -69,34 +89,153 @@ write-back buffer is never resident, so its lookups miss and park anyway.
 The 56 write slots match the 64 MSHRs in steady state (each fill evicts one line, and writes see the
 same latency as reads). BREADY is always high after reset.
 
+Timing structure
+----------------
+
+Every path of the unit is kept within one 600 MHz cycle at the slow corner by a few rules.
+
+* Picks over many slots use a log-depth prefix OR and an OR-tree encoder, never a chain. The CAM
+  matches are one-hot because a QPN is in at most one slot, so they are encoded without priority.
+* Parks are staged, so the CAM lookup, the allocation and the append to the ordering queue start
+  from registers. The park port's ready depends only on registers and the lane of the request.
+* The free event MSHR is picked one cycle ahead into a register. Two candidates for the next cycle
+  are computed from registers, the lowest free slot and the lowest one other than the current pick,
+  and the park only selects between them.
+* The read address pipeline has a pick stage and an address stage. The pick is round-robin from a
+  pointer over the slots waiting for their AR.
+* A slot address is ``CTX_BASE + QPN*32``. The adder is as wide as the QPN, and the bits above it
+  select between the base and a registered base + 1 by the carry.
+* Slot events (allocation, release, pick, read data, fill, drained list) are one-hot vectors and
+  never meet on one slot, so each slot's next state is a short select. The drained flags come from
+  the ordering queue's registers, and the append of the current cycle is masked out with the CAM
+  match of the staged park, so the queue's own list compare is not on the path.
+
 The ordering queue
 ------------------
 
-The event store has 256 entries of ``PARK_W`` bits in a ``gv_ram_1r1w``, with the links in a second
-``gv_ram_1r1w`` and the lane of each entry in flops. Each of the 72 lists has a head, a tail and a
-count in flops. An append writes the payload and the link of the old tail in the same cycle. Free
-entries come from a counter after reset and later from a free FIFO, so nothing has to be cleared at
-reset. Replay is a three-cycle pipeline: a round-robin pick over the lists that may replay, a read
-of the payload and link, and a push into a four-deep output FIFO per stream. A list can be picked
-again three cycles after its last pick, and the store as a whole replays one event per cycle.
+The queue keeps every parked event in one of 72 lists, one per miss slot. Events sit in a payload
+RAM of 256 entries, and a link RAM of the same depth holds, for every entry, the next entry of its
+list and the lane of that next entry. The free entries form one more list in the link RAM, used as
+a stack. After reset the entries are handed out from a counter, so nothing has to be cleared. Every
+RAM is a ``gv_ram_1r1w`` with one read and one write port. Only what the pick compares for all
+lists at once is kept in flops. The RAMs indexed by list cover the whole 7-bit list index, because
+before the first reset a stage register may hold any index, and the RAM wrapper checks every
+address it is given.
+
+.. list-table:: Storage (large build)
+   :header-rows: 1
+   :widths: 16 26 29 29
+
+   * - Array
+     - Organisation
+     - Written by
+     - Read by
+   * - Payload
+     - 256 x ``PARK_W``, RAM
+     - Append
+     - Replay stage 1
+   * - Link
+     - 256 x {lane, next entry}, RAM
+     - Append stage 1, free push
+     - Replay stage 1, free pop
+   * - Tail
+     - 128 x 8, RAM
+     - Append stage 1
+     - Append
+   * - Head A
+     - 128 x 8, RAM
+     - Replay stage 2
+     - Pick
+   * - Head B
+     - 128 x 8, RAM
+     - Append stage 1 to an empty list
+     - Pick
+   * - Tail flag
+     - 256 x 1, flops
+     - Append stage 1
+     - Replay stage 1
+   * - List flags
+     - 72 x {started, has a head, head in B, head lane, stream, 3-bit outstanding count}, flops
+     - Append stage 1, pick, replay stage 2, stream pops
+     - Pick, ``o_done``
+
+An append takes two cycles. In the cycle of the append the payload is written to a newly allocated
+entry and the tail of the list is read. In the next cycle (append stage 1) the entry is linked behind
+the tail, or, when the list has no head, it is written to head RAM B as the new head. Replays write
+the heads they advance to head RAM A, so each head RAM has one writer, and a flag per list says
+which of the two holds the current head.
+
+Replay is a three-cycle pipeline.
+
+.. list-table:: Replay stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Pick
+     - Eligibility of every list, two-level round robin, read of both head RAMs
+   * - 1
+     - Head entry known. Its payload and link are read, its tail flag says whether it was the last
+       unpicked entry, and the entry is released.
+   * - 2
+     - Head advances to the link (head RAM A), the payload goes into the four-deep output FIFO of
+       its stream
+
+A list is eligible when it has been started, has a head, is in neither stage 1 nor stage 2, has
+nothing outstanding on the other stream, and its head's stream has room for one more event in its
+FIFO after those already in the pipeline. The pick is round robin among the eight lists of each
+group and round robin over the nine groups, with a mask register per group and one for the groups.
+A list that stays eligible is therefore picked at least once in every 72 picks. A list can be
+picked again three cycles after its last pick, and the queue as a whole replays one event per
+cycle. A list started by ``i_go`` in cycle t shows its first replay on its stream in cycle t + 4. An
+event appended to a started list that has no head can be picked two cycles after the append.
+
+Entries are recycled without a search. The entry released in stage 1 goes straight to an append in
+the same cycle, if there is one. Otherwise it waits for one cycle as the spare, and the next append
+takes it or it is pushed onto the free stack. An append takes, in this order, the released entry,
+the spare, the next fresh entry after reset, and the top of the stack. A push writes the link of
+the spare and a pop reads the link of the top, and neither meets another user of its port: a push
+follows a cycle without an append, so append stage 1 has no link to write, and a pop happens only in
+a cycle without a replay read. After a pop, the new top is taken straight from the link RAM output in
+the next cycle.
+
+Two hazards are covered by forwarding. An append can link behind the last unpicked entry of a list
+in the very cycle in which that entry is in stage 1. The link read does not see the new link, so
+stage 1 passes the new entry to stage 2 as the next head, and the list keeps its head. An append to
+the list that append stage 1 is working on reads a tail that is not yet written, so that tail is
+forwarded from stage 1.
 
 We size the store for the 64 MSHRs with about four events each. Each lane has 64 entries of its own
 and the two lanes share the other 128. A lane whose own entries and the shared part are used up is
 back-pressured on the park port (the port's ready is low for that lane only). So one lane's misses
-can never take the last entries from the other lane. An append can land on a list whose last entry
-is being picked in the same cycle. The new entry then becomes the head directly, because the link of
-the old head is not read again.
+can never take the last entries from the other lane. The entries in use per lane and in the shared
+part are counted, and the two share flags behind ``o_share_ok`` are registered. An entry counts as
+in use from its append until its replay stage 1.
+
+``o_done`` rises for a started list in the cycle after its lane takes the last replay. It stays low
+in the cycle of an append to the list and in the cycle after it. ``o_drained`` is the same flag
+without the append of the current cycle, taken from registers only, for a user that combines it
+with its own view of the append.
 
 Errors, scrub and reset
 -----------------------
 
 Any RRESP or BRESP other than OKAY is fatal. The first one is latched with its QPN, whether it was a
 write, and the response code, and one cycle later ``o_fatal`` rises with the slot address. All five
-fatal outputs are valid from that cycle and stay until reset. After the error the park port stays
-low, so no new miss is accepted. A fill that is already offered stays offered until the lanes take
-it, because lane T may have it in its install pipe. Fills not yet offered are dropped and later read
-data is discarded, so every outstanding response is still taken. The top level closes the block's
-ports.
+fatal outputs are valid from that cycle and stay until reset. The AXI rules that follow are given in
+the interface specification (Errors). Inside the unit they come down to a halt signal, which is the
+latched error or an error response in the current cycle. Halt stops the read address pipeline from
+loading a new address and the write queue from presenting a new beat, so only an address or beat
+already presented can still complete. Misses waiting for their AR keep their slots until reset.
+
+After the error the park port stays low, so no new miss is accepted, and the staged parks stay
+where they are. A fill that is already offered stays offered until the lanes take it, because lane
+T may have it in its install pipe. Its victim is taken and dropped, and so is every later victim.
+Fills not yet offered are dropped and later read data is discarded, so every outstanding response
+is still taken. No new replay is offered either. A replay already offered stays offered, because
+the lanes require a replay to be held until it is taken, so at most one event per stream is
+applied after the error. The top level closes the block's ports.
 
 A scrub request writes zero beats to slots 0 to ``QP_COUNT - 1`` through the write slots, so up to 56
 writes are in flight. ``o_scrub_done`` pulses once every write has its BRESP. If a fatal error occurs
@@ -121,11 +260,12 @@ Only the ports between the unit and the lanes are listed. The AXI ports are thos
      - Meaning
    * - ``i_cam_qpn[CAM_PORTS]``, ``o_cam_hit``
      - in, out
-     - A slot is active for the QPN (combinational from registered state)
+     - A slot is active for the QPN or a park of it is staged (combinational from registered state)
    * - ``i_park_valid``, ``o_park_ready``
      - in, out
      - Park request, taken when both are high. The request is decided again every cycle from that
-       cycle's lookups and may change or be withdrawn before it is taken.
+       cycle's lookups and may change or be withdrawn before it is taken. Ready does not depend on
+       the request's QPN.
    * - ``i_park_lane``
      - in
      - 0 for lane F, 1 for lane T
@@ -158,7 +298,7 @@ Only the ports between the unit and the lanes are listed. The AXI ports are thos
      - Sticky fatal error and its capture
    * - ``o_idle``
      - out
-     - No slot, write, fill or read address in flight
+     - No staged park, slot, write, fill or read address in flight
 
 The lanes must keep taking replays while their park is refused. The store only frees entries
 through replays, so a lane that stops its replay stream while it waits on the park port can
@@ -170,21 +310,35 @@ Verification
 The unit testbench of the ordering queue (``dv/unit/order_queue``) checks the queue against a model
 of the list rules at full size and at 4 lists and 16 entries. The model checks on every cycle that
 replays leave each list in append order on the right stream, that a list drains exactly when the
-model says it has nothing left, and that a lane below its reserve is never refused. The tests cover
-random traffic, one lane flooding the store, a list appended to on every cycle while it replays, a
-reset in mid-traffic with an append in the first cycle after, and the replay rate.
+model says it has nothing left (``o_done`` and ``o_drained``), and that a lane below its reserve is
+never refused. The tests cover random traffic, one lane flooding the store, a list appended to on
+every cycle while it replays, a reset in mid-traffic with an append in the first cycle after, and
+the replay rate. Four more exercise the free list and the pick: the whole store in one list, filled
+and drained four times so that the free stack is popped and pushed for every entry; an append on
+every cycle while both streams replay; a second event appended at every offset around the pick of
+a list's only event, which must hit the forwarding of stage 1; and a reset with the store full,
+after which the store must take every entry again. Each of these tests also requires that the
+recycling path it is about was used (stack pops, spare pushes, direct reuse or forwarding).
 
 The miss unit testbench (``dv/unit/ctx_miss``) puts a lane stand-in with a small cache and an AXI
 store with random latency, out-of-order responses and error injection around ``gv_ctx_miss``. Every
 event changes its context, so a fill that returned stale data, an event that ran out of order or a
 lost write-back shows up as a wrong context. The store also flags a read that overtakes a write to
-the same slot and any reuse of an ID in flight.
+the same slot and any reuse of an ID in flight. From the first error response on, a monitor allows
+only the AR, AW and W transfers that were presented in that cycle, and checks that RREADY and BREADY
+are high from the next cycle on. Two tests hold ARREADY or AWREADY low with misses and write-backs
+queued while an error arrives, then open every channel. They also check that ``o_fatal`` rises two
+cycles after the error and that at most one replay per stream is taken after it.
 
 ``dv/formal/order_queue`` runs SymbiYosys on the queue with 2 lists, 4 entries, a reserve of 1 and
 one-deep output FIFOs. Events are numbered per list, and the harness asserts that replays come out
 in that order on their own stream, that a list drains only after every event was replayed, and that
-a lane below its reserve is never refused. The proof is bounded. The same properties are concurrent
-assertions in the RTL and run in every simulation.
+a lane below its reserve is never refused. It also checks that ``o_drained`` differs from
+``o_done`` only by the append of the same cycle. The proof is bounded. The same properties are
+concurrent assertions in the RTL and run in every simulation, together with the structural ones of
+the free list: no entry both free and linked, the stack pops only free entries, the link RAM never
+sees two reads or two writes in one cycle, and the counts of used, spare, stacked and fresh entries
+add up to the store.
 
 .. list-table:: Results
    :header-rows: 1
@@ -193,10 +347,11 @@ assertions in the RTL and run in every simulation.
    * - Run
      - Result
    * - ``dv/unit/order_queue`` (both sizes)
-     - 7 tests pass in each, 0.98 replays per cycle over a burst at full size
+     - 11 tests pass in each. At full size 0.98 replays per cycle over a burst, and an append on
+       every cycle for 3,000 cycles with no refusal while both streams replay
    * - ``dv/unit/ctx_miss``
-     - 9 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
+     - 11 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
    * - ``dv/formal/order_queue`` bmc
      - No failure up to depth 14
    * - ``dv/formal/order_queue`` cover
-     - Every cover reached by step 11
+     - Every cover reached by step 12
