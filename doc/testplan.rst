@@ -291,6 +291,62 @@ Tests
      - 2,000 packets at 1%, 10%, 50% and 100% (64 B and 1 KB); 4,096 resident QPs; single-packet
        messages over 4,096 QPs
      - ``test_measure`` (``make measure``)
+   * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
+     - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
+       with grants and completions on all 4 or on 48 of them, ``HOLDOFF * 2^TB_SHIFT`` of 32
+       cycles. ``o_rx_ready`` must stay high in every cycle, no order hold may occur, and
+       ``CACHE_MISSES`` must not move. Counters and 24 read-backs against the model
+     - ``test_hold``
+   * - ``HoldStartDense``, ``HoldStartLight``
+     - 6,144 QPNs on 4,096 lines. One evicted QP gets a 9,000-cycle fill (every other read takes 4 to
+       12 cycles) and eight receive events, while resident QPs get a receive event in every cycle,
+       or in every fourth. Every hold must start after one of the slow QP's events has waited 1,024
+       accepting cycles, and must end within 4,096 cycles of the fill. Counters and read-backs
+     - ``test_hold``
+   * - ``HoldEndsWithoutInput``
+     - The same with dense traffic. Once a hold is seen, every input not yet taken is withdrawn, and
+       the hold must end after the fill returns with no input offered
+     - ``test_hold``
+   * - ``HoldHandBackHeld``
+     - The same with a 6,000-cycle fill while ``NODE_QUOTA[1]`` is 1 and its node is out as a grant,
+       so doorbells of 15 other class 1 QPs are handed back. ``i_dbr_ready`` stays low until
+       1,500 cycles after the fill, then rises on its own. The hold must end within 4,096 cycles of
+       that, and the hand-backs must match the model
+     - ``test_hold``
+   * - ``HoldOutOfRangeTransmit``
+     - Completions and doorbells with QPNs at or above ``QP_COUNT``, every 70 cycles among receive
+       events in every cycle, first with no slow read (no hold allowed), then during a 7,000-cycle
+       fill (the hold must end). ``CPL_STRAY`` and ``DB_INVALID`` against the model
+     - ``test_hold``
+   * - ``HoldCommandWithEvents``
+     - 48 commands (modify, read, destroy, create) of one QP while its CE marks and CNPs arrive in
+       three cycles of four, ``NP_INTERVAL`` 0, so a mark before the destroy asks for a CNP and one
+       after it is suppressed as invalid. The model places each command by ``CMD_STAMP``, and the
+       log gives how many events of the QP were taken one or two cycles from the stamp
+     - ``test_hold``
+   * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
+     - Seven valid QPs in each of 40 cache sets (280 QPs thrashing four ways), random receive
+       events, doorbells and completions, reads taking 6,000 cycles, or 2,000 to 6,000. Counters,
+       equations and 40 read-backs (rate bounds included), at least 100 evictions, every hold
+       ended, and no hold without a read outstanding or recently returned
+     - ``test_hold``
+
+Order hold at the ports
+-----------------------
+
+The order hold is seen at the ports as a cycle in which ``o_rx_ready``, ``o_cpl_ready`` and
+``o_db_ready`` are all low while ``CTRL.ENABLE`` is set. ``test_hold`` watches every cycle and numbers
+the accepting cycles, those in which a receive event, completion or doorbell is taken. Sweeper
+visits and commands count as accepting cycles too but cannot be seen, so a wait is credited with one
+visit per ``SWEEP_INTERVAL`` cycles and two more, and no command runs while a hold is checked.
+
+At the first cycle of each hold the watch looks for an event taken at least 1,024 accepting cycles
+earlier that can still be waiting. An event can be waiting if the first read of its slot returning
+after its acceptance is still out, or came back less than 302 cycles before the hold, which leaves
+time for a parked list to replay. In the random tests a resident QP's event may wait behind a lane
+that other misses fill, so any read out or recently returned counts there. The specification gives
+no bound on how soon a hold ends after its reads return, so the tests allow 4,096 cycles, which
+only tells a late end from none.
 
 Requirement targets and corner cases
 ------------------------------------

@@ -198,6 +198,8 @@ class GvStore(Memory):
         # Pipelined reads: (low, high) cycles from AR to R, drawn per read; None keeps the
         # one-read-at-a-time latency above
         self.read_latency = None
+        # Pipelined read latency of single slots, by slot address, ahead of read_latency
+        self.slot_latency = {}
         self.id_order = {}
         self.due = []
         self.sending = False
@@ -232,8 +234,10 @@ class GvStore(Memory):
                         await self._answer(ar, data)
                         continue
                     low, high = store.read_latency
+                    delay = store.rng.randint(low, high)
+                    delay = store.slot_latency.get(int(ar.araddr) & ~(SLOT_BYTES - 1), delay)
                     store.id_order.setdefault(int(ar.arid), deque()).append(ar)
-                    cocotb.start_soon(self._delayed(ar, store.generation, store.rng.randint(low, high)))
+                    cocotb.start_soon(self._delayed(ar, store.generation, delay))
 
             def _handle_reset(self, state):
                 if state:
