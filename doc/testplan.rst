@@ -348,6 +348,17 @@ that other misses fill, so any read out or recently returned counts there. The s
 no bound on how soon a hold ends after its reads return, so the tests allow 4,096 cycles, which
 only tells a late end from none.
 
+Three tests aim at cases from the review of the order hold. ``HoldCommandWithEvents`` offers receive
+events of a QP in the cycles around its command's stamp. ``HoldOutOfRangeTransmit`` sends
+completions and doorbells that never touch a context while a hold may be raised.
+``HoldHandBackHeld`` keeps ``i_dbr_ready`` low with doorbells handed back while a hold waits for its
+fill, then raises it without looking at ``o_db_ready``, which is the condition the specification
+puts on the end of a hold.
+
+When inputs are withdrawn, a receive event already presented stays presented. The specification
+states the hold-until-taken rule for the block's outputs only, and the receive intake asserts it for
+``i_rx_valid`` too.
+
 Requirement targets and corner cases
 ------------------------------------
 
@@ -567,6 +578,50 @@ failure cases are numbered in the verification failure list.
 The regression takes about seven minutes of wall time on eight cores, both compiles included, on
 a shared machine (load average about 10). It uses about 18 minutes of CPU time. The longest tests
 are ``MissEvictTraffic`` (1,280 creates) and ``PerfIdlePastWrap`` (70,000 idle cycles).
+
+Order hold and slow-memory tests on the designer branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These results are from main with the cache, miss and txarb branches merged (seed 1). The slow-memory
+and error tests were run again there, and the order-hold tests are new.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Result
+   * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
+     - Pass. No hold and no cycle with ``o_rx_ready`` low over 6,000 cycles, 32 and 264 grants
+   * - ``HoldStartDense``, ``HoldStartLight``
+     - Pass. One hold each, from cycle 16,967 for 7,163 cycles and from cycle 22,764 for 1,356
+       cycles, both after the slow QP's events had waited the required accepting cycles
+   * - ``HoldEndsWithoutInput``
+     - Pass. The hold from cycle 16,967 ended 7,173 cycles later with no new input
+   * - ``HoldHandBackHeld``
+     - Pass. Doorbells were handed back with ``i_dbr_ready`` low for 7,495 cycles
+   * - ``HoldCommandWithEvents``
+     - Pass. No event of the QP was taken from one cycle before a command's stamp to two cycles
+       after it, so a receive event and a command with one stamp do not meet at the ports
+   * - ``HoldOutOfRangeTransmit``
+     - Fails. A completion with a QPN at or above ``QP_COUNT`` reads that QPN's slot, outside the
+       context slots
+   * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
+     - Fail. Not quiescent after 150,000 cycles, with nodes not granted and grants outstanding
+   * - ``ErrFillResponse``, ``ErrWriteResponse``, ``ErrReadArHeld``, ``ErrEvictionWriteBack``
+     - Pass
+   * - ``SlowOneQp1500``, ``SlowOneQp40k``, ``SlowReplayWhileFillEvicts``, ``SlowMissDuringReplay``
+     - Pass
+   * - ``SlowOneQp5k``
+     - Fails. ``a_cmd_bounded`` in ``gv_lane_f`` fires, because the modify waits behind the fill
+   * - ``SlowRandomJitter``, ``SlowRandomInOrder``
+     - Fail. ``RREADY`` stays low with a read beat presented and every input stalls for good
+   * - ``SlowRandomJitterReceive``
+     - Fails. ``o_rx_ready`` stays low for good while ``RREADY`` is high
+   * - ``SlowHitAsFillReturns``
+     - Fails its coverage. No event is taken 10 cycles after a fill's R beat
+   * - ``SweepRaceCeMark``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
+     - Pass
 
 Known gaps
 ----------
