@@ -599,7 +599,9 @@ and error tests were run again there, and the order-hold tests are new.
    * - ``HoldEndsWithoutInput``
      - Pass. The hold from cycle 16,967 ended 7,173 cycles later with no new input
    * - ``HoldHandBackHeld``
-     - Pass. Doorbells were handed back with ``i_dbr_ready`` low for 7,495 cycles
+     - Pass. ``o_dbr_valid`` waited 7,495 cycles with ``i_dbr_ready`` low. The fill returned at
+       cycle 21,105, but the hold ended only at 22,601, 59 cycles after ``i_dbr_ready`` rose, so the
+       end of a hold depends on ``i_dbr_ready`` as the specification allows
    * - ``HoldCommandWithEvents``
      - Pass. No event of the QP was taken from one cycle before a command's stamp to two cycles
        after it, so a receive event and a command with one stamp do not meet at the ports
