@@ -608,11 +608,10 @@ and error tests were run again there, and the order-hold tests are new.
    * - ``HoldOutOfRangeTransmit``
      - Fails. A completion with a QPN at or above ``QP_COUNT`` reads that QPN's slot, outside the
        context slots
-   * - ``HoldRandomSlowInOrder``
-     - Fails. From about cycle 31,000 ``RREADY`` stays low with a read beat presented, all three
-       input readies stay low and the run is not quiescent after 150,000 cycles
-   * - ``HoldRandomSlowJitter``
-     - Fails. Not quiescent after 150,000 cycles, with nodes not granted and grants outstanding
+   * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
+     - Fail. From about cycle 31,000 (29,000 with jitter) ``RREADY`` stays low with a read beat
+       presented, all three input readies stay low and the run is not quiescent after 150,000
+       cycles
    * - ``ErrFillResponse``, ``ErrWriteResponse``, ``ErrReadArHeld``, ``ErrEvictionWriteBack``
      - Pass
    * - ``SlowOneQp1500``, ``SlowOneQp40k``, ``SlowReplayWhileFillEvicts``, ``SlowMissDuringReplay``
