@@ -71,6 +71,11 @@ module gv_wheel
   localparam int INSERT_DEPTH = 4;
   localparam int CHAIN_DEPTH = 4;
   localparam int STAMP_W = TICK_W + FRAC_W;
+  localparam int WORD_W = (SLOT_BITS < 5) ? SLOT_BITS : 5;
+  localparam int WORD_SIZE = 1 << WORD_W;
+  localparam int LEVEL1_WORDS = SLOTS / WORD_SIZE;
+  localparam int LEVEL1_INDEX_W = (LEVEL1_WORDS > 1) ? $clog2(LEVEL1_WORDS) : 1;
+  localparam int LEVEL0_INDEX_W = $clog2(2 * LEVEL1_WORDS);
 
   typedef logic [NODE_BITS-1:0] tag_t;
   typedef logic [TIME_W-1:0] wheel_time_t;
@@ -80,6 +85,19 @@ module gv_wheel
     node_t node;
     tag_t  tag;
   } insert_t;
+
+  // Due period relative to the cursor's period, as kept in the pipeline beside the difference
+  // itself: its comparisons, decoded as it is registered, and whether the cursor has entered the
+  // next period since
+  typedef struct packed {
+    logic          negative;
+    logic          zero;
+    logic          one;
+    logic          two;
+    logic          above_horizon;
+    logic          above_horizon_next;
+    logic          lag;
+  } distance_t;
 
   // Placement of a node relative to the cursor
   typedef struct packed {
@@ -96,14 +114,38 @@ module gv_wheel
   // Due period relative to the cursor period: behind or early in the cursor slot go to the
   // cursor slot, this and the next period to level 0, up to the horizon to their level-1 slot,
   // and beyond it to the level-1 slot that is cascaded last.
-  function automatic placement_t place(period_delta_t periods_ahead, logic [2*SLOT_BITS-1:0] due,
+  function automatic distance_t distance_of(period_delta_t ahead, logic lag);
+    distance_t distance;
+    distance.negative = (ahead < 0);
+    distance.zero = (ahead == '0);
+    distance.one = (ahead == period_delta_t'(1));
+    distance.two = (ahead == period_delta_t'(2));
+    distance.above_horizon = (ahead > period_delta_t'(SLOTS));
+    distance.above_horizon_next = (ahead > period_delta_t'(SLOTS + 1));
+    distance.lag = lag;
+    return distance;
+  endfunction
+
+  function automatic logic this_period(logic lag, logic zero, logic one);
+    return lag ? one : zero;
+  endfunction
+
+  function automatic logic before_period(logic lag, logic negative, logic zero);
+    return negative || (lag && zero);
+  endfunction
+
+  function automatic placement_t place(distance_t distance, logic [2*SLOT_BITS-1:0] due,
                                        logic [SLOT_BITS-1:0] period, logic [SLOT_BITS-1:0] offset);
     placement_t placement;
     logic late;
     logic beyond;
-    late = (periods_ahead < 0) || ((periods_ahead == 0) && (due[SLOT_BITS-1:0] < offset));
-    beyond = (periods_ahead > period_delta_t'(SLOTS));
-    placement.to_level0 = late || (periods_ahead == 0) || (periods_ahead == 1);
+    logic next_period;
+    next_period = distance.lag ? distance.two : distance.one;
+    late = before_period(distance.lag, distance.negative, distance.zero) ||
+        (this_period(distance.lag, distance.zero, distance.one) && (due[SLOT_BITS-1:0] < offset));
+    beyond = distance.lag ? distance.above_horizon_next : distance.above_horizon;
+    placement.to_level0 = late || this_period(distance.lag, distance.zero, distance.one) ||
+        next_period;
     placement.level0_slot = late ? {period[0], offset} : due[RING_W-1:0];
     placement.level1_slot = beyond ? period : due[2*SLOT_BITS-1:SLOT_BITS];
     return placement;
@@ -195,9 +237,9 @@ module gv_wheel
   insert_t x_entry_r;
   wheel_time_t x_due_r;
   period_delta_t x_ahead_r;
+  distance_t x_distance_r;
 
   period_delta_t c_ahead;
-  period_delta_t c_ahead_less;
   logic [STAMP_W-1:0] shifted_delta;
   logic below_cycle;
 
@@ -206,7 +248,6 @@ module gv_wheel
   assign shifted_delta = STAMP_W'($signed(a_delta_r) >>> cycle_shift);
   assign below_cycle = |(a_delta_r & ((STAMP_W'(1) << cycle_shift) - 1'b1));
   assign c_ahead = period_delta_t'(c_due_r[TIME_W-1:SLOT_BITS] - cursor_period);
-  assign c_ahead_less = period_delta_t'(c_due_r[TIME_W-1:SLOT_BITS] + ~cursor_period);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,16 +276,25 @@ module gv_wheel
       c_due_r   <= b_now_r + b_delta_r + TIME_W'(b_round_r);
       x_entry_r <= c_entry_r;
       x_due_r   <= c_due_r;
-      x_ahead_r <= cursor_cross ? c_ahead_less : c_ahead;
-    end else if (cursor_cross) begin
+      x_ahead_r <= c_ahead;
+      x_distance_r <= distance_of(c_ahead, cursor_cross);
+    end else begin
       // Held at placement: follow the cursor into the next period
-      x_ahead_r <= x_ahead_r - 1'b1;
+      x_ahead_r <= x_ahead_r - period_delta_t'(x_distance_r.lag);
+      x_distance_r <= distance_of(x_ahead_r - period_delta_t'(x_distance_r.lag), cursor_cross);
     end
   end
 
+  // Insertion that waited at placement, and the cascade stall it causes
+  logic insert_waited_r;
+  logic cascade_stall;
+
   // Cascade: level-1 slot of the next period, walked into level 0
   logic [SLOT_BITS-1:0] cascade_slot;
-  logic [SLOTS-1:0] level1_occupied;
+  logic [WORD_SIZE-1:0] level1_word;
+  logic [LEVEL1_WORDS-1:0] level1_summary;
+  logic [LEVEL1_INDEX_W-1:0] cascade_word;
+  logic cascade_occupied;
   logic cascade_take;
   logic cascade_take_r;
   logic cascade_chain_valid;
@@ -263,19 +313,31 @@ module gv_wheel
   tag_t cascade_push_node_r;
   logic [2*SLOT_BITS-1:0] cascade_push_due_r;
   period_delta_t cascade_push_ahead_r;
+  distance_t cascade_push_distance_r;
+  period_delta_t cascade_ahead;
+  period_delta_t cascade_ahead_held;
   logic cascade_busy;
   logic cascade_done;
 
   assign cascade_slot = cursor_period[SLOT_BITS-1:0] + 1'b1;
+  assign cascade_occupied = level1_word[cascade_slot[WORD_W-1:0]];
+
+  if (LEVEL1_WORDS > 1) begin : g_cascade_word
+    assign cascade_word = cascade_slot[SLOT_BITS-1:WORD_W];
+  end else begin : g_cascade_one_word
+    assign cascade_word = '0;
+  end
+  assign cascade_stall = x_valid_r && insert_waited_r && cascade_push_valid_r;
   assign cascade_continue = cascade_walk_r && (cascade_node_r != cascade_last_r);
-  assign cascade_issue = cascade_continue || cascade_chain_valid;
+  assign cascade_issue = (cascade_continue || cascade_chain_valid) && !cascade_stall;
   assign cascade_issue_node = cascade_continue ? level1_next : cascade_chain_head;
   assign cascade_busy = cascade_take_r || cascade_walk_r || cascade_push_valid_r;
-  assign cascade_take = level1_occupied[cascade_slot] && !cascade_busy;
-  // The cursor may enter the period while the last node is still on its way: that node is
-  // pushed in the next cycle at the latest, when the cursor stands on the period's first slot
-  // and stops at the pushed slot.
-  assign cascade_done = !level1_occupied[cascade_slot] && !cascade_take_r && !cascade_continue;
+  assign cascade_take = cascade_occupied && !cascade_busy;
+  // The cursor may enter the period while the last node is still in the push stage, because
+  // that node is a stop of the cursor until it is pushed. A stalled walk stage keeps the period
+  // open, as its node is not a stop yet.
+  assign cascade_done = !cascade_occupied && !cascade_take_r && !cascade_continue &&
+      !(cascade_walk_r && cascade_stall);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -284,24 +346,36 @@ module gv_wheel
       cascade_push_valid_r <= 1'b0;
     end else begin
       cascade_take_r <= cascade_take;
-      cascade_walk_r <= cascade_issue;
-      cascade_push_valid_r <= cascade_walk_r;
+      if (!cascade_stall) begin
+        cascade_walk_r <= cascade_issue;
+        cascade_push_valid_r <= cascade_walk_r;
+      end
     end
   end
 
+  assign cascade_ahead = period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] - cursor_period);
+  assign cascade_ahead_held = cascade_push_ahead_r - period_delta_t'(cascade_push_distance_r.lag);
+
+  // A stalled cascade holds its walk and push stages. The read data of the walk stage holds too,
+  // as no read is issued.
   always_ff @(posedge i_clk) begin
     if (cascade_issue) begin
       cascade_node_r <= cascade_issue_node;
       cascade_last_r <= cascade_continue ? cascade_last_r : cascade_chain_tail;
     end
-    cascade_push_node_r <= cascade_node_r;
-    cascade_push_due_r <= cascade_due[2*SLOT_BITS-1:0];
-    cascade_push_ahead_r <= cursor_cross ?
-        period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] + ~cursor_period) :
-        period_delta_t'(cascade_due[TIME_W-1:SLOT_BITS] - cursor_period);
+    if (!cascade_stall) begin
+      cascade_push_node_r <= cascade_node_r;
+      cascade_push_due_r <= cascade_due[2*SLOT_BITS-1:0];
+      cascade_push_ahead_r <= cascade_ahead;
+      cascade_push_distance_r <= distance_of(cascade_ahead, cursor_cross);
+    end else begin
+      cascade_push_ahead_r <= cascade_ahead_held;
+      cascade_push_distance_r <= distance_of(cascade_ahead_held, cursor_cross);
+    end
   end
 
-  // Push ports: the cascade has priority, the insert waits
+  // Push ports: the cascade has priority, and an insertion that waited a cycle goes first while
+  // the cascade stalls for a cycle, so a large level-1 slot never holds insertions for long
   placement_t insert_place;
   placement_t cascade_place;
   logic insert_go;
@@ -313,10 +387,10 @@ module gv_wheel
   tag_t level1_push_node;
 
   assign insert_place = place(
-      x_ahead_r, x_due_r[2*SLOT_BITS-1:0], cursor_period[SLOT_BITS-1:0], cursor_offset
+      x_distance_r, x_due_r[2*SLOT_BITS-1:0], cursor_period[SLOT_BITS-1:0], cursor_offset
   );
   assign cascade_place = place(
-      cascade_push_ahead_r, cascade_push_due_r, cursor_period[SLOT_BITS-1:0], cursor_offset
+      cascade_push_distance_r, cascade_push_due_r, cursor_period[SLOT_BITS-1:0], cursor_offset
   );
 
   always_comb begin
@@ -328,7 +402,7 @@ module gv_wheel
     level1_push_node = x_entry_r.tag;
     insert_go = 1'b0;
 
-    if (cascade_push_valid_r) begin
+    if (cascade_push_valid_r && !cascade_stall) begin
       if (cascade_place.to_level0) begin
         level0_push = 1'b1;
         level0_push_slot = cascade_place.level0_slot;
@@ -353,10 +427,19 @@ module gv_wheel
 
   assign freeze = x_valid_r && !insert_go;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insert_waited_r <= 1'b0;
+    end else begin
+      insert_waited_r <= freeze;
+    end
+  end
+
   // Level 1
   gv_slot_lists #(
-      .NODES(NODES),
-      .SLOTS(SLOTS)
+      .NODES (NODES),
+      .SLOTS (SLOTS),
+      .WORD_W(WORD_W)
   ) u_level1 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -371,7 +454,9 @@ module gv_wheel
       .i_link_read  (cascade_issue),
       .i_link_node  (cascade_issue_node),
       .o_link_next  (level1_next),
-      .o_occupied   (level1_occupied)
+      .i_word_index (cascade_word),
+      .o_word       (level1_word),
+      .o_summary    (level1_summary)
   );
 
   // Due time copy for the cascade
@@ -389,7 +474,10 @@ module gv_wheel
   );
 
   // Level 0 and the cursor
-  logic [2*SLOTS-1:0] level0_occupied;
+  logic [LEVEL0_INDEX_W-1:0] cursor_word;
+  logic [WORD_SIZE-1:0] level0_word;
+  logic [2*LEVEL1_WORDS-1:0] level0_summary;
+  logic cursor_hold;
   logic expiry_take;
   logic [RING_W-1:0] expiry_take_slot;
   logic expiry_take_r;
@@ -413,15 +501,37 @@ module gv_wheel
 
   assign chain_room = (32'(chain_count) + 32'(expiry_take_r)) < CHAIN_DEPTH;
 
+  // Pushes into the cursor's period are stops for this cycle's cursor move, found through the
+  // occupancy words from the next cycle on. A push into or behind the cursor's slot holds it.
+  logic [1:0] cursor_stop;
+  logic [1:0][SLOT_BITS-1:0] cursor_stop_offset;
+
+  assign cursor_stop = {
+    cascade_push_valid_r && this_period(
+        cascade_push_distance_r.lag, cascade_push_distance_r.zero, cascade_push_distance_r.one
+    ),
+    x_valid_r && this_period(x_distance_r.lag, x_distance_r.zero, x_distance_r.one)
+  };
+  assign cursor_stop_offset = {cascade_push_due_r[SLOT_BITS-1:0], x_due_r[SLOT_BITS-1:0]};
+  assign cursor_hold = (x_valid_r && before_period(
+      x_distance_r.lag, x_distance_r.negative, x_distance_r.zero
+  )) ||
+      (cursor_stop[0] && (cursor_stop_offset[0] <= cursor_offset)) ||
+      (cursor_stop[1] && (cursor_stop_offset[1] <= cursor_offset));
+
   gv_wheel_cursor #(
       .SLOT_BITS  (SLOT_BITS),
-      .PERIOD_BITS(PERIOD_BITS)
+      .PERIOD_BITS(PERIOD_BITS),
+      .STOPS      (2)
   ) u_cursor (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_occupied    (level0_occupied),
-      .i_push_valid  (level0_push),
-      .i_push_slot   (level0_push_slot),
+      .i_summary     (level0_summary),
+      .i_word        (level0_word),
+      .o_word_index  (cursor_word),
+      .i_stop_valid  (cursor_stop),
+      .i_stop_offset (cursor_stop_offset),
+      .i_hold        (cursor_hold),
       .i_chain_room  (chain_room),
       .i_cascade_done(cascade_done),
       .o_take_valid  (expiry_take),
@@ -433,8 +543,9 @@ module gv_wheel
   );
 
   gv_slot_lists #(
-      .NODES(NODES),
-      .SLOTS(2 * SLOTS)
+      .NODES (NODES),
+      .SLOTS (2 * SLOTS),
+      .WORD_W(WORD_W)
   ) u_level0 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -449,7 +560,9 @@ module gv_wheel
       .i_link_read  (expiry_issue),
       .i_link_node  (expiry_issue_node),
       .o_link_next  (level0_next),
-      .o_occupied   (level0_occupied)
+      .i_word_index (cursor_word),
+      .o_word       (level0_word),
+      .o_summary    (level0_summary)
   );
 
   // Taken chains wait in slot order for the expiry walk
@@ -595,7 +708,7 @@ module gv_wheel
   end
 
   logic unused;
-  assign unused = ^{i_cfg, shifted_delta, chain_full, x_entry_r.node.due};
+  assign unused = ^{i_cfg, shifted_delta, chain_full, x_entry_r.node.due, level1_summary};
 
 `ifndef SYNTHESIS
   // Level 1 is never pushed into the slot being cascaded
@@ -606,11 +719,27 @@ module gv_wheel
   // Cascaded nodes are due in the cursor's period or later
   a_cascade_not_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cascade_push_valid_r |-> cascade_push_ahead_r >= 0);
+      cascade_push_valid_r |-> !before_period(
+      cascade_push_distance_r.lag, cascade_push_distance_r.negative, cascade_push_distance_r.zero
+  ));
 
   // The cascade is finished before the cursor enters the period
   a_cross_after_cascade :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cursor_cross |-> cascade_done);
+
+  // A level-0 push never lands behind the cursor
+  a_push_not_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      level0_push && (level0_push_slot[SLOT_BITS] == cursor_period[0]) |->
+      level0_push_slot[SLOT_BITS-1:0] >= cursor_offset);
+
+  // An insertion waits at most one cycle at placement
+  a_insert_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freeze |=> !freeze);
+
+  // A take is returned while the cascade pipeline is empty, so a stall never drops it
+  a_chain_not_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cascade_chain_valid |-> !cascade_stall);
 
   a_chain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) expiry_chain_valid |-> !chain_full);

@@ -31,8 +31,9 @@ stall. It computes
 in units of 2^-16 tick. This is the interface formula ``bytes * TPB * 2^20 / rc`` with ``TPB`` read as
 Q8.24 and ``rc`` as a fraction of 2^20. The maximum uses the modular stamp order. We normalize the
 three operands so that each has its leading one at the top, look up a 12-bit reciprocal seed of ``rc``
-from a 128-entry table, refine it with one Newton step and multiply everything together from partial
-products of at most 16 by 16 bits (the two Newton products are 20 by 12). The exponent is tracked
+from a 128-entry table, refine it with one Newton step and multiply everything together from two
+partial products per step (16 by 32 and 8 by 16 for ``bytes * TPB``, 16 by 20 and 16 by 16 for the
+quotient, and 20 by 12 for each Newton product). The exponent is tracked
 beside the mantissas and applied by a shifter in the last stage.
 
 .. list-table:: Pacer stages
@@ -45,13 +46,13 @@ beside the mantissas and applied by a shifter in the last stage.
      - Leading-one detection and shift of ``rc`` and ``bytes``, ``now - SLACK``. ``TPB`` is normalized
        in a register in the background.
    * - 2
-     - Seed lookup, the three partial products of ``bytes * TPB``, base selection
+     - Seed lookup, the two partial products of ``bytes * TPB``, base selection
    * - 3
      - ``d = rc * seed`` (20 by 12), sum of the ``bytes * TPB`` partial products
    * - 4
      - ``y = seed * (2 - d)``, where the one's complement of ``d`` stands in for ``2 - d``
    * - 5
-     - Three partial products of the quotient
+     - Two partial products of the quotient
    * - 6
      - Quotient sum
    * - 7
@@ -66,8 +67,9 @@ register, so an operation uses the ``TPB`` of the cycle before it was issued.
 
 The allowance ``max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20)`` comes from ``gv_allowance``, a two-cycle
 pipeline without handshake that lane T's light slot can also use for doorbells. The product is split
-into a 16 by 16 and a 4 by 16 partial product, and the comparison with ``ALLOW_MIN`` runs beside the
-final add.
+into a 16 by 16 and a 4 by 16 partial product, and the comparison with ``ALLOW_MIN`` follows the
+final add. The pacer feeds it ``rc`` from its first stage register and delays the result by four
+more cycles, so no input reaches a multiplier in the cycle it arrives.
 
 .. list-table:: gv_pacer ports (plus ``i_clk``, ``i_rst_n``, ``i_cfg``)
    :header-rows: 1
@@ -141,14 +143,35 @@ A slot list is appended at its tail. The cursor and the cascade take a slot's wh
 take), which empties the slot, and then walk the detached chain one node per cycle. A push into a slot
 in the cycle of its take starts a new list, so a chain never changes once it is taken.
 
+Occupancy
+---------
+
+Each level keeps one occupancy bit per slot in 32-slot words, and one summary bit per word that is set
+exactly when its word is non-zero. Level 0 has 64 words (32 per page) and level 1 has 32. The words and
+summaries are flops. A push sets one bit, and a take clears one bit of the word that the level also
+reads for its searcher (the cursor's word in level 0, the cascade slot's word in level 1). Because only
+a take clears bits, the new summary bit of that word comes from that one read word, and the other
+summary bits only ever get set by pushes.
+
 Cursor
 ------
 
 The cursor stands on one level-0 slot. In every cycle it takes that slot if it is occupied and the
-chain queue has room, and then moves on unless a node is being pushed into it. It moves to the nearest
-of these stops: the next occupied slot in its 32-slot word, the first slot of the next occupied word,
-the current cycle, or a slot that is being pushed this cycle. It never passes the current cycle. At the
-end of a period it waits until the cascade of the next period is done and then enters it.
+chain queue has room, and then moves to the nearest of these stops: the next occupied slot in its
+32-slot word, the first slot of the next occupied word in its page (from the summary), or the current
+cycle. It never passes the current cycle. At the end of a period it waits until the cascade of the next
+period is done and then enters it.
+
+The search reads only registered state, the word under the cursor and the summary of its page, so a
+push shows in it from the next cycle. The insertion and the cascade move of the current cycle are
+added to the search as extra stops when they go to the cursor's page. A stop is placed in the word and
+summary vectors before the priority encoders, so no comparison follows the search. When one of these
+pushes is at or behind the cursor's slot (a late insertion goes to the cursor's own slot), the cursor
+holds for that cycle and takes the slot in the next one.
+
+For example, with the cursor on slot 40 of its page and the current cycle at slot 300, an insertion due
+in slot 100 is pushed in cycle ``t``. The cursor moves to slot 100 or before in cycle ``t``, and from
+cycle ``t + 1`` the occupancy word shows the node.
 
 Taken chains wait in a 4-entry queue in slot order. The expiry walk reads one node per cycle from the
 level-0 link array and the class copy and appends it to its class's ready list. Nodes therefore leave
@@ -160,15 +183,24 @@ Cascade
 While the cursor is in period ``p``, the cascade works on the level-1 slot of period ``p + 1``. It
 takes the slot when it is occupied, walks the chain one node per cycle through the level-1 link array
 and the due copy, and places each node again: into level 0 (page of ``p + 1``) or, for a parked
-node, back into level 1. The cascade has priority on both push ports. An insertion that needs the
-same port waits in its FIFO. The slot of ``p + 1`` never receives pushes while the cursor is in ``p``,
-so one take per period empties it.
+node, back into level 1. The cascade has priority on both push ports, except that an insertion which
+waited one cycle at placement goes first in the next cycle while the cascade holds its walk and push
+stages for that cycle. An insertion therefore never waits more than one cycle at placement, the
+insert pipeline advances at least every other cycle, and an accepted insertion is placed at most 24
+cycles later (eight FIFO pops, three pipeline steps and the placement, each at most two cycles). A
+level-1 slot of a few thousand nodes thus slows the cascade to half rate while insertions compete
+for its port, but never holds lane T. The slot of ``p + 1`` never receives pushes while the cursor is
+in ``p``, so one take per period empties it.
 
 The take and the first chain read cost two cycles before the first node moves, and the cursor may
-enter the period while the last node is still being pushed, because that push lands on a slot at or
-after the cursor's first stop. A period whose level-1 slot holds ``n`` nodes is therefore cascaded in
-about ``n + 2`` cycles. At 1,024 cycles per period this is hidden unless a single period holds more
-than about 1,020 level-1 nodes.
+enter the period while the last node is still being pushed, because that push is a stop of the
+cursor. A period whose level-1 slot holds ``n`` nodes is therefore cascaded in about ``n + 2`` cycles.
+At 1,024 cycles per period this is hidden unless a single period holds more than about 1,020 level-1
+nodes.
+
+The distance of a node's due period from the cursor's period is computed one stage before it is used,
+together with a bit that records whether the cursor entered the next period in that cycle. The
+placement decodes the distance and that bit, so the subtraction never waits for the cursor.
 
 Reads and writes per cycle
 --------------------------
@@ -317,7 +349,8 @@ and allowance are 16 bits, so only the low 17 bits of these sums ripple, and the
 from the stored high bits minus one, as they are or plus one. The corrected class is known from the
 register at the start of the cycle, so one shared set of carry-select adders adds the correction to
 that class's four sums. The flags for the next cycle are the signs of the chosen sum and of the same
-sum less a quantum.
+sum less a quantum. The arbiter keeps its own copies of the quanta and of the CNP class,
+loaded in every cycle, so a register write reaches it one cycle later.
 
 After a class has earned its quantum, its flag for a round in the next cycle is its own sign rather
 than the sign after a second quantum. This saves two adders per class. It only matters in a round
@@ -517,6 +550,12 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
        a stray completion clears its tombstone
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
+   * - Level-0 word, page and ring boundaries, one node at a time and 54 together
+     - 8 cycles from the due cycle alone, at most 12 together
+   * - Every level-0 slot of both pages full, three rounds
+     - 0.996 grants per cycle, at most 13 cycles from the due cycle
+   * - A level-1 slot of 3,000 nodes cascaded while four fast QPs insert into level 0
+     - The main insert port never refuses an insertion
    * - Small wheel (32 slots a level): due times up to 30 horizons ahead, stamp wrap
      - All on time
    * - Small wheel, all 256 nodes through level 1
@@ -546,7 +585,9 @@ reaches a head within ``PROGRESS`` cycles of its due cycle or its insertion, whi
 (nothing lost), while the arbiter pops eagerly. SymbiYosys runs it as a bounded model check
 (``wheel.sby``) with 4 slots a level, due times from 4 cycles behind to 20 ahead (all four
 placements, parking included) and ``PROGRESS`` 20. It passes to depth 24 with two nodes and to depth
-19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). At these depths the
+19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). Those runs predate the
+occupancy words. With them, the two-node task was rerun with a ten-minute limit and passed to depth
+20, and the four-node task was not rerun. At these depths the
 progress property only reaches the first nodes inserted after reset, and a parked node does not
 come back within the trace, so the simulation below carries most of the weight. The same properties run as concurrent SVA in
 Verilator (``make -C dv/unit/wheel VARIANT=sva sva``) under random legal stimulus for 200,000
@@ -556,9 +597,42 @@ times up to 120 cycles ahead (several horizons).
 Size
 ----
 
-These figures come from a plain Yosys synthesis to its generic gate library (2-input gates, muxes
-and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out. They show
-where the logic goes rather than the final cell count.
+``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
+flow. The table gives the standard cells of each instance before buffering, not counting its RAM
+wrappers, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``. The whole
+wheel has 59,545 cells and 360 register-file macros and meets timing with 37 ps to spare. The
+occupancy words cost more cells than the flat bitmaps they replace, while the cursor's search over
+1,024 bits is gone.
+
+.. list-table:: gv_wheel, large build, ASAP7 synthesis
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Instance
+     - Cells
+     - Worst slack (ps)
+   * - ``gv_wheel`` (insert pipeline, cascade, push ports)
+     - 7,434
+     - 163
+   * - Level 0 (``gv_slot_lists``, 64 words)
+     - 17,406
+     - 39
+   * - Level 1 (``gv_slot_lists``, 32 words)
+     - 9,565
+     - 37
+   * - ``gv_wheel_cursor``
+     - 1,202
+     - 351
+   * - ``gv_node_pool``
+     - 2,252
+     - 278
+   * - ``gv_ready_lists``
+     - 11,630
+     - 297
+
+The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
+gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
+They show where the logic goes rather than the final cell count.
 
 .. list-table:: Generic gates, large build
    :header-rows: 1
@@ -567,17 +641,12 @@ where the logic goes rather than the final cell count.
    * - Unit
      - Gates
      - Largest parts
-   * - ``gv_wheel``
-     - 46,900
-     - Level-0 occupancy (2,048 flops with push and take decoders), level 1 (1,024), cursor search,
-       head buffers
    * - ``gv_pacer``
      - 14,700
      - Ten partial-product multipliers
 
-With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles of 128 x 64 bits, because a
-4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused. The tiles' read
-multiplexers add about 11,700 gates.
+With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles, most of them 128 x 64 bits,
+because a 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused.
 
 The arbiter, the ready lists, the tombstones and the sweeper were each synthesized alone with the
 ASAP7 flow (``make synth SYNTH_TOP=...``, large-build parameters) and timed at the slow corner. Cells
@@ -627,11 +696,13 @@ Limitations
 * A period whose level-1 slot holds more than about 1,020 nodes takes longer to cascade than the
   cursor takes to cross the period before it, so releases fall behind by the excess. The grant rate
   only suffers when the ready lists run dry meanwhile.
-* Insertion and the cascade share the level-0 and level-1 push ports, so an insertion can wait while a
-  large slot is cascaded. The insert FIFOs then fill and lane T sees ``o_ins_ready`` low.
+* Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
+  and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
 * Alone, ``gv_tc_arb`` misses 600 MHz by 109 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
   a 4:1 multiplexer.
-* The wheel's push stage (placement, port choice and the level-0 occupancy lookup) and the pointer
-  chases, where a link RAM's read data is the next read address, are the other long paths.
+* The wheel's longest paths run from the placement decision through the level-0 occupancy lookup
+  to the head and tail RAM enables, and through the pointer chases, where a link RAM's read data is
+  the next read address. Both meet 600 MHz after synthesis with little margin, and neither has been
+  through placement.
