@@ -66,8 +66,8 @@ Ports
 
 Streams use valid/ready handshakes. A transfer happens on a rising edge at which both valid and ready
 are high. Once the block raises an output valid, it holds valid and the payload stable until the
-transfer. The block never waits for an input valid before raising an input ready, and an input ready
-may be high while valid is low.
+transfer, and a source driving an input stream must do the same. The block never waits for an input
+valid before raising an input ready, and an input ready may be high while valid is low.
 
 ``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
 cleared, a fatal error, a command entering the pipeline or a full ordering-queue share), it falls one
@@ -244,9 +244,10 @@ stays busy). The rules a testbench can check are these.
 * A hold starts only in a cycle in which some event accepted at least 1,024 cycles earlier has not
   yet taken effect, or took effect no more than two cycles before. With every context resident no
   hold occurs.
-* A hold ends without any further input at the ports, once the AXI reads that the waiting events
-  depend on have returned. This needs ``i_dbr_ready`` not to wait for ``o_db_ready``, because a
-  doorbell that cannot be handed back stays outstanding.
+* A hold ends without any new event at the ports, once the AXI reads that the waiting events depend
+  on have returned and ``i_dbr_ready`` has taken every doorbell handed back. ``i_dbr_ready`` must
+  therefore not wait for ``o_db_ready``, because a doorbell that cannot be handed back stays
+  outstanding.
 * Per-QP order, the counter identities and the rate bounds hold whatever the memory latency.
 
 The block counts only cycles in which it accepts an event, so under light traffic a hold needs a much
