@@ -283,9 +283,11 @@ Tests
        command's stamp must meet within one cycle at least once (L5)
      - ``test_order``
    * - ``LoopTwoSenders``
-     - Small build, closed loop through a RED port with 200 cycles of feedback delay. The two
-       shares of the port over the last third of the run must lie within 0.1 of each other and add
-       up to at least 0.7. The same loop on the reference model alone gives 0.40 and 0.40
+     - Small build, two senders at the line rate into one port that marks with RED from 8 KB to
+       every packet at 20 KB, with 300 cycles of feedback delay plus the queueing delay. Each
+       sender's share of the port over the last third of the run must lie between 0.45 and 0.55,
+       and the queue must average below 20 KB. The same loop around the reference model alone is
+       run beside it for comparison
      - ``test_loop``
    * - ``MeasurePacing``, ``MeasureRxThroughput``, ``MeasureSinglePacketMessages``
      - 2,000 packets at 1%, 10%, 50% and 100% (64 B and 1 KB); 4,096 resident QPs; single-packet
@@ -564,14 +566,15 @@ failure cases are numbered in the verification failure list.
        ``SweepLimitSlowStore``, ``OrderCompletionModifySameCycle``
      - Pass
    * - Long ``LoopTwoSenders`` (``make measure``)
-     - Pass (shares 0.431 and 0.409)
+     - Pass (shares 0.471 and 0.535, 9.5 KB queued on average; the model's loop gives 0.499 and
+       0.509)
    * - ``MeasureRxThroughput`` (``make measure``)
      - Pass (no stall over 4,096 QPs)
    * - ``MeasurePacing`` (``make measure``)
-     - 1% point passed (ratio 1.00000). The run then stopped on a rule order in the test, which is
-       fixed, and the other points were not run again
+     - Pass at all eight points, within 0.04% of ``rc`` (table in the README)
    * - ``MeasureSinglePacketMessages`` (``make measure``)
-     - Fails, not analysed (0.906 grants per cycle against a required 0.95)
+     - Fails, 0.903 grants per cycle against a required 0.95. The grant port is idle in 957 of 9,999
+       cycles while a node has been eligible, with no CNP request and no pause in the way
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
 
