@@ -40,19 +40,23 @@ ever appended. A row is removed only when it does not build or its line is gone.
 
 ## Results
 
-Every row has now been run once with `python3 dv/mutants/run.py --all`, seed 1. Rows M001 to M010,
-M012 and M024 to M030 were run together in a clean clone with `BUILD_DIR` set by the calling make,
-which is the case that used to make the `dv/unit/rp` baseline look failed. Every baseline passed.
-The other rows come from the run before it.
+The redesign of the miss path, the cache core, the register file, the arrays and the wheel removed
+the lines of fifteen rows (M002, M003, M008, M009, M012 to M015, M017 to M019, M025 to M027 and
+M029), which left the table under the rules above. `draw.py` then appended M031 to M045 over the same
+units. `run.py` finds a row by its old text: at the recorded line if it still reads so, or else at
+the one line of the file with exactly that text, and `run.py --relocate` rewrote the line numbers of
+the rows that had moved.
+
+The rows of the units in `enabled.txt` were run again on the redesigned RTL with
+`python3 dv/mutants/run.py`, seed 1: M005, M006, M007, M010, M022, M024 and M030 are all killed.
+Earlier runs, before the redesign, give the rest.
 
 | result | ids |
 |--------|-----|
-| killed | M001, M002, M003, M004, M005, M006, M007, M008, M009, M010, M013, M015, M018, M019, M021, M022, M024, M025, M026, M027, M029, M030 |
-| killed by an RTL assertion (`a_np_valid_matches` for M012) | M012 |
-| survived, each needs a new test or an equivalence proof | M011, M014, M016, M017, M020, M023, M028 |
+| killed (run on the redesigned RTL) | M005, M006, M007, M010, M022, M024, M030 |
+| killed before the redesign, not run since | M001, M004, M021 |
+| survived before the redesign, each needs a new test or an equivalence proof | M011, M016, M020, M023, M028 |
+| not run yet | M031 to M045 |
 
-The units in `enabled.txt` are those whose rows are all killed. `run.py` finds a row by its old
-text: at the recorded line if it still reads so, or else at the one line of the file with exactly
-that text. A row whose text is missing or ambiguous is reported as line gone, which fails the run.
-After the RAM wrapper change M021, M022 and M023 sit at lines 107, 111 and 55, and
-`run.py --relocate` rewrites such line numbers and lists the gone rows.
+A unit joins `enabled.txt` once its own tests pass and every row of it has been run and killed, so
+the units with rows in the last two groups are not enabled.
