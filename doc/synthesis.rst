@@ -162,14 +162,16 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build on the main branch before the
-RAM wrappers mapped arrays of 32 entries or more to macros, so the ordering queue's links and other
-mid-sized arrays are still flops in it. It has 347,117 standard cells without macros (39,135 of them
-flops), 64 one-port and 556 register-file macros, and ``repair_design`` added 53,890 buffers. The
-worst slack is -1,784 ps, with 15,980 violating endpoints and a total negative slack of -11.9 us.
-The table lists its units by size. Cells are counted before ``repair_design``, and a unit name with
-a dot is a unit whose parent was flattened into the top. The table is refreshed after every full
-run.
+The last full run is a hierarchical ``make synth`` of the large build after the redesign for area
+and timing. It has 273,060 standard cells without macros (29,898 of them flops), 16 one-port and 576
+register-file macros, and ``repair_design`` added 46,146 buffers. The worst slack is -1,341 ps, with
+5,526 violating endpoints and a total negative slack of -3.1 us. Both figures miss their targets.
+Before the redesign the same flow gave 347,117 cells and -1,784 ps with 15,980 violating endpoints,
+and after its first round 280,814 cells and -1,194 ps with 8,808. The table lists the units of the
+last run by size. Cells are counted before ``repair_design``, and a unit name with a dot is a unit
+whose parent was flattened into the top. The table is refreshed after every full run. The small
+build was synthesized from the same sources (``make synth SYNTH_BUILD=small``), see the README for
+its figures.
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -179,94 +181,106 @@ run.
      - Cells
      - Worst slack (ps)
      - Violating endpoints
-   * - ``u_ctx_cache.u_miss``
-     - 101,853
-     - -1,784
-     - 6,487
    * - ``u_wheel``
-     - 59,888
-     - -834
-     - 871
-   * - ``u_ctx_cache.u_rp_cut``
-     - 25,692
-     - -187
-     - 31
-   * - ``u_ctx_cache.u_lane_t``
-     - 23,280
-     - -844
-     - 568
-   * - ``u_ctx_cache.u_catchup``
-     - 17,843
-     - -187
-     - 31
+     - 59,579
+     - 2
+     - 0
+   * - ``u_ctx_cache.u_miss``
+     - 51,378
+     - -1,251
+     - 496
    * - ``u_ctx_cache.u_hazard``
-     - 17,189
+     - 19,590
      - none timed
      - 0
-   * - ``u_ctx_cache.u_arrays``
-     - 16,841
-     - -983
-     - 3,863
-   * - ``u_ctx_cache.u_pacer``
-     - 15,511
-     - 85
+   * - ``u_ctx_cache.u_rp_cut``
+     - 17,575
+     - 14
+     - 0
+   * - ``u_ctx_cache.u_main.u_pacer``
+     - 15,085
+     - 15
      - 0
    * - ``u_regs``
-     - 14,352
-     - -768
-     - 699
-   * - ``u_ctx_cache.u_lane_light``
-     - 9,960
-     - -890
-     - 432
+     - 13,305
+     - -508
+     - 3
+   * - ``u_ctx_cache.u_main.u_catchup``
+     - 12,421
+     - -27
+     - 3
+   * - ``u_ctx_cache.u_main.u_lane_t``
+     - 12,339
+     - -702
+     - 779
    * - ``u_ctx_cache.u_park``
-     - 9,039
-     - -781
+     - 11,052
+     - -291
      - 1,714
+   * - ``u_ctx_cache.u_lane_light``
+     - 10,899
+     - -920
+     - 604
    * - ``u_tc_arb``
-     - 7,862
-     - -829
-     - 224
-   * - ``u_np.u_queue``
-     - 6,349
-     - -32
-     - 120
+     - 9,610
+     - -44
+     - 45
+   * - ``u_ctx_cache.u_arrays.u_rp``
+     - 8,463
+     - -864
+     - 527
    * - ``u_ctx_cache.u_cut_path``
-     - 5,904
-     - -772
-     - 603
+     - 6,247
+     - -612
+     - 493
+   * - ``u_ctx_cache.u_arrays.u_tx``
+     - 3,474
+     - -850
+     - 272
    * - ``u_ctx_cache.u_sched``
-     - 3,505
-     - -461
-     - 70
+     - 3,395
+     - -252
+     - 9
    * - ``u_ctx_cache.u_tags``
-     - 2,946
-     - -1,088
-     - 170
+     - 3,243
+     - -963
+     - 166
    * - ``u_tombstones``
-     - 2,842
-     - 602
-     - 0
-   * - ``u_ctx_cache.u_lane_f``
-     - 1,800
-     - 389
-     - 0
-   * - ``u_cmd``
-     - 1,461
-     - 417
+     - 2,843
+     - 461
      - 0
    * - ``(top)``
-     - 1,320
-     - -1,230
-     - 25
+     - 2,632
+     - -715
+     - 34
+   * - ``u_ctx_cache.u_arrays.u_np_lane_f``
+     - 2,005
+     - 1,278
+     - 0
+   * - ``u_ctx_cache.u_arrays.u_np_sweep``
+     - 2,005
+     - -727
+     - 261
+   * - ``u_ctx_cache.u_lane_f``
+     - 1,975
+     - 346
+     - 0
+   * - ``u_cmd``
+     - 1,486
+     - 457
+     - 0
    * - ``u_sweeper``
-     - 849
-     - -893
-     - 72
+     - 858
+     - -965
+     - 67
    * - ``u_timer_recip``
      - 831
-     - 717
+     - 718
      - 0
+   * - ``u_ctx_cache.u_order``
+     - 768
+     - -1,341
+     - 53
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
 choice and the flop count. All of them meet 1,667 ps with at least 740 ps to spare, and the flop

@@ -30,12 +30,13 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | Notification point: suppression interval, CNP queue, full-queue accounting | In the top level, tested (`test_np`) |
 | Reaction point: hold-off, 20-by-10 cut, alpha update, k-fold alpha decay tables | In the top level, tested (`test_rp`, `dv/unit/rp`) |
 | Exact lazy catch-up over all three recovery phases | In the top level, tested bit for bit (`test_rp`, `dv/unit/rp`) |
-| Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`) |
+| Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `test_slow`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`); deadlocks under slow memory with many misses (known issues) |
+| Per-QP order for any memory latency (order hold) | In the top level, tested (`test_slow`, `test_hold`, `dv/unit/cache`) |
 | Pacer with a seeded reciprocal and remainder carry, byte allowances | In the top level, tested (`test_tx`, `test_perf`, `dv/unit/pacer`) |
 | Two-level timing wheel, per-class quotas, tombstones | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
 | CNP priority, DWRR over eight classes, PFC pause | In the top level, tested (`test_tx`) |
 | Background sweeper | In the top level, tested (`PerfIdlePastWrap`, `dv/unit/sweeper`) |
-| AXI error handling (fatal) and reset in mid-traffic | In the top level, tested (`test_errors`, `test_reset`) |
+| AXI error handling (fatal, no transaction after the error) and reset in mid-traffic | In the top level, tested (`test_errors`, `test_reset`) |
 
 ## Using it
 
@@ -65,12 +66,12 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | 0.942 grants per cycle under a CNP flood, idle in 117 of 2,000 cycles with a node eligible, 7 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 20 cycles from lane F to the RP write, up to 22 from the port (a miss, see known issues) | `dv/unit/cache_latency` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 21 cycles from lane F to the RP write, up to 23 from the port (a miss, one cycle worse than before the order hold) | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 325,945 (flat) and 346,815 (hierarchical), both misses | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -1,784 ps, 15,980 violating endpoints at the slow corner after synthesis, before the RAM macro mapping (a miss) | `make synth` |
+| Standard cells, large build | under 120,000 without macros | 273,060 in the last run, down from 347,117 before the redesign (a miss) | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -1,341 ps, 5,526 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); the small build was not timed to the end in this round | `make synth` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -92,47 +93,58 @@ loop closed around the reference model alone settles at 0.499 and 0.509, and the
 model's trajectory window by window. The shares are measured on the sending side, because the
 port's output splits evenly between the senders even when the queue grows without bound.
 
-The Murphi models pass: the cache model explores 1.4 million states in 74 s and the lanes model 0.9
-million in 106 s (`make model`).
+The Murphi models pass (`make model`): the cache model explores 1.4 million states in 79 s, the lanes
+model 0.9 million in 244 s and the order-hold model 17,580 states in 1 s.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build synthesizes to about 326,000 standard cells, against the 120,000 target. The largest
-  parts are the flop-based FIFOs (the ordering queue's free list, lane T's insert queue, the CNP queue),
-  the two catch-up units and the miss CAMs. Two synthesis runs were made and both missed.
-- Timing after synthesis misses 600 MHz: the last full run has a worst slack of -1,784 ps and 15,980
-  violating endpoints, most of them in the miss unit, the context arrays and the park arbiter
-  (see the Memories and synthesis page). `make pnr` has not been run.
-- `PerfGrantRate` fails: under a CNP flood the grant port idles for a few cycles while a rescheduled node
-  is eligible, because lane T's oldest entry loses its RP bank to a queued cut.
+- The large build has 273,060 standard cells against the 120,000 target, after two rounds of
+  redesign (347,117 before them, 280,814 after the first round). Arrays read one entry at a time now
+  sit in macros. The largest remaining parts are the miss unit with its ordering queue and
+  write-back buffer, the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and
+  the ready lists (see the Memories and synthesis page). The target is missed.
+- Timing misses 600 MHz after synthesis: a worst slack of -1,341 ps with 5,526 violating endpoints
+  at the slow corner, after two rounds of redesign (-1,784 ps and 15,980 endpoints before them). The
+  failing paths run from the lanes' order checks through the bank grant to the array read enables,
+  through the order unit, the tags and the miss unit. The per-unit table is on the Memories and
+  synthesis page. The small build was not timed to the end, and `make pnr` has not been run.
+- Under slow memory with many misses the block can deadlock (`SlowRandomInOrder`, `SlowRandomJitter`,
+  `SlowRandomJitterReceive`, `HoldRandomSlowInOrder`, `HoldRandomSlowJitter`). A fill waits in the
+  light slot behind a doorbell whose older receive event cannot move, the fill queue fills and
+  `RREADY` stays low. Letting that doorbell step aside did not end the hang, so the receive head is
+  held by a further wait that has not been found. `SlowRandomInOrder` passed before the completion
+  and doorbell skids and the order hold were added.
+- A modify written late into a 5,000-cycle fill of a QP with parked events trips `a_cmd_bounded` in
+  `gv_lane_f` (`SlowOneQp5k`). The 1,500 and 40,000-cycle cases pass.
+- A completion with a QPN at or above `QP_COUNT` reads that slot from the backing store instead of
+  being dropped (`HoldOutOfRangeTransmit`).
+- `SlowHitAsFillReturns` no longer reaches one of its offsets (an event 10 cycles after a fill's R
+  beat), because fills reach the light slot a cycle later.
+- `PerfGrantRate` fails: under a CNP flood the grant port idles while a rescheduled node is eligible,
+  because lane T's oldest entry loses its RP bank to a queued cut.
 - `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
   against 0.95. The grant port is idle in 9.6% of cycles although a node has been eligible for 8
   cycles or more, with no CNP request and no pause in the way.
-- With the line busy in lane T, a CNP takes 22 cycles from the port to the new rate, against the
+- With the line busy in lane T, a CNP takes 23 cycles from the port to the new rate, against the
   20-cycle target, because the cut waits for the completion's RP write (`dv/unit/cache_latency`).
+  It was 22 before this round.
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
-- After a fatal AXI error, miss slots already allocated may still issue their reads. The specification
-  allows no new AXI transaction after the error.
 - Every valid victim is written back, as there is no dirty bit.
-- Per-QP order relies on 12-bit sequence numbers, so an event parked for more than 2,048 cycles
-  would be misordered. Nothing bounds the park time.
-- The sweeper racing a CE mark (review case 4) is reached only by random traffic.
-- A full `make ci` took about 25 minutes on 8 cores, over the ten-minute aim, and has not been timed
-  since. The mutant runner now takes the baselines of unit folders from `make test` on the same tree
-  and seed and ends a mutant's run at its first failing test, and `make test` starts the longest
-  folders first. Most of the remaining time is Verilator builds, one per mutant, and the four
-  `gv_regs` rows each rebuild the large `gv_top`.
+- A full `make ci` took about 25 minutes on 8 cores, over the ten-minute aim, and the suite has grown
+  since. Most of the time is Verilator builds, one per test folder and one per mutant.
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
-  `dv/formal` are bounded (depth 14 for the ordering queue) and are run by hand.
-- Of the 30 planted faults, every row has been run: 23 are killed and 7 survive (M011, M014, M016,
-  M017, M020, M023, M028) and need new tests or equivalence proofs. Only units whose rows are all
-  killed are enabled in CI (`dv/mutants/enabled.txt`).
-- Protocol-model counterexamples C3 b and c (a replay list busy while a fill evicts, a hit in the
-  cycle a fill returns) and L5 (a completion and a modify in one cycle) have no directed test yet.
+  `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
+  hand.
+- Fifteen planted faults lost their lines in the redesign and were replaced by fifteen new rows
+  (M031 to M045), which have not been run. Only units whose rows have all been run and killed are
+  enabled in CI (`dv/mutants/enabled.txt`). Survivors from earlier runs (M011, M016, M020, M023, M028)
+  still need new tests or equivalence proofs.
 - The closed loop passes with little margin (0.471 against the 0.45 bound in the long run). The
   block gives the first sender 2 to 5 points less than the second in most windows, more than the
   model's loop does.
+- The sweep rule needs a store that answers within about `8 * SWEEP_INTERVAL` cycles. With a slower
+  store a pass runs late and `SWEEP_LATE` is set.
