@@ -31,7 +31,7 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | Reaction point: hold-off, 20-by-10 cut, alpha update, k-fold alpha decay tables | In the top level, tested (`test_rp`, `dv/unit/rp`) |
 | Exact lazy catch-up over all three recovery phases | In the top level, tested bit for bit (`test_rp`, `dv/unit/rp`) |
 | Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `test_slow`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`); deadlocks under slow memory with many misses (known issues) |
-| Per-QP order for any memory latency (order hold) | In the top level, tested (`test_slow`, `test_hold`, `dv/unit/cache`) |
+| Per-QP order for any memory latency (order hold) | In the top level, tested with directed slow fills (`test_slow`, `test_hold`, `dv/unit/cache`); random traffic behind slow memory deadlocks (known issues) |
 | Pacer with a seeded reciprocal and remainder carry, byte allowances | In the top level, tested (`test_tx`, `test_perf`, `dv/unit/pacer`) |
 | Two-level timing wheel, per-class quotas, tombstones | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
 | CNP priority, DWRR over eight classes, PFC pause | In the top level, tested (`test_tx`) |
