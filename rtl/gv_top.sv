@@ -164,6 +164,10 @@ module gv_top
   fev_t                                                            rx_ev;
   logic                                                            block_ready;
   logic                                                            port_open;
+  logic                                                            cpl_in_range;
+  logic                                                            db_in_range;
+  logic                                                            cpl_drop;
+  logic                                                            db_drop;
   cnt_ev_t                                                         cnt_ev                 [CNT_SRC];
   cnt_ev_t                                                         cnt_lane_f;
   cnt_ev_t                                                         cnt_lane_t;
@@ -403,11 +407,17 @@ module gv_top
       .o_count    (cnp_count)
   );
 
-  // Transmit-side ports
-  assign cpl_valid   = i_cpl_valid && port_open;
-  assign o_cpl_ready = cpl_ready && port_open;
-  assign db_valid    = i_db_valid && port_open;
-  assign o_db_ready  = db_ready && port_open;
+  // Transmit-side ports. A completion or doorbell for a QPN at or above
+  // QP_COUNT is taken with the port's own ready and dropped here, so it
+  // never reaches the cache or the backing store.
+  assign cpl_in_range = {1'b0, qpn_t'(i_cpl_qpn)} < cfg.qp_count;
+  assign db_in_range  = {1'b0, qpn_t'(i_db_qpn)} < cfg.qp_count;
+  assign cpl_valid    = i_cpl_valid && port_open && cpl_in_range;
+  assign o_cpl_ready  = cpl_ready && port_open;
+  assign db_valid     = i_db_valid && port_open && db_in_range;
+  assign o_db_ready   = db_ready && port_open;
+  assign cpl_drop     = i_cpl_valid && o_cpl_ready && !cpl_in_range;
+  assign db_drop      = i_db_valid && o_db_ready && !db_in_range;
   assign o_dbr_valid = dbr_valid;
   assign o_dbr_qpn   = dbr_qpn[QPN_BITS-1:0];
 
@@ -652,6 +662,10 @@ module gv_top
     cnt_ev[CNT_INTAKE].cnp_rx = cnt_cnp_rx;
     cnt_ev[CNT_INTAKE].rx_range_drop = cnt_range_drop;
     cnt_ev[CNT_INTAKE].rx_other = cnt_other;
+    cnt_ev[CNT_INTAKE].completion = cpl_drop;
+    cnt_ev[CNT_INTAKE].cpl_stray = cpl_drop;
+    cnt_ev[CNT_INTAKE].doorbell = db_drop;
+    cnt_ev[CNT_INTAKE].db_invalid = db_drop;
     cnt_ev[CNT_LANE_F] = cnt_lane_f;
     cnt_ev[CNT_LANE_T] = cnt_lane_t;
     cnt_ev[CNT_LIGHT] = cnt_light;
