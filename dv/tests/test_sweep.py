@@ -38,7 +38,7 @@ class SweepRaceCeMark(GvTest):
         # Each pair's first mark asks for a CNP and its second, 1 to 10 cycles later, must not.
         # Random gaps keep the pairs from locking onto the visits.
         rng = random.Random(41)
-        pairs = 4 * interval
+        pairs = 8 * interval
         first = env.bench.cycle + 50
         for index in range(pairs):
             env.send_rx(0, ecn=3, at=first)

@@ -111,17 +111,13 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   through the order unit, the tags and the miss unit. The per-unit table is on the Memories and
   synthesis page. The small build was not timed to the end, and `make pnr` has not been run.
 - Under slow memory with many misses the block can deadlock (`SlowRandomInOrder`, `SlowRandomJitter`,
-  `SlowRandomJitterReceive`, `HoldRandomSlowInOrder`, `HoldRandomSlowJitter`). A fill waits in the
+  `HoldRandomSlowInOrder`, `HoldRandomSlowJitter`). A fill waits in the
   light slot behind a doorbell whose older receive event cannot move, the fill queue fills and
   `RREADY` stays low. Letting that doorbell step aside did not end the hang, so the receive head is
   held by a further wait that has not been found. `SlowRandomInOrder` passed before the completion
   and doorbell skids and the order hold were added.
 - A modify written late into a 5,000-cycle fill of a QP with parked events trips `a_cmd_bounded` in
   `gv_lane_f` (`SlowOneQp5k`). The 1,500 and 40,000-cycle cases pass.
-- A completion with a QPN at or above `QP_COUNT` reads that slot from the backing store instead of
-  being dropped (`HoldOutOfRangeTransmit`).
-- `SlowHitAsFillReturns` no longer reaches one of its offsets (an event 10 cycles after a fill's R
-  beat), because fills reach the light slot a cycle later.
 - `PerfGrantRate` fails: under a CNP flood the grant port idles while a rescheduled node is eligible,
   because lane T's oldest entry loses its RP bank to a queued cut.
 - `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
