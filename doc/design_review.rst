@@ -263,8 +263,9 @@ revised ordering design by a reviewer who had only the requirements and the desi
        count, so the order hold rises and never falls.
      - medium
      - Every drop point releases its count, and the tests check that every count is zero after a
-       drain.
-     - ``dv/unit/cache`` (every test); no top-level test with an out-of-range completion during a hold
+       drain. A completion or doorbell with a QPN at or above ``QP_COUNT`` is dropped at the port and
+       never enters the cache.
+     - ``dv/unit/cache`` (every test), ``HoldOutOfRangeTransmit``
    * - 36
      - Events waiting in front of the lanes (intake, completion and doorbell skids) are outside the
        counts for a cycle, so the sequence can enter a new quarter with an old event outstanding.

@@ -609,8 +609,8 @@ and error tests were run again there, and the order-hold tests are new.
      - Pass. No event of the QP was taken from one cycle before a command's stamp to two cycles
        after it, so a receive event and a command with one stamp do not meet at the ports
    * - ``HoldOutOfRangeTransmit``
-     - Fails. A completion with a QPN at or above ``QP_COUNT`` reads that QPN's slot, outside the
-       context slots
+     - Failed on that merge, because a completion with a QPN at or above ``QP_COUNT`` read that QPN's
+       slot. Passes since such completions and doorbells are dropped at the port
    * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
      - Fail. From about cycle 31,000 (29,000 with jitter) ``RREADY`` stays low with a read beat
        presented, all three input readies stay low and the run is not quiescent after 150,000
@@ -623,10 +623,9 @@ and error tests were run again there, and the order-hold tests are new.
      - Fails. ``a_cmd_bounded`` in ``gv_lane_f`` fires, because the modify waits behind the fill
    * - ``SlowRandomJitter``, ``SlowRandomInOrder``
      - Fail. ``RREADY`` stays low with a read beat presented and every input stalls for good
-   * - ``SlowRandomJitterReceive``
-     - Fails. ``o_rx_ready`` stays low for good while ``RREADY`` is high
-   * - ``SlowHitAsFillReturns``
-     - Fails its coverage. No event is taken 10 cycles after a fill's R beat
+   * - ``SlowRandomJitterReceive``, ``SlowHitAsFillReturns``
+     - Failed on that merge (``o_rx_ready`` stuck low, and one coverage offset missed). Both pass on
+       the landed design
    * - ``SweepRaceCeMark``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
      - Pass
 
