@@ -170,8 +170,9 @@ Before the redesign the same flow gave 347,117 cells and -1,784 ps with 15,980 v
 and after its first round 280,814 cells and -1,194 ps with 8,808. The table lists the units of the
 last run by size. Cells are counted before ``repair_design``, and a unit name with a dot is a unit
 whose parent was flattened into the top. The table is refreshed after every full run. The small
-build was synthesized from the same sources (``make synth SYNTH_BUILD=small``), see the README for
-its figures.
+build, synthesized from the same sources with ``make synth SYNTH_BUILD=small``, has 254,235 cells
+and a worst slack of -1,389 ps with 4,548 violating endpoints, almost all of them in the context
+cache.
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1

@@ -71,7 +71,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
 | Standard cells, large build | under 120,000 without macros | 273,060 in the last run, down from 347,117 before the redesign (a miss) | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -1,341 ps, 5,526 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); the small build was not timed to the end in this round | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -1,341 ps, 5,526 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -1,389 ps with 4,548 violating endpoints (a miss) | `make synth` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -109,7 +109,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   at the slow corner, after two rounds of redesign (-1,784 ps and 15,980 endpoints before them). The
   failing paths run from the lanes' order checks through the bank grant to the array read enables,
   through the order unit, the tags and the miss unit. The per-unit table is on the Memories and
-  synthesis page. The small build was not timed to the end, and `make pnr` has not been run.
+  synthesis page. The small build misses the same clock (-1,389 ps, 4,548 violating endpoints,
+  254,235 cells), and `make pnr` has not been run.
 - Under slow memory with many misses the block can deadlock (`SlowRandomInOrder`, `SlowRandomJitter`,
   `HoldRandomSlowInOrder`, `HoldRandomSlowJitter`). A fill waits in the
   light slot behind a doorbell whose older receive event cannot move, the fill queue fills and
