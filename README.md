@@ -3,8 +3,9 @@
 Gavotte-CC is the congestion-control and pacing block of a RoCEv2 RDMA NIC, in SystemVerilog. It is
 the notification point (CE marks in, rate-limited CNP requests out) and the reaction point (CNPs in,
 DCQCN cut and recovery per queue pair, pacing of every queue pair under per-priority PFC pause). The
-large build serves 262,144 queue pairs at 400 Gb/s and the small build 16,384 at 100 Gb/s, both at
-600 MHz on ASAP7 with 159 bits of state per queue pair.
+large build serves 262,144 queue pairs at 400 Gb/s and the small build 16,384 at 100 Gb/s, with 159
+bits of state per queue pair. Both are designed for 600 MHz on ASAP7, which synthesis does not yet
+meet (see the known issues).
 
 ```
  rx events --> gv_rx_intake --> lane F: NP path --------------> gv_np (CNP queue) --+
