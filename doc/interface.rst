@@ -946,8 +946,8 @@ that transfer in ``ERR_ADDR_*`` and ``ERR_INFO``. When a read error and a write 
 the same cycle, the read is latched. Later error responses are not latched. ``o_rx_ready``,
 ``o_db_ready`` and ``o_cpl_ready`` are low from the second cycle after the error cycle.
 ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` read as set, and ``o_irq`` is high if
-``IRQ_ENABLE.FATAL`` is set, from the third cycle after the error cycle. The block presents no new
-grant or CNP request, but a transfer already presented stays presented until taken. The APB port
+``IRQ_ENABLE.FATAL`` is set, from the third cycle after the error cycle. From that cycle on no
+``o_gnt_valid`` or ``o_cnp_valid`` rises, but a transfer already presented stays presented until taken. The APB port
 keeps working, so the counters and error registers can be read. Commands end with ``FATAL``. Only a
 reset leaves this state, after which the backing store must be scrubbed.
 
