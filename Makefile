@@ -11,7 +11,8 @@ SYNTH_BUILD ?= large
 SYNTH_TOP ?= gv_top
 SYNTH_PARAMS ?=
 SEED ?= 1
-TEST_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+JOBS ?= $(shell nproc)
+ONLY ?=
 MODEL_TIMEOUT ?= 300
 VENV ?= $(CURDIR)/.venv
 PYTHON ?= python3
@@ -36,14 +37,35 @@ SLANG_LINT := $(SLANG) --quiet --relax-enum-conversions -Werror
 
 .PHONY: ci lint elab test model synth synth-timing mutants clean tools
 
-# Every check runs even after one fails, so a CI log shows them all
+# Every check runs even after one fails, so a CI log shows them all. Lint and elaboration run
+# beside the tests, and their logs are printed when they end.
 ci:
-	@failed=""; \
-	for target in lint test elab mutants; do \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	@mkdir -p $(BUILD_DIR)
+	@rm -f $(BUILD_DIR)/ci_*.status
+	@start=$$SECONDS; \
+	for target in lint elab; do \
+	  ( begin=$$SECONDS; status=0; \
+	    $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/ci_$$target.log 2>&1 || status=$$?; \
+	    echo "$$status $$((SECONDS - begin))" > $(BUILD_DIR)/ci_$$target.status ) & \
 	done; \
-	if [ -n "$$failed" ]; then echo "ci: failed:$$failed" >&2; exit 1; fi; \
-	echo "ci: all checks passed"
+	failed=""; passed=0; times=""; \
+	for target in test mutants; do \
+	  begin=$$SECONDS; \
+	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); else failed="$$failed $$target"; fi; \
+	  times="$$times $$target=$$((SECONDS - begin))"; \
+	done; \
+	wait; \
+	for target in lint elab; do \
+	  cat $(BUILD_DIR)/ci_$$target.log; \
+	  read status seconds < $(BUILD_DIR)/ci_$$target.status || { status=1; seconds=0; }; \
+	  if [ "$$status" = 0 ]; then passed=$$((passed + 1)); else failed="$$failed $$target"; fi; \
+	  times="$$times $$target=$$seconds"; \
+	done; \
+	echo "ci: seconds per check:$$times, $$((SECONDS - start)) in all"; \
+	set -- $$failed; \
+	if [ -n "$$failed" ]; then echo "ci: failed:$$failed" >&2; fi; \
+	echo "ci: $$passed passed, $$# failed"; \
+	[ -z "$$failed" ]
 
 tools:
 	@for tool in $(VERILATOR) $(SLANG) $(YOSYS); do \
@@ -73,10 +95,10 @@ elab: tools
 	    || { echo "elab: $$build failed, see $(BUILD_DIR)/elab/$$build.log" >&2; exit 1; }; \
 	done
 
-# Every unit and top-level test folder, fixed seeds, assertions on
+# Every unit and top-level test folder, fixed seeds, assertions on (ONLY: test id prefixes)
 test: tools
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tb/test_gv_model.py
-	@$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(TEST_JOBS) --build-dir $(BUILD_DIR)
+	@$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR) $(ONLY)
 
 # Murphi models, outside CI
 model:
@@ -104,8 +126,9 @@ synth-timing:
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	@$(PYTHON) syn/synth_report.py $(SYNTH_REPORTS)
 
+# Each mutant builds its models in its own job slot
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --seed $(SEED)
+	@GV_JOBS=$$(( ($(JOBS) + 3) / 4 )) $(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --seed $(SEED) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

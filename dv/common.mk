@@ -54,9 +54,11 @@ export PYTHONPATH := $(DV_DIR):$(CURDIR)$(if $(PYTHONPATH),:$(PYTHONPATH))
 
 # Assertions on, random initial state, light C++ optimisation for short builds
 COMPILE_ARGS += --assert -Wno-fatal --x-assign unique --x-initial unique
-COMPILE_ARGS += -CFLAGS -O1 $(RTL_DIR)/lint/verilator.vlt
+GV_OPT ?= -O1
+GV_JOBS ?= $(shell nproc)
+COMPILE_ARGS += -CFLAGS $(GV_OPT) $(RTL_DIR)/lint/verilator.vlt
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
-BUILD_ARGS += -j $(shell nproc)
+BUILD_ARGS += -j $(GV_JOBS)
 
 GV_ARGS_FILE := $(SIM_BUILD)/compile_args.txt
 GV_ARGS_TEXT := $(COCOTB_TOPLEVEL) $(COMPILE_ARGS) $(VERILOG_SOURCES)
@@ -65,3 +67,10 @@ $(shell mkdir -p $(SIM_BUILD) $(dir $(COCOTB_RESULTS_FILE)) && \
 CUSTOM_COMPILE_DEPS += $(GV_ARGS_FILE) $(RTL_FILELIST)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# A test filter that matches nothing leaves a results file without test cases, which cocotb
+# passes. We fail it, so a renamed test cannot drop out of a folder's run.
+define check_results
+	@$(PYTHON_BIN) -m cocotb_tools.check_results $(COCOTB_RESULTS_FILE)
+	@grep -q '<testcase' $(COCOTB_RESULTS_FILE) || { echo "no test ran, see COCOTB_TEST_FILTER" >&2; exit 1; }
+endef

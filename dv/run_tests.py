@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
-"""Run every unit and top-level test folder under dv/ and summarise the results."""
+"""Run every unit test folder and every top-level test under dv/ in one pool, and summarise."""
 
 import argparse
 import fnmatch
 import hashlib
+import heapq
 import json
 import os
+import re
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+import traceback
 from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
@@ -17,8 +20,11 @@ GROUPS = ("unit", "tests")
 # Variables of a calling make stay out of the folder runs, see dv/mutants/run.py
 INHERITED = ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "BUILD_DIR")
 
+sys.path.insert(0, str(DV_DIR / "tests"))
+import run_suite  # noqa: E402
 
 IGNORED = ("build", "sim_build", "__pycache__", "results.xml", "*.vcd", "*.fst", "*.pyc")
+KNOWN_ID = re.compile(r"^(unit/[\w.-]+|tests|tests/test_\w+\.\w+)$")
 
 
 def tree_fingerprint(repo):
@@ -52,7 +58,8 @@ def find_tests(only):
             candidates = [(f"{group}/{folder.name}", folder)
                           for folder in sorted(root.iterdir()) if folder.is_dir()]
         for test_id, folder in candidates:
-            if only and not any(test_id.startswith(prefix) for prefix in only):
+            if only and not any(test_id.startswith(prefix) or prefix.startswith(test_id + "/")
+                                for prefix in only):
                 continue
             if is_test_folder(folder):
                 tests.append((test_id, folder))
@@ -60,18 +67,33 @@ def find_tests(only):
 
 
 def read_known_issues():
+    """Known issues by test id. Every line must name a test that exists, with a reason."""
     known = {}
+    problems = []
     path = DV_DIR / "known_issues.txt"
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            test_id, _, reason = line.partition(" ")
-            if not reason.strip():
-                sys.exit(f"known_issues.txt: {test_id} has no reason")
-            known[test_id] = reason.strip()
-    return known
+    if not path.is_file():
+        return known, problems
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        test_id, _, reason = line.partition(" ")
+        where = f"known_issues.txt line {number}: {test_id}"
+        if not reason.strip():
+            problems.append(f"{where} has no reason")
+        elif not KNOWN_ID.match(test_id):
+            problems.append(f"{where} is not a folder or tests/<module>.<test>")
+        elif not known_test_exists(test_id):
+            problems.append(f"{where} names no existing test")
+        known[test_id] = reason.strip()
+    return known, problems
+
+
+def known_test_exists(test_id):
+    if test_id.startswith("tests/"):
+        module, _, name = test_id.removeprefix("tests/").partition(".")
+        return (DV_DIR / "tests" / f"{module}.py").is_file() and name in run_suite.tests_in(module)
+    return is_test_folder(DV_DIR / test_id)
 
 
 def assertions_enabled(folder):
@@ -83,8 +105,9 @@ def assertions_enabled(folder):
     return "common.mk" in text or "--assert" in text or "gv_runner" in text
 
 
-def run_one(folder, seed, build_dir, timeout, log_path):
-    env = {name: value for name, value in os.environ.items() if name not in INHERITED}
+def run_one(folder, seed, build_dir, timeout, log_path, compile_jobs):
+    env = dict(os.environ)
+    env["GV_JOBS"] = str(compile_jobs)
     env["SEED"] = str(seed)
     env["COCOTB_RANDOM_SEED"] = str(seed)
     env["GV_BUILD_DIR"] = str(build_dir)
@@ -94,12 +117,65 @@ def run_one(folder, seed, build_dir, timeout, log_path):
     else:
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", str(folder)]
     with open(log_path, "w") as log:
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                    timeout=timeout, cwd=folder)
-        except subprocess.TimeoutExpired:
-            return "timeout"
-    return "pass" if result.returncode == 0 else "fail"
+        returncode, cpu = run_suite.run_group(command, log, timeout, env=env, cwd=folder)
+    if returncode is None:
+        return "timeout", cpu
+    return ("pass" if returncode == 0 else "fail"), cpu
+
+
+def suite_specs(folder, build_dir):
+    """The build:module,... lists that the top-level Makefile runs."""
+    listed = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(folder), "suites",
+                             f"GV_BUILD_DIR={build_dir}"],
+                            capture_output=True, text=True)
+    specs = listed.stdout.split()
+    if listed.returncode or not specs:
+        raise RuntimeError(f"make -C {folder} suites failed: {listed.stderr.strip()}")
+    return specs
+
+
+class Pool:
+    """Worker threads taking the longest ready job first. A job may queue further jobs."""
+
+    def __init__(self, workers, on_error):
+        self.workers = max(1, workers)
+        self.on_error = on_error
+        self.ready = []
+        self.active = 0
+        self.count = 0
+        self.condition = threading.Condition()
+
+    def submit(self, estimate, test_id, job):
+        with self.condition:
+            heapq.heappush(self.ready, (-estimate, self.count, test_id, job))
+            self.count += 1
+            self.condition.notify()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.ready and self.active:
+                    self.condition.wait()
+                if not self.ready:
+                    self.condition.notify_all()
+                    return
+                _, _, test_id, job = heapq.heappop(self.ready)
+                self.active += 1
+            try:
+                job()
+            except Exception:
+                self.on_error(test_id, traceback.format_exc())
+            finally:
+                with self.condition:
+                    self.active -= 1
+                    self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
 
 
 def main():
@@ -107,64 +183,161 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build-dir", default=str(DV_DIR.parent / "build"))
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test folder")
-    parser.add_argument("--jobs", type=int, default=1, help="test folders run at once")
-    parser.add_argument("only", nargs="*", help="test id prefixes, e.g. unit/gv_fifo")
+    parser.add_argument("--test-timeout", type=int, default=900, help="seconds per top-level test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="folders, top-level tests and model builds run at once")
+    parser.add_argument("only", nargs="*", help="test id prefixes, e.g. unit/gv_fifo or tests/test_hold")
     args = parser.parse_args()
 
+    for name in INHERITED:
+        os.environ.pop(name, None)
     build_dir = Path(args.build_dir).resolve()
     log_dir = build_dir / "test_logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     tests = find_tests(args.only)
-    known = read_known_issues()
+    known, problems = read_known_issues()
     fingerprint = tree_fingerprint(DV_DIR.parent)
-
-    # Longest folders first, from the last run's times, so that the slowest does not start last
-    status_path = build_dir / "test_status.json"
-    previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
-    seconds = previous.get("seconds", {})
-    tests.sort(key=lambda test: -seconds.get(test[0], 0.0))
     if not tests:
         print("test: no test folders found under dv/unit or dv/tests")
         return 1
 
-    def run(test):
-        test_id, folder = test
-        log_path = log_dir / (test_id.replace("/", "_") + ".log")
-        start = time.monotonic()
-        if assertions_enabled(folder):
-            status = run_one(folder, args.seed, build_dir, args.timeout, log_path)
-        else:
-            log_path.write_text("assertions are not enabled: include dv/common.mk or pass --assert\n")
-            status = "fail"
-        return test_id, status, time.monotonic() - start, log_path
+    # Longest first, by the last run's durations or else the ones kept in dv/durations.json
+    status_path = build_dir / "test_status.json"
+    previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
+    seconds = json.loads((DV_DIR / "durations.json").read_text())
+    seconds.update(previous.get("seconds", {}))
 
-    failures = 0
-    rows = []
-    statuses = {}
-    with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        for test_id, status, elapsed, log_path in pool.map(run, tests):
-            if status != "pass" and test_id in known:
-                verdict = f"known issue ({known[test_id]})"
-            elif status != "pass":
-                verdict = f"FAILED, log {log_path}"
-                failures += 1
-            elif test_id in known:
-                verdict = "passes, remove it from known_issues.txt"
-            else:
-                verdict = "passed"
-            rows.append(test_id)
-            statuses[test_id] = status
+    # A model build runs several compilers in one job slot. The two top-level builds gate most
+    # of the run, so they take more.
+    folder_compile_jobs = max(1, args.jobs // 4)
+    suite_compile_jobs = max(1, args.jobs // 2)
+
+    results = {}
+    cpu_seconds = {}
+    lock = threading.Lock()
+
+    def crashed(test_id, trace):
+        log_path = log_dir / (test_id.replace("/", "_") + ".runner.log")
+        log_path.write_text(trace)
+        record(test_id, "error", 0.0, log_path)
+
+    pool = Pool(args.jobs, crashed)
+
+    def record(test_id, status, elapsed, log_path, cpu=0.0):
+        verdict = ""
+        if status != "pass":
+            verdict = f"known issue, log {log_path}" if test_id in known else f"FAILED, log {log_path}"
+        elif test_id in known:
+            verdict = "passes, remove it from known_issues.txt"
+        with lock:
+            results[test_id] = (status, elapsed, log_path)
             seconds[test_id] = round(elapsed, 1)
-            print(f"test: {test_id:32} {status:8} {elapsed:7.1f} s  {verdict}", flush=True)
+            cpu_seconds[test_id] = round(cpu, 1)
+            print(f"test: {test_id:44} {status:8} {elapsed:7.1f} s {cpu:7.1f} s CPU  {verdict}", flush=True)
+
+    def folder_job(test_id, folder):
+        def job():
+            log_path = log_dir / (test_id.replace("/", "_") + ".log")
+            start = time.monotonic()
+            cpu = 0.0
+            if assertions_enabled(folder):
+                status, cpu = run_one(folder, args.seed, build_dir, args.timeout, log_path, folder_compile_jobs)
+            else:
+                log_path.write_text("assertions are not enabled: include dv/common.mk or pass --assert\n")
+                status = "fail"
+            record(test_id, status, time.monotonic() - start, log_path, cpu)
+        return job
+
+    # The top-level tests share the pool: each build compiles once, then every test of it is
+    # its own job on that model
+    def compile_job(suite):
+        def job():
+            start = time.monotonic()
+            error = suite.compile()
+            compile_id = f"tests/compile.{suite.label}"
+            log_path = suite.out / "logs" / "compile.log"
+            record(compile_id, "fail" if error else "pass", time.monotonic() - start, log_path,
+                   suite.compile_cpu)
+            if error:
+                return
+            for module in suite.modules:
+                names = run_suite.tests_in(module)
+                if not names:
+                    record(f"tests/{module}", "error", 0.0, DV_DIR / "tests" / f"{module}.py")
+                for name in names:
+                    test_id = f"tests/{module}.{name}"
+                    if args.only and not any(test_id.startswith(prefix) or prefix == "tests"
+                                             for prefix in args.only):
+                        continue
+                    pool.submit(seconds.get(test_id, 0.0), test_id, test_job(suite, module, name, test_id))
+        return job
+
+    def test_job(suite, module, name, test_id):
+        def job():
+            status, elapsed, log_path, cpu = suite.run(module, name, args.test_timeout)
+            record(test_id, status, elapsed, log_path, cpu)
+        return job
+
+    folder_ids = []
+    for test_id, folder in tests:
+        folder_ids.append(test_id)
+        if (folder / "run_suite.py").is_file():
+            make_args = [f"SEED={args.seed}", f"GV_BUILD_DIR={build_dir}", f"GV_JOBS={suite_compile_jobs}"]
+            try:
+                specs = suite_specs(folder, build_dir)
+            except RuntimeError as error:
+                print(f"test: {error}")
+                return 1
+            for spec in specs:
+                modules = spec.partition(":")[2].split(",")
+                if args.only and not any(prefix == "tests" or prefix.startswith(f"tests/{module}")
+                                         or f"tests/{module}".startswith(prefix)
+                                         for prefix in args.only for module in modules):
+                    continue
+                suite = run_suite.Suite(spec, build_dir / "suite", make_args)
+                pool.submit(float("inf"), f"tests/compile.{suite.label}", compile_job(suite))
+        else:
+            pool.submit(seconds.get(test_id, 0.0), test_id, folder_job(test_id, folder))
+    pool.run()
+
+    # Folder outcome for the top-level folder: every one of its tests and builds passed
+    statuses = {test_id: status for test_id, (status, _, _) in results.items()}
+    for test_id in folder_ids:
+        if test_id not in statuses:
+            members = [status for member, status in statuses.items() if member.startswith(test_id + "/")]
+            statuses[test_id] = "pass" if members and all(status == "pass" for status in members) else "fail"
 
     # The mutant runner takes passing folders of this tree and seed as its baselines
     folders = previous.get("folders", {}) if previous.get("tree") == fingerprint and previous.get("seed") == args.seed else {}
-    folders.update(statuses)
+    folders.update({test_id: statuses[test_id] for test_id in folder_ids})
     status_path.write_text(json.dumps({"tree": fingerprint, "seed": args.seed, "folders": folders,
-                                       "seconds": seconds}, indent=1))
+                                       "seconds": seconds, "cpu": cpu_seconds}, indent=1, sort_keys=True))
 
-    print(f"test: {len(rows)} folders, {failures} failed")
-    return 1 if failures else 0
+    # Summary: failures, then every known issue with this run's outcome
+    failed = sorted(test_id for test_id, (status, _, _) in results.items()
+                    if status != "pass" and test_id not in known)
+    passed = sum(1 for test_id, (status, _, _) in results.items()
+                 if status == "pass" and "/compile." not in test_id)
+    print()
+    for test_id in failed:
+        status, _, log_path = results[test_id]
+        print(f"test: FAILED {test_id} ({status}), log {log_path}")
+    print(f"test: known issues, dv/known_issues.txt ({len(known)}):")
+    for test_id, reason in known.items():
+        if test_id in results:
+            outcome = "fails" if results[test_id][0] != "pass" else "PASSES, remove the line"
+        elif test_id in statuses:
+            outcome = "fails" if statuses[test_id] != "pass" else "PASSES, remove the line"
+        else:
+            outcome = "not run here"
+        print(f"test:   {test_id} [{outcome}] {reason}")
+    for problem in problems:
+        print(f"test: {problem}")
+    known_failed = sum(1 for test_id, (status, _, _) in results.items() if status != "pass" and test_id in known)
+    print(f"test: {known_failed} known issues failed as listed, {len(problems)} problems in known_issues.txt")
+    print(f"test: {sum(cpu_seconds.values()) / 60:.1f} CPU minutes in test folders, builds and tests")
+    print(f"test: {passed} passed, {len(failed)} failed")
+    return 1 if failed or problems else 0
 
 
 if __name__ == "__main__":

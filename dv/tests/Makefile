@@ -33,7 +33,7 @@ measure:
 	$(RUN_SUITE) --timeout 7200 --suite large/measure_large:test_measure \
 	  --suite small/measure_small:test_loop GV_MEASURE=1
 
-.PHONY: suite large small measure model model-dir
+.PHONY: suite suites large small measure model model-dir
 
 include ../common.mk
 
@@ -44,3 +44,7 @@ model: $(SIM_BUILD)/Vtop
 
 model-dir:
 	@echo $(SIM_BUILD)
+
+# The suites of a full run, as dv/run_tests.py takes them
+suites:
+	@echo large:$(SUITE_LARGE) small:$(SUITE_SMALL)

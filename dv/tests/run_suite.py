@@ -5,14 +5,17 @@ import argparse
 import ast
 import json
 import os
+import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TESTS_DIR = Path(__file__).resolve().parent
+COMPILE_TIMEOUT = 1800
 
 
 def tests_in(module):
@@ -28,6 +31,38 @@ def tests_in(module):
             if ast.unparse(decorator) == "pyuvm.test":
                 names.append(node.name)
     return names
+
+
+def run_group(command, log, timeout, **options):
+    """Run a command in its own process group; returns the exit code (None after a time-out)
+    and the CPU seconds of the command and its children.
+
+    A time-out kills the whole group, because the simulator is a grandchild of make and would
+    otherwise run on.
+    """
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                               **options)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        log.write(f"\ntimed out after {timeout} s\n")
+        return None, cpu
+    return process.returncode, cpu
 
 
 def outcome(results):
@@ -55,12 +90,13 @@ class Suite:
         (self.out / "logs").mkdir(parents=True, exist_ok=True)
         self.make = ["make", "-C", str(TESTS_DIR), f"GV_BUILD={self.build}", *make_args]
         self.keep = []
+        self.compile_cpu = 0.0
 
     def compile(self):
         log_path = self.out / "logs" / "compile.log"
         with open(log_path, "w") as log:
-            built = subprocess.run([*self.make, "model"], stdout=log, stderr=subprocess.STDOUT)
-        if built.returncode:
+            returncode, self.compile_cpu = run_group([*self.make, "model"], log, COMPILE_TIMEOUT)
+        if returncode != 0:
             return f"compile failed, see {log_path}"
 
         # The RTL may change while the suite runs, so the tests keep the model compiled here
@@ -79,12 +115,9 @@ class Suite:
         env = dict(os.environ, COCOTB_TEST_FILTER=f"^{module}\\.{name}$")
         start = time.monotonic()
         with open(log_path, "w") as log:
-            try:
-                subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=timeout)
-                status = outcome(results)
-            except subprocess.TimeoutExpired:
-                status = "timeout"
-        return status, time.monotonic() - start, log_path
+            returncode, cpu = run_group(command, log, timeout, env=env)
+        status = "timeout" if returncode is None else outcome(results)
+        return status, time.monotonic() - start, log_path, cpu
 
 
 def main():
@@ -129,7 +162,7 @@ def main():
 
     rows = {}
     with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        for case, status, seconds, log_path in pool.map(run, order):
+        for case, status, seconds, log_path, _ in pool.map(run, order):
             rows[key(case)] = (case, status, seconds, log_path)
             durations[key(case)] = round(seconds, 1)
     timing_path.write_text(json.dumps(durations, indent=1, sort_keys=True))
