@@ -201,11 +201,13 @@ def main():
         print("test: no test folders found under dv/unit or dv/tests")
         return 1
 
-    # Longest first, by the last run's durations or else the ones kept in dv/durations.json
+    # Longest first, by the CPU seconds of the last run or else those kept in dv/durations.json.
+    # CPU time does not depend on what else the machine runs, wall time does.
     status_path = build_dir / "test_status.json"
     previous = json.loads(status_path.read_text()) if status_path.is_file() else {}
-    seconds = json.loads((DV_DIR / "durations.json").read_text())
-    seconds.update(previous.get("seconds", {}))
+    estimates = json.loads((DV_DIR / "durations.json").read_text())
+    estimates.update(previous.get("cpu", {}))
+    seconds = dict(previous.get("seconds", {}))
 
     # A model build runs several compilers in one job slot. The two top-level builds gate most
     # of the run, so they take more.
@@ -213,7 +215,7 @@ def main():
     suite_compile_jobs = max(1, args.jobs // 2)
 
     results = {}
-    cpu_seconds = {}
+    cpu_seconds = dict(previous.get("cpu", {}))
     lock = threading.Lock()
 
     def crashed(test_id, trace):
@@ -269,7 +271,7 @@ def main():
                     if args.only and not any(test_id.startswith(prefix) or prefix == "tests"
                                              for prefix in args.only):
                         continue
-                    pool.submit(seconds.get(test_id, 0.0), test_id, test_job(suite, module, name, test_id))
+                    pool.submit(estimates.get(test_id, 0.0), test_id, test_job(suite, module, name, test_id))
         return job
 
     def test_job(suite, module, name, test_id):
@@ -297,7 +299,7 @@ def main():
                 suite = run_suite.Suite(spec, build_dir / "suite", make_args)
                 pool.submit(float("inf"), f"tests/compile.{suite.label}", compile_job(suite))
         else:
-            pool.submit(seconds.get(test_id, 0.0), test_id, folder_job(test_id, folder))
+            pool.submit(estimates.get(test_id, 0.0), test_id, folder_job(test_id, folder))
     pool.run()
 
     # Folder outcome for the top-level folder: every one of its tests and builds passed
@@ -335,7 +337,8 @@ def main():
         print(f"test: {problem}")
     known_failed = sum(1 for test_id, (status, _, _) in results.items() if status != "pass" and test_id in known)
     print(f"test: {known_failed} known issues failed as listed, {len(problems)} problems in known_issues.txt")
-    print(f"test: {sum(cpu_seconds.values()) / 60:.1f} CPU minutes in test folders, builds and tests")
+    this_run = sum(cpu_seconds[test_id] for test_id in results)
+    print(f"test: {this_run / 60:.1f} CPU minutes in test folders, builds and tests")
     print(f"test: {passed} passed, {len(failed)} failed")
     return 1 if failed or problems else 0
 
