@@ -143,8 +143,12 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- A full `make ci` took about 25 minutes on 8 cores, over the ten-minute aim, and the suite has grown
-  since. Most of the time is Verilator builds, one per test folder and one per mutant.
+- The ten-minute aim for CI has not been shown. The last `.ci/run` on a fresh clone ran with `JOBS=2`
+  on a shared 8-core machine under a load of 25 to 45. It printed 54 s for the packages and 4,408 s
+  for `make ci`: 4,104 s in `make test`, 304 s in `make mutants`, and 164 s for lint and 184 s for
+  elaboration beside the tests.
+  `make test` reported 66 CPU minutes: 42 in top-level tests, 18 in unit folders and 5 in the two
+  top-level builds. The longest jobs are `dv/unit/cache` (387 CPU s) and `HoldNoneManyQps` (225).
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
   hand.
