@@ -220,7 +220,7 @@ Tests
        may complete and neither valid rises again. Then capture, interrupt and FATAL as above
      - ``test_errors``
    * - ``PerfRxFourQps``, ``PerfRxManyQps``
-     - Receive event every cycle over 4 and 512 resident QPs, no back-pressure
+     - Receive event every cycle over 4 and 256 resident QPs, no back-pressure
      - ``test_perf``
    * - ``PerfGrantRate``
      - 96 backlogged QPs, 64-byte grants, CNP flood: no cycle without a grant offer while the model
@@ -271,7 +271,7 @@ Tests
        from ``SWEEP_VISITS``). Review case 4
      - ``test_sweep``
    * - ``SweepLimitFastStore``, ``SweepLimitSlowStore``
-     - Small build, ``QP_COUNT`` 1,024, ``SWEEP_INTERVAL`` 96 and ``TB_SHIFT`` 2, so
+     - Small build, ``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96 and ``TB_SHIFT`` 0, so
        ``QP_COUNT * SWEEP_INTERVAL`` equals ``3 * 2^(13 + TB_SHIFT)``. After the scrub every visit
        of the first pass misses. With 600 cycles of memory latency no visit falls more than 16
        behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear. With 1,000 cycles the

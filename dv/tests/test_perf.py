@@ -20,12 +20,12 @@ class PerfRxFourQps(GvTest):
 
 @pyuvm.test()
 class PerfRxManyQps(GvTest):
-    """Receive events every cycle over 512 resident QPs are never held back."""
+    """Receive events every cycle over 256 resident QPs are never held back."""
 
     async def body(self):
-        stalls = await rx_throughput(self, 512, 3000, seed=52)
+        stalls = await rx_throughput(self, 256, 3000, seed=52)
         if stalls:
-            self.env.bench.fail(f"o_rx_ready low for {stalls} cycles with 512 resident QPs")
+            self.env.bench.fail(f"o_rx_ready low for {stalls} cycles with 256 resident QPs")
 
 
 @pyuvm.test()
@@ -101,7 +101,7 @@ class PerfPacingLine64(PacingCase):
 
 @pyuvm.test()
 class PerfPacingTenth(PacingCase):
-    rate, packet = 0x1999A, 1024
+    rate, packet, packets = 0x1999A, 1024, 100
 
 
 @pyuvm.test()

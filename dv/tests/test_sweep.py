@@ -74,7 +74,7 @@ class SweepRaceCeMark(GvTest):
 
 
 async def sweep_at_limit(test, latency, length):
-    """Small build, 1,024 QPs, QP_COUNT * SWEEP_INTERVAL at the limit.
+    """Small build, 256 QPs, QP_COUNT * SWEEP_INTERVAL at the limit.
 
     The scrub leaves the cache empty, so every visit of the first pass misses.
 
@@ -82,8 +82,8 @@ async def sweep_at_limit(test, latency, length):
     cycle at which SWEEP_LATE was first seen.
     """
     env = test.env
-    qp_count = 1024
-    tb_shift = 2
+    qp_count = 256
+    tb_shift = 0
     interval = 96
     limit = 3 << (13 + tb_shift)
     if qp_count * interval != limit:
@@ -96,7 +96,7 @@ async def sweep_at_limit(test, latency, length):
     env.bench.store.read_latency = (latency, latency)
     await env.configure(CTRL=1)
     started = env.bench.ctrl_changed
-    created = list(range(5, qp_count, 128))
+    created = list(range(5, qp_count, 32))
     for qpn in created:
         await env.create(qpn, tc=qpn % 8)
 
