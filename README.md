@@ -62,12 +62,13 @@ parameter, which the Makefile passes. Python packages are pinned in `dv/requirem
 then runs `make ci`. Lint and elaboration run beside the tests, the mutants after them, and each
 check prints its seconds at the end. `JOBS` sets how many jobs run at once (the core count by
 default). `make test` puts the unit folders, the two top-level builds and every top-level test in
-one pool, longest first by the last run's durations (`dv/durations.json` on a fresh clone). Each
+one pool, longest first by the CPU seconds of the last run (`dv/durations.json` on a fresh clone). Each
 top-level build is compiled once for all its tests, and the compiler cache lets mutant copies and
 folders that share RTL reuse unchanged objects. Tests in `dv/known_issues.txt` run but do not fail
 the run. Their list is printed at the end, and a line that names no existing test fails it. A
 compile error, a crash, a time-out, a missing results file or a filter that selects no test is a
-failure. `make test ONLY="tests/test_hold unit/cache"` runs part of it.
+failure. `make test ONLY="tests/test_hold unit/cache"` runs only the tests whose ids start with
+these prefixes.
 
 ## Measured results
 
