@@ -58,13 +58,25 @@ The sources are listed in `rtl/gv_large.f` and `rtl/gv_small.f`, which select th
 `-GBUILD=1` or `-GBUILD=0`. slang and Yosys's `read_slang` need `--relax-enum-conversions` for that
 parameter, which the Makefile passes. Python packages are pinned in `dv/requirements.txt`.
 
+`.ci/run` installs what the checks need (ccache and the Python venv of `dv/requirements.txt`) and
+then runs `make ci`. Lint and elaboration run beside the tests, the mutants after them, and each
+check prints its seconds at the end. `JOBS` sets how many jobs run at once (the core count by
+default). `make test` puts the unit folders, the two top-level builds and every top-level test in
+one pool, longest first by the CPU seconds of the last run (`dv/durations.json` on a fresh clone). Each
+top-level build is compiled once for all its tests, and the compiler cache lets mutant copies and
+folders that share RTL reuse unchanged objects. Tests in `dv/known_issues.txt` run but do not fail
+the run. Their list is printed at the end, and a line that names no existing test fails it. A
+compile error, a crash, a time-out, a missing results file or a filter that selects no test is a
+failure. `make test ONLY="tests/test_hold unit/cache"` runs only the tests whose ids start with
+these prefixes.
+
 ## Measured results
 
 Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is given.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | 0.942 grants per cycle under a CNP flood, idle in 117 of 2,000 cycles with a node eligible, 7 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 21 cycles from lane F to the RP write, up to 23 from the port (a miss, one cycle worse than before the order hold) | `dv/unit/cache_latency` (`make test`) |
@@ -132,8 +144,12 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- A full `make ci` took about 25 minutes on 8 cores, over the ten-minute aim, and the suite has grown
-  since. Most of the time is Verilator builds, one per test folder and one per mutant.
+- The ten-minute aim for CI has not been shown. The last `.ci/run` on a fresh clone ran with `JOBS=2`
+  on a shared 8-core machine under a load of 25 to 45. It printed 54 s for the packages and 4,408 s
+  for `make ci`: 4,104 s in `make test`, 304 s in `make mutants`, and 164 s for lint and 184 s for
+  elaboration beside the tests.
+  `make test` reported 66 CPU minutes: 42 in top-level tests, 18 in unit folders and 5 in the two
+  top-level builds. The longest jobs are `dv/unit/cache` (387 CPU s) and `HoldNoneManyQps` (225).
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
   hand.
