@@ -461,6 +461,11 @@ shows it. The tests cover commands on missing QPs, CE and CNP streams, the trans
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, and the throughput figures below.
 
+The results do not show which slot got a bank port first, so ``dv/unit/bank_sched`` runs
+``gv_bank_sched`` alone against a cycle model of the precedence, clash and booking rules above. It
+checks every grant and every write-due bit, with requests shaped like the three slots' and with any
+bank and offset, and with all three slots asking for one bank in the first cycle after a reset.
+
 .. list-table:: Measured in ``test_resident_throughput`` (64 resident QPs, 2,000 cycles)
    :header-rows: 1
    :widths: 30 35 35

@@ -168,7 +168,7 @@ def main():
         mutated = code[:spot.start()] + spot.expand(replacement) + code[spot.end():]
         new_text = mutated + (("//" + comment) if comment else "")
         rows.append(f"| M{next_id:03d} | {unit} | {file} | {number} | {escape(text)} | "
-                    f"{escape(new_text)} | {kind} | {tests[unit]} |")
+                    f"{escape(new_text)} | {kind} | {tests[unit]} | not run | |")
         next_id += 1
 
     with TABLE.open("a") as table:

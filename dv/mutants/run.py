@@ -55,7 +55,7 @@ def read_table():
         if not re.match(r"^\| *M\d+ ", line):
             continue
         cells = [cell.strip() for cell in re.split(r"(?<!\\)\|", line)[1:-1]]
-        mutant_id, unit, file, number, old, new, kind, test = cells
+        mutant_id, unit, file, number, old, new, kind, test = cells[:8]
         rows.append({"id": mutant_id, "unit": unit, "file": file, "line": int(number),
                      "old": unquote(old), "new": unquote(new), "kind": kind, "test": test})
     return rows
@@ -128,10 +128,10 @@ def relocate():
 
 
 def failures_in(results):
-    """Number of failed test cases over all result files, None without any."""
+    """Names of the failed test cases over all result files, None without any file."""
     if not results:
         return None
-    failed = 0
+    failed = []
     for path in results:
         try:
             tree = ElementTree.parse(path)
@@ -139,12 +139,14 @@ def failures_in(results):
             return None
         for case in tree.iter("testcase"):
             if case.find("failure") is not None or case.find("error") is not None:
-                failed += 1
+                failed.append(case.get("name", "?"))
     return failed
 
 
 # cocotb's report of a failing test, as it finishes
-FAILED_TEST = re.compile(r"^\s*[\d.]+\w*s\s+\w+\s+cocotb\.regression\s+\S+ failed\s*$", re.MULTILINE)
+FAILED_TEST = re.compile(r"^\s*[\d.]+\w*s\s+\w+\s+cocotb\.regression\s+(\S+) failed\s*$", re.MULTILINE)
+# A simulator stopped by an assertion of the RTL or of a testbench
+ASSERTION = re.compile(r"^%Error: .*Assertion failed.*$|^.*Assertion failed in .*$", re.MULTILINE)
 
 
 def run_logged(command, env, cwd, log_path, timeout, stop_at_failure):
@@ -163,12 +165,12 @@ def run_logged(command, env, cwd, log_path, timeout, stop_at_failure):
             if stopped or time.monotonic() > deadline:
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
-                return "stopped" if stopped else "timeout"
+                return ("stopped", stopped.group(1)) if stopped else "timeout"
     return process.returncode
 
 
 def run_test(folder, test, seed, timeout, stop_at_failure=False):
-    """Return pass, fail or an error text for one test folder in a copy."""
+    """Return pass, fail with the failing test, or an error text for one test folder in a copy."""
     # A test is a dv-relative folder, or folder:module for one top-level test module
     test_path, _, module = test.partition(":")
     test_dir = folder / "dv" / test_path
@@ -187,17 +189,20 @@ def run_test(folder, test, seed, timeout, stop_at_failure=False):
     returncode = run_logged(command, env, test_dir, folder / "run.log", timeout, stop_at_failure)
     if returncode == "timeout":
         return "error: timeout"
-    if returncode == "stopped":
-        return "fail"
+    if isinstance(returncode, tuple):
+        return f"fail {returncode[1]}"
     results = list((folder / "build").rglob("*.xml")) + list(test_dir.rglob("results*.xml"))
     failed = failures_in(results)
-    if failed is None:
-        # An assertion that stops the simulator leaves no results file, and it still catches the fault
-        if "Assertion failed" in (folder / "run.log").read_text(errors="replace"):
-            return "fail"
-        return "error: no test results (build error?)"
     if failed:
-        return "fail"
+        return f"fail {failed[0]}"
+    # An assertion that stops a simulator leaves no failed test case (a plain Verilator binary
+    # writes no results file at all), and it still catches the fault
+    if returncode != 0:
+        assertion = ASSERTION.search((folder / "run.log").read_text(errors="replace"))
+        if assertion:
+            return f"fail assertion: {assertion.group(0).strip()[:120]}"
+    if failed is None:
+        return "error: no test results (build error?)"
     if returncode != 0:
         return "error: test run failed without a failing test case"
     return "pass"
@@ -224,6 +229,11 @@ def main():
     waived = read_list(HERE / "waived.txt")
     rows = [row for row in read_table()
             if (args.all or row["unit"] in enabled) and (not args.ids or row["id"] in args.ids)]
+    # An equivalent row always survives, so it runs only when asked for by id
+    for row in rows:
+        if row["id"] in waived and not args.ids:
+            print(f"mutants: {row['id']} equivalent, not run ({waived[row['id']]})")
+    rows = [row for row in rows if args.ids or row["id"] not in waived]
     if not rows:
         print("mutants: no rows for the enabled units, nothing to run")
         return 0
@@ -263,7 +273,10 @@ def main():
             return row, problem
         start = time.monotonic()
         outcome = run_test(folder, row["test"], args.seed, args.timeout, stop_at_failure=True)
-        outcome = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        if outcome.startswith("fail"):
+            outcome = "killed by" + outcome[len("fail"):]
+        elif outcome == "pass":
+            outcome = "survived"
         print(f"mutants: {row['id']} {outcome} in {time.monotonic() - start:.0f} s", flush=True)
         return row, outcome
 
@@ -275,10 +288,10 @@ def main():
         note = ""
         if outcome == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
-        elif outcome != "killed":
+        elif not outcome.startswith("killed"):
             bad += 1
         print(f"mutants: {row['id']} {row['unit']:16} {row['kind']:7} {outcome}{note}")
-    killed = sum(outcome == "killed" for _, outcome in outcomes)
+    killed = sum(outcome.startswith("killed") for _, outcome in outcomes)
     print(f"mutants: {killed} of {len(outcomes)} killed, {bad} survived or in error")
     gone = [row["id"] for row, outcome in outcomes if outcome == "line gone"]
     if gone:

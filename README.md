@@ -137,10 +137,10 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
   hand.
-- Fifteen planted faults lost their lines in the redesign and were replaced by fifteen new rows
-  (M031 to M045), which have not been run. Only units whose rows have all been run and killed are
-  enabled in CI (`dv/mutants/enabled.txt`). Survivors from earlier runs (M011, M016, M020, M023, M028)
-  still need new tests or equivalence proofs.
+- Every planted fault of `dv/mutants/mutants.md` has been run on the current RTL and is killed or
+  equivalent (M016, M028, M045, with reasons in `dv/mutants/waived.txt`). CI runs only the units of
+  `dv/mutants/enabled.txt`, because a mutant of the cache or of the register file takes 4 to 7
+  minutes. The per-unit times are in `dv/mutants/mutants.md`.
 - The closed loop passes with little margin (0.471 against the 0.45 bound in the long run). The
   block gives the first sender 2 to 5 points less than the second in most windows, more than the
   model's loop does.

@@ -5,38 +5,43 @@ These are deliberate test bugs. Each row is a one-line fault in the RTL that
 row's catching test, which must then fail. Rows are drawn by `draw.py` and only
 ever appended. A row is removed only when it does not build or its line is gone.
 
-| id | unit | file | line | old | new | kind | test |
-|----|------|------|------|-----|-----|------|------|
-| M001 | gv_regs | rtl/gv_reg_counters.sv | 31 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs |
-| M004 | gv_regs | rtl/gv_regs.sv | 484 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs |
-| M005 | gv_catchup | rtl/gv_catchup.sv | 340 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp |
-| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp |
-| M007 | gv_catchup | rtl/gv_catchup.sv | 337 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp |
-| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss |
-| M011 | gv_cut_path | rtl/gv_cut_path.sv | 244 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache |
-| M016 | gv_cut_path | rtl/gv_cut_path.sv | 120 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 40 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/cache |
-| M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw |
-| M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo |
-| M023 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 55 | `for (int shape = 0; shape < SHAPES; shape++) begin` | `for (int shape = 0; shape <= SHAPES; shape++) begin` | data | unit/gv_ram_1rw |
-| M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel |
-| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 204 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel |
-| M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel |
-| M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 661 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 71 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/cache |
-| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 224 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache |
-| M034 | gv_regs | rtl/gv_regs.sv | 517 | `(cmd_busy \|\| (merged[2:0] < OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | `(cmd_busy \|\| (merged[2:0] <= OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | control | tests:test_regs |
-| M035 | gv_lane_f | rtl/gv_lane_f.sv | 167 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache |
-| M036 | gv_lane_t | rtl/gv_lane_t.sv | 395 | `assign o_np2_re = issue && is_sweep[pick];` | `assign o_np2_re = issue \|\| is_sweep[pick];` | control | unit/cache |
-| M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 356 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss |
-| M038 | gv_lane_t | rtl/gv_lane_t.sv | 228 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache |
-| M039 | gv_regs | rtl/gv_regs.sv | 349 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs |
-| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 199 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/cache |
-| M041 | gv_regs | rtl/gv_regs.sv | 696 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs |
-| M042 | gv_regs | rtl/gv_regs.sv | 164 | `APB_IDLE  = 1'b0,` | `APB_IDLE  = 1'b1,` | data | tests:test_regs |
-| M043 | gv_cut_path | rtl/gv_cut_path.sv | 308 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache |
-| M044 | gv_regs | rtl/gv_regs.sv | 428 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs |
-| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 693 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss |
+A row is killed when a test of its folder fails, by a model mismatch, a check
+that runs out of its cycle budget, or an assertion of the RTL or the testbench.
+A build error or a wall-clock time-out is no kill. The status column names the
+first failing test, and "run on" is the main commit whose RTL the row was last
+run on. A row that survives is either equivalent, with the reason in
+`waived.txt`, or a gap in the tests.
+
+| id | unit | file | line | old | new | kind | test | status | run on |
+|----|------|------|------|-----|-----|------|------|--------|--------|
+| M001 | gv_regs | rtl/gv_reg_counters.sv | 31 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
+| M004 | gv_regs | rtl/gv_regs.sv | 484 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M005 | gv_catchup | rtl/gv_catchup.sv | 340 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp | killed by test_catchup.test_random | 2878241 |
+| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
+| M007 | gv_catchup | rtl/gv_catchup.sv | 337 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp | killed by test_catchup.test_random | 2878241 |
+| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
+| M011 | gv_cut_path | rtl/gv_cut_path.sv | 244 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | 2878241 |
+| M016 | gv_cut_path | rtl/gv_cut_path.sv | 120 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | 2878241 |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 40 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
+| M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
+| M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
+| M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | 2878241 |
+| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 204 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | 2878241 |
+| M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | 2878241 |
+| M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 661 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 71 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
+| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 224 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M034 | gv_regs | rtl/gv_regs.sv | 517 | `(cmd_busy \|\| (merged[2:0] < OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | `(cmd_busy \|\| (merged[2:0] <= OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
+| M035 | gv_lane_f | rtl/gv_lane_f.sv | 167 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M036 | gv_lane_t | rtl/gv_lane_t.sv | 395 | `assign o_np2_re = issue && is_sweep[pick];` | `assign o_np2_re = issue \|\| is_sweep[pick];` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 356 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
+| M038 | gv_lane_t | rtl/gv_lane_t.sv | 228 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M039 | gv_regs | rtl/gv_regs.sv | 349 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 199 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
+| M041 | gv_regs | rtl/gv_regs.sv | 696 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
+| M043 | gv_cut_path | rtl/gv_cut_path.sv | 308 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | 2878241 |
+| M044 | gv_regs | rtl/gv_regs.sv | 428 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 693 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 2878241 |
 
 ## Results
 
@@ -44,19 +49,46 @@ The redesign of the miss path, the cache core, the register file, the arrays and
 the lines of fifteen rows (M002, M003, M008, M009, M012 to M015, M017 to M019, M025 to M027 and
 M029), which left the table under the rules above. `draw.py` then appended M031 to M045 over the same
 units. `run.py` finds a row by its old text: at the recorded line if it still reads so, or else at
-the one line of the file with exactly that text, and `run.py --relocate` rewrote the line numbers of
-the rows that had moved.
+the one line of the file with exactly that text, and `run.py --relocate` brings the line numbers of
+moved rows up to date.
 
-The rows of the units in `enabled.txt` were run again on the redesigned RTL with
-`python3 dv/mutants/run.py`, seed 1: M005, M006, M007, M010, M022, M024 and M030 are all killed.
-Earlier runs, before the redesign, give the rest.
+Every row was run on main 2878241 with `python3 dv/mutants/run.py --all --jobs 2`, seed 1. All rows
+are killed except the three equivalent ones (M016, M028, M045), whose reasons are in `waived.txt`.
+`run.py` skips a row of `waived.txt` unless the row is named on its command line.
 
-| result | ids |
-|--------|-----|
-| killed (run on the redesigned RTL) | M005, M006, M007, M010, M022, M024, M030 |
-| killed before the redesign, not run since | M001, M004, M021 |
-| survived before the redesign, each needs a new test or an equivalence proof | M011, M016, M020, M023, M028 |
-| not run yet | M031 to M045 |
+Two rows did not build and were removed under the rules above. M023 (`shape <= SHAPES` in
+`best_shape` of `gv_ram_1rw.sv`) reads `SHAPE[14]`, past the end of the shape table, so
+`best_shape` is no longer a constant function and every macro build fails to elaborate. The flop
+form never calls it. M042 (`APB_IDLE = 1'b1` in `gv_regs.sv`) gives both states of `apb_state_e`
+the same value, which Verilator rejects.
 
-A unit joins `enabled.txt` once its own tests pass and every row of it has been run and killed, so
-the units with rows in the last two groups are not enabled.
+M020, M032 and M040 change only which slot of the context cache gets a bank port first. They
+survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/unit/bank_sched`
+checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
+rules of the cache unit page, and it kills all three. M040 needs a request of the light slot in the
+first cycle after reset, which that bench drives on purpose.
+
+## Units in CI
+
+`make mutants` runs the rows of the units in `enabled.txt`. A unit is listed once its own tests
+pass, every row of it is killed or equivalent, and its rows are short enough for a CI that aims at
+ten minutes. The times below were taken with two jobs on a loaded machine, each one a mutated copy
+built and run until its first failing test.
+
+| unit | rows | folder | time per row | in CI |
+|------|------|--------|--------------|-------|
+| gv_fifo | M022 | unit/gv_fifo | 3.4 min | yes |
+| gv_catchup | M005, M007 | unit/rp | 4.5 to 4.8 min | yes |
+| gv_alpha_decay | M006 | unit/rp | 1.5 min | yes |
+| gv_ctx_wb | M010 | unit/ctx_miss | 3.6 min | yes |
+| gv_tombstones | M024 | unit/wheel | 4.6 min | yes |
+| gv_node_pool | M030 | unit/wheel | 3.8 min | yes |
+| gv_bank_sched | M020, M032, M040 | unit/bank_sched | 1.4 to 1.8 min | yes |
+| gv_ctx_miss | M031, M037 (M045 equivalent) | unit/ctx_miss | 2.7 min | no, time |
+| gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
+| gv_cut_path | M011, M043 (M016 equivalent) | unit/cache | 4.4 to 5.7 min | no, time |
+| gv_lane_f | M035 | unit/cache | 4.4 min | no, time |
+| gv_lane_t | M036, M038 | unit/cache | 4.1 to 4.8 min | no, time |
+| gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
+| gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
+| gv_ready_lists | M028 (equivalent) | unit/wheel | | no, nothing to run |
