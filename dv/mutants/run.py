@@ -56,8 +56,10 @@ def read_table():
             continue
         cells = [cell.strip() for cell in re.split(r"(?<!\\)\|", line)[1:-1]]
         mutant_id, unit, file, number, old, new, kind, test = cells[:8]
+        commit = cells[9] if len(cells) > 9 else ""
         rows.append({"id": mutant_id, "unit": unit, "file": file, "line": int(number),
-                     "old": unquote(old), "new": unquote(new), "kind": kind, "test": test})
+                     "old": unquote(old), "new": unquote(new), "kind": kind, "test": test,
+                     "commit": commit})
     return rows
 
 
@@ -73,11 +75,31 @@ def make_copy(folder):
             shutil.copy2(source, folder / name)
 
 
+def occurrence(row):
+    """Which of the lines that read the row's old text it was, in the file at its run-on commit.
+
+    Returns (index, count), or None when the commit is unknown or its file does not read so.
+    """
+    if not re.fullmatch(r"[0-9a-f]{7,40}", row["commit"]):
+        return None
+    shown = subprocess.run(["git", "-C", str(REPO), "show", f"{row['commit']}:{row['file']}"],
+                           capture_output=True, text=True)
+    if shown.returncode != 0:
+        return None
+    lines = [line.strip() for line in shown.stdout.split("\n")]
+    if row["line"] > len(lines) or lines[row["line"] - 1] != row["old"]:
+        return None
+    matches = [number for number, line in enumerate(lines, 1) if line == row["old"]]
+    return matches.index(row["line"]), len(matches)
+
+
 def locate(root, row):
     """Line number of the row's old text under root, or None when the line is gone.
 
     The recorded line wins if it still reads as recorded. Otherwise the old text must occur on
     exactly one line of the file, because a moved line is the same fault and an ambiguous one is not.
+    A text that several lines share is told apart by its rank among them at the row's run-on commit,
+    as long as the file still has as many such lines.
     """
     path = root / row["file"]
     if not path.is_file():
@@ -86,7 +108,12 @@ def locate(root, row):
     if row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]:
         return row["line"]
     matches = [number for number, line in enumerate(lines, 1) if line == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) == 1:
+        return matches[0]
+    rank = occurrence(row) if matches else None
+    if rank and rank[1] == len(matches):
+        return matches[rank[0]]
+    return None
 
 
 def apply(folder, row):
@@ -227,6 +254,12 @@ def main():
     build_dir = Path(args.build_dir).resolve()
     enabled = read_list(HERE / "enabled.txt")
     waived = read_list(HERE / "waived.txt")
+    # A misspelt or renamed unit would drop its rows from CI without a word
+    units = {row["unit"] for row in read_table()}
+    missing = sorted(set(enabled) - units)
+    if missing:
+        print(f"mutants: enabled units without a row in mutants.md: {', '.join(missing)}")
+        return 1
     rows = [row for row in read_table()
             if (args.all or row["unit"] in enabled) and (not args.ids or row["id"] in args.ids)]
     # An equivalent row always survives, so it runs only when asked for by id

@@ -49,7 +49,9 @@ The redesign of the miss path, the cache core, the register file, the arrays and
 the lines of fifteen rows (M002, M003, M008, M009, M012 to M015, M017 to M019, M025 to M027 and
 M029), which left the table under the rules above. `draw.py` then appended M031 to M045 over the same
 units. `run.py` finds a row by its old text: at the recorded line if it still reads so, or else at
-the one line of the file with exactly that text, and `run.py --relocate` brings the line numbers of
+the one line of the file with exactly that text. When several lines share the text (M037, M039,
+M040, M044 and M045), the row's rank among them in the file at its run-on commit picks the line, as
+long as the count of such lines has not changed. `run.py --relocate` brings the line numbers of
 moved rows up to date.
 
 Every row was run on main 2878241 with `python3 dv/mutants/run.py --all --jobs 2`, seed 1. All rows
@@ -65,8 +67,7 @@ the same value, which Verilator rejects.
 M020, M032 and M040 change only which slot of the context cache gets a bank port first. They
 survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/unit/bank_sched`
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
-rules of the cache unit page, and it kills all three. M040 needs a request of the light slot in the
-first cycle after reset, which that bench drives on purpose.
+rules of the cache unit page, and it kills all three.
 
 ## Units in CI
 
