@@ -20,9 +20,12 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
        has written it, and either the cut or the completion's bytes are lost. Also a completion saying
        no work, then a doorbell, and two CNPs two cycles apart with ``HOLDOFF`` 0.
      - high
-     - Per-line write scoreboard. Cuts issue only after older lane T events and older writes. Lane T
-       stalls at issue on an older pending write. The hold-off copy is written at the decision.
-     - ``TxCnpNextToCompletion``, ``TxDoorbellOvertakes``, ``RpHoldoffZero``, ``CmdOrderByStamp``; the lanes protocol model
+     - Per-line write scoreboard. Cuts issue only after older lane T events and older writes, except
+       that a cut may issue a cycle before the main slot's RP write to its line and take that word
+       from the write port. Lane T stalls at issue on an older pending write. The hold-off copy is
+       written at the decision.
+     - ``TxCnpNextToCompletion``, ``TxDoorbellOvertakes``, ``RpHoldoffZero``, ``CmdOrderByStamp``,
+       ``test_cut_beside_completion`` (``dv/unit/cache_latency``); the lanes protocol model
    * - 2
      - Grants leave the wheel without touching the context, so a destroy after a grant leaves a
        tombstone nothing frees, and two destroy/create cycles alias the one-bit incarnation.
@@ -49,7 +52,7 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - medium
      - None in the design, because re-pacing a queued node needs a context read at every expiry. The
        latency target is defined to the first interval computed with the cut rate.
-     - ``PerfCnpLatency``
+     - ``PerfCnpLatency``, ``dv/unit/cache_latency``
    * - 6
      - Writing J, TIMER, RMAX or TB_SHIFT while QPs exist re-interprets firings not yet applied.
      - high
@@ -86,7 +89,7 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - A ten-level alpha jump table puts the cut at 19 cycles with the line idle.
      - medium
      - Level-ancestor tables answer the k-fold decay in two dependent lookups.
-     - ``PerfCnpLatency``
+     - ``PerfCnpLatency``, ``dv/unit/cache_latency``
    * - 13
      - A doorbell overtakes a completion that says no work remains. The doorbell is dropped as the QP
        is busy, the completion makes it idle, and the QP has work but is never granted again.

@@ -134,7 +134,8 @@ module gv_ctx_cache
   localparam int MAIN_WINDOW = 4;
   localparam int CUT_LOOKAHEAD = 4;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
-  localparam int MAIN_STAGES = CATCHUP_LAT + 4 + PACER_LAT;
+  localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
+  localparam int MAIN_STAGES = MAIN_RP_WRITE + PACER_LAT;
   localparam int LIGHT_STAGES = 2;
   localparam int CUT_FREE_W = $clog2(CUT_DEPTH + 1);
   localparam int CUT_TAG_W = 1 + $bits(line_t);
@@ -455,6 +456,7 @@ module gv_ctx_cache
       .CUT_DEPTH   (CUT_DEPTH),
       .CUT_STAGES  (CUT_STAGES),
       .MAIN_STAGES (MAIN_STAGES),
+      .MAIN_FORWARD(MAIN_RP_WRITE - 1),
       .LIGHT_STAGES(LIGHT_STAGES),
       .MAIN_WINDOW  (MAIN_WINDOW),
       .CUT_LOOKAHEAD(CUT_LOOKAHEAD)
@@ -643,6 +645,9 @@ module gv_ctx_cache
       .o_rp_we           (rp_we[SLOT_F]),
       .o_rp_wline        (rp_wline[SLOT_F]),
       .o_rp_wdata        (rp_wdata[SLOT_F]),
+      .i_main_rp_we      (rp_we[SLOT_MAIN]),
+      .i_main_rp_wline   (rp_wline[SLOT_MAIN]),
+      .i_main_rp_wdata   (rp_wdata[SLOT_MAIN]),
       .o_tx_we           (tx_we[SLOT_F]),
       .o_tx_wline        (tx_wline[SLOT_F]),
       .o_tx_wdata        (tx_wdata[SLOT_F]),
@@ -903,10 +908,12 @@ module gv_ctx_cache
   end
 
   // Scoreboard: no slot reads a line while another operation's write to it
-  // is still pending (the reader's own stage 1 is the cycle after its read)
+  // is still pending (the reader's own stage 1 is the cycle after its read).
+  // A cut may read past the main slot stage one cycle before its RP write,
+  // because the cut path forwards that word.
   function automatic logic pending_write(
       line_t line, logic with_tx, line_view_t [CUT_STAGES-1:0] cut_pipe,
-      line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light);
+      line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light, int forwarded);
     logic found;
     found = 1'b0;
     for (int stage = 0; stage < CUT_STAGES; stage++) begin
@@ -916,7 +923,7 @@ module gv_ctx_cache
       end
     end
     for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
-      if (main[stage].valid && (main[stage].line == line)
+      if (main[stage].valid && (main[stage].line == line) && (stage != forwarded)
           && (main[stage].rp_pending || (with_tx && main[stage].tx_pending))) begin
         found = 1'b1;
       end
@@ -933,7 +940,8 @@ module gv_ctx_cache
   for (genvar req = 0; req < 3; req++) begin : g_read_check
     a_no_stale_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rp_re[req] |-> !pending_write(
-        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines
+        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines,
+        ((req == SLOT_F) && !tx_re[req]) ? MAIN_RP_WRITE - 1 : 0
     ))
     else $error("slot %0d read a line with a write pending", req);
   end

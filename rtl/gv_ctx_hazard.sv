@@ -7,8 +7,9 @@ module gv_ctx_hazard
   import gv_cache_pkg::*;
 #(
     parameter int CUT_DEPTH = 8,
-    parameter int CUT_STAGES = 9,
+    parameter int CUT_STAGES = 8,
     parameter int MAIN_STAGES = 17,
+    parameter int MAIN_FORWARD = 9,
     parameter int LIGHT_STAGES = 2,
     parameter int MAIN_WINDOW = 4,
     parameter int CUT_LOOKAHEAD = 4
@@ -89,8 +90,12 @@ module gv_ctx_hazard
       for (int stage = 0; stage < CUT_STAGES; stage++) begin
         if (pending_on(i_cut_pipe_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
       end
+      // The cut path takes the RP word of the main slot stage that writes in
+      // the next cycle from its write port, so a cut need not wait for it
       for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
-        if (pending_on(i_main_lines[stage], line, cmd)) o_cut_ok[slot] = 1'b0;
+        if (pending_on(i_main_lines[stage], line, cmd) && (cmd || (stage != MAIN_FORWARD))) begin
+          o_cut_ok[slot] = 1'b0;
+        end
       end
       for (int stage = 1; stage <= LIGHT_STAGES; stage++) begin
         if (cmd && pending_on(i_light_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;

@@ -44,6 +44,9 @@ module gv_cut_path
     output logic    o_rp_we,
     output line_t   o_rp_wline,
     output rp_ctx_t o_rp_wdata,
+    input  logic    i_main_rp_we,
+    input  line_t   i_main_rp_wline,
+    input  rp_ctx_t i_main_rp_wdata,
     output logic    o_tx_we,
     output line_t   o_tx_wline,
     output tx_ctx_t o_tx_wdata,
@@ -200,9 +203,18 @@ module gv_cut_path
     for (int stage = 2; stage <= WRITE_OFFSET; stage++) pipe_r[stage] <= pipe_r[stage-1];
   end
 
+  // A cut may issue one cycle before the main slot's RP write to its line
+  // (gv_ctx_hazard). The array still returns the old word then, so we take
+  // the new one from the main slot's write port.
+  logic    forward;
+  rp_ctx_t rp_read;
+
+  assign forward = i_main_rp_we && (i_main_rp_wline == pipe_r[1].line);
+  assign rp_read = forward ? i_main_rp_wdata : i_rp_rdata;
+
   assign o_cut_valid = pipe_valid_r[1];
   assign o_cut_op = pipe_r[1].cmd ? RP_OP_CATCHUP : RP_OP_CUT;
-  assign o_cut_rp = i_rp_rdata;
+  assign o_cut_rp = rp_read;
   assign o_cut_now = pipe_r[1].now;
   assign o_cut_tag = {pipe_r[1].cmd, pipe_r[1].line};
 
@@ -242,7 +254,7 @@ module gv_cut_path
     cmd_rate_bad_r <= cmd_ev_r.arg.set_rate && ((cmd_ev_r.arg.rate < i_cfg.rate_min) ||
         (cmd_ev_r.arg.rate > i_cfg.rate_max));
     if (pipe_valid_r[1] && pipe_r[1].cmd) begin
-      cmd_rp_r <= i_rp_rdata;
+      cmd_rp_r <= rp_read;
       cmd_tx_r <= i_tx_rdata;
     end
   end
@@ -398,6 +410,17 @@ module gv_cut_path
   a_cut_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_valid |-> i_cut_tag == {done.cmd, done.line});
+
+  // The read in the cycle of a main slot write to the line would miss that
+  // word, and commands wait for the main slot's TX write anyway
+  a_no_read_beside_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop |-> !(i_main_rp_we && (i_main_rp_wline == head.line)))
+  else $error("cut issued beside a main slot write to its line");
+
+  a_forward_cut_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe_valid_r[1] && forward |-> !pipe_r[1].cmd);
 
   a_queue_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (count_r != FREE_W'(CUT_DEPTH)) || pop)

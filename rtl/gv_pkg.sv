@@ -253,7 +253,7 @@ package gv_pkg;
   } node_t;
 
   // Plug-in unit latencies, issue to result, in cycles
-  localparam int CUT_PATH_LAT = 8;
+  localparam int CUT_PATH_LAT = 7;
   localparam int CATCHUP_LAT = 6;
   localparam int PACER_LAT = 7;
   localparam int ALLOW_LAT = 2;

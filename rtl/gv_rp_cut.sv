@@ -124,32 +124,15 @@ module gv_rp_cut
     end
   end
 
-  logic out_valid_r;
-  rp_ctx_t out_rp_r;
-  alpha_t out_alpha_r;
-  logic [TAG_W-1:0] out_tag_r;
+  // The cut result leaves unregistered. The array's write register is the
+  // next flop, and a second one here would cost a cycle of CNP latency.
+  assign o_valid = mul_valid_r;
+  assign o_rp = result;
+  assign o_alpha = mul_alpha_r;
+  assign o_tag = mul_ride_r.tag;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else begin
-      out_valid_r <= mul_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_rp_r <= result;
-    out_alpha_r <= mul_alpha_r;
-    out_tag_r <= mul_ride_r.tag;
-  end
-
-  assign o_valid = out_valid_r;
-  assign o_rp = out_rp_r;
-  assign o_alpha = out_alpha_r;
-  assign o_tag = out_tag_r;
-
-  if (CUT_PATH_LAT != CATCHUP_LAT + 2) begin : g_latency_check
-    $error("gv_rp_cut adds two stages to catch-up");
+  if (CUT_PATH_LAT != CATCHUP_LAT + 1) begin : g_latency_check
+    $error("gv_rp_cut adds one stage to catch-up");
   end
 
 `ifndef SYNTHESIS

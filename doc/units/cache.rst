@@ -182,12 +182,63 @@ older queue entry belongs to the same QP. The oldest such entry goes first.
      - RP read (and TX read for a command)
    * - issue + 1
      - ``gv_rp_cut`` takes the line (op CUT, or CATCHUP for a command)
-   * - issue + 9
+   * - issue + 8
      - Result: RP write for a cut; for a command the whole context is applied, written back and
        answered on ``o_cmd_rsp``
 
-An idle line therefore has its new rate written 13 cycles after lane F took the CNP. The unit test
-measures this figure.
+The result leaves ``gv_rp_cut`` straight from its cut stage, because the write register of the RP
+array is the next flop anyway.
+
+A cut may pass one pending write that stops every other reader. When the main slot will write the
+RP word of the cut's line in the next cycle, the cut may issue now, and a cycle later it takes the word
+from the main slot's write port instead of the array read data, which still holds the old word. A
+cut cannot issue in the cycle of that write, because the new word is then neither in the bank nor in
+a write register that its read could match, so it issues in the cycle after, like every other
+reader. Commands never take this path, since they also wait for the main slot's TX write.
+
+The requirement allows 20 cycles from the receive handshake to the RP write of the new rate on a
+hit. The intake adds one or two cycles in front of lane F, and we count two. On a busy line a
+completion of the same QP is ahead of the cut in lane T, and the worst case has lane F take the CNP
+one cycle after the completion port took the completion. Counting from the cycle lane F takes the
+CNP, the completion issues in cycle 1 and the main slot writes its RP word in cycle 11, so the cut
+issues in cycle 10 and writes in cycle 18. The sum is an upper bound, because a CNP that reaches lane
+F one cycle after a completion was taken at the receive port no later than that completion, and is
+therefore the older event, which the cut never waits for.
+
+.. list-table:: CNP to new rate on a hit, in cycles (``make test``: ``dv/unit/cache`` idle, ``dv/unit/cache_latency`` busy)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Idle line
+     - Busy line
+   * - Receive intake, handshake to lane F
+     - 2
+     - 2
+   * - Lane F: tag read, compare, NP read, decision and cut queue push
+     - 4
+     - 4
+   * - Wait in the cut queue for the main slot's RP write
+     - 0
+     - 6
+   * - RP read at issue
+     - 1
+     - 1
+   * - Catch-up in ``gv_rp_cut``
+     - 6
+     - 6
+   * - Multiply ``rc * alpha``, then the cut stage drives the RP write
+     - 1
+     - 1
+   * - Total
+     - 14
+     - 20
+
+Without the forwarded word the cut would wait two more cycles, and a register at the output of
+``gv_rp_cut`` would add one to both figures. ``test_cut_beside_completion`` moves the CNP from three
+cycles before to 14 cycles after the completion. From lane F it measures 12 cycles up to an offset
+of 0, 18 at 1, one less for every further cycle down to 12 at 7, 13 at 8, where the cut meets the
+main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 
 A command is stamped in the cycle lane F takes it, so it is taken only once the intake has handed
 over every receive event it holds (they are older), and ``o_rx_hold`` keeps the intake from taking
@@ -284,8 +335,8 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - RP write
      - TX write
    * - Cut, command
-     - 9
-     - 9 (command)
+     - 8
+     - 8 (command)
    * - Completion, sweep
      - 10
      - 17
@@ -321,7 +372,8 @@ Ordering under slow memory below). An operation issues only when all of these ho
   events the intake may hold and the completions and doorbells in the lane T skids.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
-  scoreboard, and a stage stays pending until the cycle after its write.
+  scoreboard, and a stage stays pending until the cycle after its write. The one exception is the
+  main slot's RP write in the cycle after a cut's issue, which the cut path forwards.
 * A sweep also waits for older CEs of its QP, because its NP update must not reach them.
 
 The parks follow the same order. The oldest park queue head goes first, and only after every older
@@ -486,7 +538,7 @@ Known limitations
 
 * Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
-  holds its line for nine cycles against that QP's completions.
+  holds its line for eight cycles against that QP's completions.
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
 * Lane F waits for a fill only when the fill has chosen the event's own line as victim.

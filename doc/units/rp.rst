@@ -18,7 +18,7 @@ equal applying them one at a time, bit for bit. Four modules do this work.
      - Applies the ``k`` due timer firings. Lane T has its own instance for completions and sweeper
        visits, and ``gv_rp_cut`` holds another.
    * - ``gv_rp_cut``
-     - ``CUT_PATH_LAT`` = 8
+     - ``CUT_PATH_LAT`` = 7
      - Lane F plug-in for CNPs and commands. It catches up, looks up the current alpha, and for a
        ``CUT`` applies the cut and the alpha update.
    * - ``gv_alpha_decay``
@@ -322,15 +322,16 @@ The cut
 
 ``gv_rp_cut`` adds two stages after the catch-up. The first multiplies ``rc * alpha`` (20 by 10 bits)
 and computes ``alpha_cut_update(alpha, J)`` and ``rc - RMIN``. The second subtracts
-``(rc * alpha) >> 11`` and clamps at ``RMIN`` by comparing the drop with ``rc - RMIN``. For a
+``(rc * alpha) >> 11`` and clamps at ``RMIN`` by comparing the drop with ``rc - RMIN``, and its
+result leaves the unit without a register, so the unit's latency is seven cycles. For a
 ``CUT`` it then sets ``rt`` to the caught-up ``rc``, clears ``t_stage``, ``b_stage`` and
 ``byte_count``, and sets ``t_ref`` to the stamp. A ``CATCHUP`` op returns the caught-up context.
 Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with
 ``J = 4`` has decayed to 541 after six firings, and the cut gives ``rt = 4801``,
 ``rc = 4801 - 1268 = 3533`` and ``alpha_cut = 571``.
 
-From CNP acceptance to the written-back rate the latency is 13 cycles (intake 1, tags 2, read 1,
-cut path 8, write 1).
+From the receive handshake to the written-back rate a cut takes at most 14 cycles on an idle line
+and 20 on a busy one. The cut path section of :doc:`cache` breaks these figures down.
 
 Assertions
 ----------
@@ -347,7 +348,7 @@ Assertions
        fine lanes are thermometer codes, and a capped segment has a nonzero step. Ops need a
        loaded reciprocal.
    * - ``gv_rp_cut``
-     - Eight-cycle latency, the rate order after a cut, no op while ``o_busy``, and both copies of
+     - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, and both copies of
        the new ``t_stage`` agree.
    * - ``gv_alpha_decay``
      - Every node joins exactly one path, ladder and jump writes stay inside their tables, the

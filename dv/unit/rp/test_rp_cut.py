@@ -11,7 +11,7 @@ from rp_bench import (PipeBench, describe, pack_cfg, pack_rp, random_age, random
 from rp_model import (BSTAGE_MAX, RATE_MAX_VALUE, TICK_MOD, RpCfg, RpCtx, current_alpha,
                       recovery_apply, rp_op)
 
-CUT_PATH_LAT = 8
+CUT_PATH_LAT = 7
 BUILD_LIMIT = 20000
 OP_CATCHUP = 0
 OP_CUT = 1
