@@ -132,6 +132,8 @@ getting a counterexample, and the RTL keeps every one of them.
   not only while they sit in the cut queue.
 * The NP loop forwards the write of the previous cycle. Without it, the second of two back-to-back
   CE marks reads a stale ``t_last_cnp``.
+* A cut may issue a cycle before the main slot's RP write of its QPN because it takes that word from
+  the main slot's write port. If it read the array instead, it would miss the completion's write.
 * Lane F takes a CE whatever the cut-queue credits, so queued cuts never hold CE marks.
 * Writes of different distances to one bank are booked at issue. Otherwise a completion and a
   doorbell three cycles apart write the same TX bank in one cycle.

@@ -1,8 +1,10 @@
 // Lane F RP path. Handled CNPs and commands wait in a short queue and issue
 // in order into gv_rp_cut once every older lane T event of their QP has
-// issued and no older write to their line is pending. A cut writes its result
-// back to the RP bank; a command runs a catch-up, applies itself to the whole
-// context, writes it back and answers gv_cmd in the same cycle.
+// issued and no older write to their line is pending, apart from a main slot
+// RP write due in the next cycle, whose word a cut takes from the write port.
+// A cut writes its result back to the RP bank; a command runs a catch-up,
+// applies itself to the whole context, writes it back and answers gv_cmd in
+// the same cycle.
 module gv_cut_path
   import gv_pkg::*;
   import gv_cache_pkg::*;

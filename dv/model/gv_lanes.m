@@ -34,6 +34,9 @@ const
   -- The NP stage forwards the write in flight in the next stage
   FORWARD_NP : true;
 
+  -- A cut may issue a cycle before a main slot RP write to its QPN and takes that word
+  FORWARD_RP : true;
+
 type
   qp_t : 0..QP_COUNT - 1;
   seq_t : 0..EVENT_LIMIT - 1;
@@ -138,14 +141,20 @@ end;
 
 -- Scoreboard
 
-function pending(a : array_t; q : qp_t) : boolean;
+-- Main slot write that a reader of this kind takes from the write port instead of the array
+function forwarded(reader : kind_t; a : array_t; i : 1..TX_DIST) : boolean;
+begin
+  return FORWARD_RP & reader = K_CUT & a = RP & i = RP_DIST - 1;
+end;
+
+function pending(reader : kind_t; a : array_t; q : qp_t) : boolean;
 begin
   return (exists i : 1..CUT_DIST do
             cut_pipe[i].valid & cut_pipe[i].q = q & writes(cut_pipe[i].kind, a)
           endexists)
        | (exists i : 1..TX_DIST do
             main_pipe[i].valid & main_pipe[i].q = q & writes(main_pipe[i].kind, a)
-            & i <= distance(main_pipe[i].kind, a)
+            & i <= distance(main_pipe[i].kind, a) & !forwarded(reader, a, i)
           endexists)
        | (exists i : 1..DB_DIST do
             light_pipe[i].valid & light_pipe[i].q = q & writes(light_pipe[i].kind, a)
@@ -154,7 +163,7 @@ end;
 
 function line_pending(kind : kind_t; q : qp_t) : boolean;
 begin
-  return exists a : array_t do a != NP & reads(kind, a) & pending(a, q) endexists;
+  return exists a : array_t do a != NP & reads(kind, a) & pending(kind, a, q) endexists;
 end;
 
 -- Write reservation: a new op writing array a in d cycles must not meet a write in flight
@@ -350,6 +359,10 @@ begin
   for a : array_t do
     if a != NP & reads(op.kind, a) then
       f.read[a] := ctx[a][op.q];
+      if forwarded(op.kind, a, RP_DIST - 1) & main_pipe[RP_DIST - 1].valid
+         & main_pipe[RP_DIST - 1].q = op.q & writes(main_pipe[RP_DIST - 1].kind, a) then
+        f.read[a] := main_pipe[RP_DIST - 1].read[a] + 1;
+      end;
       assert f.read[a] = op.expect[a] "issue read misses an older write";
     else
       undefine f.read[a];
@@ -637,6 +650,10 @@ cover "light slot stalls on a pending write"
 
 cover "cut waits for an older lane T event"
   cut_queue.count > 0 & older_lane_t(cut_queue.entry[0].seq);
+
+cover "cut takes the main slot's RP word from its write port"
+  cut_wants() & main_pipe[RP_DIST - 1].valid & main_pipe[RP_DIST - 1].q = cut_queue.entry[0].q
+  & writes(main_pipe[RP_DIST - 1].kind, RP) & cut_queue.entry[0].kind = K_CUT;
 
 cover "cut waits for a pending write"
   cut_queue.count > 0 & line_pending(cut_queue.entry[0].kind, cut_queue.entry[0].q);
