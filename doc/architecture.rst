@@ -82,6 +82,12 @@ missing QPN has a list in arrival order. While the list is not empty, later even
 to it, so a replay is never overtaken. The queue holds only events that wait for a fill. There are no
 lists for busy lines or for scheduler nodes, so a paused class or a long computation can never fill it.
 
+Accepted events wait in front of the lanes in the intake and in two lane T skids. An event enters its
+lane only once no older event of its QP waits at another input, so nothing inside the cache ever
+waits for an event that has not entered. The inputs in turn wait only for park room, which the fills
+and replays inside always free again. This is what keeps the cache moving behind slow memory, and
+:doc:`units/cache` gives the whole argument.
+
 Scheduling
 ----------
 
@@ -133,6 +139,9 @@ getting a counterexample, and the RTL keeps every one of them.
 * The NP loop forwards the write of the previous cycle. Without it, the second of two back-to-back
   CE marks reads a stale ``t_last_cnp``.
 * Lane F takes a CE whatever the cut-queue credits, so queued cuts never hold CE marks.
+
+None of the models has the inputs in front of the lanes, the park room they wait for or the light
+slot that fills share with doorbells, so the entry rule of the lanes is checked in simulation only.
 * Writes of different distances to one bank are booked at issue. Otherwise a completion and a
   doorbell three cycles apart write the same TX bank in one cycle.
 * A read waits for the BRESP of its QPN, a victim has no operation in a lane, no MSHR and no queued

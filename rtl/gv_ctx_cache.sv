@@ -17,6 +17,7 @@ module gv_ctx_cache
     output seq_t   o_seq,
     output logic   o_order_hold,
     input  logic   i_rx_accept,
+    input  qpn_t   i_rx_accept_qpn,
     input  logic   i_rebuild,
 
     // Lane F
@@ -258,6 +259,9 @@ module gv_ctx_cache
   logic [PARK_W-1:0] park_ev;
   logic fill_valid;
   logic fill_ready;
+  logic fill_retry;
+  logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_free;
+  logic sweep_parked;
   logic fill_done;
   qpn_t fill_qpn;
   ctx_t fill_ctx;
@@ -285,8 +289,11 @@ module gv_ctx_cache
       .i_park_sweep   (park_sweep),
       .i_park_qpn     (park_qpn),
       .i_park_ev      (park_ev),
+      .o_sweep_free   (sweep_free),
+      .o_sweep_parked (sweep_parked),
       .o_fill_valid   (fill_valid),
       .i_fill_ready   (fill_ready),
+      .i_fill_retry   (fill_retry),
       .o_fill_qpn     (fill_qpn),
       .o_fill_ctx     (fill_ctx),
       .o_fill_sweep   (fill_sweep),
@@ -375,6 +382,92 @@ module gv_ctx_cache
   end
 
   assign fill_done = fill_valid && fill_ready;
+
+  // Entry to the lanes
+  // A new event enters its lane only once no older event of its QP waits at
+  // another input: the intake, a lane T skid, or a port taking one this cycle.
+  // Nothing past the inputs then waits for an event still in front of them,
+  // so the lanes, fills and replays never wait for the park room the inputs
+  // need. Events of one cycle at different ports are ordered by rank.
+  function automatic logic older_waiting(order_view_t view, order_view_t self);
+    return self.valid && view.valid && (view.qpn == self.qpn) && key_older(view.key, self.key);
+  endfunction
+
+  function automatic logic any_waiting(logic valid, qpn_t waiting, qpn_t qpn);
+    return valid && (waiting == qpn);
+  endfunction
+
+  // Inputs: 0 and 1 the intake, 2 and 3 the main skid, 4 and 5 the light skid
+  order_view_t [5:0] waiting;
+  logic cpl_port_take;
+  logic db_port_take;
+  logic rx_clear;
+  logic cmd_clear;
+  logic main_clear;
+  logic light_clear;
+  logic [2:0] main_room;
+
+  assign waiting = {light_skid_views, main_skid_views, rx_skid, rx_head};
+  assign cpl_port_take = i_cpl_valid && o_cpl_ready;
+  assign db_port_take = i_db_valid && o_db_ready;
+
+  // Lane F: the receive head against the skids, a command against all of them
+  always_comb begin
+    rx_clear = 1'b1;
+    cmd_clear = !(cpl_port_take && (i_cpl_qpn == i_cmd_ev.qpn))
+        && !(db_port_take && (i_db_qpn == i_cmd_ev.qpn));
+    for (int entry = 2; entry < 6; entry++) begin
+      if (older_waiting(waiting[entry], rx_head)) rx_clear = 1'b0;
+      if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_cmd_ev.qpn)) cmd_clear = 1'b0;
+    end
+  end
+
+  // Main slot: skid head, else a completion at the port, else a sweep
+  qpn_t main_qpn;
+
+  assign main_qpn = cpl_port_take ? i_cpl_qpn : i_sweep_qpn;
+
+  always_comb begin
+    if (main_skid_views[0].valid) begin
+      main_clear = 1'b1;
+      for (int entry = 0; entry < 6; entry++) begin
+        if (((entry < 2) || (entry >= 4))
+            && older_waiting(waiting[entry], main_skid_views[0])) begin
+          main_clear = 1'b0;
+        end
+      end
+    end else begin
+      main_clear = !(i_rx_accept && (i_rx_accept_qpn == main_qpn))
+          && !(!cpl_port_take && db_port_take && (i_db_qpn == main_qpn));
+      for (int entry = 0; entry < 6; entry++) begin
+        if (((entry < 2) || (entry >= 4))
+            && any_waiting(waiting[entry].valid, waiting[entry].qpn, main_qpn)) begin
+          main_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Light slot: skid head, else a doorbell at the port
+  always_comb begin
+    if (light_skid_views[0].valid) begin
+      light_clear = 1'b1;
+      for (int entry = 0; entry < 4; entry++) begin
+        if (older_waiting(waiting[entry], light_skid_views[0])) light_clear = 1'b0;
+      end
+    end else begin
+      light_clear = !(i_rx_accept && (i_rx_accept_qpn == i_db_qpn))
+          && !(cpl_port_take && (i_cpl_qpn == i_db_qpn));
+      for (int entry = 0; entry < 4; entry++) begin
+        if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) light_clear = 1'b0;
+      end
+    end
+  end
+
+  // The main slot lets new events in on park room alone, so the room is
+  // withheld while its candidate must wait. One entry is still shown, because
+  // the compare stage may be parking an event that entered earlier.
+  assign main_room = (main_clear || (park_free[SLOT_MAIN] == '0)) ? park_free[SLOT_MAIN] : 3'd1;
 
   gv_park_arb #(
       .SLOTS  (3),
@@ -555,6 +648,8 @@ module gv_ctx_cache
       .i_block         (block),
       .i_fill_block    (fill_block),
       .i_order_hold    (o_order_hold),
+      .i_rx_clear      (rx_clear),
+      .i_cmd_clear     (cmd_clear),
       .i_rx_ev_valid   (i_rx_ev_valid),
       .o_rx_ev_ready   (o_rx_ev_ready),
       .i_rx_ev         (i_rx_ev),
@@ -688,6 +783,30 @@ module gv_ctx_cache
       .i_rebuild(i_rebuild)
   );
 
+  // Sweeper visits
+  // A visit is taken only while more sweep slots are free than visits taken
+  // that may still need one (taken, neither a hit at lookup nor out of the
+  // park stage). A parked visit then always finds its slot, and cannot hold
+  // the lane T park stage, and with it the park port, for a whole read.
+  logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_flight_r;
+  logic sweep_room;
+  logic sweep_hit;
+  logic main_sweep_ready;
+
+  assign sweep_room = (sweep_flight_r < sweep_free);
+  assign o_sweep_ready = main_sweep_ready && sweep_room;
+  assign sweep_hit = o_cnt_t.cache_hit && compare_views[SLOT_MAIN].valid
+      && (compare_views[SLOT_MAIN].key.rank == RANK_SWEEP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_flight_r <= '0;
+    end else begin
+      sweep_flight_r <= sweep_flight_r + $bits(sweep_flight_r)'(i_sweep_valid && o_sweep_ready)
+          - $bits(sweep_flight_r)'(sweep_hit) - $bits(sweep_flight_r)'(sweep_parked);
+    end
+  end
+
   // Lane T main slot with gv_catchup and gv_pacer
   gv_main_slot #(
       .NODE_BITS(NODE_BITS),
@@ -709,8 +828,8 @@ module gv_ctx_cache
       .i_cpl_tc(i_cpl_tc),
       .i_cpl_bytes(i_cpl_bytes),
       .i_cpl_more(i_cpl_more),
-      .i_sweep_valid(i_sweep_valid),
-      .o_sweep_ready(o_sweep_ready),
+      .i_sweep_valid(i_sweep_valid && sweep_room),
+      .o_sweep_ready(main_sweep_ready),
       .i_sweep_qpn(i_sweep_qpn),
       .i_rpl_valid(rpl_valid[1] && !replay_is_db),
       .o_rpl_ready(main_rpl_ready),
@@ -723,7 +842,7 @@ module gv_ctx_cache
       .i_cam_hit(cam_hit[SLOT_MAIN]),
       .i_must_park(query_hit[SLOT_MAIN]),
       .i_victim_wait(victim_wait[SLOT_MAIN]),
-      .i_park_free(park_free[SLOT_MAIN]),
+      .i_park_free(main_room),
       .o_park_push(park_push[SLOT_MAIN]),
       .o_park(park_record[SLOT_MAIN]),
       .o_window_views(main_window_views),
@@ -793,6 +912,7 @@ module gv_ctx_cache
       .i_fill_block      (fill_block),
       .i_order_hold      (o_order_hold),
       .o_fill_waiting    (fill_waiting),
+      .i_db_clear        (light_clear),
       .i_db_valid        (i_db_valid),
       .o_db_ready        (o_db_ready),
       .i_db_qpn          (i_db_qpn),
@@ -801,6 +921,7 @@ module gv_ctx_cache
       .i_rpl_ev          (t_replay),
       .i_fill_valid      (fill_valid),
       .o_fill_ready      (fill_ready),
+      .o_fill_retry      (fill_retry),
       .i_fill_qpn        (fill_qpn),
       .i_fill_ctx        (fill_ctx),
       .o_evict_valid     (evict_valid),
@@ -944,6 +1065,40 @@ module gv_ctx_cache
 
   a_np2_single_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(main_np2_re && light_np2_re));
+
+  // Every parked sweeper visit finds a sweep slot
+  a_sweep_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
+
+  // Entry rule: nothing past the inputs has an older event of its QP in front of them
+  function automatic logic behind_input(order_view_t self);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < 6; entry++) begin
+      if (older_waiting(waiting[entry], self)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic entry_broken;
+
+  always_comb begin
+    entry_broken = 1'b0;
+    for (int slot = 0; slot < 3; slot++) begin
+      if (behind_input(compare_views[slot])) entry_broken = 1'b1;
+      if (behind_input(f_issue_views[slot]) || behind_input(f_ce_views[slot])) entry_broken = 1'b1;
+    end
+    for (int view = 0; view <= MAIN_WINDOW; view++) begin
+      if (behind_input(main_views[view])) entry_broken = 1'b1;
+    end
+    for (int view = 0; view < 2; view++) begin
+      if (behind_input(light_issue_views[view])) entry_broken = 1'b1;
+    end
+  end
+
+  a_entry_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !entry_broken)
+  else $error("an event in a lane has an older event of its QP at the inputs");
 
   // Nothing enters while the tags are cleared
   a_quiet_in_init :

@@ -26,9 +26,14 @@ module gv_ctx_miss
     input  qpn_t              i_park_qpn,
     input  logic [PARK_W-1:0] i_park_ev,
 
+    // Free sweep slots, and a sweeper visit leaving its park stage
+    output logic [$clog2(SWEEP_SLOTS+1)-1:0] o_sweep_free,
+    output logic                             o_sweep_parked,
+
     // Fill and victim
     output logic o_fill_valid,
     input  logic i_fill_ready,
+    input  logic i_fill_retry,
     output qpn_t o_fill_qpn,
     output ctx_t o_fill_ctx,
     output logic o_fill_sweep,
@@ -265,6 +270,7 @@ module gv_ctx_miss
   slot_t fill_out_slot_r;
   logic fill_fire;
   logic fill_held_r;
+  logic fill_retry_r;
 
   // Slot events
   slot_set_t alloc_onehot;
@@ -291,8 +297,13 @@ module gv_ctx_miss
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) fill_held_r <= 1'b0;
-    else fill_held_r <= o_fill_valid && !i_fill_ready;
+    if (!i_rst_n) begin
+      fill_held_r  <= 1'b0;
+      fill_retry_r <= 1'b0;
+    end else begin
+      fill_held_r  <= o_fill_valid && !i_fill_ready && !i_fill_retry;
+      fill_retry_r <= i_fill_retry && fill_out_valid_r && !captured_r;
+    end
   end
 
   always_comb begin
@@ -375,12 +386,18 @@ module gv_ctx_miss
 
   assign have_event_slot = event_free_valid_r;
   assign have_sweep_slot = |sweep_idle;
+
+  always_comb begin
+    o_sweep_free = '0;
+    for (int s = 0; s < SWEEP_SLOTS; s++) o_sweep_free += $bits(o_sweep_free)'(sweep_idle[s]);
+  end
   assign new_slot = stage_sweep ? sweep_free : event_free_r;
 
   assign o_park_ready = run_r && !captured_r && share_ok[i_park_lane] && stage_room[i_park_lane];
   assign park_fire = stage_valid_r[stage_sel] && run_r && !captured_r && share_ok[stage_sel] &&
       (park_hit || (stage_sweep ? have_sweep_slot : have_event_slot));
   assign alloc = park_fire && !park_hit;
+  assign o_sweep_parked = park_fire && stage_sweep;
   assign append_list = park_hit ? park_slot : new_slot;
   assign wb_wait = alloc && !stage_resident && wb_lookup_hit;
 
@@ -530,7 +547,11 @@ module gv_ctx_miss
   assign o_axi_arvalid = ar_valid_r;
 
   // Read data goes to the fill RAM at its slot, and the slot index to the fill queue
-  assign o_axi_rready = run_r && (!fill_queue_full || captured_r);
+  // A fill whose set has every way pinned goes back to the end of the queue, so the fills behind it
+  // can install and free the miss slots that the pinning parks wait for. One queue entry is kept
+  // for the offered fill, and read data waits in the cycle of the return.
+  assign o_axi_rready = run_r && (captured_r || (!fill_retry_r
+      && (32'(fill_count) + 32'(fill_out_valid_r) < FILL_DEPTH)));
   assign r_fire = i_axi_rvalid && o_axi_rready;
   assign r_slot = slot_t'(i_axi_rid);
   assign r_qpn = qpn_r[r_slot];
@@ -558,8 +579,8 @@ module gv_ctx_miss
   ) u_fill_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (r_keep),
-      .i_wdata(r_slot),
+      .i_push (r_keep || fill_retry_r),
+      .i_wdata(fill_retry_r ? fill_out_slot_r : r_slot),
       .o_full (fill_queue_full),
       .i_pop  (fill_queue_pop),
       .o_rdata(fill_queue_slot),
@@ -578,6 +599,8 @@ module gv_ctx_miss
     if (!i_rst_n) begin
       fill_out_valid_r <= 1'b0;
     end else if (captured_r && !fill_held_r) begin
+      fill_out_valid_r <= 1'b0;
+    end else if (i_fill_retry) begin
       fill_out_valid_r <= 1'b0;
     end else if (fill_load) begin
       fill_out_valid_r <= 1'b1;
@@ -720,8 +743,8 @@ module gv_ctx_miss
   assign o_fatal_qpn = captured_qpn_r;
   assign o_fatal_write = captured_write_r;
   assign o_fatal_resp = captured_resp_r;
-  assign o_idle = (idle_slot == '1) && (stage_valid_r == '0) && queue_empty && fill_queue_empty && !fill_out_valid_r &&
-      wb_idle && !pick_valid_r && !ar_valid_r;
+  assign o_idle = (idle_slot == '1) && (stage_valid_r == '0) && queue_empty && fill_queue_empty
+      && !fill_out_valid_r && !fill_retry_r && wb_idle && !pick_valid_r && !ar_valid_r;
 
   // Configuration fields this unit does not use
   logic cfg_unused;
@@ -774,7 +797,7 @@ module gv_ctx_miss
   // Park, fill and victim handshakes
   a_fill_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill_valid && !i_fill_ready && !i_fill_retry |=> o_fill_valid && $stable(
       o_fill_qpn
   ) && $stable(
       o_fill_ctx
@@ -798,7 +821,15 @@ module gv_ctx_miss
   // After a fatal error, fills are dropped and their slots stay until reset
   a_fill_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !captured_r |-> 32'(fill_count) + 32'(fill_out_valid_r) == fill_slots);
+      !captured_r |-> 32'(fill_count) + 32'(fill_out_valid_r) + 32'(fill_retry_r) == fill_slots);
+
+  a_fill_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_keep || fill_retry_r |-> !fill_queue_full);
+
+  a_retry_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_retry |-> o_fill_valid && !i_fill_ready);
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_events_exclusive :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -17,6 +17,8 @@ module gv_lane_f
     input logic i_block,
     input logic i_fill_block,
     input logic i_order_hold,
+    input logic i_rx_clear,
+    input logic i_cmd_clear,
 
     // Receive events, commands and replays
     input  logic i_rx_ev_valid,
@@ -174,8 +176,8 @@ module gv_lane_f
   assign o_rx_hold = i_cmd_ev_valid || cmd_block_r;
   assign o_rpl_ready = replay_ok;
   assign o_cmd_ev_ready = new_ok && cut_room && !i_fill_block && !i_rpl_valid && !i_rx_ev_valid
-      && rx_hold_r && !i_order_hold;
-  assign o_rx_ev_ready = new_ok && rx_room && !i_rpl_valid;
+      && rx_hold_r && !i_order_hold && i_cmd_clear;
+  assign o_rx_ev_ready = new_ok && rx_room && !i_rpl_valid && i_rx_clear;
 
   always_comb begin
     incoming = '0;

@@ -23,6 +23,7 @@ module gv_lane_t_light
     input  logic i_fill_block,
     input  logic i_order_hold,
     output logic o_fill_waiting,
+    input  logic i_db_clear,
 
     // Doorbells and replays
     input  logic i_db_valid,
@@ -35,6 +36,7 @@ module gv_lane_t_light
     // Fills and victims
     input  logic i_fill_valid,
     output logic o_fill_ready,
+    output logic o_fill_retry,
     input  qpn_t i_fill_qpn,
     input  ctx_t i_fill_ctx,
     output logic o_evict_valid,
@@ -223,7 +225,7 @@ module gv_lane_t_light
   assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
   assign o_rpl_ready = !i_block && can_take;
   assign take_fill = !i_block && can_take && !i_rpl_valid && i_fill_valid && !fill_in_pipe_r;
-  assign take_db = db_source && skid_ok && !i_rpl_valid && !take_fill;
+  assign take_db = db_source && skid_ok && i_db_clear && !i_rpl_valid && !take_fill;
 
   always_comb begin
     incoming = '0;
@@ -305,6 +307,7 @@ module gv_lane_t_light
   logic [WAY_W-1:0] rotate_r;
   ctx_t fill_ctx_r;
   logic [$clog2(STARVE_LIMIT+1)-1:0] starve_r;
+  logic [1:0] retry_gap_r;
 
   function automatic logic [WAY_W-1:0] pick_way(logic [WAYS-1:0] valid, logic [WAYS-1:0] tried,
                                                 logic [WAY_W-1:0] start);
@@ -397,7 +400,7 @@ module gv_lane_t_light
   assign fill_done = issue_valid_r && issue_r.fill && (fill_state_r == FILL_COMMIT);
 
   // Every way refused: the fill leaves the slot so that the replays which
-  // release the pinned lines can pass, and is taken again later
+  // release the pinned lines can pass, and goes back behind the other fills
   assign fill_give_up = issue_valid_r && issue_r.fill && (fill_state_r == FILL_READ)
       && victim_refused && ((tried_r | (WAYS'(1) << victim_r)) == '1);
 
@@ -417,6 +420,7 @@ module gv_lane_t_light
       tried_r <= '0;
       rotate_r <= '0;
       starve_r <= '0;
+      retry_gap_r <= '0;
     end else begin
       if (!compare_hold) compare_valid_r <= incoming_valid;
       if (issue_free) issue_valid_r <= compare_pass;
@@ -449,8 +453,9 @@ module gv_lane_t_light
         end
       endcase
 
-      // Cycles a fill has waited, across retries
-      if (!i_fill_valid || fill_done) begin
+      // Cycles a fill has waited, across retries and the gap a retry leaves
+      retry_gap_r <= {retry_gap_r[0], fill_give_up};
+      if ((!i_fill_valid && (retry_gap_r == '0)) || fill_done) begin
         starve_r <= '0;
       end else if (starve_r != STARVE_LIMIT[$bits(starve_r)-1:0]) begin
         starve_r <= starve_r + 1'b1;
@@ -494,6 +499,7 @@ module gv_lane_t_light
   end
 
   assign o_fill_ready  = fill_done;
+  assign o_fill_retry  = fill_give_up;
   assign o_evict_valid = fill_done && victim_valid;
   assign o_evict_qpn   = snap_qpn_r[victim_r];
   assign o_evict_ctx   = {victim_np.line.np, i_rp_rdata, i_tx_rdata};

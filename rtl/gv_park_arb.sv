@@ -1,9 +1,9 @@
 // Park queues of the three lookup slots and the single park port to the miss
 // unit. The oldest head goes first, and only once no older event of its QP is
-// still ahead of its own lookup in another slot, so every QP's list is built
-// in acceptance order. The queues are searched by QPN every cycle: a lookup
-// whose QP has an event waiting here parks behind it, and a line whose QP has
-// one is not evicted.
+// still in another compare stage, so every QP's list is built in acceptance
+// order. The queues are searched by QPN every cycle: a lookup whose QP has an
+// event waiting here parks behind it, and a line whose QP has one is not
+// evicted.
 module gv_park_arb
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -75,11 +75,9 @@ module gv_park_arb
 
   qpn_t head_qpn;
   key_t head_key;
-  logic head_lane;
 
   assign head_qpn  = queue_r[oldest][0].qpn;
   assign head_key  = queue_r[oldest][0].key;
-  assign head_lane = queue_r[oldest][0].lane;
 
   always_comb begin
     eligible = any_head;
@@ -88,27 +86,6 @@ module gv_park_arb
           && (i_compare_views[slot].qpn == head_qpn)
           && key_older(
               i_compare_views[slot].key, head_key
-          )) begin
-        eligible = 1'b0;
-      end
-    end
-
-    // Lane T events must not overtake receive events of their QP still in the intake
-    if (head_lane && i_rx_head.valid && (i_rx_head.qpn == head_qpn) && key_older(
-            i_rx_head.key, head_key
-        )) begin
-      eligible = 1'b0;
-    end
-    if (head_lane && i_rx_skid.valid && (i_rx_skid.qpn == head_qpn) && key_older(
-            i_rx_skid.key, head_key
-        )) begin
-      eligible = 1'b0;
-    end
-
-    // Nor may any event overtake an older completion or doorbell of its QP in a port skid
-    for (int entry = 0; entry < 4; entry++) begin
-      if (i_port_skids[entry].valid && (i_port_skids[entry].qpn == head_qpn) && key_older(
-              i_port_skids[entry].key, head_key
           )) begin
         eligible = 1'b0;
       end
@@ -224,6 +201,18 @@ module gv_park_arb
       o_park_qpn
   )) || o_park_resident)
   else $error("parked event of QPN %0h not resident after its fill", o_park_qpn);
+
+  // Events enter the lanes only behind every older event of their QP at the
+  // inputs, so a head never has to wait for the intake or a port skid
+  function automatic logic older_input(order_view_t view);
+    return view.valid && (view.qpn == head_qpn) && key_older(view.key, head_key);
+  endfunction
+
+  a_head_after_inputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      any_head |-> !older_input(i_rx_head) && !older_input(i_rx_skid)
+      && !older_input(i_port_skids[0]) && !older_input(i_port_skids[1])
+      && !older_input(i_port_skids[2]) && !older_input(i_port_skids[3]));
 
   a_park_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -432,6 +432,7 @@ module gv_top
       .o_seq            (seq),
       .o_order_hold     (order_hold),
       .i_rx_accept      (i_rx_valid && o_rx_ready),
+      .i_rx_accept_qpn  (qpn_t'(i_rx_qpn)),
       .i_rebuild        (rebuild),
       .i_rx_ev_valid    (rx_ev_valid),
       .o_rx_ev_ready    (rx_ev_ready),

@@ -261,7 +261,8 @@ QPs of a lightly used cache spread over the four banks instead of all landing in
 and the cut path would share one port. The victim must not be held by any operation past its
 lookup, by an event in a compare stage or a park queue, or by a miss slot (the fourth CAM port). A
 refused way is marked and the next one is tried. When all four are refused the fill leaves the
-slot and is taken again later, so that the replays which release pinned lines can pass it.
+slot and goes back to the end of the miss unit's fill queue (``o_fill_retry``), so that the
+replays which release pinned lines can pass it and the fills behind it can install.
 
 Once a victim passes, its NP, RP and TX words are read in the same cycle, and one cycle later the
 fill commits. The tag changes, the victim context goes to the miss unit on ``i_evict_*``, the new
@@ -308,6 +309,26 @@ A grant's writes reach the tables a cycle late. For one cycle they wait in a pen
 slot (bank, slot index and the grant itself), and a lookup checks the tables and the pending
 registers together, so each grant drives a few flops rather than every table bit.
 ``o_rp_write_due`` and ``o_tx_write_due`` include the pending writes.
+
+Entry to the lanes
+------------------
+
+Accepted events wait in front of the lanes in three places: the intake's two entries, the main
+slot's completion skid and the light slot's doorbell skid. Sweeper visits and commands have no skid
+and enter their lane straight from the port. An event may leave for its lane only when no older
+event of its QP waits in any of these places and none is being accepted at another port in the
+same cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays
+in the light skid while a completion of QP 114 accepted two cycles earlier is still in the main
+skid, even when the light slot is idle.
+
+``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
+lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
+``i_db_clear``. The main slot takes new events on park room alone, so the wrapper shows it at most
+one free park queue entry while its candidate has to wait, which stops new completions and sweeps
+but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
+stage, window entry or issue register holds an event with an older event of its QP at the inputs.
+The order checks of ``gv_ctx_hazard`` and ``gv_park_arb`` against the intake and the skids are
+therefore always met for events in the lanes.
 
 Order and the scoreboard
 ------------------------
@@ -438,6 +459,53 @@ accepting cycles later. The model counts events from acceptance and leaves out t
 skids, the cache states (covered by ``gv_cache.m``), the data, the park queues and the count widths.
 The unit tests ``test_slow_memory_5k`` and ``test_slow_memory_40k`` replay that counterexample in
 the RTL with reads of 5,000 and 40,000 cycles.
+
+Progress under slow memory
+--------------------------
+
+The cache waits for two reasons. An event waits for order, that is for older events of its QP, and
+it waits for room: a compare stage, two free park queue entries before it enters a lane, a miss slot
+for its park, a free light slot and an unpinned victim way for a fill. Order waits always point to
+an older event, so they cannot close a loop by themselves. A deadlock needs a room wait, and the
+long ones all lead to memory. A lane takes a new event only with park room, the park queues drain
+only into miss slots, and a miss slot frees only once its fill is installed and its list has
+replayed.
+
+Without the entry rule, a lane T event can enter its slot while an older event of its QP still waits
+at another input, and then hold the light slot or a window entry until that event moves.
+``SlowRandomJitter`` (seed 1) hung like this before the rule was added. The fill of QP 526 waited in
+front of the light slot, whose compare stage held a doorbell of QP 195 behind a doorbell of QP 114
+at issue. That doorbell waited for an older completion of QP 114 in the main skid, which needed two
+free main park queue entries. The main park queue waited for the park port, which held a lane F head
+for a park stage. That stage waited behind a sweeper visit of QP 181 in the other park stage, and
+the visit needed a sweep slot. All eight sweep slots waited for fills, and the fill queue was full
+behind QP 526, so RREADY stayed low.
+
+With the rule, nothing in the lanes, the park queues or the miss unit ever waits for an event that
+is still at the inputs, and every wait there ends without new input. A lane T issue waits only for
+older events in the lanes, the cut queue and the bank ports, so the light slot frees and every fill
+reaches its victim choice. A replay needs only a compare stage that is not held, so every list
+drains once its fill is in, and its miss slot frees. The park stages then find slots, the park
+queues drain and the lanes regain park room. At the inputs an event waits only for older events of
+its QP and for room in its own lane, so the oldest one enters as soon as its lane has room, and the
+next one after it. The order hold, finally, only needs the outstanding events to issue, which the
+above guarantees once the backing store answers.
+
+Three waits need a word more. A sweeper visit that misses needs one of the eight sweep slots.
+Waiting for one in the lane T park stage, it would hold the park port for every lane for a whole
+read, so the cache takes a visit only when a sweep slot is sure to be free for it (see
+:doc:`memory`), and the park stages wait for event MSHRs only. A fill that finds all four ways of
+its set pinned goes back behind the other fills. The pins are lines with a parked event or a live
+list, and a parked event of a resident QP may need a free miss slot, which may in turn wait for a
+later fill. Taking the later fills first breaks that loop. An unparked command holds lane F replays,
+but only while it waits in the cut queue for older lane T events of its QP, which the entry rule
+keeps inside the lanes. ``a_cmd_bounded`` in ``gv_lane_f`` checks that this lasts less than 1,024
+cycles.
+
+``dv/model/gv_cache.m`` does not model the inputs, the park queue room or the light slot that fills
+share with doorbells, so it does not cover the entry rule. The rule rests on ``a_entry_in_order``
+and on the slow-memory tests ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder``
+and ``HoldRandomSlowJitter``.
 
 Reset
 -----

@@ -37,6 +37,12 @@ things.
      - A free slot is taken and its list replays at once, without AXI. This covers an event that
        waited between its lookup and its park while the QPN's list drained.
 
+The cache takes a sweeper visit only while more sweep slots are free (``o_sweep_free``) than
+visits it has taken that may still need one. A visit stops counting when it hits at its lookup or
+leaves its park stage (``o_sweep_parked``). A staged visit therefore always finds a sweep slot, and
+the lane T park stage, which completions and doorbells share, never waits for one. Visits wait at
+the sweeper instead.
+
 There are two park stages, one per lane, and one of them is looked up per cycle. The older goes
 first. The younger may pass it only when the older one's lane has no ordering-queue share left and
 the two QPNs differ, so events of one QPN always reach the lists in the order they were parked. The
@@ -51,7 +57,12 @@ The read is one 256-bit beat with ARID equal to the slot index. When it returns,
 the slot's QPN are written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot)
 and the slot index goes into a four-entry fill queue. The head of the queue is read from the RAM
 into the fill output one cycle later and offered to the lanes on the fill port, so a fill is
-offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken.
+offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken,
+or until the light slot gives it back with ``i_fill_retry`` because every way of its set is pinned.
+A fill given back is withdrawn and its slot index is pushed to the end of the fill queue in the next
+cycle, so the fills behind it are offered first. RREADY is high while the queue and the fill output
+together hold fewer than four fills, which keeps one queue entry for a fill given back, and it is
+low in the cycle of the push.
 The lanes install it and, in the same cycle, may hand over the context they replaced. From the
 next cycle on the list replays. A list hands out only its head, one event at a time, on the replay
 stream of the lane the event came from (lane F events on stream 0, lane T events on stream 1). A
@@ -278,9 +289,18 @@ Only the ports between the unit and the lanes are listed. The AXI ports are thos
    * - ``i_park_qpn``, ``i_park_ev[PARK_W]``
      - in
      - QPN and the event, returned unchanged on replay
+   * - ``o_sweep_free``
+     - out
+     - Number of free sweep slots
+   * - ``o_sweep_parked``
+     - out
+     - A sweeper visit leaves its park stage (appended or with a new slot)
    * - ``o_fill_valid``, ``i_fill_ready``
      - out, in
      - Fill offer and install
+   * - ``i_fill_retry``
+     - in
+     - The offered fill is given back and goes to the end of the fill queue
    * - ``o_fill_qpn``, ``o_fill_ctx``, ``o_fill_sweep``
      - out
      - The fetched context, and whether a sweep slot fetched it
@@ -324,7 +344,9 @@ The miss unit testbench (``dv/unit/ctx_miss``) puts a lane stand-in with a small
 store with random latency, out-of-order responses and error injection around ``gv_ctx_miss``. Every
 event changes its context, so a fill that returned stale data, an event that ran out of order or a
 lost write-back shows up as a wrong context. The store also flags a read that overtakes a write to
-the same slot and any reuse of an ID in flight. From the first error response on, a monitor allows
+the same slot and any reuse of an ID in flight. While the stand-in's victim is pinned it gives the
+offered fill back at random, and ``test_random_small_cache`` requires that this happened, so fills
+also leave the queue out of order. From the first error response on, a monitor allows
 only the AR, AW and W transfers that were presented in that cycle, and checks that RREADY and BREADY
 are high from the next cycle on. Two tests hold ARREADY or AWREADY low with misses and write-backs
 queued while an error arrives, then open every channel. They also check that ``o_fatal`` rises two

@@ -89,7 +89,7 @@ class CacheTb:
         assert width == len(dut.i_cfg), f"cfg width {width} != {len(dut.i_cfg)}"
         dut.i_cfg.value = packed
         for name in ("i_rx_ev_valid", "i_rx_accept", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
-                     "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
+                     "i_rx_accept_qpn", "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
                      "i_rx_ev", "i_cmd_ev", "i_cpl_qpn", "i_cpl_tag", "i_cpl_incarnation",
                      "i_cpl_tc", "i_cpl_bytes", "i_cpl_more", "i_db_qpn", "i_sweep_qpn",
                      "i_alloc_tag"):
@@ -166,6 +166,7 @@ class CacheTb:
             else:
                 self.rx_skid = (kind, qpn, self.cycle, seq)
             dut.i_rx_accept.value = 1
+            dut.i_rx_accept_qpn.value = qpn
         for entry, data, valid in ((self.rx_head, dut.i_rx_ev, dut.i_rx_ev_valid),
                                    (self.rx_skid, dut.i_rx_skid, dut.i_rx_skid_valid)):
             if entry is not None:

@@ -89,12 +89,12 @@ class Bench:
             value = self.rng.getrandbits(CTX_W) | 1
             self.store.memory[slot_address(qpn)] = value
             self.expected[qpn] = value
-        self.ready_rate = {"ar": 0.8, "aw": 0.8, "w": 0.8, "rpl": 0.8, "fill": 0.8}
+        self.ready_rate = {"ar": 0.8, "aw": 0.8, "w": 0.8, "rpl": 0.8, "fill": 0.8, "retry": 0.5}
         self.fatal_seen = False
         self.fatal_cycle = None
         self.late_replays = [0, 0]
         self.stats = {"hits": 0, "parks": 0, "fills": 0, "evictions": 0, "replays": 0,
-                      "miss_behind_write": 0}
+                      "miss_behind_write": 0, "retries": 0}
 
     def reset_model(self):
         self.cache = {}
@@ -121,7 +121,8 @@ class Bench:
                      "i_park_sweep", "i_park_qpn", "i_park_ev", "i_fill_ready", "i_evict_valid",
                      "i_evict_qpn", "i_evict_ctx", "i_rpl_ready", "i_scrub_req", "i_axi_awready",
                      "i_axi_wready", "i_axi_bid", "i_axi_bresp", "i_axi_bvalid", "i_axi_arready",
-                     "i_axi_rid", "i_axi_rdata", "i_axi_rresp", "i_axi_rlast", "i_axi_rvalid"):
+                     "i_axi_rid", "i_axi_rdata", "i_axi_rresp", "i_axi_rlast", "i_axi_rvalid",
+                     "i_fill_retry"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles):
@@ -340,12 +341,17 @@ class Bench:
         fill_valid = int(dut.o_fill_valid.value)
         take_fill = fill_valid and self.rng.random() < self.ready_rate["fill"]
         evict = None
+        retry = False
         if take_fill and len(self.cache) >= self.cache_lines:
             if self.victim is not None and not cam_victim:
                 evict = self.victim
             else:
+                # A pinned victim: the lanes may give the fill back to the end of the queue
                 take_fill = False
+                retry = self.rng.random() < self.ready_rate["retry"]
         dut.i_fill_ready.value = int(take_fill)
+        dut.i_fill_retry.value = int(retry)
+        self.stats["retries"] += int(retry)
         dut.i_evict_valid.value = int(evict is not None)
         dut.i_evict_qpn.value = evict if evict is not None else 0
         dut.i_evict_ctx.value = self.cache[evict] if evict is not None else 0
@@ -457,6 +463,7 @@ async def test_random_small_cache(dut):
     bench = await random_run(dut, seed=5, cycles=8000, pool_size=24, cache_lines=8,
                              create_rate=0.6)
     assert bench.stats["evictions"] > 100 and bench.stats["replays"] > 1000
+    assert bench.stats["retries"] > 10, "no fill was given back with its victim pinned"
 
 
 @cocotb.test()
