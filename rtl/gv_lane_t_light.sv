@@ -394,7 +394,9 @@ module gv_lane_t_light
     end
   end
 
-  assign db_issue = issue_valid_r && !issue_r.fill && o_bank_req.valid && i_grant;
+  // Each issue takes its own request terms, so the fill's victim checks stay
+  // off the doorbell's path into the compare hold and the lookup
+  assign db_issue = issue_valid_r && !issue_r.fill && i_order_ok && db_room && i_grant;
   assign fill_issue = issue_valid_r && issue_r.fill && (fill_state_r == FILL_READ)
       && o_bank_req.valid && i_grant;
   assign fill_done = issue_valid_r && issue_r.fill && (fill_state_r == FILL_COMMIT);
