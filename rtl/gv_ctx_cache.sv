@@ -411,13 +411,15 @@ module gv_ctx_cache
   assign cpl_port_take = i_cpl_valid && o_cpl_ready;
   assign db_port_take = i_db_valid && o_db_ready;
 
-  // Lane F: the receive head against the skids, a command against all of them
+  // Lane F: the receive head against the skids, a command against all of them.
+  // A CE mark does not wait: it changes only the NP word, which completions
+  // and doorbells never touch, so its place among them cannot be seen.
   always_comb begin
     rx_clear = 1'b1;
     cmd_clear = !(cpl_port_take && (i_cpl_qpn == i_cmd_ev.qpn))
         && !(db_port_take && (i_db_qpn == i_cmd_ev.qpn));
     for (int entry = 2; entry < 6; entry++) begin
-      if (older_waiting(waiting[entry], rx_head)) rx_clear = 1'b0;
+      if (older_waiting(waiting[entry], rx_head) && (i_rx_ev.kind != FEV_CE)) rx_clear = 1'b0;
       if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_cmd_ev.qpn)) cmd_clear = 1'b0;
     end
   end
@@ -1070,7 +1072,8 @@ module gv_ctx_cache
   a_sweep_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
 
-  // Entry rule: nothing past the inputs has an older event of its QP in front of them
+  // Entry rule: nothing past the inputs has an older event of its QP in front
+  // of them, CE marks aside
   function automatic logic behind_input(order_view_t self);
     logic found;
     found = 1'b0;
@@ -1085,8 +1088,8 @@ module gv_ctx_cache
   always_comb begin
     entry_broken = 1'b0;
     for (int slot = 0; slot < 3; slot++) begin
-      if (behind_input(compare_views[slot])) entry_broken = 1'b1;
-      if (behind_input(f_issue_views[slot]) || behind_input(f_ce_views[slot])) entry_broken = 1'b1;
+      if ((slot != SLOT_F) && behind_input(compare_views[slot])) entry_broken = 1'b1;
+      if (behind_input(f_issue_views[slot])) entry_broken = 1'b1;
     end
     for (int view = 0; view <= MAIN_WINDOW; view++) begin
       if (behind_input(main_views[view])) entry_broken = 1'b1;

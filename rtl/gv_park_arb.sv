@@ -203,16 +203,24 @@ module gv_park_arb
   else $error("parked event of QPN %0h not resident after its fill", o_park_qpn);
 
   // Events enter the lanes only behind every older event of their QP at the
-  // inputs, so a head never has to wait for the intake or a port skid
+  // inputs, so a head never has to wait for the intake or a port skid. A CE
+  // mark may pass completions and doorbells, which never touch its NP word.
   function automatic logic older_input(order_view_t view);
     return view.valid && (view.qpn == head_qpn) && key_older(view.key, head_key);
   endfunction
 
+  fev_kind_e head_kind;
+  logic head_ce;
+
+  // The kind is the top field of a lane F event
+  assign head_kind = fev_kind_e'(queue_r[oldest][0].ev[$bits(fev_t)-1-:$bits(fev_kind_e)]);
+  assign head_ce = !queue_r[oldest][0].lane && (head_kind == FEV_CE);
+
   a_head_after_inputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      any_head |-> !older_input(i_rx_head) && !older_input(i_rx_skid)
-      && !older_input(i_port_skids[0]) && !older_input(i_port_skids[1])
-      && !older_input(i_port_skids[2]) && !older_input(i_port_skids[3]));
+      any_head |-> !older_input(i_rx_head) && !older_input(i_rx_skid) && (head_ce
+      || (!older_input(i_port_skids[0]) && !older_input(i_port_skids[1])
+      && !older_input(i_port_skids[2]) && !older_input(i_port_skids[3]))));
 
   a_park_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -319,7 +319,10 @@ and enter their lane straight from the port. An event may leave for its lane onl
 event of its QP waits in any of these places and none is being accepted at another port in the
 same cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays
 in the light skid while a completion of QP 114 accepted two cycles earlier is still in the main
-skid, even when the light slot is idle.
+skid, even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word, which
+completions and doorbells never touch, so the receive head does not wait for the skids when it is
+a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of its
+QP. Sweeper visits, which age the NP word, still wait for every older receive event.
 
 ``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
 lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
