@@ -28,6 +28,7 @@ module gv_rx_intake
     input cfg_t   i_cfg,
     input logic   i_block_ready,
     input logic   i_order_hold,
+    input logic   i_fatal,
 
     // Events to lane F
     output logic o_ev_valid,
@@ -72,9 +73,11 @@ module gv_rx_intake
   logic cnt_other_r;
 
   // Acceptance
-  // The order hold is a register that can rise while ready_r is still set,
-  // so it also closes the port directly to keep its first cycle free of events.
-  assign o_rx_ready = ready_r && !i_order_hold;
+  // The order hold and the fatal flag are registers that can rise while
+  // ready_r is still set, so they also close the port directly: the hold's
+  // first cycle must be free of events, and after an AXI error the port must
+  // close in the cycle the flag rises.
+  assign o_rx_ready = ready_r && !i_order_hold && !i_fatal;
   assign accept = i_rx_valid && o_rx_ready;
 
   // Classification

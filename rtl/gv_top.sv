@@ -382,6 +382,7 @@ module gv_top
       .i_seq           (seq),
       .i_cfg           (cfg),
       .i_block_ready   (block_ready),
+      .i_fatal         (fatal),
       .i_order_hold    (order_hold),
       .o_ev_valid      (rx_ev_valid),
       .i_ev_ready      (rx_ev_ready),

@@ -204,7 +204,10 @@ so it is high exactly when the skid entry is empty, and a drop of ``cfg.enable``
 buffer like any other. It is older than a command that caused the hold, and lane F takes it before
 the command because a command waits until the intake holds no event. While lane F takes an event
 every cycle, the skid entry stays empty and ``o_rx_ready`` never drops. A stall of lane F costs the
-parser one cycle per stalled cycle, after the skid entry has filled.
+parser one cycle per stalled cycle, after the skid entry has filled. Two registered signals also close the port
+directly, without the flop's cycle of delay: the order hold, whose first cycle must take no event,
+and the fatal flag, so that the port is closed from the second cycle after an AXI error cycle as
+the specification requires.
 
 CNP request queue
 -----------------

@@ -375,8 +375,8 @@ add up to the store.
      - 11 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
    * - ``make synth SYNTH_TOP=gv_ctx_miss`` (unit alone, large-build parameters, slow corner after
        synthesis)
-     - ``gv_ctx_miss`` 23,373 standard cells of its own and 47.7 ps of worst slack, ``gv_ctx_wb``
-       13,168 cells and 346.9 ps, no violating endpoint in the unit. The fill and write-back RAMs
+     - ``gv_ctx_miss`` 23,188 standard cells of its own and 35.3 ps of worst slack, ``gv_ctx_wb``
+       13,260 cells and 367.0 ps, no violating endpoint in the unit. The fill and write-back RAMs
        are macros. Before the contexts moved to RAMs and the parks were staged, the same run gave
        35,538 cells at -361.8 ps and 16,640 cells at 134.6 ps.
    * - ``dv/formal/order_queue`` bmc
