@@ -573,8 +573,16 @@ failure cases are numbered in the verification failure list.
    * - ``MeasurePacing`` (``make measure``)
      - Pass at all eight points, within 0.04% of ``rc`` (table in the README)
    * - ``MeasureSinglePacketMessages`` (``make measure``)
-     - Fails, 0.903 grants per cycle against a required 0.95. The grant port is idle in 957 of 9,999
-       cycles while a node has been eligible, with no CNP request and no pause in the way
+     - Fails, 0.904 grants per cycle against a required 0.95. The grant port is idle in 950 of 9,999
+       cycles while a node is eligible, 942 of them with one eligible for 8 cycles or more. In 941 of
+       these the oldest such node entered its stage in that same cycle: the arbiter's output register
+       (500), the head buffer (326), the refill read (76), the ready list (32) or the expiry walk (7).
+       One waited 2 cycles in a level-0 slot. The wheel takes 13 cycles from insertion to the port and
+       lane T 6 to 22 from the doorbell to the insertion, while the model counts a node eligible 8
+       cycles after its doorbell, so every gap in the supply of nodes shows up later as such an idle
+       cycle. The wheel is given 0.912 nodes per cycle (5,814 doorbells and 3,307 completions with more
+       work). The doorbell port is offered a doorbell in every cycle and takes one in 58% of them,
+       because the light slot's issue waits for the bank scheduler in 4,187 cycles.
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
 

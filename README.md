@@ -65,7 +65,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
 | Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | 0.942 grants per cycle under a CNP flood, idle in 117 of 2,000 cycles with a node eligible, 7 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | 0.942 grants per cycle under a CNP flood, idle in 117 of 2,000 cycles with a node eligible, 7 of them past 16 cycles (fails). 0.904 with single-packet messages over 4,096 QPs, idle in 950 of 9,999 cycles with a node eligible, 348 of them past 16 cycles, because only 0.58 doorbells per cycle get through lane T (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 21 cycles from lane F to the RP write, up to 23 from the port (a miss, one cycle worse than before the order hold) | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
@@ -122,9 +122,10 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   `gv_lane_f` (`SlowOneQp5k`). The 1,500 and 40,000-cycle cases pass.
 - `PerfGrantRate` fails: under a CNP flood the grant port idles while a rescheduled node is eligible,
   because lane T's oldest entry loses its RP bank to a queued cut.
-- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
-  against 0.95. The grant port is idle in 9.6% of cycles although a node has been eligible for 8
-  cycles or more, with no CNP request and no pause in the way.
+- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.904 grants per cycle
+  against 0.95. The wheel is given 0.912 nodes per cycle, because the light slot takes a doorbell in
+  only 58% of cycles. Its issue waits for a bank that the main slot's completions read or have booked
+  for a write. The nodes that do arrive pass the wheel and the arbiter without waiting.
 - With the line busy in lane T, a CNP takes 23 cycles from the port to the new rate, against the
   20-cycle target, because the cut waits for the completion's RP write (`dv/unit/cache_latency`).
   It was 22 before this round.
