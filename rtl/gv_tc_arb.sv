@@ -3,7 +3,8 @@
 // paused. Data grants share by deficit round robin with byte quanta: a grant charges its
 // allowance, the completion returns allowance - bytes, and when no eligible class has credit left,
 // every eligible class earns its quantum. Every possible next deficit is added up beside the
-// decision, which only selects one at the end. Tombstoned heads are discarded in any class.
+// decision, which only selects one at the end. Tombstoned heads are discarded in any class. After
+// a fatal error nothing new is loaded, and a transfer already presented waits to be taken.
 module gv_tc_arb
   import gv_pkg::*;
 #(
@@ -13,6 +14,7 @@ module gv_tc_arb
     input logic                i_rst_n,
     input cfg_t                i_cfg,
     input logic [TC_COUNT-1:0] i_xoff,
+    input logic                i_fatal,
 
     // CNP request queue head
     input  logic i_cnp_req_valid,
@@ -171,7 +173,7 @@ module gv_tc_arb
   end
 
   assign taken = out_valid_r && (out_cnp_r ? i_cnp_ready : i_gnt_ready);
-  assign load_free = ready_r && (!out_valid_r || taken);
+  assign load_free = ready_r && !i_fatal && (!out_valid_r || taken);
 
   // Debts with the flags for this cycle's decision
   logic [TC_COUNT-1:0][DEBT_W-1:0] debt_r;
@@ -434,6 +436,9 @@ module gv_tc_arb
   a_one_transfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_gnt_valid && o_cnp_valid));
 
+  a_no_load_after_fatal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fatal |-> !o_grant_pop && !o_cnp_req_ready);
+
   a_grant_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_pop |-> i_head_valid[o_grant_tc] && !i_xoff[o_grant_tc] && !i_head_dead[o_grant_tc]);
@@ -458,7 +463,7 @@ module gv_tc_arb
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_gnt_ready, i_cnp_ready, i_cnp_req_valid, i_head_valid, i_corr_valid}
+      {i_gnt_ready, i_cnp_ready, i_cnp_req_valid, i_head_valid, i_corr_valid, i_fatal}
   ));
 `endif
 

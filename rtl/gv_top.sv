@@ -617,6 +617,7 @@ module gv_top
       .i_rst_n               (i_rst_n),
       .i_cfg                 (cfg),
       .i_xoff                (i_xoff),
+      .i_fatal               (fatal),
       .i_cnp_req_valid       (cnp_req_valid),
       .i_cnp_req_qpn         (cnp_req_qpn),
       .o_cnp_req_ready       (cnp_req_ready),

@@ -364,6 +364,12 @@ A head whose ``{qpn, incarnation}`` matches a tombstone is discarded in any clas
 lowest such class first. The discard frees the node, clears the tombstone and does not use the output
 register.
 
+After a fatal error the arbiter loads neither a grant nor a CNP request, so it pops neither.
+The flag comes from a register of the miss unit and is set in the second cycle after the error cycle,
+so a transfer loaded in the first cycle is still offered in the second, and from the third cycle on
+no offer rises. A transfer in the output register stays presented until it is taken, as usual.
+Discards go on, because they only return nodes to the pool.
+
 Tombstones
 ----------
 
@@ -452,6 +458,9 @@ Ports
    * - ``i_xoff[8]``
      - in
      - Per-class pause from the MAC
+   * - ``i_fatal``
+     - in
+     - Fatal error flag of the block (``o_fatal`` of the cache). Nothing is loaded while it is set.
    * - ``i_cnp_req_valid``, ``i_cnp_req_qpn``, ``o_cnp_req_ready``
      - in/out
      - Head of the CNP request queue, popped when it is loaded
@@ -566,6 +575,8 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - Deficits saturate at -(2^25 - 1) and recover, as modelled
    * - Arbiter, eight backlogged classes, quanta 1,000 to 8,000, allowances up to 1,000
      - Byte shares within one quantum and one allowance, a grant in every cycle
+   * - Arbiter with the fatal flag set after 2,000 cycles, output taken 30% of the time
+     - No transfer loaded or offered after the flag, the one presented when it rose is taken
    * - Sweeper order and schedule, lane T ready 30% of the time
      - Every visit offered at its modelled cycle
    * - Sweeper at the limit of the sweep rule (256 QPs, interval 96, ``TB_SHIFT`` 0)
@@ -665,9 +676,9 @@ the configuration take in the block, so paths from inputs show less slack here t
      - Worst slack (ps)
      - Worst path
    * - ``gv_tc_arb``
-     - 9,373
+     - 9,936
      - 445
-     - -109 (99 endpoints)
+     - -123 (180 endpoints)
      - Head allowance input through a charge sum into a debt register
    * - ``gv_ready_lists``
      - 14,621
@@ -699,7 +710,7 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
   and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* Alone, ``gv_tc_arb`` misses 600 MHz by 109 ps on paths from the head allowance, with an input
+* Alone, ``gv_tc_arb`` misses 600 MHz by 123 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
   a 4:1 multiplexer.
 * The wheel's longest paths run from the placement decision through the level-0 occupancy lookup

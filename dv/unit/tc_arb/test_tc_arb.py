@@ -59,6 +59,7 @@ class Model:
     last. Without one, every eligible class earns its quantum and the grant goes to the first
     eligible class with credit after the round. The flag for a second round in a row is the
     deficit's own sign after a class earned. A correction counts one cycle after its input.
+    After a fatal error nothing is loaded, and a transfer already presented waits to be taken.
     """
 
     def __init__(self, quantum, cnp_tc):
@@ -81,7 +82,7 @@ class Model:
         eligible = valid & ~xoff & ~dead
         out_taken = self.out is not None and (
             inputs["cnp_ready"] if self.out[0] == "cnp" else inputs["gnt_ready"])
-        load_free = self.ready and (self.out is None or out_taken)
+        load_free = self.ready and not inputs["fatal"] and (self.out is None or out_taken)
         send_cnp = load_free and inputs["cnp_req"] is not None and not (xoff >> self.cnp_tc & 1)
         positive = sum(1 << tc for tc in range(TC_COUNT) if self.positive[tc])
         after_round = sum(1 << tc for tc in range(TC_COUNT) if self.after_round[tc])
@@ -153,6 +154,13 @@ class Bench:
         self.presented = None
         self.outstanding = deque()
         self.lowest = 0
+        self.fatal = False
+        self.fatal_before = False
+        self.free_before = True
+        self.presented_at_fatal = None
+        self.offers = 0
+        self.offers_after_fatal = 0
+        self.taken_after_fatal = 0
 
     def node(self, tc):
         self.next_tag = (self.next_tag + 1) % (1 << TAG_BITS)
@@ -166,7 +174,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
         dut.i_rst_n.value = 0
         dut.i_cfg.value = pack_cfg({"enable": 1, "quantum": self.quantum, "cnp_tc": self.cnp_tc})
-        for name in ("i_xoff", "i_cnp_req_valid", "i_cnp_req_qpn", "i_head_valid", "i_head_qpn",
+        for name in ("i_xoff", "i_fatal", "i_cnp_req_valid", "i_cnp_req_qpn", "i_head_valid", "i_head_qpn",
                      "i_head_incarnation", "i_head_allowance", "i_head_tag", "i_class_backlog",
                      "i_head_dead", "i_discard_ready", "i_corr_valid", "i_corr_tc",
                      "i_corr_delta", "i_gnt_ready", "i_cnp_ready"):
@@ -186,7 +194,8 @@ class Bench:
         delta = max(-(1 << (CORR_BITS - 1)), allowance - sent)
         return (tc, delta)
 
-    async def run(self, cycles, fill, xoff_chance=0.0, cnp_chance=0.0, ready_chance=1.0):
+    async def run(self, cycles, fill, xoff_chance=0.0, cnp_chance=0.0, ready_chance=1.0,
+                  fatal_at=None):
         dut = self.dut
         for cycle in range(cycles):
             await FallingEdge(dut.i_clk)
@@ -202,7 +211,9 @@ class Bench:
             heads = [queue[0] if queue else None for queue in self.queues]
             backlog = sum(1 << tc for tc in range(TC_COUNT) if self.queues[tc])
             corr = self.correction()
-            inputs = {"heads": heads, "xoff": self.xoff, "backlog": backlog,
+            if fatal_at is not None and cycle >= fatal_at:
+                self.fatal = True
+            inputs = {"fatal": self.fatal, "heads": heads, "xoff": self.xoff, "backlog": backlog,
                       "cnp_req": self.cnp_queue[0] if self.cnp_queue else None,
                       "discard_ready": self.rng.random() < 0.8,
                       "gnt_ready": self.rng.random() < ready_chance,
@@ -210,6 +221,7 @@ class Bench:
 
             # Drive
             dut.i_xoff.value = self.xoff
+            dut.i_fatal.value = int(self.fatal)
             dut.i_head_valid.value = sum(1 << tc for tc in range(TC_COUNT) if heads[tc])
             dut.i_head_dead.value = sum(1 << tc for tc in range(TC_COUNT)
                                         if heads[tc] and heads[tc]["dead"])
@@ -242,6 +254,20 @@ class Bench:
                         int(dut.o_gnt_incarnation.value), int(dut.o_gnt_tc.value),
                         int(dut.o_gnt_allowance.value))
                 assert gnt_valid and seen == out[1], f"cycle {cycle}: grant {seen} != {out[1]}"
+
+            # Offers at the ports: a valid that rises or follows a taken transfer
+            valid = gnt_valid or cnp_valid
+            taken = gnt_valid and inputs["gnt_ready"] or cnp_valid and inputs["cnp_ready"]
+            if valid and self.free_before:
+                self.offers += 1
+                if self.fatal_before:
+                    self.offers_after_fatal += 1
+            if self.fatal and not self.fatal_before:
+                self.presented_at_fatal = valid
+            if self.fatal and taken:
+                self.taken_after_fatal += 1
+            self.free_before = not valid or taken
+            self.fatal_before = self.fatal
 
             # Decisions of this cycle
             was_ready = self.model.ready
@@ -324,3 +350,16 @@ async def test_shares(dut):
         bound = (quantum[tc] + 1000 + expected * spread) / whole
         assert abs(share - expected) <= bound, f"class {tc}: {share:.4f} vs {expected:.4f}"
     assert bench.idle_eligible == 0, f"{bench.idle_eligible} cycles without a grant"
+
+
+@cocotb.test()
+async def test_fatal(dut):
+    """After a fatal error no transfer is loaded, and one already presented waits to be taken."""
+    bench = Bench(dut, 14, [1500, 4096, 9000, 300, 65535, 2048, 1, 20000])
+    await bench.start()
+    await bench.run(3000, [0.3] * TC_COUNT, cnp_chance=0.1, ready_chance=0.3, fatal_at=2000)
+    assert bench.offers > 500, bench.offers
+    assert bench.presented_at_fatal, "nothing was presented when the flag rose"
+    # The cycle in which the flag rises may still show a transfer loaded in the cycle before
+    assert bench.offers_after_fatal == 0, f"{bench.offers_after_fatal} transfers offered after the flag"
+    assert bench.taken_after_fatal == 1, f"{bench.taken_after_fatal} transfers taken after the flag"

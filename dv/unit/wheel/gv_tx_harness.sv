@@ -166,6 +166,7 @@ module gv_tx_harness
       .i_rst_n               (i_rst_n),
       .i_cfg                 (i_cfg),
       .i_xoff                (i_xoff),
+      .i_fatal               (1'b0),
       .i_cnp_req_valid       (i_cnp_req_valid),
       .i_cnp_req_qpn         (i_cnp_req_qpn),
       .o_cnp_req_ready       (o_cnp_req_ready),
