@@ -364,6 +364,12 @@ A head whose ``{qpn, incarnation}`` matches a tombstone is discarded in any clas
 lowest such class first. The discard frees the node, clears the tombstone and does not use the output
 register.
 
+After a fatal error the arbiter loads neither a grant nor a CNP request, so it pops neither.
+The flag comes from a register of the miss unit and is set in the second cycle after the error cycle,
+so a transfer loaded in the first cycle is still offered in the second, and from the third cycle on
+no offer rises. A transfer in the output register stays presented until it is taken, as usual.
+Discards go on, because they only return nodes to the pool.
+
 Tombstones
 ----------
 
@@ -419,7 +425,8 @@ Ports
    * - ``i_ins_valid[2]``, ``i_ins_node[2]``, ``i_ins_tag[2]``, ``o_ins_ready[2]``
      - in/out
      - Insertion, port 0 for lane T's main slot and port 1 for its light slot. Each port has a
-       4-entry FIFO. Ready is low in reset and while the FIFO is full.
+       4-entry FIFO, which an insertion arriving at an empty FIFO passes when the insert pipeline
+       takes it in that cycle. Ready is low in reset and while the FIFO is full.
    * - ``i_free_valid``, ``i_free_tag``
      - in
      - Node returned to the pool, always accepted
@@ -452,6 +459,9 @@ Ports
    * - ``i_xoff[8]``
      - in
      - Per-class pause from the MAC
+   * - ``i_fatal``
+     - in
+     - Fatal error flag of the block (``o_fatal`` of the cache). Nothing is loaded while it is set.
    * - ``i_cnp_req_valid``, ``i_cnp_req_qpn``, ``o_cnp_req_ready``
      - in/out
      - Head of the CNP request queue, popped when it is loaded
@@ -502,8 +512,8 @@ Ports
 
 The allocation, discard and arbiter outputs stay low in reset and in the cycle in which it ends.
 
-Insertion to placement takes six cycles. A node due in the future is presented eight cycles after
-its due cycle when nothing competes, and a node inserted after its due time is presented 13 cycles
+Insertion to placement takes five cycles. A node due in the future is presented eight cycles after
+its due cycle when nothing competes, and a node inserted after its due time is presented 12 cycles
 after it was accepted at its insert port.
 
 Verification
@@ -534,7 +544,7 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Pacer chained completions at 6 rates
      - Summed intervals within 2^-14 of the exact sum
    * - Alone latency, 14 due offsets
-     - 8 cycles from the due cycle, 13 from a late insertion
+     - 8 cycles from the due cycle, 12 from a late insertion
    * - 4,096 QPs, intervals 3,000 to 4,500 cycles
      - 1.000 grants per cycle
    * - DWRR shares, quanta 2:4:8:6, engine ready half the time
@@ -566,6 +576,8 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - Deficits saturate at -(2^25 - 1) and recover, as modelled
    * - Arbiter, eight backlogged classes, quanta 1,000 to 8,000, allowances up to 1,000
      - Byte shares within one quantum and one allowance, a grant in every cycle
+   * - Arbiter with the fatal flag set after 2,000 cycles, output taken 30% of the time
+     - No transfer loaded or offered after the flag, the one presented when it rose is taken
    * - Sweeper order and schedule, lane T ready 30% of the time
      - Every visit offered at its modelled cycle
    * - Sweeper at the limit of the sweep rule (256 QPs, interval 96, ``TB_SHIFT`` 0)
@@ -600,7 +612,7 @@ Size
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
 flow. The table gives the standard cells of each instance before buffering, not counting its RAM
 wrappers, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``. The whole
-wheel has 59,545 cells and 360 register-file macros and meets timing with 37 ps to spare. The
+wheel has 59,212 cells and 360 register-file macros and meets timing with 72 ps to spare. The
 occupancy words cost more cells than the flat bitmaps they replace, while the cursor's search over
 1,024 bits is gone.
 
@@ -612,23 +624,23 @@ occupancy words cost more cells than the flat bitmaps they replace, while the cu
      - Cells
      - Worst slack (ps)
    * - ``gv_wheel`` (insert pipeline, cascade, push ports)
-     - 7,434
-     - 163
+     - 7,708
+     - 72
    * - Level 0 (``gv_slot_lists``, 64 words)
-     - 17,406
-     - 39
+     - 19,460
+     - 120
    * - Level 1 (``gv_slot_lists``, 32 words)
-     - 9,565
-     - 37
+     - 10,341
+     - 140
    * - ``gv_wheel_cursor``
-     - 1,202
-     - 351
+     - 1,205
+     - 371
    * - ``gv_node_pool``
-     - 2,252
-     - 278
+     - 3,320
+     - 231
    * - ``gv_ready_lists``
-     - 11,630
-     - 297
+     - 14,336
+     - 222
 
 The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
 gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
@@ -665,9 +677,9 @@ the configuration take in the block, so paths from inputs show less slack here t
      - Worst slack (ps)
      - Worst path
    * - ``gv_tc_arb``
-     - 9,373
+     - 9,936
      - 445
-     - -109 (99 endpoints)
+     - -123 (180 endpoints)
      - Head allowance input through a charge sum into a debt register
    * - ``gv_ready_lists``
      - 14,621
@@ -699,7 +711,7 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
   and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* Alone, ``gv_tc_arb`` misses 600 MHz by 109 ps on paths from the head allowance, with an input
+* Alone, ``gv_tc_arb`` misses 600 MHz by 123 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
   a 4:1 multiplexer.
 * The wheel's longest paths run from the placement decision through the level-0 occupancy lookup
