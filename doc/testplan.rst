@@ -106,6 +106,8 @@ during the run. Per-test logs go to ``$(GV_BUILD_DIR)/suite/<build>/logs``.
 log names the cycle of each command start, and ``GV_TRACE=1`` adds every stream transfer at the
 ports with its cycle. The long measurement runs are ``make -C dv/tests measure``.
 ``pytest dv/tb/test_gv_model.py`` checks the model alone. All seeds are fixed (``SEED``, default 1).
+Another ``SEED`` changes the ready patterns and memory latencies, and in tests that draw their
+stimulus from ``env.random`` the stimulus too. Seed 1 keeps the regression's stimulus.
 
 Tests
 -----
@@ -144,6 +146,11 @@ Tests
      - ``test_cmd``
    * - ``CmdOrderByStamp``
      - Receive bursts meeting reads and modifies of their QP
+     - ``test_cmd``
+   * - ``CmdTombstoneTableFull``
+     - 17 QPs with grants out and their completions held, 16 of them destroyed. The 17th destroy must
+       stay busy for 1,000 cycles and end only after a stray completion frees a tombstone. Every QP
+       is then created again, each create waiting for its own tombstone
      - ``test_cmd``
    * - ``NpStormOneQp``, ``NpStormManyQps``
      - CE every cycle on one QP; random CE, CNP and other events over 32 QPs with invalid and
@@ -211,6 +218,13 @@ Tests
    * - ``ResetInitTime``
      - ``INIT_BUSY`` clears within 8,192 cycles at power-up and after a reset in operation
      - ``test_reset``
+   * - ``ResetWithFillOutstanding``
+     - Reset while 40 events of a QP that is not valid wait behind a 4,000-cycle fill, with grants
+       out on other QPs. A CNP and a doorbell of that QP are offered from the first cycle after the
+       reset and stay offered through the initialisation, the scrub and the creates. No input ready
+       may rise before ``CTRL.ENABLE``, the CNP must be taken exactly once after it, and none of the
+       parked events may take effect. Traffic, counters and read-backs after
+     - ``test_reset``
    * - ``ErrFillResponse``, ``ErrWriteResponse``
      - SLVERR on a fill and on a scrub write: capture, interrupt, no events taken, commands FATAL
      - ``test_errors``
@@ -241,6 +255,13 @@ Tests
        are spread out (half the cycles idle), because marks held behind misses would otherwise
        leave the CNP queue's fill level to timing
      - ``test_miss``
+   * - ``MissCommandsSlowJitter``
+     - Small build, 600 valid QPs among 3,072 QPNs on 1,024 lines, reads taking 100 to 1,500 cycles
+       and returning out of order. Random receive events, doorbells and completions, and 60 commands
+       (read, modify, destroy, create) of QPs that get receive events at the same time. Counters,
+       CNP requests and read-backs against the model, at least 500 misses and three commands of
+       each opcode
+     - ``test_miss``
    * - ``SlowOneQp1500``, ``SlowOneQp5k``, ``SlowOneQp40k``
      - Small build. One QP with a grant out is evicted, then a fill of 1,500, 5,000 or 40,000 cycles.
        CE marks, CNPs, commands, its completion and a doorbell arrive before, during and after the
@@ -264,6 +285,13 @@ Tests
    * - ``SlowMissDuringReplay``
      - While a list of 30 events replays, a QP of another set and one of the same set miss
      - ``test_slow``
+   * - ``SlowCommandsDuringFill``
+     - Small build. One QP is evicted six times, and each time its receive events park behind a
+       1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
+       clears a tombstone), a create, a destroy and a read are written a third of the way into the
+       fills. At least three events must be parked ahead of each ``CMD`` write. Read-backs and
+       counters against the model
+     - ``test_slow``
    * - ``SweepRaceCeMark``
      - The only QP (``QP_COUNT`` 1, ``TB_SHIFT`` 0) gets pairs of CE marks at random gaps. The first
        of each pair asks for a CNP and the second, 1 to 10 cycles later, is inside
@@ -281,6 +309,11 @@ Tests
      - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
        cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
        command's stamp must meet within one cycle at least once (L5)
+     - ``test_order``
+   * - ``OrderCommandsDuringWriteBack``
+     - A read, modify, destroy, create and modify of one QP, each written while the QP's write-back
+       waits 300 cycles for its BRESP, with a CNP of the QP right after the ``CMD`` write. No read of
+       its slot before the BRESP, read-backs and counters against the model
      - ``test_order``
    * - ``LoopTwoSenders``
      - Small build, two senders at the line rate into one port that marks with RED from 8 KB to
@@ -374,7 +407,8 @@ Requirement targets and corner cases
      - Every read-back, most directly ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
    * - No event lost, duplicated or reordered per QP
      - Model checks in every test, under misses in ``MissEvictTraffic``, under slow fills in
-       ``SlowOneQp*`` and ``SlowRandomJitter``
+       ``SlowOneQp*`` and ``SlowRandomJitter``, with commands behind slow fills in
+       ``SlowCommandsDuringFill`` and ``MissCommandsSlowJitter``
    * - Counter equations
      - ``check_counters`` at the end of every traffic test
    * - Rate bounds
@@ -388,7 +422,7 @@ Requirement targets and corner cases
    * - Pacing accuracy
      - ``PerfPacing*``, ``MeasurePacing``
    * - CNP for a context being written back
-     - ``MissEvictTraffic``
+     - ``OrderEventDuringWriteBack``, ``MissEvictTraffic``
    * - Catch-up over all three phases
      - ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
    * - QP idle past the wrap
@@ -396,9 +430,14 @@ Requirement targets and corner cases
    * - Class paused while its slots expire
      - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``
    * - QP destroyed with events pending
-     - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``CmdOrderByStamp``
+     - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``HoldCommandWithEvents``,
+       ``SlowCommandsDuringFill`` (``CmdOrderByStamp`` has reads and modifies only)
    * - Full CNP queue
      - ``NpQueueFull``
+   * - Full tombstone table
+     - ``CmdTombstoneTableFull``
+   * - Commands behind a fill or a write-back of their QP
+     - ``SlowCommandsDuringFill``, ``OrderCommandsDuringWriteBack``, ``MissCommandsSlowJitter``
    * - Closed loop
      - ``LoopTwoSenders``
 
@@ -519,7 +558,8 @@ functional coverage, so a changed test could drop one without notice.
    * - Arbiter
      - Pause of a data class, pause of ``CNP_TC``, DWRR with three classes
    * - Reset and errors
-     - Reset in traffic, in a scrub, one-cycle pulse, first-cycle access, fill and write errors
+     - Reset in traffic, in a scrub, with a fill outstanding, one-cycle pulse, first-cycle access and
+       first-cycle receive event, fill and write errors
 
 Status
 ------

@@ -710,6 +710,11 @@ class GvEnv(uvm_env):
     def model(self):
         return self.bench.model
 
+    def random(self, base):
+        """Stimulus generator of a test. Seed 1 keeps the test's own stream, other seeds move it."""
+        seed = self.bench.seed
+        return random.Random(base if seed == 1 else base * 1000003 + seed)
+
     @property
     def engine(self):
         return self.bench.engine

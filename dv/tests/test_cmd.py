@@ -1,7 +1,5 @@
 """Commands: scrub, create, modify, read and destroy, their errors, and ordering by CMD_STAMP."""
 
-import random
-
 import pyuvm
 
 from gv_env import SLOT_BYTES, GvTest
@@ -13,9 +11,12 @@ from gv_regmap import (
     ERR_RANGE,
     ERR_STATE,
     IRQ_CMD_DONE,
+    OP_DESTROY,
     OP_READ,
     OP_SCRUB,
+    TOMBSTONES,
 )
+from gv_stimulus import grant_out, release_completion
 
 
 def expect(env, what, seen, wanted):
@@ -33,7 +34,7 @@ class CmdScrub(GvTest):
         base = 0x40000
         count = 96
         await env.configure(QP_COUNT=count, TB_SHIFT=2, CTX_BASE_LO=base)
-        rng = random.Random(3)
+        rng = env.random(3)
         for slot in range(-2, count + 2):
             store.write(base + slot * SLOT_BYTES, rng.randbytes(SLOT_BYTES))
         guard_low = store.read(base - SLOT_BYTES, SLOT_BYTES)
@@ -149,7 +150,7 @@ class CmdOrderByStamp(GvTest):
         await env.configure(NP_INTERVAL=2, HOLDOFF=0)
         for qpn in range(4):
             await env.create(qpn)
-        rng = random.Random(11)
+        rng = env.random(11)
         for round_index in range(12):
             qpn = round_index % 4
             for _ in range(rng.randint(5, 30)):
@@ -163,3 +164,51 @@ class CmdOrderByStamp(GvTest):
         for qpn in range(4):
             await env.read_qp(qpn)
         await env.check_counters()
+
+
+@pyuvm.test()
+class CmdTombstoneTableFull(GvTest):
+    """A destroy with all 16 tombstones taken waits until a stray completion frees one."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, timer=16, SLACK=16)
+        qpns = list(range(3, 3 + TOMBSTONES + 1))
+        for qpn in qpns:
+            await env.create(qpn, tc=qpn % 8)
+        for qpn in qpns:
+            await grant_out(env, qpn, packet=256, packets=2)
+
+        # Every grant is out with its completion held, so each destroy takes a tombstone
+        for qpn in qpns[:TOMBSTONES]:
+            expect(env, f"destroy {qpn}", await env.destroy(qpn), ERR_OK)
+        last = qpns[-1]
+        await env.start_command(OP_DESTROY, last)
+        started = bench.cycle
+        while bench.cycle < started + 1000:
+            status = await env.apb.read("CMD_STATUS", check=False)
+            if status & 0x3 != 0x1:
+                bench.fail(f"cycle {bench.cycle}: CMD_STATUS {status:#x} with the tombstone table full, "
+                           f"expected BUSY")
+                break
+        freed = qpns[5]
+        release_completion(env, freed, bench.cycle)
+        err, _ = await env.finish_command(OP_DESTROY)
+        expect(env, f"destroy {last}", err, ERR_OK)
+        self.logger.info(f"destroy of QP {last} written at {started}, released by the completion of QP {freed}, "
+                         f"done by {bench.cycle}")
+
+        # The stray completions free the rest, and each create waits for its own
+        env.engine.latency = (4, 12)
+        for index, (_, order, fields) in enumerate(env.engine.completions):
+            env.engine.completions[index] = (bench.cycle + 3 * index, order, fields)
+        for qpn in qpns:
+            expect(env, f"create {qpn}", await env.create(qpn, tc=(qpn + 1) % 8), ERR_OK)
+        await env.drain()
+        for qpn in qpns:
+            env.engine.add_work(bench.cycle, qpn, packets=2)
+        await env.drain()
+        await env.check_counters()
+        for qpn in qpns:
+            await env.read_qp(qpn)

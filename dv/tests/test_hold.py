@@ -1,7 +1,5 @@
 """Order hold at the ports: when it may start, that it ends, and what holds meanwhile."""
 
-import random
-
 import pyuvm
 
 from gv_env import SLOT_BYTES, GvTest, read_int
@@ -153,7 +151,7 @@ async def resident_traffic(test, qpns, cycles, seed, transmit):
     """Receive events every cycle over resident QPs, with CNPs, and grants and completions."""
     env = test.env
     bench = env.bench
-    rng = random.Random(seed)
+    rng = env.random(seed)
     watch = PortWatch(env)
     before = await env.read_counters()
     for _ in range(cycles):
@@ -212,7 +210,7 @@ class HoldNoneManyQps(GvTest):
         await env.configure(HOLDOFF=2, NP_INTERVAL=64)
         qpns = list(range(4096))
         await create_many(self, qpns, tc_of=lambda qpn: qpn % 8)
-        await resident_traffic(self, qpns, 6000, 82, random.Random(83).sample(qpns, 48))
+        await resident_traffic(self, qpns, 6000, 82, env.random(83).sample(qpns, 48))
 
 
 async def setup_beyond_lines(test):
@@ -271,7 +269,7 @@ async def finish(test, watch, qpns, limit=60000):
 async def wait_behind_fill(test, latency, gap_every):
     env = test.env
     bench = env.bench
-    rng = random.Random(84 + gap_every)
+    rng = env.random(84 + gap_every)
     resident, slow = await setup_beyond_lines(test)
     watch = PortWatch(env)
     bench.store.slot_latency[slow * SLOT_BYTES] = latency
@@ -308,7 +306,7 @@ class HoldEndsWithoutInput(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(86)
+        rng = env.random(86)
         resident, slow = await setup_beyond_lines(self)
         watch = PortWatch(env)
         latency = 9000
@@ -342,7 +340,7 @@ class HoldHandBackHeld(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(87)
+        rng = env.random(87)
         resident, slow = await setup_beyond_lines(self)
         # Class 1 holds one node, so further doorbells of the class are handed back
         await env.configure(NODE_QUOTA1=1)
@@ -397,7 +395,7 @@ class HoldOutOfRangeTransmit(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(88)
+        rng = env.random(88)
         resident, slow = await setup_beyond_lines(self)
         watch = PortWatch(env)
 
@@ -426,7 +424,7 @@ class HoldCommandWithEvents(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(89)
+        rng = env.random(89)
         await self.standard_setup(qp_count=64, tb_shift=2, timer=16, SLACK=32)
         await env.configure(HOLDOFF=2, NP_INTERVAL=0)
         target = 7
@@ -457,7 +455,7 @@ async def random_slow(test, latency, seed):
     """Seven valid QPs in each of 40 four-way sets, so they keep evicting each other behind slow reads."""
     env = test.env
     bench = env.bench
-    rng = random.Random(seed)
+    rng = env.random(seed)
     count = 3 * env.model.figures["lines"] // 2
     await env.configure(QP_COUNT=16, TB_SHIFT=5)
     await test.standard_setup(qp_count=count, tb_shift=5, timer=16, SLACK=32)

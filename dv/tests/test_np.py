@@ -1,7 +1,5 @@
 """Notification point: CE marks, suppression, the CNP queue and receive-event classes."""
 
-import random
-
 import pyuvm
 
 from gv_env import GvTest
@@ -45,7 +43,7 @@ class NpStormManyQps(GvTest):
             await env.create(qpn, tc=qpn % 8)
         env.bench.cnp_ready.set(0.7, burst=3)
         env.bench.rx.gap = 0.2
-        rng = random.Random(5)
+        rng = env.random(5)
         for _ in range(4000):
             qpn = rng.choice(valid) if rng.random() < 0.9 else rng.randrange(32, 80)
             kind = rng.random()
@@ -122,7 +120,7 @@ class NpTwoMarksBackToBack(GvTest):
         await env.configure(NP_INTERVAL=3)
         for qpn in range(4):
             await env.create(qpn)
-        rng = random.Random(9)
+        rng = env.random(9)
         for _ in range(60):
             qpn = rng.randrange(4)
             for _ in range(rng.randint(1, 4)):

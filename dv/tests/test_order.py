@@ -1,13 +1,11 @@
 """Event order across the two lanes, bank writes and write-back, from the protocol-model cases."""
 
-import random
-
 import pyuvm
 from cocotb.triggers import RisingEdge
 
 from gv_env import SLOT_BYTES, GvTest
-from gv_regmap import OP_CREATE, OP_MODIFY
-from gv_stimulus import grant_out, release_completion
+from gv_regmap import OP_CREATE, OP_DESTROY, OP_MODIFY, OP_READ
+from gv_stimulus import grant_out, release_completion, same_set
 
 
 def record_completions(env):
@@ -103,7 +101,7 @@ class OrderCompletionDoorbellBanks(GvTest):
         for qpn in senders + others:
             await env.command(OP_CREATE, qpn, tc=qpn % 4)
         accepted = record_completions(env)
-        rng = random.Random(17)
+        rng = env.random(17)
         latency = 10
         env.engine.latency = (latency, latency)
         plan = []
@@ -253,7 +251,7 @@ class OrderMarksPastQueuedCuts(GvTest):
         env.engine.configure(0, packet=256)
         env.engine.add_work(env.bench.cycle, 0, packets=300)
         await env.cycles(40)
-        rng = random.Random(23)
+        rng = env.random(23)
         for _ in range(30):
             for _ in range(6):
                 env.send_rx(rng.randrange(1, 20), cnp=1)
@@ -365,4 +363,96 @@ class OrderCompletionModifySameCycle(GvTest):
         reached = set(offsets)
         if not {-1, 0, 1} <= reached:
             bench.fail(f"a completion and the modify of its QP never met within one cycle: {sorted(reached)}")
+        env.check()
+
+
+async def command_during_write_back(test, victim, op, landed, **fields):
+    """Evict the dirty victim and start op on it as soon as its write-back is offered.
+
+    The store holds the victim's writes, so the command and a CNP of the victim arrive while the
+    write-back waits for its BRESP. Returns the write-back cycle.
+    """
+    env = test.env
+    bench = env.bench
+    slot = victim * SLOT_BYTES
+    start = len(bench.axi_writes)
+    written = []
+
+    def watch(cycle):
+        if not written and any(addr == slot for _, addr in bench.axi_writes[start:]):
+            written.append(cycle)
+
+    bench.listeners.append(watch)
+    peers = [qpn for qpn in same_set(env, victim, 12) if env.model.qp(qpn).state == 0]
+    for qpn in peers:
+        env.send_rx(qpn, ecn=3)
+    for _ in range(3000):
+        if written:
+            break
+        await env.cycles(1)
+    count = env.model.regs["QP_COUNT"]
+    await evict_by_misses(env, 1, count - 1, stop=lambda: bool(written))
+    for _ in range(20000):
+        if written:
+            break
+        await env.cycles(1)
+    bench.listeners.remove(watch)
+    if not written:
+        seen = await env.read_counters()
+        bench.fail(f"QP {victim} was never written back after misses of {len(peers)} QPs of its set and "
+                   f"a walk (writes since {len(bench.axi_writes) - start}, reads of its slot "
+                   f"{[cycle for cycle, addr in bench.axi_reads if addr == slot][-3:]}, EVICTIONS "
+                   f"{seen['EVICTIONS']}, CACHE_MISSES {seen['CACHE_MISSES']})")
+        env.check()
+    write_cycle = written[0]
+    await env.start_command(op, victim, **fields)
+    written_cmd = bench.cycle
+    env.send_rx(victim, cnp=1)
+    await env.finish_command(op)
+    stamp = env.model.command_cycle_last
+    while not any(addr == slot and cycle > write_cycle for cycle, addr in landed):
+        await env.cycles(1)
+    done = next(cycle for cycle, addr in landed if addr == slot and cycle > write_cycle)
+    await env.drain(limit=20000)
+    await env.cycles(400)
+    reads = [cycle for cycle, addr in bench.axi_reads if addr == slot and cycle > write_cycle]
+    test.logger.info(f"command {op}: write-back at {write_cycle}, landed at {done}, CMD written at "
+                     f"{written_cmd}, stamp at {stamp}, reads of the slot after it {reads[:3]}")
+    if not write_cycle < written_cmd < done:
+        bench.fail(f"command {op} written at {written_cmd}, outside the write-back from {write_cycle} to {done}")
+    if any(cycle <= done for cycle in reads):
+        bench.fail(f"slot of QP {victim} read at {reads[0]} before its write-back landed at {done}")
+    env.check()
+    return write_cycle
+
+
+@pyuvm.test()
+class OrderCommandsDuringWriteBack(GvTest):
+    """Read, modify, destroy and create of a QP while its write-back waits 300 cycles for BRESP."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await setup_beyond_cache(self)
+        await env.configure(HOLDOFF=0, NP_INTERVAL=1)
+        victim = 5
+        await env.create(victim, tc=2)
+        landed = slow_write_response(env, 300, victim * SLOT_BYTES)
+        plan = [
+            (OP_READ, {}),
+            (OP_MODIFY, {"tc": 6, "set_tc": 1, "set_rate": 1, "rate": 0x28000}),
+            (OP_DESTROY, {}),
+            (OP_CREATE, {"tc": 1}),
+            (OP_MODIFY, {"set_rate": 1, "rate": 0x90000}),
+        ]
+        for op, fields in plan:
+            # A CE mark and a CNP leave the line dirty, and a destroy has done so already
+            env.send_rx(victim, ecn=3)
+            env.send_rx(victim, cnp=1)
+            while bench.rx.busy():
+                await env.cycles(1)
+            await env.cycles(50)
+            await command_during_write_back(self, victim, op, landed, **fields)
+            await env.read_qp(victim)
+        await env.check_counters()
         env.check()

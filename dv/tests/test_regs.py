@@ -1,7 +1,5 @@
 """Register file: reset values, access types, PSLVERR, write rules and static registers."""
 
-import random
-
 import pyuvm
 
 from gv_env import GvTest
@@ -53,7 +51,7 @@ class RegAccess(GvTest):
 
     async def body(self):
         env = self.env
-        rng = random.Random(7)
+        rng = env.random(7)
         model = env.model
         for reg in model.regmap.regs:
             if reg.access == "RO":

@@ -1,11 +1,9 @@
 """Reset alone, in mid-traffic and mid-scrub, and register access in the first cycle after it."""
 
-import random
-
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from gv_env import GvTest, read_int
+from gv_env import SLOT_BYTES, GvTest, read_int
 from gv_regmap import ERR_INVAL, ERR_OK, OP_READ, OP_SCRUB
 
 
@@ -111,7 +109,7 @@ class ResetMidTraffic(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(41)
+        rng = env.random(41)
         for round_index in range(2):
             await self.standard_setup(qp_count=32, timer=16)
             await env.configure(NP_INTERVAL=4, HOLDOFF=2)
@@ -213,3 +211,97 @@ class ResetInitTime(GvTest):
             env.check()
         await env.apb.read("CTRL")
         await env.apb.read("NP_INTERVAL")
+
+
+@pyuvm.test()
+class ResetWithFillOutstanding(GvTest):
+    """Reset while events wait behind a slow fill, with a receive event offered from the first cycle after it.
+
+    The parked events must never be applied after the reset. The event offered in the first cycle
+    must wait through the initialisation, the scrub and the creates, and then be taken once.
+    """
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        dut = bench.dut
+        rng = env.random(42)
+        await self.standard_setup(qp_count=64, timer=16)
+        await env.configure(NP_INTERVAL=2, HOLDOFF=2)
+        slow = 21
+        busy = list(range(8))
+        for qpn in busy:
+            await env.create(qpn, tc=qpn % 8)
+            env.engine.configure(qpn, packet=512)
+
+        # The slow QP was never touched since the scrub, so its first event misses and every later
+        # one parks behind the fill. It is created only after the reset, where a replay would show.
+        bench.store.read_latency = (4, 12)
+        bench.store.slot_latency[slow * SLOT_BYTES] = 4000
+        for index in range(200):
+            qpn = slow if index % 5 == 0 else rng.choice(busy)
+            env.send_rx(qpn, ecn=3 if rng.random() < 0.6 else 0, cnp=int(rng.random() < 0.4))
+        for qpn in busy:
+            env.engine.add_work(bench.cycle, qpn, packets=20)
+        await env.cycles(1500)
+        fills = [cycle for cycle, addr in bench.axi_reads if addr == slow * SLOT_BYTES]
+        parked = [cycle for cycle, item in bench.rx_seen if item["qpn"] == slow]
+        self.logger.info(f"fill of QP {slow} read at {fills}, {len(parked)} of its events accepted, "
+                         f"reset at {bench.cycle}")
+        if len(fills) != 1 or len(parked) < 10:
+            bench.fail(f"QP {slow} fill reads {fills} and {len(parked)} events taken, so nothing was parked")
+            env.check()
+
+        # Offer a CNP of the slow QP in the first cycle after the reset, and a doorbell
+        offered = []
+        first_ready = []
+
+        def offer(cycle):
+            if bench.in_reset and not offered:
+                offered.append(cycle)
+                bench.rx.queue.appendleft({"qpn": slow, "ecn": 0, "cnp": 1, "tc": 0, "len": 64, "at": 0})
+                bench.db.queue.appendleft({"qpn": slow, "at": 0})
+                bench.rx.drive(cycle)
+                bench.db.drive(cycle)
+
+        def ready_watch(cycle):
+            if not first_ready and (read_int(dut.o_rx_ready) or read_int(dut.o_db_ready)):
+                first_ready.append(cycle)
+
+        bench.assert_reset(3)
+        while not bench.in_reset:
+            await RisingEdge(dut.i_clk)
+        bench.store.slot_latency.clear()
+        bench.drive_hooks.append(offer)
+        bench.listeners.append(ready_watch)
+        await env.wait_ready()
+        bench.drive_hooks.remove(offer)
+
+        # Scrub and create with the event still offered, then enable
+        await env.configure(QP_COUNT=64, TB_SHIFT=2, TIMER=16, HOLDOFF=2, NP_INTERVAL=2)
+        if await env.scrub() != ERR_OK:
+            bench.fail("scrub after the reset failed")
+        for qpn in busy + [slow]:
+            await env.create(qpn, tc=qpn % 8)
+        await env.configure(CTRL=1)
+        enabled = bench.ctrl_changed
+        await env.cycles(50)
+        if not first_ready or first_ready[0] <= enabled:
+            bench.fail(f"an input ready rose at cycle {first_ready[:1]}, CTRL.ENABLE written at {enabled}")
+        taken = [cycle for cycle, item in bench.rx_seen if item["qpn"] == slow and item["len"] == 64]
+        self.logger.info(f"offered from cycle {offered}, inputs ready from {first_ready[:1]}, enabled at "
+                         f"{enabled}, CNP taken at {taken}")
+        if offered != [0] or len(taken) != 1 or taken[0] < enabled:
+            bench.fail(f"the event offered at cycle {offered} was taken at {taken}, enable at {enabled}")
+
+        # Traffic after the reset, the slow QP included
+        for index in range(300):
+            qpn = slow if index % 7 == 0 else rng.choice(busy)
+            env.send_rx(qpn, ecn=3 if rng.random() < 0.6 else 0, cnp=int(rng.random() < 0.3))
+        for qpn in busy:
+            env.engine.add_work(bench.cycle, qpn, packets=10)
+        await env.drain(limit=40000)
+        await env.check_counters()
+        for qpn in busy + [slow]:
+            await env.read_qp(qpn)
+        env.check()

@@ -1,7 +1,5 @@
 """Reaction point: cuts, alpha, hold-off and lazy catch-up checked bit for bit by read-back."""
 
-import random
-
 import pyuvm
 
 from gv_env import GvTest
@@ -18,7 +16,7 @@ class CutTest(GvTest):
         await env.configure(HOLDOFF=6, RATE_INIT=0xC0000, ALPHA_INIT=600)
         for qpn in range(4):
             await env.create(qpn)
-        rng = random.Random(20 + self.gain)
+        rng = env.random(20 + self.gain)
         for _ in range(40):
             qpn = rng.randrange(4)
             await env.cycles(rng.choice((0, 3, 10, 30, 90, 250)))
