@@ -60,7 +60,8 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
        completion, and a write-back error releases a miss that reads a stale context.
      - high
      - The store is zeroed by the scrub command after reset. Every AXI error is fatal.
-     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``
+     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetWithFillOutstanding``, ``ErrFillResponse``,
+       ``ErrWriteResponse``, and with misses waiting ``ErrReadArHeld``, ``ErrEvictionWriteBack``
    * - 8
      - The wheel at 4,096 QPs with 64-byte frames needs one insertion, one cascade move, one expiry and
        one grant per cycle, which single linked-list arrays cannot give.

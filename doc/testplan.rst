@@ -147,6 +147,12 @@ Tests
    * - ``CmdOrderByStamp``
      - Receive bursts meeting reads and modifies of their QP
      - ``test_cmd``
+   * - ``CmdScrubInvalidatesCache``
+     - Twice: 22 QPs created, given receive and transmit traffic, and destroyed, so their cached lines
+       hold incarnation 1. Then a scrub with receive events and doorbells offered that must not be
+       taken. Every slot must still be zero 2,000 cycles after the scrub, and the next creates must
+       give incarnation 1 again
+     - ``test_cmd``
    * - ``CmdTombstoneTableFull``
      - 17 QPs with grants out and their completions held, 16 of them destroyed. The 17th destroy must
        stay busy for 1,000 cycles and end only after a stray completion frees a tombstone. Every QP
@@ -463,8 +469,9 @@ Design review cases
    * - 6
      - ``RegStatic``
    * - 7
-     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``,
-       ``ErrReadArHeld``, ``ErrEvictionWriteBack``
+     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetWithFillOutstanding``,
+       ``CmdScrubInvalidatesCache``, ``ErrFillResponse``, ``ErrWriteResponse``, ``ErrReadArHeld``,
+       ``ErrEvictionWriteBack``
    * - 8, 11
      - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
    * - 9, 17

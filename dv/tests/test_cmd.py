@@ -212,3 +212,55 @@ class CmdTombstoneTableFull(GvTest):
         await env.check_counters()
         for qpn in qpns:
             await env.read_qp(qpn)
+
+
+@pyuvm.test()
+class CmdScrubInvalidatesCache(GvTest):
+    """A scrub after traffic leaves every slot zero and drops the cached lines, dirty ones included.
+
+    Each QP is created, used and destroyed before the scrub, so its cached line holds incarnation 1
+    and fields that differ from zero. A line that survived the scrub would give the next create
+    incarnation 0, or would be written back over the zeroed slot.
+    """
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(12)
+        count = 64
+        qpns = list(range(0, count, 3))
+        await self.standard_setup(qp_count=count, timer=16, SLACK=16)
+        await env.configure(NP_INTERVAL=2, HOLDOFF=0)
+        for round_index in range(2):
+            for qpn in qpns:
+                await env.create(qpn, tc=qpn % 8)
+                env.engine.configure(qpn, packet=512)
+            for _ in range(300):
+                env.send_rx(rng.choice(qpns), ecn=3, cnp=int(rng.random() < 0.3))
+            for qpn in qpns:
+                env.engine.add_work(bench.cycle, qpn, packets=3)
+            await env.drain(limit=40000)
+            await env.check_counters()
+            for qpn in qpns:
+                await env.read_qp(qpn)
+                expect(env, f"destroy {qpn}", await env.destroy(qpn), ERR_OK)
+
+            # Receive events and doorbells stay offered through the scrub and may not be taken
+            await env.configure(CTRL=0)
+            await env.cycles(8)
+            taken = bench.rx.accepted, bench.db.accepted
+            for qpn in qpns[:6]:
+                env.send_rx(qpn, ecn=3)
+                bench.db.queue.append({"qpn": qpn, "at": 0})
+            expect(env, "scrub", await env.scrub(), ERR_OK)
+            await env.cycles(2000)
+            if (bench.rx.accepted, bench.db.accepted) != taken:
+                bench.fail("a receive event or doorbell was taken while CTRL.ENABLE was clear")
+            dirty = [slot for slot in range(count) if bench.store.slot(slot * SLOT_BYTES)]
+            if dirty:
+                bench.fail(f"slots {dirty[:8]} are not zero 2,000 cycles after the scrub")
+            await env.configure(CTRL=1)
+            await env.drain()
+        await env.check_counters()
+        for qpn in qpns:
+            await env.read_qp(qpn)
