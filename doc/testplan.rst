@@ -153,6 +153,11 @@ Tests
        taken. Every slot must still be zero 2,000 cycles after the scrub, and the next creates must
        give incarnation 1 again
      - ``test_cmd``
+   * - ``CmdKeepsRegisters``
+     - ``CMD_STAMP`` is unchanged by commands that end with ``RANGE`` or a scrub refused with
+       ``STATE``. ``CMD_DATA0`` to ``CMD_DATA4`` keep the last read through modifies, a create and a
+       destroy. A modify refused with ``ARG`` for its rate also leaves the class it asked for unset
+     - ``test_cmd``
    * - ``CmdTombstoneTableFull``
      - 17 QPs with grants out and their completions held, 16 of them destroyed. The 17th destroy must
        stay busy for 1,000 cycles and end only after a stray completion frees a tombstone. Every QP
@@ -292,8 +297,8 @@ Tests
      - While a list of 30 events replays, a QP of another set and one of the same set miss
      - ``test_slow``
    * - ``SlowCommandsDuringFill``
-     - Small build. One QP is evicted six times, and each time its receive events park behind a
-       1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
+     - Small build. One QP is evicted six times by CE marks of five valid QPs of its set, and each
+       time its receive events park behind a 1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
        clears a tombstone), a create, a destroy and a read are written a third of the way into the
        fills. At least three events must be parked ahead of each ``CMD`` write. Read-backs and
        counters against the model

@@ -11,7 +11,9 @@ from gv_regmap import (
     ERR_RANGE,
     ERR_STATE,
     IRQ_CMD_DONE,
+    OP_CREATE,
     OP_DESTROY,
+    OP_MODIFY,
     OP_READ,
     OP_SCRUB,
     TOMBSTONES,
@@ -264,3 +266,43 @@ class CmdScrubInvalidatesCache(GvTest):
         await env.check_counters()
         for qpn in qpns:
             await env.read_qp(qpn)
+
+
+@pyuvm.test()
+class CmdKeepsRegisters(GvTest):
+    """CMD_STAMP survives commands that end before the pipeline, CMD_DATA survives every command but a
+    read, and a modify refused for its rate leaves the class alone too."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64)
+        for qpn in (4, 9):
+            await env.create(qpn, tc=2)
+        await env.cycles(200)
+        await env.read_qp(4)
+        stamp = await env.apb.read("CMD_STAMP", check=False)
+        data = [await env.apb.read(f"CMD_DATA{index}", check=False) for index in range(5)]
+
+        # RANGE and a refused scrub end before the pipeline
+        for op, qpn, wanted in ((OP_READ, 64, ERR_RANGE), (OP_DESTROY, 100, ERR_RANGE), (OP_SCRUB, 0, ERR_STATE)):
+            err, _ = await env.command(op, qpn)
+            expect(env, f"command {op} QP {qpn}", err, wanted)
+            seen = await env.apb.read("CMD_STAMP", check=False)
+            if seen != stamp:
+                bench.fail(f"CMD_STAMP {seen:#010x} after command {op} ended with {err}, expected {stamp:#010x}")
+
+        # Commands other than a read leave CMD_DATA as the last read left it
+        await env.cycles(100)
+        await env.command(OP_MODIFY, 9, tc=5, set_tc=1, set_rate=1, rate=0x30000)
+        await env.command(OP_CREATE, 12, tc=3)
+        await env.command(OP_DESTROY, 12)
+        await env.command(OP_MODIFY, 9, tc=6, set_tc=1, set_rate=1, rate=0x10)
+        seen = [await env.apb.read(f"CMD_DATA{index}", check=False) for index in range(5)]
+        if seen != data:
+            bench.fail(f"CMD_DATA changed by commands other than a read: {[hex(w) for w in seen]}, "
+                       f"expected {[hex(w) for w in data]}")
+
+        # The refused modify above asked for class 6 with a rate below RATE_MIN
+        await env.read_qp(9)
+        await env.check_counters()

@@ -1,11 +1,9 @@
 """Per-QP order behind slow fills, and the cache-protocol collisions between fills, replays and hits."""
 
-import random
-
 import pyuvm
 
 from gv_env import SLOT_BYTES, GvTest, read_int
-from gv_regmap import OP_MODIFY
+from gv_regmap import OP_CREATE, OP_DESTROY, OP_MODIFY, OP_READ
 from gv_stimulus import (
     evict,
     grant_out,
@@ -15,6 +13,7 @@ from gv_stimulus import (
     release_completion,
     same_set,
     slot_reads,
+    slot_writes,
 )
 
 QP_COUNT = 1536
@@ -72,7 +71,7 @@ async def one_qp_across_miss(test, latency, seed):
     """CE marks, CNPs, a completion, a doorbell and commands of one QP before, during and after its miss."""
     env = test.env
     bench = env.bench
-    rng = random.Random(seed)
+    rng = env.random(seed)
     await setup_small(test)
     # Fewer than 56 requesting marks may wait behind the fill, because the model counts a
     # request from its mark while the block queues it only after the fill
@@ -187,7 +186,7 @@ async def random_slow_traffic(test, latency, transmit=True, out_of_range=True):
     """300 valid QPs among 1,536 QPNs, random receive events, doorbells and completions."""
     env = test.env
     bench = env.bench
-    rng = random.Random(73)
+    rng = env.random(73)
     await setup_small(test)
     # A long interval keeps fewer than 56 requests between acceptance and o_cnp_*, because
     # the model counts a request from its mark while the block only queues it after the fill
@@ -259,7 +258,7 @@ class SlowReplayWhileFillEvicts(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(74)
+        rng = env.random(74)
         await setup_small(self, qp_count=2048)
         await env.configure(HOLDOFF=0)
         owner = 40
@@ -302,7 +301,7 @@ class SlowHitAsFillReturns(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(75)
+        rng = env.random(75)
         await setup_small(self, qp_count=2048)
         await env.configure(HOLDOFF=0)
         resident = 44
@@ -349,7 +348,7 @@ class SlowMissDuringReplay(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(76)
+        rng = env.random(76)
         await setup_small(self, qp_count=2048)
         await env.configure(HOLDOFF=0)
         owner = 48
@@ -383,4 +382,108 @@ class SlowMissDuringReplay(GvTest):
         self.logger.info(f"owner fill at {owner_fill}, later misses of {sorted(missed)}")
         if not owner_fill or missed != {same, other}:
             bench.fail(f"owner fill {owner_fill}, misses during its replay only for {sorted(missed)}")
+        env.check()
+
+
+async def command_behind_fill(test, victim, peers, op, latency, rng, release=False, **fields):
+    """Evict the victim with misses of its peers, park its receive events behind one slow fill, and
+    run op during the fill.
+
+    The events accepted before the write of CMD must take effect before the command. With release,
+    the victim's held completion is offered once the command is done. Returns the error code.
+    """
+    env = test.env
+    bench = env.bench
+    # Misses of QPs that are not valid may pass a valid line over for thousands of cycles, so we
+    # push the victim out with CE marks to valid QPs of its set. The block may also fetch the
+    # context again soon after the write-back, so we go on until it stays out.
+    for _ in range(6):
+        for qpn in peers:
+            env.send_rx(qpn, ecn=3)
+        while bench.rx.busy():
+            await env.cycles(1)
+        await env.cycles(300)
+        reads = slot_reads(env, victim)
+        writes = slot_writes(env, victim)
+        if writes and (not reads or writes[-1] > reads[-1]):
+            break
+    else:
+        bench.fail(f"QP {victim} stayed resident through six rounds of misses of {peers}")
+        env.check()
+    slot = env.model.regs["CTX_BASE_LO"] + victim * SLOT_BYTES
+    bench.store.slot_latency[slot] = latency
+    returns = watch_read_returns(env)
+    listener = bench.listeners[-1]
+    start = bench.cycle + 10
+    queue_events(env, victim, start, start + latency + 600, rng, (15, 60))
+    while not slot_reads(env, victim, start):
+        if bench.cycle > start + 2000:
+            bench.fail(f"QP {victim} was not fetched after its events from {start} (reads of its slot "
+                       f"{slot_reads(env, victim)[-3:]}, writes {slot_writes(env, victim)[-3:]})")
+            env.check()
+        await env.cycles(1)
+    issued = slot_reads(env, victim, start)[0]
+    while bench.cycle < issued + latency // 3:
+        await env.cycles(1)
+    await env.start_command(op, victim, **fields)
+    written = bench.cycle
+    err, _ = await env.finish_command(op, limit=latency + 5000)
+    if release:
+        if not release_completion(env, victim, bench.cycle):
+            bench.fail(f"no held completion for QP {victim}")
+        env.engine.latency = NORMAL_LATENCY
+    await env.drain(limit=latency + 20000)
+    await quiesce(env)
+    del bench.store.slot_latency[slot]
+    bench.listeners.remove(listener)
+    landed = [cycle for cycle, qpn in returns if qpn == victim and cycle > issued]
+    stamp = env.model.command_cycle_last
+    parked = [cycle for cycle in accepted_for(env, victim, issued) if cycle < written]
+    test.logger.info(f"command {op} error {err}: fill read at {issued}, returned {landed[:1]}, CMD written at "
+                     f"{written}, stamp at {stamp}, {len(parked)} events of QP {victim} accepted before the write")
+    if not landed or not issued < written < landed[0]:
+        bench.fail(f"command {op} written at {written}, outside the fill from {issued} to {landed[:1]}")
+    elif len(parked) < 3:
+        bench.fail(f"only {len(parked)} events of QP {victim} were parked ahead of command {op}")
+    env.check()
+    return err
+
+
+@pyuvm.test()
+class SlowCommandsDuringFill(GvTest):
+    """Read, modify, destroy and create of a QP while its events wait behind a 1,500-cycle fill."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(77)
+        await setup_small(self)
+        latency = 1500
+        await env.configure(NP_INTERVAL=latency // 200)
+        bench.store.read_latency = NORMAL_LATENCY
+        victim = 37
+        peers = same_set(env, victim, 5)
+        for qpn in [victim] + peers:
+            await env.create(qpn, tc=qpn % 8)
+
+        await command_behind_fill(self, victim, peers, OP_READ, latency, rng)
+        await env.read_qp(victim)
+        await command_behind_fill(self, victim, peers, OP_MODIFY, latency, rng, tc=5, set_tc=1, set_rate=1,
+                                  rate=0x48000)
+        await env.read_qp(victim)
+
+        # A grant is out at the destroy, so a tombstone waits for the stray completion
+        await grant_out(env, victim, packet=512, packets=2)
+        await command_behind_fill(self, victim, peers, OP_DESTROY, latency, rng, release=True)
+        await env.read_qp(victim)
+        await command_behind_fill(self, victim, peers, OP_CREATE, latency, rng, tc=3)
+        await env.read_qp(victim)
+        await command_behind_fill(self, victim, peers, OP_DESTROY, latency, rng)
+        await command_behind_fill(self, victim, peers, OP_READ, latency, rng)
+        for qpn in peers:
+            await env.read_qp(qpn)
+
+        bench.store.read_latency = None
+        await quiesce(env)
+        await env.check_counters()
         env.check()
