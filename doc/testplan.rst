@@ -236,6 +236,11 @@ Tests
        may rise before ``CTRL.ENABLE``, the CNP must be taken exactly once after it, and none of the
        parked events may take effect. Traffic, counters and read-backs after
      - ``test_reset``
+   * - ``ResetDuringCommand``
+     - Reset while a create waits for a 4,000-cycle fill of its slot. After the reset ``CMD_STATUS``,
+       ``STATUS.CMD_BUSY``, ``STATUS.QP_VALID_ANY`` and ``IRQ_STATUS`` must stay clear for 4,000
+       cycles, so the create never finishes. Scrub, creates and traffic after
+     - ``test_reset``
    * - ``ErrFillResponse``, ``ErrWriteResponse``
      - SLVERR on a fill and on a scrub write: capture, interrupt, no events taken, commands FATAL
      - ``test_errors``
@@ -369,6 +374,11 @@ Tests
        three cycles of four, ``NP_INTERVAL`` 0, so a mark before the destroy asks for a CNP and one
        after it is suppressed as invalid. The model places each command by ``CMD_STAMP``, and the
        log gives how many events of the QP were taken one or two cycles from the stamp
+     - ``test_hold``
+   * - ``HoldCommandWaits``
+     - As ``HoldStartDense``, with a read of a resident QP written 20 cycles into the order hold. The
+       hold must still be on at the ``CMD`` write, and the read's stamp must not lie more than two
+       cycles before the end of the hold
      - ``test_hold``
    * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
      - Seven valid QPs in each of 40 cache sets (280 QPs thrashing four ways), random receive

@@ -511,3 +511,43 @@ class HoldRandomSlowJitter(GvTest):
 
     async def body(self):
         await random_slow(self, (2000, 6000), 91)
+
+
+@pyuvm.test()
+class HoldCommandWaits(GvTest):
+    """A read written during an order hold stays busy and enters only once the hold ends."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(92)
+        resident, slow = await setup_beyond_lines(self)
+        watch = PortWatch(env)
+        latency = 9000
+        bench.store.slot_latency[slow * SLOT_BYTES] = latency
+        background(env, resident, latency + 4000, rng, 0, slow)
+        for _ in range(latency + 2000):
+            await env.cycles(1)
+            if watch.holds:
+                break
+        if not watch.holds:
+            bench.fail(f"no order hold within {latency + 2000} cycles of a {latency}-cycle fill")
+            env.check()
+
+        await env.cycles(20)
+        target = resident[3]
+        await env.start_command(OP_READ, target)
+        written = bench.cycle
+        held = watch.holds[-1][1] is None
+        await env.finish_command(OP_READ, limit=20000)
+        stamp = env.model.command_cycle_last
+        start, end = watch.holds[-1]
+        self.logger.info(f"hold from {start} to {end}, read of QP {target} written at {written}, "
+                         f"stamp at {stamp}")
+        if not held:
+            bench.fail(f"the hold from {start} ended at {end}, before the command was written at {written}")
+        elif end is None or stamp < end - 2:
+            bench.fail(f"command stamped at cycle {stamp} inside the order hold from {start} to {end}")
+        await finish(self, watch, [slow, target] + resident[:8], limit=latency + 40000)
+        watch.check_ends([slow])
+        env.check()

@@ -4,7 +4,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from gv_env import SLOT_BYTES, GvTest, read_int
-from gv_regmap import ERR_INVAL, ERR_OK, OP_READ, OP_SCRUB
+from gv_regmap import ERR_INVAL, ERR_OK, IRQ_CMD_DONE, OP_CREATE, OP_READ, OP_SCRUB
 
 
 class FirstCycleAccess:
@@ -304,4 +304,52 @@ class ResetWithFillOutstanding(GvTest):
         await env.check_counters()
         for qpn in busy + [slow]:
             await env.read_qp(qpn)
+        env.check()
+
+
+@pyuvm.test()
+class ResetDuringCommand(GvTest):
+    """Reset while a create waits for a 4,000-cycle fill: the command never finishes after it."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, timer=16)
+        await env.configure(IRQ_ENABLE=IRQ_CMD_DONE)
+        await env.create(3, tc=1)
+        bench.store.read_latency = (4, 12)
+        bench.store.slot_latency[21 * SLOT_BYTES] = 4000
+        await env.start_command(OP_CREATE, 21, tc=2)
+        await env.cycles(500)
+        status = await env.apb.read("CMD_STATUS", check=False)
+        if status & 0x3 != 0x1:
+            bench.fail(f"CMD_STATUS {status:#x} 500 cycles into a 4,000-cycle fill, expected BUSY")
+        reads = [cycle for cycle, addr in bench.axi_reads if addr == 21 * SLOT_BYTES]
+        if len(reads) != 1:
+            bench.fail(f"reads of the slot of QP 21 at {reads}, expected one fill outstanding")
+
+        bench.assert_reset(3)
+        while not bench.in_reset:
+            await RisingEdge(bench.dut.i_clk)
+        bench.store.slot_latency.clear()
+        await env.wait_ready()
+        for _ in range(40):
+            status = await env.apb.read("STATUS", check=False)
+            command = await env.apb.read("CMD_STATUS", check=False)
+            irq = await env.apb.read("IRQ_STATUS", check=False)
+            if status & 0xC or command or irq or read_int(bench.dut.o_irq):
+                bench.fail(f"after the reset STATUS {status:#x}, CMD_STATUS {command:#x}, IRQ_STATUS {irq:#x}, "
+                           f"o_irq {read_int(bench.dut.o_irq)}: the create came back")
+                break
+            await env.cycles(100)
+
+        await self.standard_setup(qp_count=64, timer=16)
+        for qpn in (3, 21):
+            err = await env.create(qpn, tc=4)
+            if err != ERR_OK:
+                bench.fail(f"create of QP {qpn} after the reset ended with {err}")
+        env.send_rx(21, ecn=3)
+        env.send_rx(3, cnp=1)
+        await env.drain()
+        await env.check_counters()
         env.check()
