@@ -135,6 +135,12 @@ Tests
    * - ``RegStatic``
      - Static writes with no QP, with a valid QP, during a busy scrub
      - ``test_regs``
+   * - ``RegEnableToggle``
+     - ``CTRL.ENABLE`` cleared and set 20 times at random gaps under a receive event offered in every
+       cycle over 8 resident QPs. No input ready may be high from the third cycle after the write of 0,
+       and ``o_rx_ready`` must be high from the third cycle after the write of 1. Counters and
+       read-backs
+     - ``test_regs``
    * - ``CmdScrub``
      - Slots 0 to ``QP_COUNT - 1`` at a nonzero ``CTX_BASE`` zeroed, guards untouched, refusals
      - ``test_cmd``

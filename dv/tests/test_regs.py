@@ -2,7 +2,7 @@
 
 import pyuvm
 
-from gv_env import GvTest
+from gv_env import GvTest, read_int
 from gv_regmap import COUNTERS, ERR_OK, OP_SCRUB
 
 
@@ -212,3 +212,51 @@ class RegStatic(GvTest):
         for name in COUNTERS:
             if name not in ("CACHE_HITS", "CACHE_MISSES", "EVICTIONS", "SWEEP_VISITS") and counters[name]:
                 env.bench.fail(f"{name} is {counters[name]} with no traffic")
+
+
+@pyuvm.test()
+class RegEnableToggle(GvTest):
+    """CTRL.ENABLE toggled under a receive event every cycle: o_rx_ready follows within 2 cycles both ways."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(8)
+        await self.standard_setup(qp_count=16, tb_shift=3, timer=16)
+        await env.configure(HOLDOFF=4, NP_INTERVAL=6)
+        qpns = list(range(8))
+        for qpn in qpns:
+            await env.create(qpn)
+        for qpn in qpns:
+            env.send_rx(qpn, ecn=1)
+        await env.drain()
+
+        # The bench fails any input ready seen high from the third cycle after a write of 0
+        bench.enable_lag = 2
+        late = []
+        enabled = []
+
+        def watch(cycle):
+            if enabled and cycle - bench.ctrl_changed > 2 and not read_int(bench.dut.o_rx_ready):
+                late.append(cycle)
+
+        bench.listeners.append(watch)
+        bench.rx.source = lambda cycle: {"qpn": rng.choice(qpns), "ecn": rng.choice((0, 1, 3)),
+                                         "cnp": int(rng.random() < 0.2), "tc": 0, "len": 256}
+        for _ in range(20):
+            await env.cycles(rng.randint(20, 120))
+            enabled.clear()
+            await env.configure(CTRL=0)
+            await env.cycles(rng.randint(5, 60))
+            await env.configure(CTRL=1)
+            enabled.append(bench.ctrl_changed)
+        await env.cycles(50)
+        bench.rx.source = None
+        await env.drain()
+        bench.listeners.remove(watch)
+        await env.check_counters()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        self.logger.info(f"receive events taken {bench.rx.accepted}, stalls {bench.rx.stalls}")
+        if late:
+            bench.fail(f"o_rx_ready low more than 2 cycles after CTRL.ENABLE was set, at cycles {late[:6]}")
