@@ -137,9 +137,9 @@ Tests
      - ``test_regs``
    * - ``RegEnableToggle``
      - ``CTRL.ENABLE`` cleared and set 20 times at random gaps under a receive event offered in every
-       cycle over 8 resident QPs. No input ready may be high from the third cycle after the write of 0,
-       and ``o_rx_ready`` must be high from the third cycle after the write of 1. Counters and
-       read-backs
+       cycle over 8 resident QPs. No input ready may be high from the second cycle after the PREADY
+       cycle of a write of 0, and ``o_rx_ready`` must be high from the second cycle after a write of 1.
+       Counters and read-backs
      - ``test_regs``
    * - ``CmdScrub``
      - Slots 0 to ``QP_COUNT - 1`` at a nonzero ``CTX_BASE`` zeroed, guards untouched, refusals
@@ -254,6 +254,16 @@ Tests
      - SLVERR on a fill, and on the write-back of an evicted context, while later misses wait with
        ``i_axi_arready`` low. From the error cycle on, only an AR or AW already offered in that cycle
        may complete and neither valid rises again. Then capture, interrupt and FATAL as above
+     - ``test_errors``
+   * - ``ErrTimingFirstLatched``
+     - Two fills answer SLVERR 200 cycles apart while resident QPs get a receive event in every cycle
+       and grants. Only the first is latched. No input ready is high from the second cycle after the
+       first error cycle, ``o_irq`` is high from the third, and new grant and CNP offers stop. The
+       specification gives no cycle for the offers, so the test allows 256 cycles
+     - ``test_errors``
+   * - ``ErrTimingWriteBack``
+     - The same rules when the write-back of an evicted context answers SLVERR 300 cycles after its AW
+       while resident QPs get a receive event in every cycle
      - ``test_errors``
    * - ``PerfRxFourQps``, ``PerfRxManyQps``
      - Receive event every cycle over 4 and 512 resident QPs, no back-pressure

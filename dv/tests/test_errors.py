@@ -190,3 +190,135 @@ class ErrEvictionWriteBack(GvTest):
         await no_axi_after_error(env, offers)
         await check_fatal(env, victim * SLOT_BYTES, victim, 1)
         env.check()
+
+
+# The specification gives no bound on when new grant and CNP offers stop after an error, so
+# this only tells a late stop from none
+OFFERS_STOP = 256
+
+
+def watch_timing(env):
+    """Per cycle: o_irq, a fresh grant or CNP offer, and the three input readies."""
+    bench = env.bench
+    dut = bench.dut
+    trace = []
+
+    def watch(cycle):
+        trace.append((cycle, read_int(dut.o_irq), bench.gnt.fresh and bench.gnt.valid_now,
+                      bench.cnp.fresh and bench.cnp.valid_now,
+                      (read_int(dut.o_rx_ready), read_int(dut.o_cpl_ready), read_int(dut.o_db_ready))))
+
+    bench.listeners.append(watch)
+    return trace, watch
+
+
+def timing_faults(test, trace, error):
+    """Breaks of the error rules from the error cycle on: inputs open, interrupt low, offers going on."""
+    open_inputs = [(cycle, ready) for cycle, _, _, _, ready in trace if cycle >= error + 2 and any(ready)]
+    irq_low = [cycle for cycle, irq, _, _, _ in trace if cycle >= error + 3 and not irq]
+    offers = [cycle for cycle, _, grant, request, _ in trace if cycle > error and (grant or request)]
+    readies = [(cycle, ready) for cycle, _, _, _, ready in trace if error - 1 <= cycle <= error + 4]
+    test.logger.info(f"input readies (receive, completion, doorbell) around the error cycle {error}: "
+                     f"{readies}, new offers after it at {offers[:12]} to {offers[-1:]}")
+    faults = []
+    if open_inputs:
+        faults.append(f"input readies (receive, completion, doorbell) high at {open_inputs[:4]}, from the "
+                      f"second cycle after the error cycle {error}")
+    if irq_low:
+        faults.append(f"o_irq low at {irq_low[:4]}, from the third cycle after the error cycle {error}")
+    if offers and offers[-1] > error + OFFERS_STOP:
+        faults.append(f"grant or CNP request newly presented at {offers[-4:]}, more than {OFFERS_STOP} "
+                      f"cycles after the error cycle {error}")
+    return faults
+
+
+def resident_traffic(env, busy, rng):
+    """Work for every busy QP and a CE mark or CNP of one of them offered in every cycle."""
+    for qpn in busy:
+        env.engine.configure(qpn, packet=256)
+        env.engine.add_work(env.bench.cycle, qpn, packets=1000)
+    env.bench.rx.source = lambda cycle: {"qpn": rng.choice(busy), "ecn": 3, "cnp": int(rng.random() < 0.1),
+                                         "tc": 0, "len": 256}
+
+
+@pyuvm.test()
+class ErrTimingFirstLatched(GvTest):
+    """Two failing fills 200 cycles apart under traffic: only the first is latched, and the inputs,
+    offers and interrupt follow the first error cycle as specified."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(43)
+        await self.standard_setup(qp_count=64, timer=16, SLACK=16)
+        await env.configure(IRQ_ENABLE=IRQ_FATAL, NP_INTERVAL=4)
+        busy = list(range(1, 9))
+        for qpn in busy:
+            await env.create(qpn, tc=qpn % 8)
+        first, second = 10, 11
+        bench.store.read_latency = (4, 12)
+        bench.store.slot_latency[first * SLOT_BYTES] = 300
+        bench.store.slot_latency[second * SLOT_BYTES] = 400
+        bench.store.fail_read |= {first * SLOT_BYTES, second * SLOT_BYTES}
+        trace, watch = watch_timing(env)
+        resident_traffic(env, busy, rng)
+        await env.cycles(50)
+        env.model.fatal = True
+        env.send_rx(first, ecn=3)
+        env.send_rx(second, ecn=3, at=bench.cycle + 100)
+        for _ in range(2000):
+            if len(bench.axi_errors) >= 2:
+                break
+            await env.cycles(1)
+        await env.cycles(OFFERS_STOP + 500)
+        bench.rx.source = None
+        bench.listeners.remove(watch)
+        if len(bench.axi_errors) < 2:
+            bench.fail(f"error beats {bench.axi_errors}, expected two failing fills")
+            env.check()
+        self.logger.info(f"error beats {bench.axi_errors}, grants {len(bench.grants)}, "
+                         f"CNP requests {len(bench.cnp_out)}")
+        faults = timing_faults(self, trace, bench.axi_errors[0][0])
+        await check_fatal(env, first * SLOT_BYTES, first, 0)
+        for fault in faults:
+            bench.fail(fault)
+        env.check()
+
+
+@pyuvm.test()
+class ErrTimingWriteBack(GvTest):
+    """A write-back answers SLVERR 300 cycles after its AW under traffic: inputs, offers and interrupt."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(44)
+        count = 6 * env.model.figures["lines"] // 4
+        await env.configure(QP_COUNT=16, TB_SHIFT=5)
+        await self.standard_setup(qp_count=count, tb_shift=5, timer=16, SLACK=32)
+        await env.configure(IRQ_ENABLE=IRQ_FATAL, NP_INTERVAL=4)
+        victim = 3
+        busy = list(range(8, 16))
+        for qpn in [victim] + busy:
+            await env.create(qpn, tc=qpn % 8)
+        failing_write(env, victim, 300)
+        env.model.fatal = True
+        written = await evict(env, victim, range(2000, count))
+        trace, watch = watch_timing(env)
+        resident_traffic(env, busy, rng)
+        for _ in range(2000):
+            if bench.axi_errors:
+                break
+            await env.cycles(1)
+        await env.cycles(OFFERS_STOP + 200)
+        bench.rx.source = None
+        bench.listeners.remove(watch)
+        if not bench.axi_errors or bench.axi_errors[0][1] != "write":
+            bench.fail(f"error beats {bench.axi_errors[:2]}, expected the write-back's BRESP")
+            env.check()
+        self.logger.info(f"write-back at {written}, error beats {bench.axi_errors[:2]}")
+        faults = timing_faults(self, trace, bench.axi_errors[0][0])
+        await check_fatal(env, victim * SLOT_BYTES, victim, 1)
+        for fault in faults:
+            bench.fail(fault)
+        env.check()

@@ -231,13 +231,14 @@ class RegEnableToggle(GvTest):
             env.send_rx(qpn, ecn=1)
         await env.drain()
 
-        # The bench fails any input ready seen high from the third cycle after a write of 0
-        bench.enable_lag = 2
+        # Cycles count from the PREADY cycle of the write, so the readies must have followed by the
+        # second cycle after it. The bench fails any input ready seen high from then on after a 0.
+        bench.enable_lag = 1
         late = []
         enabled = []
 
         def watch(cycle):
-            if enabled and cycle - bench.ctrl_changed > 2 and not read_int(bench.dut.o_rx_ready):
+            if enabled and cycle - bench.ctrl_changed > 1 and not read_int(bench.dut.o_rx_ready):
                 late.append(cycle)
 
         bench.listeners.append(watch)
