@@ -90,7 +90,9 @@ What the model checks
      - ``RATE_MIN <= rc <= rt <= RATE_MAX`` after every model step and in every read-back
 
 Events of a QP accepted while one of its commands is open are held and applied on the side of the
-command that ``CMD_STAMP`` gives. A test that leaves an outcome to timing (a CNP queue near full
+command that ``CMD_STAMP`` gives. A destroy takes effect by its DONE at the latest, so a node of the
+destroyed QP may still be granted up to then. That is later than the stamp when the destroy waited
+for a fill behind events that schedule the node. A test that leaves an outcome to timing (a CNP queue near full
 while it drains, a doorbell for a QP whose previous outcome is open) fails as a test defect.
 
 Running
@@ -323,6 +325,12 @@ Tests
        clears a tombstone), a create, a destroy and a read are written a third of the way into the
        fills. At least three events must be parked ahead of each ``CMD`` write. Read-backs and
        counters against the model
+     - ``test_slow``
+   * - ``SlowDestroyParkedDoorbell``
+     - Small build, four rounds. A doorbell of an idle QP parks behind a 1,500-cycle fill, a destroy
+       is written halfway through the fill and a create follows. The doorbell goes first, so the
+       node becomes a tombstone. A grant may be presented until the destroy's DONE (its completion
+       is then stray), none after it, and the create waits for the tombstone
      - ``test_slow``
    * - ``SweepRaceCeMark``
      - The only QP (``QP_COUNT`` 1, ``TB_SHIFT`` 0) gets pairs of CE marks at random gaps. The first

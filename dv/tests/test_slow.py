@@ -48,6 +48,20 @@ def accepted_for(env, qpn, since=0):
     return [cycle for cycle, item in env.bench.rx_seen if item["qpn"] == qpn and cycle >= since]
 
 
+def record_doorbells(env):
+    """Wrap the model's doorbell entry so the test sees each acceptance cycle."""
+    model = env.model
+    accepted = []
+    original = model.doorbell
+
+    def doorbell(cycle, qpn):
+        accepted.append((cycle, qpn))
+        original(cycle, qpn)
+
+    model.doorbell = doorbell
+    return accepted
+
+
 def watch_read_returns(env):
     """Cycles of every R handshake, with the slot it answered (by the order of ARs per ID)."""
     bench = env.bench
@@ -311,22 +325,40 @@ class SlowHitAsFillReturns(GvTest):
         latency = 600
         bench.store.read_latency = (latency, latency)
         offsets = set()
-        for round_index, missing in enumerate(same_set(env, resident, 5)):
+        peers = same_set(env, resident, 5)
+        lag = 0
+
+        # Five fills with the completion at spread offsets, then more fills that aim the
+        # completion at offsets still missing, because o_rx_ready may be low in some of them
+        for round_index in range(12):
+            wanted = [offset for offset in range(-4, 12) if offset not in offsets]
+            if round_index >= len(peers) and not wanted:
+                break
+            missing = peers[round_index % len(peers)]
             await grant_out(env, resident, packet=64, packets=1)
             env.engine.latency = NORMAL_LATENCY
+            asked = bench.cycle
             env.send_rx(missing, ecn=3)
-            while not slot_reads(env, missing):
+            for _ in range(3000):
+                if slot_reads(env, missing, asked):
+                    break
                 await env.cycles(1)
-            fill = slot_reads(env, missing)[-1] + latency
+            if not slot_reads(env, missing, asked):
+                release_completion(env, resident, bench.cycle)
+                await env.drain(limit=20000)
+                continue
+            fill = slot_reads(env, missing, asked)[0] + latency
             for cycle in range(fill - 12, fill + 24):
                 if rng.random() < 0.2:
                     env.send_rx(resident, cnp=1, at=cycle)
                 else:
                     env.send_rx(resident, ecn=3, at=cycle)
-            release_completion(env, resident, fill - 4 + 3 * round_index)
+            aim = -4 + 3 * round_index if round_index < len(peers) else wanted[0] + lag
+            release_completion(env, resident, fill + aim)
             await env.drain(limit=20000)
-            landed = [cycle for cycle, qpn in returns if qpn == missing]
+            landed = [cycle for cycle, qpn in returns if qpn == missing and cycle > asked]
             if landed:
+                lag = landed[0] - fill
                 offsets |= {cycle - landed[0] for cycle in accepted_for(env, resident, fill - 20)}
                 offsets |= {cycle - landed[0] for cycle, qpn in accepted if qpn == resident and cycle > fill - 20}
             await env.read_qp(resident)
@@ -385,18 +417,14 @@ class SlowMissDuringReplay(GvTest):
         env.check()
 
 
-async def command_behind_fill(test, victim, peers, op, latency, rng, release=False, **fields):
-    """Evict the victim with misses of its peers, park its receive events behind one slow fill, and
-    run op during the fill.
+async def push_out(env, victim, peers):
+    """Evict the victim with CE marks to valid QPs of its set.
 
-    The events accepted before the write of CMD must take effect before the command. With release,
-    the victim's held completion is offered once the command is done. Returns the error code.
+    Misses of QPs that are not valid may pass a valid line over for thousands of cycles. The
+    block may also fetch the context again soon after the write-back, so we go on until it
+    stays out.
     """
-    env = test.env
     bench = env.bench
-    # Misses of QPs that are not valid may pass a valid line over for thousands of cycles, so we
-    # push the victim out with CE marks to valid QPs of its set. The block may also fetch the
-    # context again soon after the write-back, so we go on until it stays out.
     for _ in range(6):
         for qpn in peers:
             env.send_rx(qpn, ecn=3)
@@ -406,10 +434,21 @@ async def command_behind_fill(test, victim, peers, op, latency, rng, release=Fal
         reads = slot_reads(env, victim)
         writes = slot_writes(env, victim)
         if writes and (not reads or writes[-1] > reads[-1]):
-            break
-    else:
-        bench.fail(f"QP {victim} stayed resident through six rounds of misses of {peers}")
-        env.check()
+            return
+    bench.fail(f"QP {victim} stayed resident through six rounds of misses of {peers}")
+    env.check()
+
+
+async def command_behind_fill(test, victim, peers, op, latency, rng, release=False, **fields):
+    """Evict the victim with misses of its peers, park its receive events behind one slow fill, and
+    run op during the fill.
+
+    The events accepted before the write of CMD must take effect before the command. With release,
+    the victim's held completion is offered once the command is done. Returns the error code.
+    """
+    env = test.env
+    bench = env.bench
+    await push_out(env, victim, peers)
     slot = env.model.regs["CTX_BASE_LO"] + victim * SLOT_BYTES
     bench.store.slot_latency[slot] = latency
     returns = watch_read_returns(env)
@@ -485,5 +524,57 @@ class SlowCommandsDuringFill(GvTest):
 
         bench.store.read_latency = None
         await quiesce(env)
+        await env.check_counters()
+        env.check()
+
+
+@pyuvm.test()
+class SlowDestroyParkedDoorbell(GvTest):
+    """A doorbell of an idle QP parks behind its fill, and a destroy is written during the fill.
+
+    The doorbell goes first, so the QP is BUSY when the destroy takes effect and its node becomes
+    a tombstone. A grant may still be presented before the destroy is done, and its completion is
+    then stray. No grant may be presented after DONE, and the create that follows must wait for
+    the tombstone.
+    """
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await setup_small(self)
+        latency = 1500
+        bench.store.read_latency = NORMAL_LATENCY
+        victim = 37
+        peers = same_set(env, victim, 5)
+        for qpn in [victim] + peers:
+            await env.create(qpn, tc=qpn % 8)
+        env.engine.configure(victim, packet=512)
+        slot = env.model.regs["CTX_BASE_LO"] + victim * SLOT_BYTES
+        taken = record_doorbells(env)
+        for round_index in range(4):
+            await push_out(env, victim, peers)
+            bench.store.slot_latency[slot] = latency
+            start = bench.cycle
+            env.send_rx(victim, ecn=3)
+            env.engine.add_work(bench.cycle + 20 + 40 * round_index, victim, packets=2)
+            while not slot_reads(env, victim, start):
+                await env.cycles(1)
+            issued = slot_reads(env, victim, start)[0]
+            while bench.cycle < issued + latency // 2:
+                await env.cycles(1)
+            doorbells = [cycle for cycle, qpn in taken if qpn == victim and cycle >= start]
+            await env.start_command(OP_DESTROY, victim)
+            await env.finish_command(OP_DESTROY, limit=latency + 5000)
+            done = bench.cycle
+            await env.command(OP_CREATE, victim, tc=round_index, limit=latency + 5000)
+            del bench.store.slot_latency[slot]
+            await env.drain(limit=20000)
+            await env.read_qp(victim)
+            grants = [cycle for cycle, grant in bench.grants if grant["qpn"] == victim and cycle >= start]
+            self.logger.info(f"round {round_index}: fill read at {issued}, doorbell taken at {doorbells}, "
+                             f"destroy done by {done}, grants of the QP at {grants}")
+            if not doorbells or doorbells[0] > issued + latency:
+                bench.fail(f"the doorbell at {doorbells} was not taken while the fill was out")
+            env.engine.stop(victim)
         await env.check_counters()
         env.check()
