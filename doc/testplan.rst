@@ -143,6 +143,12 @@ Tests
        cycle of a write of 0, and ``o_rx_ready`` must be high from the second cycle after a write of 1.
        Counters and read-backs
      - ``test_regs``
+   * - ``RegWaitStates``
+     - Every register read, unmapped and read-only accesses, and writes of ``TB_SHIFT``, ``QP_COUNT``
+       and ``SWEEP_INTERVAL`` that pass, that break only the sweep rule, that break their own range
+       and that are static while a QP is valid. One wait state each, four where the sweep rule is
+       checked
+     - ``test_regs``
    * - ``CmdScrub``
      - Slots 0 to ``QP_COUNT - 1`` at a nonzero ``CTX_BASE`` zeroed, guards untouched, refusals
      - ``test_cmd``

@@ -261,3 +261,77 @@ class RegEnableToggle(GvTest):
         self.logger.info(f"receive events taken {bench.rx.accepted}, stalls {bench.rx.stalls}")
         if late:
             bench.fail(f"o_rx_ready low more than 2 cycles after CTRL.ENABLE was set, at cycles {late[:6]}")
+
+
+# Registers whose write is held for the sweep rule once its other checks pass
+SWEEP_RULE_REGISTERS = ("TB_SHIFT", "QP_COUNT", "SWEEP_INTERVAL")
+
+
+@pyuvm.test()
+class RegWaitStates(GvTest):
+    """One wait state for every access, four for a write of TB_SHIFT, QP_COUNT or SWEEP_INTERVAL that
+    passes its other checks, whether or not the sweep rule then holds."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        dut = bench.dut
+        rng = env.random(10)
+        transfers = []
+        waiting = []
+
+        def watch(cycle):
+            if not (read_int(dut.i_psel) and read_int(dut.i_penable)):
+                return
+            waiting.append(cycle)
+            if read_int(dut.o_pready):
+                transfers.append((read_int(dut.i_paddr) & 0xFFC, read_int(dut.i_pwrite), len(waiting) - 1))
+                waiting.clear()
+
+        bench.listeners.append(watch)
+        checked = []
+
+        def expect_waits(what, record, wanted):
+            addr, write, waits = transfers[-1]
+            checked.append(wanted)
+            if waits != wanted:
+                bench.fail(f"{what}: {waits} wait states, expected {wanted} ({record['note'] if write else 'read'})")
+
+        async def write(name, value):
+            record = await env.apb.write(name, value)
+            wanted = 1
+            if name in SWEEP_RULE_REGISTERS:
+                note = record["note"]
+                rules = note.removeprefix("rule ").split(",") if note.startswith("rule ") else []
+                if note == "ok" or rules == ["SWEEP_RATE"]:
+                    wanted = 4
+            expect_waits(f"write {name}={value:#x}", record, wanted)
+
+        async def read(target):
+            await env.apb.read(target, check=False)
+            expect_waits(f"read {target}", {}, 1)
+
+        for reg in env.model.regmap.regs:
+            await read(reg.name)
+        for addr in rng.sample(env.model.regmap.unmapped_addresses(), 8):
+            await read(addr)
+            record = await env.apb.write(addr, 0)
+            expect_waits(f"write {addr:#05x}", record, 1)
+
+        # Passing, failing only the sweep rule, failing their own range
+        for name, value in (("QP_COUNT", 64), ("TB_SHIFT", 2), ("SWEEP_INTERVAL", 200), ("SWEEP_INTERVAL", 96),
+                            ("QP_COUNT", 1 << 14), ("TB_SHIFT", 0), ("SWEEP_INTERVAL", 1 << 20),
+                            ("TB_SHIFT", 11), ("QP_COUNT", 0), ("SWEEP_INTERVAL", 95), ("TB_SHIFT", 3)):
+            await write(name, value)
+        for name in ("TIMER", "NP_INTERVAL", "RATE_INIT", "IRQ_ENABLE", "ID", "CMD_QPN"):
+            await write(name, rng.getrandbits(16))
+
+        # Static and refused while a QP is valid, while SWEEP_INTERVAL stays writable
+        await self.standard_setup(qp_count=64)
+        await env.create(5)
+        for name, value in (("TB_SHIFT", 2), ("QP_COUNT", 32), ("SWEEP_INTERVAL", 120), ("SWEEP_INTERVAL", 1 << 20)):
+            await write(name, value)
+        bench.listeners.remove(watch)
+        self.logger.info(f"{len(checked)} accesses checked, {checked.count(4)} with four wait states")
+        if checked.count(4) < 6:
+            bench.fail(f"only {checked.count(4)} accesses expected four wait states")
