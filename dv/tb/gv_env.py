@@ -289,6 +289,10 @@ class GvStore(Memory):
         self.write_if.log.setLevel("WARNING")
         self.read_if.log.setLevel("WARNING")
 
+    def reads_in_latency(self):
+        """True while a pipelined read still waits out its latency here."""
+        return sum(len(queue) for queue in self.id_order.values()) > len(self.due)
+
     def hold_reads(self, hold):
         """Hold i_axi_arready low (from the next edge) or release it."""
         self.read_if.ar_channel.pause = hold
@@ -391,6 +395,7 @@ class Bench(uvm_component):
         self.axi_writes = []
         self.axi_reads = []
         self.axi_errors = []
+        self.axi_responses = 0
         self.listeners = []
         self.check_reset_outputs = True
         self.cycle_hooks = []
@@ -670,11 +675,18 @@ class Bench(uvm_component):
             ("read", dut.i_axi_rvalid, dut.o_axi_rready, dut.i_axi_rresp),
             ("write", dut.i_axi_bvalid, dut.o_axi_bready, dut.i_axi_bresp),
         ):
-            if read_int(valid) and read_int(ready) and read_int(resp):
-                self.axi_errors.append((cycle, kind))
+            if read_int(valid) and read_int(ready):
+                self.axi_responses += 1
+                if read_int(resp):
+                    self.axi_errors.append((cycle, kind))
         if read_int(dut.o_axi_wvalid) and read_int(dut.i_axi_wready):
             if read_int(dut.o_axi_wlast) != 1 or read_int(dut.o_axi_wstrb) != (1 << 32) - 1:
                 self.fail(f"cycle {cycle}: AXI write beat without WLAST or with a partial strobe")
+
+    def progress(self):
+        """Transfers so far at every port, to tell a stalled block from a busy one."""
+        streams = [stream.accepted for stream in self.inputs] + [stream.count for stream in self.outputs]
+        return (*streams, len(self.axi_reads), len(self.axi_writes), self.axi_responses)
 
     def paused(self, tc, cycle):
         """True if class tc was paused from XOFF_LATENCY cycles before cycle until cycle.
@@ -808,16 +820,29 @@ class GvEnv(uvm_env):
     def send_rx(self, qpn, ecn=0, cnp=0, tc=0, length=1024, at=0):
         self.bench.rx.queue.append({"qpn": qpn, "ecn": ecn, "cnp": cnp, "tc": tc, "len": length, "at": at})
 
-    async def drain(self, limit=20000, settle=64):
-        """Run until every stream is idle and the model expects nothing more."""
+    async def drain(self, limit=20000, settle=64, stall=20000):
+        """Run until every stream is idle and the model expects nothing more.
+
+        With work pending, a run in which nothing moves at any port for stall cycles, while no
+        read waits out its latency in the store, fails at once rather than at the limit.
+        """
+        bench = self.bench
         quiet = 0
+        still = 0
+        last = None
         for _ in range(limit):
-            await RisingEdge(self.bench.dut.i_clk)
-            busy = self.bench.rx.busy() or self.bench.cpl.busy() or self.bench.db.busy()
+            await RisingEdge(bench.dut.i_clk)
+            busy = bench.rx.busy() or bench.cpl.busy() or bench.db.busy()
             busy = busy or not self.engine.idle() or bool(self.model.outstanding())
             quiet = 0 if busy else quiet + 1
             if quiet >= settle:
                 return
+            progress = bench.progress()
+            still = 0 if progress != last or bench.store.reads_in_latency() else still + 1
+            last = progress
+            if busy and still >= stall:
+                left = self.model.outstanding()[:8]
+                bench.fail(f"no transfer at any port for {stall} cycles with work pending: {left}")
             self.check()
         left = self.model.outstanding()[:8]
         self.bench.fail(f"not quiescent after {limit} cycles: {left}")
