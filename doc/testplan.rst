@@ -48,6 +48,10 @@ a random wait (``store.latency``). With ``store.read_latency`` set to a range, e
 latency drawn from the range, so reads overlap and reads of different IDs may return out of order,
 while reads of one ID keep their order. ``store.hold_reads`` holds ``i_axi_arready`` low.
 
+A drain fails at once when nothing has moved at any port for 20,000 cycles while work is pending and
+no read waits out its latency in the store. A block that stalls for good then fails 20,000 cycles
+after the stall instead of at the drain's limit, with the same summary of the ports.
+
 Outputs are checked for a held offer (valid and payload stable until taken) and for X after reset.
 While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o_db_ready`` and
 ``o_cpl_ready`` must be low. The reset check starts one cycle into the reset, because outputs only
@@ -409,6 +413,11 @@ Tests
      - As ``HoldStartDense``, with a read of a resident QP written 20 cycles into the order hold. The
        hold must still be on at the ``CMD`` write, and the read's stamp must not lie more than two
        cycles before the end of the hold
+     - ``test_hold``
+   * - ``HoldReset``
+     - As ``HoldStartDense`` until a hold is seen, then a reset 200 cycles into it. After the scrub,
+       four resident QPs get a receive event in every cycle for 4,000 cycles with grants. No hold, no
+       cycle with ``o_rx_ready`` low, no miss, counters and read-backs against the model
      - ``test_hold``
    * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
      - Seven valid QPs in each of 40 cache sets (280 QPs thrashing four ways), random receive

@@ -1,6 +1,7 @@
 """Order hold at the ports: when it may start, that it ends, and what holds meanwhile."""
 
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from gv_env import SLOT_BYTES, GvTest, read_int
 from gv_measure import create_many
@@ -551,3 +552,42 @@ class HoldCommandWaits(GvTest):
         await finish(self, watch, [slow, target] + resident[:8], limit=latency + 40000)
         watch.check_ends([slow])
         env.check()
+
+
+@pyuvm.test()
+class HoldReset(GvTest):
+    """Reset in the middle of an order hold: afterwards resident traffic sees no hold and no receive stall."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(93)
+        resident, slow = await setup_beyond_lines(self)
+        watch = PortWatch(env)
+        latency = 9000
+        bench.store.slot_latency[slow * SLOT_BYTES] = latency
+        background(env, resident, latency, rng, 0, slow)
+        for _ in range(latency):
+            await env.cycles(1)
+            if watch.holds:
+                break
+        if not watch.holds:
+            bench.fail(f"no order hold within {latency} cycles of a {latency}-cycle fill")
+            env.check()
+        await env.cycles(200)
+        watch.active = False
+        self.logger.info(f"reset at cycle {bench.cycle}, {watch.summary()}")
+        if watch.holds[-1][1] is not None:
+            bench.fail(f"the hold ended at {watch.holds[-1][1]}, before the reset")
+        bench.store.slot_latency.clear()
+        bench.assert_reset(3)
+        while not bench.in_reset:
+            await RisingEdge(bench.dut.i_clk)
+        await env.wait_ready()
+
+        # QP_COUNT 4, so that sweeper visits find their contexts resident too
+        await self.standard_setup(qp_count=4, tb_shift=2, timer=16, SLACK=64)
+        await env.configure(HOLDOFF=8, NP_INTERVAL=16)
+        qpns = list(range(4))
+        await create_many(self, qpns, tc_of=lambda qpn: qpn)
+        await resident_traffic(self, qpns, 4000, 94, qpns)
