@@ -48,8 +48,8 @@ a random wait (``store.latency``). With ``store.read_latency`` set to a range, e
 latency drawn from the range, so reads overlap and reads of different IDs may return out of order,
 while reads of one ID keep their order. ``store.hold_reads`` holds ``i_axi_arready`` low.
 
-A drain fails at once when nothing has moved at any port for 20,000 cycles while work is pending and
-no read waits out its latency in the store. A block that stalls for good then fails 20,000 cycles
+A drain fails at once when nothing has moved at any port for 20,000 cycles while work is pending, no
+read waits out its latency in the store and no node waits for its due time. A block that stalls for good then fails 20,000 cycles
 after the stall instead of at the drain's limit, with the same summary of the ports.
 
 Outputs are checked for a held offer (valid and payload stable until taken) and for X after reset.

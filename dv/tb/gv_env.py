@@ -824,7 +824,8 @@ class GvEnv(uvm_env):
         """Run until every stream is idle and the model expects nothing more.
 
         With work pending, a run in which nothing moves at any port for stall cycles, while no
-        read waits out its latency in the store, fails at once rather than at the limit.
+        read waits out its latency in the store and no node waits for its due time, fails at once
+        rather than at the limit.
         """
         bench = self.bench
         quiet = 0
@@ -841,12 +842,22 @@ class GvEnv(uvm_env):
             still = 0 if progress != last or bench.store.reads_in_latency() else still + 1
             last = progress
             if busy and still >= stall:
-                left = self.model.outstanding()[:8]
-                bench.fail(f"no transfer at any port for {stall} cycles with work pending: {left}")
+                if self._node_ahead():
+                    still = 0
+                else:
+                    left = self.model.outstanding()[:8]
+                    bench.fail(f"no transfer at any port for {stall} cycles with work pending: {left}")
             self.check()
         left = self.model.outstanding()[:8]
         self.bench.fail(f"not quiescent after {limit} cycles: {left}")
         self.check()
+
+    def _node_ahead(self):
+        """True while a node that the model expects to be granted is not yet due."""
+        model = self.model
+        scale = 1 << model.regs["TB_SHIFT"]
+        nodes = [q.node for q in model.qps.values() if q.node is not None] + model.ghosts
+        return any(not node.granted and (node.due + node.due_err) * scale > self.bench.cycle for node in nodes)
 
     async def check_counters(self):
         seen = await self.read_counters()
