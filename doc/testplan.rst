@@ -270,8 +270,8 @@ Tests
    * - ``ErrTimingFirstLatched``
      - Two fills answer SLVERR 200 cycles apart while resident QPs get a receive event in every cycle
        and grants. Only the first is latched. No input ready is high from the second cycle after the
-       first error cycle, ``o_irq`` is high from the third, and new grant and CNP offers stop. The
-       specification gives no cycle for the offers, so the test allows 256 cycles
+       first error cycle, and from the third ``o_irq`` is high and no grant or CNP request is newly
+       presented
      - ``test_errors``
    * - ``ErrTimingWriteBack``
      - The same rules when the write-back of an evicted context answers SLVERR 300 cycles after its AW

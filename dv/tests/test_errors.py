@@ -192,11 +192,6 @@ class ErrEvictionWriteBack(GvTest):
         env.check()
 
 
-# The specification gives no bound on when new grant and CNP offers stop after an error, so
-# this only tells a late stop from none
-OFFERS_STOP = 256
-
-
 def watch_timing(env):
     """Per cycle: o_irq, a fresh grant or CNP offer, and the three input readies."""
     bench = env.bench
@@ -213,10 +208,10 @@ def watch_timing(env):
 
 
 def timing_faults(test, trace, error):
-    """Breaks of the error rules from the error cycle on: inputs open, interrupt low, offers going on."""
+    """Breaks of the error rules from the error cycle on: inputs open, interrupt low, new offers."""
     open_inputs = [(cycle, ready) for cycle, _, _, _, ready in trace if cycle >= error + 2 and any(ready)]
     irq_low = [cycle for cycle, irq, _, _, _ in trace if cycle >= error + 3 and not irq]
-    offers = [cycle for cycle, _, grant, request, _ in trace if cycle > error and (grant or request)]
+    offers = [cycle for cycle, _, grant, request, _ in trace if cycle >= error and (grant or request)]
     readies = [(cycle, ready) for cycle, _, _, _, ready in trace if error - 1 <= cycle <= error + 4]
     test.logger.info(f"input readies (receive, completion, doorbell) around the error cycle {error}: "
                      f"{readies}, new offers after it at {offers[:12]} to {offers[-1:]}")
@@ -226,9 +221,10 @@ def timing_faults(test, trace, error):
                       f"second cycle after the error cycle {error}")
     if irq_low:
         faults.append(f"o_irq low at {irq_low[:4]}, from the third cycle after the error cycle {error}")
-    if offers and offers[-1] > error + OFFERS_STOP:
-        faults.append(f"grant or CNP request newly presented at {offers[-4:]}, more than {OFFERS_STOP} "
-                      f"cycles after the error cycle {error}")
+    late = [cycle for cycle in offers if cycle >= error + 3]
+    if late:
+        faults.append(f"grant or CNP request newly presented at {late[:4]}, from the third cycle after the "
+                      f"error cycle {error}")
     return faults
 
 
@@ -270,7 +266,7 @@ class ErrTimingFirstLatched(GvTest):
             if len(bench.axi_errors) >= 2:
                 break
             await env.cycles(1)
-        await env.cycles(OFFERS_STOP + 500)
+        await env.cycles(800)
         bench.rx.source = None
         bench.listeners.remove(watch)
         if len(bench.axi_errors) < 2:
@@ -310,7 +306,7 @@ class ErrTimingWriteBack(GvTest):
             if bench.axi_errors:
                 break
             await env.cycles(1)
-        await env.cycles(OFFERS_STOP + 200)
+        await env.cycles(500)
         bench.rx.source = None
         bench.listeners.remove(watch)
         if not bench.axi_errors or bench.axi_errors[0][1] != "write":
