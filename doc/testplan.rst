@@ -48,6 +48,10 @@ a random wait (``store.latency``). With ``store.read_latency`` set to a range, e
 latency drawn from the range, so reads overlap and reads of different IDs may return out of order,
 while reads of one ID keep their order. ``store.hold_reads`` holds ``i_axi_arready`` low.
 
+A drain fails at once when nothing has moved at any port for 20,000 cycles while work is pending, no
+read waits out its latency in the store and no node waits for its due time. A block that stalls for good then fails 20,000 cycles
+after the stall instead of at the drain's limit, with the same summary of the ports.
+
 Outputs are checked for a held offer (valid and payload stable until taken) and for X after reset.
 While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o_db_ready`` and
 ``o_cpl_ready`` must be low. The reset check starts one cycle into the reset, because outputs only
@@ -90,7 +94,9 @@ What the model checks
      - ``RATE_MIN <= rc <= rt <= RATE_MAX`` after every model step and in every read-back
 
 Events of a QP accepted while one of its commands is open are held and applied on the side of the
-command that ``CMD_STAMP`` gives. A test that leaves an outcome to timing (a CNP queue near full
+command that ``CMD_STAMP`` gives. A destroy takes effect by its DONE at the latest, so a node of the
+destroyed QP may still be granted up to then. That is later than the stamp when the destroy waited
+for a fill behind events that schedule the node. A test that leaves an outcome to timing (a CNP queue near full
 while it drains, a doorbell for a QP whose previous outcome is open) fails as a test defect.
 
 Running
@@ -106,6 +112,8 @@ during the run. Per-test logs go to ``$(GV_BUILD_DIR)/suite/<build>/logs``.
 log names the cycle of each command start, and ``GV_TRACE=1`` adds every stream transfer at the
 ports with its cycle. The long measurement runs are ``make -C dv/tests measure``.
 ``pytest dv/tb/test_gv_model.py`` checks the model alone. All seeds are fixed (``SEED``, default 1).
+Another ``SEED`` changes the ready patterns and memory latencies, and in tests that draw their
+stimulus from ``env.random`` the stimulus too. Seed 1 keeps the regression's stimulus.
 
 Tests
 -----
@@ -133,6 +141,18 @@ Tests
    * - ``RegStatic``
      - Static writes with no QP, with a valid QP, during a busy scrub
      - ``test_regs``
+   * - ``RegEnableToggle``
+     - ``CTRL.ENABLE`` cleared and set 20 times at random gaps under a receive event offered in every
+       cycle over 8 resident QPs. No input ready may be high from the second cycle after the PREADY
+       cycle of a write of 0, and ``o_rx_ready`` must be high from the second cycle after a write of 1.
+       Counters and read-backs
+     - ``test_regs``
+   * - ``RegWaitStates``
+     - Every register read, unmapped and read-only accesses, and writes of ``TB_SHIFT``, ``QP_COUNT``
+       and ``SWEEP_INTERVAL`` that pass, that break only the sweep rule, that break their own range
+       and that are static while a QP is valid. One wait state each, four where the sweep rule is
+       checked
+     - ``test_regs``
    * - ``CmdScrub``
      - Slots 0 to ``QP_COUNT - 1`` at a nonzero ``CTX_BASE`` zeroed, guards untouched, refusals
      - ``test_cmd``
@@ -144,6 +164,22 @@ Tests
      - ``test_cmd``
    * - ``CmdOrderByStamp``
      - Receive bursts meeting reads and modifies of their QP
+     - ``test_cmd``
+   * - ``CmdScrubInvalidatesCache``
+     - Twice: 22 QPs created, given receive and transmit traffic, and destroyed, so their cached lines
+       hold incarnation 1. Then a scrub with receive events and doorbells offered that must not be
+       taken. Every slot must still be zero 2,000 cycles after the scrub, and the next creates must
+       give incarnation 1 again
+     - ``test_cmd``
+   * - ``CmdKeepsRegisters``
+     - ``CMD_STAMP`` is unchanged by commands that end with ``RANGE`` or a scrub refused with
+       ``STATE``. ``CMD_DATA0`` to ``CMD_DATA4`` keep the last read through modifies, a create and a
+       destroy. A modify refused with ``ARG`` for its rate also leaves the class it asked for unset
+     - ``test_cmd``
+   * - ``CmdTombstoneTableFull``
+     - 17 QPs with grants out and their completions held, 16 of them destroyed. The 17th destroy must
+       stay busy for 1,000 cycles and end only after a stray completion frees a tombstone. Every QP
+       is then created again, each create waiting for its own tombstone
      - ``test_cmd``
    * - ``NpStormOneQp``, ``NpStormManyQps``
      - CE every cycle on one QP; random CE, CNP and other events over 32 QPs with invalid and
@@ -211,6 +247,18 @@ Tests
    * - ``ResetInitTime``
      - ``INIT_BUSY`` clears within 8,192 cycles at power-up and after a reset in operation
      - ``test_reset``
+   * - ``ResetWithFillOutstanding``
+     - Reset while 40 events of a QP that is not valid wait behind a 4,000-cycle fill, with grants
+       out on other QPs. A CNP and a doorbell of that QP are offered from the first cycle after the
+       reset and stay offered through the initialisation, the scrub and the creates. No input ready
+       may rise before ``CTRL.ENABLE``, the CNP must be taken exactly once after it, and none of the
+       parked events may take effect. Traffic, counters and read-backs after
+     - ``test_reset``
+   * - ``ResetDuringCommand``
+     - Reset while a create waits for a 4,000-cycle fill of its slot. After the reset ``CMD_STATUS``,
+       ``STATUS.CMD_BUSY``, ``STATUS.QP_VALID_ANY`` and ``IRQ_STATUS`` must stay clear for 4,000
+       cycles, so the create never finishes. Scrub, creates and traffic after
+     - ``test_reset``
    * - ``ErrFillResponse``, ``ErrWriteResponse``
      - SLVERR on a fill and on a scrub write: capture, interrupt, no events taken, commands FATAL
      - ``test_errors``
@@ -218,6 +266,16 @@ Tests
      - SLVERR on a fill, and on the write-back of an evicted context, while later misses wait with
        ``i_axi_arready`` low. From the error cycle on, only an AR or AW already offered in that cycle
        may complete and neither valid rises again. Then capture, interrupt and FATAL as above
+     - ``test_errors``
+   * - ``ErrTimingFirstLatched``
+     - Two fills answer SLVERR 200 cycles apart while resident QPs get a receive event in every cycle
+       and grants. Only the first is latched. No input ready is high from the second cycle after the
+       first error cycle, and from the third ``o_irq`` is high and no grant or CNP request is newly
+       presented
+     - ``test_errors``
+   * - ``ErrTimingWriteBack``
+     - The same rules when the write-back of an evicted context answers SLVERR 300 cycles after its AW
+       while resident QPs get a receive event in every cycle
      - ``test_errors``
    * - ``PerfRxFourQps``, ``PerfRxManyQps``
      - Receive event every cycle over 4 and 256 resident QPs, no back-pressure
@@ -240,6 +298,13 @@ Tests
      - Small build, 1,280 QPs on 1,024 lines, sweep rule at its limit, slow store. Receive events
        are spread out (half the cycles idle), because marks held behind misses would otherwise
        leave the CNP queue's fill level to timing
+     - ``test_miss``
+   * - ``MissCommandsSlowJitter``
+     - Small build, 600 valid QPs among 3,072 QPNs on 1,024 lines, reads taking 100 to 1,500 cycles
+       and returning out of order. Random receive events, doorbells and completions, and 60 commands
+       (read, modify, destroy, create) of QPs that get receive events at the same time. Counters,
+       CNP requests and read-backs against the model, at least 500 misses and three commands of
+       each opcode
      - ``test_miss``
    * - ``SlowOneQp1500``, ``SlowOneQp5k``, ``SlowOneQp40k``
      - Small build. One QP with a grant out is evicted, then a fill of 1,500, 5,000 or 40,000 cycles.
@@ -264,6 +329,19 @@ Tests
    * - ``SlowMissDuringReplay``
      - While a list of 30 events replays, a QP of another set and one of the same set miss
      - ``test_slow``
+   * - ``SlowCommandsDuringFill``
+     - Small build. One QP is evicted six times by CE marks of five valid QPs of its set, and each
+       time its receive events park behind a 1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
+       clears a tombstone), a create, a destroy and a read are written a third of the way into the
+       fills. At least three events must be parked ahead of each ``CMD`` write. Read-backs and
+       counters against the model
+     - ``test_slow``
+   * - ``SlowDestroyParkedDoorbell``
+     - Small build, four rounds. A doorbell of an idle QP parks behind a 1,500-cycle fill, a destroy
+       is written halfway through the fill and a create follows. The doorbell goes first, so the
+       node becomes a tombstone. A grant may be presented until the destroy's DONE (its completion
+       is then stray), none after it, and the create waits for the tombstone
+     - ``test_slow``
    * - ``SweepRaceCeMark``
      - The only QP (``QP_COUNT`` 1, ``TB_SHIFT`` 0) gets pairs of CE marks at random gaps. The first
        of each pair asks for a CNP and the second, 1 to 10 cycles later, is inside
@@ -281,6 +359,11 @@ Tests
      - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
        cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
        command's stamp must meet within one cycle at least once (L5)
+     - ``test_order``
+   * - ``OrderCommandsDuringWriteBack``
+     - A read, modify, destroy, create and modify of one QP, each written while the QP's write-back
+       waits 300 cycles for its BRESP, with a CNP of the QP right after the ``CMD`` write. No read of
+       its slot before the BRESP, read-backs and counters against the model
      - ``test_order``
    * - ``LoopTwoSenders``
      - Small build, two senders at the line rate into one port that marks with RED from 8 KB to
@@ -325,6 +408,16 @@ Tests
        three cycles of four, ``NP_INTERVAL`` 0, so a mark before the destroy asks for a CNP and one
        after it is suppressed as invalid. The model places each command by ``CMD_STAMP``, and the
        log gives how many events of the QP were taken one or two cycles from the stamp
+     - ``test_hold``
+   * - ``HoldCommandWaits``
+     - As ``HoldStartDense``, with a read of a resident QP written 20 cycles into the order hold. The
+       hold must still be on at the ``CMD`` write, and the read's stamp must not lie more than two
+       cycles before the end of the hold
+     - ``test_hold``
+   * - ``HoldReset``
+     - As ``HoldStartDense`` until a hold is seen, then a reset 200 cycles into it. After the scrub,
+       four resident QPs get a receive event in every cycle for 4,000 cycles with grants. No hold, no
+       cycle with ``o_rx_ready`` low, no miss, counters and read-backs against the model
      - ``test_hold``
    * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
      - Seven valid QPs in each of 40 cache sets (280 QPs thrashing four ways), random receive
@@ -374,7 +467,8 @@ Requirement targets and corner cases
      - Every read-back, most directly ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
    * - No event lost, duplicated or reordered per QP
      - Model checks in every test, under misses in ``MissEvictTraffic``, under slow fills in
-       ``SlowOneQp*`` and ``SlowRandomJitter``
+       ``SlowOneQp*`` and ``SlowRandomJitter``, with commands behind slow fills in
+       ``SlowCommandsDuringFill`` and ``MissCommandsSlowJitter``
    * - Counter equations
      - ``check_counters`` at the end of every traffic test
    * - Rate bounds
@@ -388,7 +482,7 @@ Requirement targets and corner cases
    * - Pacing accuracy
      - ``PerfPacing*``, ``MeasurePacing``
    * - CNP for a context being written back
-     - ``MissEvictTraffic``
+     - ``OrderEventDuringWriteBack``, ``MissEvictTraffic``
    * - Catch-up over all three phases
      - ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
    * - QP idle past the wrap
@@ -396,9 +490,14 @@ Requirement targets and corner cases
    * - Class paused while its slots expire
      - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``
    * - QP destroyed with events pending
-     - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``CmdOrderByStamp``
+     - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``HoldCommandWithEvents``,
+       ``SlowCommandsDuringFill`` (``CmdOrderByStamp`` has reads and modifies only)
    * - Full CNP queue
      - ``NpQueueFull``
+   * - Full tombstone table
+     - ``CmdTombstoneTableFull``
+   * - Commands behind a fill or a write-back of their QP
+     - ``SlowCommandsDuringFill``, ``OrderCommandsDuringWriteBack``, ``MissCommandsSlowJitter``
    * - Closed loop
      - ``LoopTwoSenders``
 
@@ -424,8 +523,9 @@ Design review cases
    * - 6
      - ``RegStatic``
    * - 7
-     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``,
-       ``ErrReadArHeld``, ``ErrEvictionWriteBack``
+     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetWithFillOutstanding``,
+       ``CmdScrubInvalidatesCache``, ``ErrFillResponse``, ``ErrWriteResponse``, ``ErrReadArHeld``,
+       ``ErrEvictionWriteBack``
    * - 8, 11
      - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
    * - 9, 17
@@ -519,7 +619,8 @@ functional coverage, so a changed test could drop one without notice.
    * - Arbiter
      - Pause of a data class, pause of ``CNP_TC``, DWRR with three classes
    * - Reset and errors
-     - Reset in traffic, in a scrub, one-cycle pulse, first-cycle access, fill and write errors
+     - Reset in traffic, in a scrub, with a fill outstanding, one-cycle pulse, first-cycle access and
+       first-cycle receive event, fill and write errors
 
 Status
 ------
