@@ -202,6 +202,28 @@ Tests
    * - ``TxCnpNextToCompletion``
      - CNPs two cycles before to two cycles after each completion of their QP
      - ``test_tx``
+   * - ``TxPauseCascade``
+     - 32 QPs of class 2 paced 8,000 to 32,000 cycles apart, paused for 34,000 cycles while their
+       nodes move down the wheel and fall due, with class 0 bursts beside them. No class 2 grant
+       while paused, no lost grant slot for class 0, every waiting node granted within 200 cycles
+       of the resume and no lost slot after it
+     - ``test_tx``
+   * - ``TxPauseCnpClassFullQueue``
+     - ``CNP_TC`` paused with 16 backlogged data QPs of classes 0 to 3, then 100 requesting CE
+       marks: 64 or 65 held, none sent, no lost grant slot. After the resume exactly the held
+       requests leave, and no data grant is newly presented between the first and the last
+     - ``test_tx``
+   * - ``TxDwrrEightfoldPause``
+     - Quanta 512, 4,096 and 1,024 bytes, 24 backlogged QPs at a grant port ready 5% of cycles, five
+       windows of 8,000 cycles with none, class 1, none, class 0 and none paused. In each window
+       the unpaused classes' bytes lie within one quantum plus one allowance of their quantum share
+     - ``test_tx``
+   * - ``TxDestroyPausedFarNode``
+     - A QP of a paused class destroyed while its node is due 12,000 cycles ahead. The create of
+       the same QPN must wait for the due time and finish while the class is still paused. The new
+       incarnation's node, ready in the paused class, is destroyed and the QPN created again, and
+       only the last incarnation is granted after the resume
+     - ``test_tx``
    * - ``ResetFirstCycleAccess``
      - APB read and write in the first cycle after reset; a command during initialisation
      - ``test_reset``
@@ -223,8 +245,16 @@ Tests
      - Receive event every cycle over 4 and 512 resident QPs, no back-pressure
      - ``test_perf``
    * - ``PerfGrantRate``
-     - 96 backlogged QPs, 64-byte grants, CNP flood: no cycle without a grant offer while the model
-       holds a node that has been eligible for 16 cycles. The grant rate is logged
+     - 96 backlogged QPs, 64-byte grants, 1,000 cycles without and 2,000 under a CNP flood: no lost
+       grant slot (see below). The grant rate and the idle cycles are logged
+     - ``test_perf``
+   * - ``PerfGrantRateFourQps``
+     - Random bursts of 64 to 1,024-byte packets on 4 QPs of random classes, 3,000 cycles without and
+       3,000 under a CNP flood: no lost grant slot, so a lone node is offered within 16 cycles
+     - ``test_perf``
+   * - ``PerfGrantRateLongIntervals``
+     - 1,024 backlogged QPs of eight classes with 64-byte grants paced 256 to 65,536 cycles apart
+       (log-uniform, about 0.7 grants a cycle in all), 30,000 cycles: no lost grant slot
      - ``test_perf``
    * - ``PerfPacingLine1K``, ``PerfPacingLine64``, ``PerfPacingTenth``
      - Pacing within 1% at the line rate (1 KB and 64 B) and at 10%, short runs
@@ -232,6 +262,12 @@ Tests
    * - ``PerfCnpLatency``
      - CNPs against a backlogged QP at the line rate, idle and busy line; at most one grant after
        the CNP keeps the old allowance
+     - ``test_perf``
+   * - ``PerfCnpToRate``
+     - CNP latency at the ports (see below). A doorbell probe with the line idle, a doorbell probe
+       after a no-more-work completion of the QP taken 1, 2, 4 or 8 cycles before the CNP, and a
+       completion probe, each offered 0 to 24 cycles after the CNP and without it. The cut rate
+       must be usable at most 20 cycles after the CNP
      - ``test_perf``
    * - ``PerfIdlePastWrap``
      - ``TB_SHIFT`` 0, a QP idle for 70,000 cycles, then CE, CNP and a doorbell
@@ -290,8 +326,14 @@ Tests
        run beside it for comparison
      - ``test_loop``
    * - ``MeasurePacing``, ``MeasureRxThroughput``, ``MeasureSinglePacketMessages``
-     - 2,000 packets at 1%, 10%, 50% and 100% (64 B and 1 KB); 4,096 resident QPs; single-packet
-       messages over 4,096 QPs
+     - 2,000 packets at 1%, 10%, 50% and 100% (64 B and 1 KB, the 1% 1 KB point both at the build's
+       ``TPB`` and against a line 16 times faster); 4,096 resident QPs; single-packet messages over
+       4,096 QPs, no lost grant slot and at least 0.95 grants per cycle
+     - ``test_measure`` (``make measure``)
+   * - ``MeasureGrantRateManyQps``
+     - 4,096 QPs of eight classes, 3,072 backlogged and paced 1,024 to 262,144 cycles apart, 1,024
+       with random bursts at the line rate, 40,000 cycles without and 20,000 under a CNP flood: no
+       lost grant slot
      - ``test_measure`` (``make measure``)
    * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
      - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
@@ -361,6 +403,27 @@ When inputs are withdrawn, a receive event already presented stays presented. Th
 states the hold-until-taken rule for the block's outputs only, and the receive intake asserts it for
 ``i_rx_valid`` too.
 
+Grant slots and CNP latency at the ports
+----------------------------------------
+
+The grant throughput tests account for every cycle of the grant port with ``i_gnt_ready`` high. A
+cycle carries a grant offer, a CNP request, or nothing. An idle cycle is a lost grant slot if the
+model holds a node of an unpaused class that has been eligible for 16 cycles or more, because a lone
+node must be offered within 16 cycles of becoming eligible and a node that old cannot be waiting for
+the pipeline. A node counts as eligible from the later of its latest possible due time (within the
+pacer tolerance) and 8 cycles after its doorbell or 24 after its completion, as the specification
+defines it, and a class that was paused counts its nodes as eligible from its resume at the earliest.
+The tests fail on any lost slot and log the grant rate and the idle cycles by the age of the oldest
+eligible node (``GrantSlots`` in ``gv_measure.py``).
+
+The CNP latency can be seen at the ports only through the QP's next doorbell or completion, because
+events of one QP take effect in acceptance order and so a probe taken after the CNP must always use
+the cut rate. ``PerfCnpToRate`` sets ``TPB`` and ``SLACK`` to zero, so every node is due at once and
+a probe's grant follows its acceptance by a fixed number of cycles. For each offset ``d`` from 0 to
+24 it runs the probe without a CNP and then ``d`` cycles after one. If the probe is held at the port
+or its grant comes later than without the CNP, the cut was not yet usable at ``d`` plus that extra
+delay. The largest such sum is the latency, and it must not exceed 20 cycles.
+
 Requirement targets and corner cases
 ------------------------------------
 
@@ -382,9 +445,10 @@ Requirement targets and corner cases
    * - Receive throughput (4 to 4,096 QPs)
      - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``
    * - One grant per cycle
-     - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
+     - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``PerfGrantRateLongIntervals``,
+       ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``
    * - CNP latency
-     - ``PerfCnpLatency``
+     - ``PerfCnpToRate``, ``PerfCnpLatency``
    * - Pacing accuracy
      - ``PerfPacing*``, ``MeasurePacing``
    * - CNP for a context being written back
@@ -394,7 +458,11 @@ Requirement targets and corner cases
    * - QP idle past the wrap
      - ``PerfIdlePastWrap``
    * - Class paused while its slots expire
-     - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``
+     - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``
+   * - Pause of ``CNP_TC`` with a full CNP queue
+     - ``TxPauseCnpClassFullQueue``
+   * - DWRR shares under pause and resume
+     - ``TxDwrrEightfoldPause``
    * - QP destroyed with events pending
      - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``CmdOrderByStamp``
    * - Full CNP queue
@@ -420,14 +488,15 @@ Design review cases
    * - 4
      - ``SweepRaceCeMark``, and CE storms in ``NpStormOneQp`` and ``NpStormManyQps``
    * - 5, 12
-     - ``PerfCnpLatency``
+     - ``PerfCnpToRate``, ``PerfCnpLatency``
    * - 6
      - ``RegStatic``
    * - 7
      - ``ResetMidTraffic``, ``ResetMidScrub``, ``ErrFillResponse``, ``ErrWriteResponse``,
        ``ErrReadArHeld``, ``ErrEvictionWriteBack``
    * - 8, 11
-     - ``PerfGrantRate``, ``MeasureSinglePacketMessages``
+     - ``PerfGrantRate``, ``PerfGrantRateLongIntervals``, ``MeasureSinglePacketMessages``,
+       ``MeasureGrantRateManyQps``
    * - 9, 17
      - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
    * - 10
@@ -439,7 +508,8 @@ Design review cases
    * - 16
      - ``PerfRxFourQps``, ``PerfRxManyQps``
    * - 18
-     - ``PerfGrantRate`` (CNP flood during the measurement)
+     - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``MeasureGrantRateManyQps`` (CNP flood during the
+       measurement)
 
 Protocol-model cases
 --------------------
@@ -517,7 +587,8 @@ functional coverage, so a changed test could drop one without notice.
      - IDLE to BUSY, BUSY to BUSY_DB, BUSY_DB with a no-work completion, zero bytes, hand-back,
        stray, tombstone freed by the arbiter and by a completion
    * - Arbiter
-     - Pause of a data class, pause of ``CNP_TC``, DWRR with three classes
+     - Pause of a data class, pause of ``CNP_TC`` with an empty and a full CNP queue, pause while
+       nodes move down the wheel, DWRR with three classes and with quanta 8 to 1 under pause
    * - Reset and errors
      - Reset in traffic, in a scrub, one-cycle pulse, first-cycle access, fill and write errors
 
@@ -639,4 +710,7 @@ Known gaps
   completion that scheduled it, whichever is later. The time the block needs to accept a
   completion is not bounded by the specification, so a throttled completion port is logged
   (completion stalls) but does not fail the test.
+* The CNP latency at the ports counts from the CNP to the acceptance of the QP's next doorbell or
+  completion that uses the cut rate without waiting for it. The probe's own pipeline may read the
+  rate a few cycles after its acceptance, so the internal figure can be a little higher.
 * Hits, misses, evictions and sweep visits are checked for presence, not predicted.

@@ -17,6 +17,60 @@ def line_bytes_per_cycle(build, clock_mhz=600):
     return BUILDS[build]["gbps"] * 1e9 / 8 / (clock_mhz * 1e6)
 
 
+def stimulus_rng(bench, base):
+    """Stimulus generator of a test; seed 1 keeps the regression's stimulus, other seeds vary it."""
+    return random.Random(base + 1000 * (bench.seed - 1))
+
+
+def rate_for_interval(model, nbytes, cycles):
+    """rc that paces grants of nbytes the given number of cycles apart at the configured TPB."""
+    regs = model.regs
+    return max(1, round(nbytes * regs["TPB"] * (1 << 20) * (1 << regs["TB_SHIFT"]) / ((1 << 24) * cycles)))
+
+
+async def create_paced(test, qpns, rate_of, tc_of=lambda qpn: 0):
+    """Create QPs at their own rates, writing RATE_INIT before each create that needs a new one."""
+    env = test.env
+    current = env.model.regs["RATE_INIT"]
+    for qpn in qpns:
+        rate = rate_of(qpn)
+        if rate != current:
+            await env.configure(RATE_INIT=rate)
+            current = rate
+        await env.command(1, qpn, tc=tc_of(qpn))
+
+
+async def watch_grant_slots(env, cycles, each_cycle=None):
+    """Run for some cycles with the grant port accounted; each_cycle(cycle) adds stimulus."""
+    slots = GrantSlots(env.bench)
+    env.bench.listeners.append(slots)
+    for _ in range(cycles):
+        if each_cycle is not None:
+            each_cycle(env.bench.cycle)
+        await env.cycles(1)
+    env.bench.listeners.remove(slots)
+    return slots
+
+
+async def drain_paced(env, limit, step=1000):
+    """Drain after slowly paced nodes, looking at the model only every step cycles."""
+    for _ in range(0, limit, step):
+        if not env.model.outstanding():
+            break
+        await env.cycles(step)
+    await env.drain()
+
+
+def check_grant_slots(env, label, slots):
+    """Log the account and fail on any lost grant slot."""
+    bench = env.bench
+    bench.logger.info(f"{label}: grant rate {slots.rate():.3f} per cycle; {slots.report()}")
+    if slots.lost:
+        cycle, age, qpn = slots.lost[0]
+        bench.fail(f"{label}: {len(slots.lost)} idle grant cycles with a node eligible for "
+                   f"{PRESENTATION_BOUND} cycles or more, first at cycle {cycle} (QP {qpn}, {age} cycles)")
+
+
 async def create_many(test, qpns, tc_of=lambda qpn: 0, read_back=False):
     """Create QPs with two register writes each (QPN and opcode) plus the stamp read."""
     env = test.env
@@ -237,12 +291,17 @@ class ModelLoop:
         self._at(cycle + self.completion_latency, "completion", qpn, count * self.packet)
 
 
+# A lone eligible node must be offered within this many cycles
+PRESENTATION_BOUND = 16
+
+
 class GrantSlots:
     """Where the grant port's cycles go, judged from the ports and the model.
 
     Every cycle is a grant, a CNP request or idle. An idle cycle is split by the age of
     the oldest node the model holds eligible and not granted, with its class and whether
-    that class was paused.
+    that class was paused. An idle cycle in which a node of an unpaused class has been
+    eligible for the presentation bound or longer is a lost grant slot.
     """
 
     AGES = (0, 8, 16, 32)
@@ -259,20 +318,48 @@ class GrantSlots:
         self.idle_classes = {}
         self.cnp_over_eligible = 0
         self.samples = []  # (cycle, oldest age, qpn) of idle cycles past 16
+        self.lost = []  # (cycle, age, qpn) of lost grant slots
+
+    def _unpaused_since(self, tc, cycle):
+        """Cycle from which class tc has been unpaused, or None while its pause bit is set."""
+        since = 0
+        value = 0
+        for when, xoff in self.bench.xoff_log:
+            if when > cycle:
+                break
+            if value >> tc & 1 and not xoff >> tc & 1:
+                since = when
+            value = xoff
+        return None if value >> tc & 1 else since
 
     def oldest_eligible(self, cycle):
+        """Oldest eligible node of any class and of an unpaused class, each (eligible, QP, class).
+
+        A class that was paused counts its nodes as eligible from its resume at the earliest.
+        """
         model = self.bench.model
         scale = 1 << model.regs["TB_SHIFT"]
+        free = {}
         best = None
+        best_free = None
         for q in model.qps.values():
             node = q.node
             if node is None or node.granted or q.deferred is not None:
                 continue
             latest = (node.due + node.due_err) * scale
             eligible = max(node.since, -(-latest.numerator // latest.denominator))
-            if eligible <= cycle and (best is None or eligible < best[0]):
+            if eligible > cycle:
+                continue
+            if best is None or eligible < best[0]:
                 best = (eligible, q.qpn, node.tc)
-        return best
+            if node.tc not in free:
+                free[node.tc] = self._unpaused_since(node.tc, cycle)
+            if free[node.tc] is None:
+                continue
+            eligible = max(eligible, free[node.tc])
+            if best_free is None or eligible < best_free[0]:
+                best_free = (eligible, q.qpn, node.tc)
+        return best, best_free
 
     def __call__(self, cycle):
         bench = self.bench
@@ -282,11 +369,11 @@ class GrantSlots:
             return
         if bench.cnp.valid_now:
             self.cnp += 1
-            if self.oldest_eligible(cycle) is not None:
+            if self.oldest_eligible(cycle)[0] is not None:
                 self.cnp_over_eligible += 1
             return
         self.idle += 1
-        oldest = self.oldest_eligible(cycle)
+        oldest, oldest_free = self.oldest_eligible(cycle)
         if oldest is None:
             self.idle_no_node += 1
             return
@@ -300,10 +387,16 @@ class GrantSlots:
             self.idle_paused += 1
         if age >= 16 and len(self.samples) < 20:
             self.samples.append((cycle, age, qpn))
+        if oldest_free is not None and cycle - oldest_free[0] >= PRESENTATION_BOUND:
+            self.lost.append((cycle, cycle - oldest_free[0], oldest_free[1]))
+
+    def rate(self):
+        return self.grant / max(1, self.cycles)
 
     def report(self):
         ages = ", ".join(f"eligible {age}+ cycles {count}" for age, count in self.idle_by_age.items())
         return (f"{self.cycles} cycles: {self.grant} with a grant offer, {self.cnp} with a CNP request "
                 f"({self.cnp_over_eligible} of them over an eligible node), {self.idle} idle: "
                 f"{self.idle_no_node} with no eligible node, {ages}, classes {self.idle_classes}, "
-                f"paused {self.idle_paused}; first idle cycles past 16 (cycle, age, QP): {self.samples}")
+                f"paused {self.idle_paused}, lost slots {len(self.lost)}; first idle cycles past 16 "
+                f"(cycle, age, QP): {self.samples}")

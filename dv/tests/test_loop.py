@@ -94,7 +94,8 @@ class LoopTwoSenders(GvTest):
         await self.standard_setup(qp_count=256, tb_shift=TB_SHIFT, **static)
         dynamic = {name: value for name, value in LOOP_REGS.items() if name not in static}
         await env.configure(TPB=tpb_for(build, TB_SHIFT), **dynamic)
-        bottleneck = RedBottleneck(seed=RED_SEED, bytes_per_cycle=port, delay=FEEDBACK_DELAY // 2, **RED)
+        red_seed = RED_SEED + 1000 * (env.bench.seed - 1)
+        bottleneck = RedBottleneck(seed=red_seed, bytes_per_cycle=port, delay=FEEDBACK_DELAY // 2, **RED)
         env.engine.on_send = bottleneck.send
         env.engine.latency = (6, 10)
         for qpn in SENDERS:
@@ -110,7 +111,7 @@ class LoopTwoSenders(GvTest):
 
         # The same loop around the reference model alone, for comparison
         regs = dict(LOOP_REGS, QP_COUNT=256, TB_SHIFT=TB_SHIFT, TPB=tpb_for(build, TB_SHIFT), CTRL=1)
-        reference = RedBottleneck(seed=RED_SEED, bytes_per_cycle=port, delay=FEEDBACK_DELAY // 2, **RED)
+        reference = RedBottleneck(seed=red_seed, bytes_per_cycle=port, delay=FEEDBACK_DELAY // 2, **RED)
         model_loop = ModelLoop(build, regs, reference, SENDERS, (0, 0), FEEDBACK_DELAY, PACKET)
         model_loop.run(total)
         block_grants = {qpn: env.engine.qp(qpn).grants for qpn in SENDERS}

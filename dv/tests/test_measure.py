@@ -5,7 +5,9 @@ import random
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import GrantSlots, create_many, line_bytes_per_cycle, pacing_accuracy, rx_cut_throughput
+from gv_measure import (GrantSlots, check_grant_slots, create_many, create_paced, drain_paced,
+                        line_bytes_per_cycle, pacing_accuracy, rate_for_interval, rx_cut_throughput,
+                        stimulus_rng)
 
 PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
@@ -35,12 +37,49 @@ class MeasureSinglePacketMessages(GvTest):
         env.bench.listeners.remove(slots)
         rate = (len(env.bench.grants) - first) / (env.bench.cycle - start)
         env.bench.logger.info(f"grant rate with single-packet messages: {rate:.3f} per cycle")
-        env.bench.logger.info(f"grant slots: {slots.report()}")
+        check_grant_slots(env, "single-packet messages over 4,096 QPs", slots)
         await env.drain(limit=100000)
         await env.check_counters()
         # 64 messages every 50 cycles is more than the one grant a cycle the port can carry
         if rate < 0.95 * min(1.0, 64 / 50):
             env.bench.fail(f"grant rate {rate:.3f} per cycle is below the offered load")
+
+
+@pyuvm.test()
+class MeasureGrantRateManyQps(GvTest):
+    """4,096 QPs of eight classes: 3,072 paced 1,024 to 262,144 cycles apart and 1,024 with random
+    bursts at the line rate, then the same under a CNP flood. No lost grant slot."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=4096, tb_shift=4, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
+        await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=256, HOLDOFF=64)
+        rng = stimulus_rng(bench, 87)
+        paced = range(1024, 4096)
+        rates = {qpn: rate_for_interval(env.model, 64, round(2 ** rng.uniform(10, 18))) for qpn in paced}
+        await create_paced(self, range(4096), lambda qpn: rates.get(qpn, 0xFFFFF), tc_of=lambda qpn: qpn % 8)
+        env.engine.latency = (4, 16)
+        for qpn in range(4096):
+            env.engine.configure(qpn, packet=64)
+        for qpn in paced:
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+
+        def bursts(cycle):
+            if rng.random() < 0.02:
+                env.engine.add_work(cycle, rng.randrange(1024), packets=rng.randint(1, 40))
+
+        await env.cycles(5000)
+        quiet = await watch_grant_slots(env, 40000, bursts)
+        for _ in range(20000):
+            env.send_rx(rng.randrange(4096), cnp=1)
+        flood = await watch_grant_slots(env, 20000, bursts)
+        check_grant_slots(env, "4,096 QPs", quiet)
+        check_grant_slots(env, "4,096 QPs, CNP flood", flood)
+        for qpn in range(4096):
+            env.engine.stop(qpn)
+        await drain_paced(env, 600000)
+        await env.check_counters()
 
 
 class MeasureRxCuts(GvTest):
@@ -99,11 +138,16 @@ class MeasurePacingOne64(MeasurePacing):
     rate, packet = 0x028F6, 64
 
 
-# At the build's TPB this point needs 2.5 million cycles, so it paces against a line 16 times
-# faster. The reciprocal and the remainder carry see the same rc.
+# At the build's TPB this point needs 2.5 million cycles, so it also runs against a line 16
+# times faster. The reciprocal and the remainder carry see the same rc.
 @pyuvm.test()
 class MeasurePacingOne1K(MeasurePacing):
     rate, packet, tpb_divisor = 0x028F6, 1024, 16
+
+
+@pyuvm.test()
+class MeasurePacingOne1KLine(MeasurePacing):
+    rate, packet = 0x028F6, 1024
 
 
 @pyuvm.test()

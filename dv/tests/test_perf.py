@@ -1,11 +1,10 @@
 """Targets in short runs: receive and grant throughput, pacing, CNP latency and the tick wrap."""
 
-import random
-
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import GrantSlots, create_many, pacing_accuracy, rx_throughput, tpb_for
+from gv_measure import (check_grant_slots, create_many, create_paced, drain_paced, pacing_accuracy,
+                        rate_for_interval, rx_throughput, stimulus_rng, tpb_for, watch_grant_slots)
 
 
 @pyuvm.test()
@@ -30,7 +29,7 @@ class PerfRxManyQps(GvTest):
 
 @pyuvm.test()
 class PerfGrantRate(GvTest):
-    """No idle grant cycle while a node has been eligible for 16 cycles, CNP flood or not."""
+    """96 backlogged QPs with 64-byte grants, without and then under a CNP flood: no lost grant slot."""
 
     async def body(self):
         env = self.env
@@ -43,37 +42,82 @@ class PerfGrantRate(GvTest):
             env.engine.configure(qpn, packet=64)
             env.engine.add_work(bench.cycle, qpn, packets=1000)
         await env.cycles(600)
+        quiet = await watch_grant_slots(env, 1000)
 
-        # Idle grant port with a node eligible for more than the presentation bound
-        gaps = []
-
-        def watch(cycle):
-            if bench.gnt.valid_now or bench.cnp.valid_now:
-                return
-            if env.model.waiting_since(cycle, 16):
-                gaps.append(cycle)
-
-        first = len(bench.grants)
-        start = bench.cycle
-        bench.listeners.append(watch)
-        slots = GrantSlots(bench)
-        bench.listeners.append(slots)
         # A CNP every cycle, mostly inside the hold-off, must not take grant slots
-        rng = random.Random(53)
+        rng = stimulus_rng(bench, 53)
         for _ in range(2000):
             env.send_rx(rng.randrange(96), cnp=1)
-        await env.cycles(2000)
-        bench.listeners.remove(watch)
-        bench.listeners.remove(slots)
-        rate = (len(bench.grants) - first) / (bench.cycle - start)
-        bench.logger.info(f"grant rate {rate:.3f} per cycle, completion stalls {bench.cpl.stalls}")
-        bench.logger.info(f"grant slots: {slots.report()}")
-        if gaps:
-            bench.fail(f"{len(gaps)} cycles without a grant offer while a node was eligible for "
-                       f"16 cycles, first at cycle {gaps[0]}")
+        flood = await watch_grant_slots(env, 2000)
+        bench.logger.info(f"completion stalls {bench.cpl.stalls}")
+        check_grant_slots(env, "96 QPs", quiet)
+        check_grant_slots(env, "96 QPs, CNP flood", flood)
         for qpn in range(96):
             env.engine.stop(qpn)
         await env.drain(limit=40000)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class PerfGrantRateFourQps(GvTest):
+    """Random bursts over 4 QPs of four classes, then under a CNP flood: every lone node offered in time."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=16, timer=64, SLACK=256)
+        await env.configure(GRANT_BYTES=512, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, HOLDOFF=64)
+        rng = stimulus_rng(bench, 57)
+        qpns = (0, 5, 10, 15)
+        for qpn in qpns:
+            await env.create(qpn, tc=rng.randrange(8))
+            env.engine.configure(qpn, packet=rng.choice((64, 256, 1024)))
+        env.engine.latency = (2, 12)
+
+        def bursts(cycle):
+            if rng.random() < 0.05:
+                env.engine.add_work(cycle, rng.choice(qpns), packets=rng.randint(1, 30))
+
+        quiet = await watch_grant_slots(env, 3000, bursts)
+        for _ in range(3000):
+            env.send_rx(rng.choice(qpns), cnp=1)
+        flood = await watch_grant_slots(env, 3000, bursts)
+        check_grant_slots(env, "4 QPs", quiet)
+        check_grant_slots(env, "4 QPs, CNP flood", flood)
+        if quiet.grant < 100 or flood.grant < 100:
+            bench.fail(f"only {quiet.grant} and {flood.grant} grants, too few to measure")
+        for qpn in qpns:
+            env.engine.stop(qpn)
+        await env.drain(limit=40000)
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class PerfGrantRateLongIntervals(GvTest):
+    """1,024 backlogged QPs paced 256 to 65,536 cycles apart, so most nodes wait past the wheel's
+    first level: no lost grant slot."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=1024, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
+        await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=64)
+        rng = stimulus_rng(bench, 61)
+        # Log-uniform intervals offer about 0.7 grants per cycle in all
+        rates = {qpn: rate_for_interval(env.model, 64, round(2 ** rng.uniform(8, 16))) for qpn in range(1024)}
+        await create_paced(self, range(1024), rates.get, tc_of=lambda qpn: qpn % 8)
+        env.engine.latency = (4, 12)
+        for qpn in range(1024):
+            env.engine.configure(qpn, packet=64)
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        await env.cycles(3000)
+        slots = await watch_grant_slots(env, 30000)
+        check_grant_slots(env, "1,024 QPs paced 256 to 65,536 cycles apart", slots)
+        for qpn in range(1024):
+            env.engine.stop(qpn)
+        await drain_paced(env, 200000)
         await env.check_counters()
 
 
@@ -188,3 +232,130 @@ class PerfIdlePastWrap(GvTest):
         visits = await env.apb.read("SWEEP_VISITS", check=False)
         if visits < 70000 // 96 - 10:
             env.bench.fail(f"only {visits} sweeper visits in 70,000 cycles at SWEEP_INTERVAL 96")
+
+
+class EventTimes:
+    """Acceptance cycles of completions and doorbells, and grant offers, of one QP."""
+
+    def __init__(self, bench, qpn):
+        self.bench = bench
+        self.qpn = qpn
+        self.completions = []
+        self.doorbells = []
+        self.seen = (bench.cpl.accepted, bench.db.accepted)
+
+    def __call__(self, cycle):
+        bench = self.bench
+        if bench.cpl.accepted != self.seen[0]:
+            self.completions.append(cycle)
+        if bench.db.accepted != self.seen[1]:
+            self.doorbells.append(cycle)
+        self.seen = (bench.cpl.accepted, bench.db.accepted)
+
+    def grants_since(self, cycle):
+        return [g for c, g in self.bench.grants if g["qpn"] == self.qpn and g["first_valid"] >= cycle]
+
+
+@pyuvm.test()
+class PerfCnpToRate(GvTest):
+    """CNP to the first grant computed with the cut rate, line idle and busy, from the ports.
+
+    A handled CNP shows at the ports only through the QP's next doorbell or completion, which
+    must use the cut rate and may be held while the cut is in flight. With a zero TPB and no
+    slack every node is due at once, so a probe's grant comes a fixed number of cycles after
+    its acceptance. For each offset d we run the probe without a CNP and then d cycles after
+    one. Any extra delay means the cut was not yet usable at d plus that delay, which must
+    not exceed the 20-cycle target.
+    """
+
+    target = 20
+    latency = 30
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qpn = 1
+        await self.standard_setup(qp_count=2, tb_shift=0, timer=4096, RATE_AI=0, RATE_HAI=0)
+        await env.configure(SWEEP_INTERVAL=12288, HOLDOFF=0, TPB=0, SLACK=0, GRANT_BYTES=8192,
+                            ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
+        await env.create(qpn)
+        env.engine.latency = (self.latency, self.latency)
+        env.engine.configure(qpn, packet=64)
+        times = EventTimes(bench, qpn)
+        bench.listeners.append(times)
+
+        async def trial(kind, d, j, with_cnp):
+            """One probe; returns its stall at the port, the delay to its grant and the allowance."""
+            await env.modify(qpn, rate=0xFFFFF)
+            await env.cycles(40)
+            begin = bench.cycle
+            start = begin + 8
+            plan = {}
+
+            if kind == "idle":
+                offer = start + 32
+                if with_cnp:
+                    env.send_rx(qpn, cnp=1, at=offer - d)
+                env.engine.add_work(offer, qpn, packets=1)
+                plan["offer"] = offer
+            else:
+                # Completion of the QP offered at a known cycle, the CNP and the probe around it
+                def arm(cycle, granted):
+                    if granted != qpn or plan:
+                        return
+                    done = cycle + self.latency
+                    plan["done"] = done
+                    if kind == "busy_doorbell":
+                        if with_cnp:
+                            env.send_rx(qpn, cnp=1, at=done + j)
+                        plan["offer"] = done + j + d
+                        env.engine.add_work(plan["offer"], qpn, packets=1)
+                    else:
+                        if with_cnp:
+                            env.send_rx(qpn, cnp=1, at=done - d)
+                        plan["offer"] = done
+
+                env.engine.after_grant = arm
+                # The first grant takes 128 packets, so its completion asks for one more grant
+                env.engine.add_work(start, qpn, packets=129 if kind == "busy_completion" else 1)
+            await env.drain(limit=4000)
+            env.engine.after_grant = None
+            offer = plan["offer"]
+            accepted = times.completions if kind == "busy_completion" else times.doorbells
+            accept = next(c for c in accepted if c >= offer)
+            grant = times.grants_since(accept)[0]
+            cnp = [c for c, item in bench.rx_seen if item["cnp"] and c >= begin]
+            if cnp != ([offer - d] if with_cnp else []):
+                bench.fail(f"{kind} d={d}: CNP taken at {cnp}, planned at cycle {offer - d}")
+            if kind == "busy_doorbell" and plan["done"] not in times.completions:
+                bench.fail(f"{kind} j={j} d={d}: the completion was not taken at cycle {plan['done']}")
+            return accept - offer, grant["first_valid"] - accept, grant["allow"]
+
+        results = {}
+        cases = [("idle", None), ("busy_doorbell", 1), ("busy_doorbell", 2), ("busy_doorbell", 4),
+                 ("busy_doorbell", 8), ("busy_completion", None)]
+        for kind, j in cases:
+            seen = []
+            for d in range(0, 25):
+                # The same probe without the CNP, because a completion in flight delays it too
+                base_stall, base_delay, base_allow = await trial(kind, j=j, with_cnp=False, d=d)
+                stall, delay, allow = await trial(kind, j=j, with_cnp=True, d=d)
+                if base_stall:
+                    bench.fail(f"{kind} j={j} d={d}: probe held {base_stall} cycles at the port without a CNP")
+                if allow >= base_allow:
+                    bench.fail(f"{kind} j={j} d={d}: grant allowance {allow} is not cut from {base_allow}")
+                late = stall + max(0, delay - base_delay)
+                seen.append((d, base_delay, stall, delay - base_delay))
+                if late:
+                    results.setdefault((kind, j), []).append(d + late)
+            bench.logger.info(f"{kind} j={j}: (d, probe-to-grant without a CNP, stall, extra delay) with "
+                              f"the probe d cycles after a CNP: {seen}")
+        bench.listeners.remove(times)
+
+        report = {case: max(values) for case, values in results.items()}
+        bench.logger.info(f"CNP to cut rate usable at the ports, cycles (case, j): {report or 'no delay seen'}")
+        for (kind, j), cycles in report.items():
+            if cycles > self.target:
+                bench.fail(f"{kind} j={j}: the cut rate was not usable until {cycles} cycles after the CNP")
+        await env.read_qp(qpn)
+        await env.check_counters()

@@ -1,11 +1,10 @@
 """Sweeper: its NP write racing a CE mark, and passes at the limit of the sweep rule."""
 
-import random
-
 import cocotb
 import pyuvm
 
 from gv_env import GvTest, read_int
+from gv_measure import stimulus_rng
 from gv_regmap import ERR_OK
 
 STATUS_SWEEP_LATE = 1 << 5
@@ -37,7 +36,7 @@ class SweepRaceCeMark(GvTest):
 
         # Each pair's first mark asks for a CNP and its second, 1 to 10 cycles later, must not.
         # Random gaps keep the pairs from locking onto the visits.
-        rng = random.Random(41)
+        rng = stimulus_rng(env.bench, 41)
         pairs = 8 * interval
         first = env.bench.cycle + 50
         for index in range(pairs):

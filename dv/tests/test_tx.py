@@ -1,11 +1,10 @@
 """Transmit side: doorbells, grants, completions, pacing, quotas, destroy, PFC and DWRR."""
 
-import random
-
 import pyuvm
 
 from gv_env import GvTest
-from gv_regmap import ERR_OK
+from gv_measure import check_grant_slots, create_paced, rate_for_interval, stimulus_rng, watch_grant_slots
+from gv_regmap import ERR_OK, OP_CREATE
 
 
 async def read_all(env, qpns):
@@ -44,7 +43,7 @@ class TxManyQps(GvTest):
         env = self.env
         await self.standard_setup(qp_count=128, timer=16, SLACK=32)
         await env.configure(BYTE_THRESH=20000, GRANT_BYTES=3000)
-        rng = random.Random(31)
+        rng = stimulus_rng(env.bench, 31)
         qpns = rng.sample(range(128), 64)
         for qpn in qpns:
             await env.create(qpn, tc=rng.randrange(8))
@@ -326,4 +325,214 @@ class TxCnpNextToCompletion(GvTest):
         await env.drain(limit=60000)
         env.engine.after_grant = None
         await env.read_qp(1)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxPauseCascade(GvTest):
+    """A class paused while its nodes, due 8,000 to 32,000 cycles ahead, move down the wheel and
+    fall due. Nothing of it is granted while paused, another class keeps every grant slot, and
+    at the resume every waiting node is granted with no lost slot."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
+        await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0)
+        rng = stimulus_rng(bench, 67)
+        slow = range(16, 48)
+        rates = {qpn: rate_for_interval(env.model, 64, rng.randint(8000, 32000)) for qpn in slow}
+        await create_paced(self, [*range(4), *slow], lambda qpn: rates.get(qpn, 0xFFFFF),
+                           tc_of=lambda qpn: 2 if qpn in slow else 0)
+        env.engine.latency = (4, 12)
+        for qpn in [*range(4), *slow]:
+            env.engine.configure(qpn, packet=64)
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        await env.cycles(1500)
+        waiting = [qpn for qpn in slow if env.model.qps[qpn].node is not None
+                   and not env.model.qps[qpn].node.granted]
+        if len(waiting) < 24:
+            bench.fail(f"only {len(waiting)} slow QPs have a node waiting before the pause")
+
+        def bursts(cycle):
+            if rng.random() < 0.02:
+                env.engine.add_work(cycle, rng.randrange(4), packets=rng.randint(1, 20))
+
+        bench.set_xoff(1 << 2)
+        pause = bench.cycle
+        paused = await watch_grant_slots(env, 34000, bursts)
+        bench.set_xoff(0)
+        resume = bench.cycle
+        after = await watch_grant_slots(env, 2000, bursts)
+        check_grant_slots(env, "class 0 while class 2 is paused", paused)
+        check_grant_slots(env, "after the resume", after)
+
+        # Every slow QP fell due during the pause and is granted at the resume
+        late = [g["first_valid"] for c, g in bench.grants if g["tc"] == 2 and pause + 4 <= g["first_valid"] < resume]
+        if late:
+            bench.fail(f"{len(late)} class 2 grants presented while paused, first at cycle {late[0]}")
+        resumed = {g["qpn"] for c, g in bench.grants if g["tc"] == 2 and resume <= c < resume + 200}
+        missing = sorted(set(waiting) - resumed)
+        if missing:
+            bench.fail(f"QPs {missing} were not granted within 200 cycles of the resume")
+        for qpn in [*range(4), *slow]:
+            env.engine.stop(qpn)
+        await env.drain(limit=100000)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxPauseCnpClassFullQueue(GvTest):
+    """CNP_TC paused with a full CNP queue: data classes keep every grant slot, no request leaves,
+    and at the resume the held requests go ahead of every data grant."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=128, timer=64, SLACK=256)
+        await env.configure(NP_INTERVAL=0, GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
+        cnp_tc = env.model.regs["CNP_TC"]
+        data = range(16)
+        marked = range(64, 74)
+        for qpn in data:
+            await env.create(qpn, tc=qpn % 4)
+            env.engine.configure(qpn, packet=64)
+        for qpn in marked:
+            await env.create(qpn)
+        env.engine.latency = (8, 8)
+        for qpn in data:
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        await env.cycles(600)
+
+        bench.set_xoff(1 << cnp_tc)
+        env.model.cnp_ready_low = True
+        await env.cycles(8)
+        for index in range(100):
+            env.send_rx(marked[index % len(marked)], ecn=3)
+        slots = await watch_grant_slots(env, 1500)
+        check_grant_slots(env, "data classes with CNP_TC paused and the CNP queue full", slots)
+        seen = await env.read_counters()
+        held = seen["CE_RX"] - seen["CE_SUPP_FULL"]
+        if seen["CE_RX"] != 100 or seen["CNP_SENT"] or held not in (64, 65):
+            bench.fail(f"paused CNP class: CE_RX {seen['CE_RX']} CE_SUPP_FULL {seen['CE_SUPP_FULL']} "
+                       f"CNP_SENT {seen['CNP_SENT']}, expected 100 marks with 64 or 65 held")
+
+        # Resume: the held requests leave before any data grant newly presented
+        mark = len(bench.cnp_out)
+        resume = bench.cycle
+        env.model.cnp_ready_low = False
+        bench.set_xoff(0)
+        await env.cycles(held + 64)
+        out = bench.cnp_out[mark:]
+        if len(out) != held:
+            bench.fail(f"{len(out)} CNP requests after the resume, {held} were held")
+        else:
+            first, last = out[0][0], out[-1][0]
+            fresh = [g["first_valid"] for c, g in bench.grants if first < g["first_valid"] <= last]
+            bench.logger.info(f"held requests from cycle {first - resume} to {last - resume} after the "
+                              f"resume, {len(fresh)} data grants newly presented between them")
+            if fresh:
+                bench.fail(f"{len(fresh)} data grants newly presented while held CNP requests waited, "
+                           f"first at cycle {fresh[0]}")
+        for qpn in data:
+            env.engine.stop(qpn)
+        await env.drain(limit=40000)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxDwrrEightfoldPause(GvTest):
+    """Quanta of 512, 4,096 and 1,024 bytes, backlogged at a narrow grant port, with the 4,096 and
+    the 512-byte class paused in turn: each window's unpaused classes share by their quanta."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        quanta = {0: 512, 1: 4096, 2: 1024}
+        await self.standard_setup(qp_count=32, timer=64, SLACK=64)
+        await env.configure(QUANTUM0=quanta[0], QUANTUM1=quanta[1], QUANTUM2=quanta[2])
+        allowance = (env.model.regs["RATE_INIT"] * env.model.regs["GRANT_BYTES"]) >> 20
+        for qpn in range(24):
+            await env.create(qpn, tc=qpn % 3)
+            env.engine.configure(qpn, packet=1024)
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        bench.gnt_ready.set(0.05)
+        await env.cycles(1000)
+        for pause in (0, 1 << 1, 0, 1 << 0, 0):
+            bench.set_xoff(pause)
+            start = bench.cycle + 64
+            await env.cycles(8064)
+            active = [tc for tc in quanta if not pause >> tc & 1]
+            sent = {tc: 0 for tc in quanta}
+            for qpn in range(24):
+                sent[qpn % 3] += sum(nbytes for cycle, nbytes in env.engine.qp(qpn).grants
+                                     if start <= cycle < bench.cycle)
+            total = sum(sent[tc] for tc in active)
+            weight = sum(quanta[tc] for tc in active)
+            bench.logger.info(f"pause {pause:#x}: bytes by class {sent}")
+            for tc in active:
+                share = total * quanta[tc] / weight
+                if abs(sent[tc] - share) > quanta[tc] + allowance:
+                    bench.fail(f"pause {pause:#x}: class {tc} sent {sent[tc]} bytes, expected "
+                               f"{share:.0f} within {quanta[tc] + allowance}")
+            if total < 200 * allowance:
+                bench.fail(f"pause {pause:#x}: only {total} bytes granted, too few to measure")
+        for qpn in range(24):
+            env.engine.stop(qpn)
+        bench.gnt_ready.set(1.0)
+        await env.drain(limit=60000)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxDestroyPausedFarNode(GvTest):
+    """Destroy of a QP whose node waits far ahead in a paused class: the create of the same QPN
+    waits for the node to fall due and completes while the class is still paused. Then the same
+    with the new incarnation's node ready in the paused class."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=16, timer=64, RATE_AI=0, RATE_HAI=0)
+        await env.configure(RATE_MIN=0x100, RATE_INIT=0x400, ALLOW_MIN=1024)
+        await env.create(7, tc=3)
+        env.engine.configure(7, packet=1024)
+        env.engine.add_work(bench.cycle, 7, packets=5)
+        while not bench.grants:
+            await env.cycles(1)
+        await env.cycles(60)
+        waiting = env.model.qps[7].node
+        assert waiting is not None and not waiting.granted
+        due_cycle = int(waiting.due * (1 << env.model.regs["TB_SHIFT"]))
+
+        bench.set_xoff(1 << 3)
+        assert await env.destroy(7) == ERR_OK
+        env.engine.stop(7)
+        err, _ = await env.command(OP_CREATE, 7, tc=3, limit=20000)
+        if err != ERR_OK:
+            bench.fail(f"create after the destroy ended with {err}")
+        created = env.model.command_cycle_last
+        if created < due_cycle - 64:
+            bench.fail(f"create stamped at cycle {created}, before the old node's due cycle {due_cycle}")
+        bench.logger.info(f"old node due at cycle {due_cycle}, create stamped at {created}")
+
+        # The new incarnation's node is due at once and waits in the paused class
+        env.engine.add_work(bench.cycle, 7, packets=1)
+        await env.cycles(200)
+        if env.model.qps[7].node is None:
+            bench.fail("no node for the new incarnation")
+        assert await env.destroy(7) == ERR_OK
+        env.engine.stop(7)
+        err, _ = await env.command(OP_CREATE, 7, tc=3, limit=2000)
+        if err != ERR_OK:
+            bench.fail(f"second create ended with {err}")
+        env.engine.add_work(bench.cycle, 7, packets=1)
+        await env.cycles(200)
+        if any(g["qpn"] == 7 for c, g in bench.grants[1:]):
+            bench.fail("QP 7 granted while its class was paused")
+        bench.set_xoff(0)
+        await env.drain()
+        if len(grants_of(env, lambda g: g["qpn"] == 7)) != 2:
+            bench.fail("the last incarnation was not granted exactly once after the pause")
+        await env.read_qp(7)
         await env.check_counters()
