@@ -224,6 +224,11 @@ Tests
        incarnation's node, ready in the paused class, is destroyed and the QPN created again, and
        only the last incarnation is granted after the resume
      - ``test_tx``
+   * - ``TxTombstoneTableFull``
+     - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
+       wait, the 17th must be stamped after the first stray completion, and each create of the same
+       QPN after its own stray completion
+     - ``test_tx``
    * - ``ResetFirstCycleAccess``
      - APB read and write in the first cycle after reset; a command during initialisation
      - ``test_reset``
@@ -334,6 +339,12 @@ Tests
      - 4,096 QPs of eight classes, 3,072 backlogged and paced 1,024 to 262,144 cycles apart, 1,024
        with random bursts at the line rate, 40,000 cycles without and 20,000 under a CNP flood: no
        lost grant slot
+     - ``test_measure`` (``make measure``)
+   * - ``MeasureWheelSlotCascade``
+     - 3,000 resident QPs go idle with ``t_next`` 50,000 cycles ahead and get a doorbell each, so
+       their nodes fall due within a few thousand cycles, while 4 QPs run at the line rate and a
+       receive event comes every cycle. ``o_rx_ready`` must stay high, no grant slot may be lost
+       and every node must be granted (review case 30 at the ports)
      - ``test_measure`` (``make measure``)
    * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
      - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
@@ -465,6 +476,8 @@ Requirement targets and corner cases
      - ``TxDwrrEightfoldPause``
    * - QP destroyed with events pending
      - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``CmdOrderByStamp``
+   * - Tombstone table full at a destroy
+     - ``TxTombstoneTableFull``
    * - Full CNP queue
      - ``NpQueueFull``
    * - Closed loop
@@ -585,7 +598,7 @@ functional coverage, so a changed test could drop one without notice.
        catch-up, ``t_stage`` saturation
    * - Transmit states
      - IDLE to BUSY, BUSY to BUSY_DB, BUSY_DB with a no-work completion, zero bytes, hand-back,
-       stray, tombstone freed by the arbiter and by a completion
+       stray, tombstone freed by the arbiter and by a completion, full tombstone table
    * - Arbiter
      - Pause of a data class, pause of ``CNP_TC`` with an empty and a full CNP queue, pause while
        nodes move down the wheel, DWRR with three classes and with quanta 8 to 1 under pause

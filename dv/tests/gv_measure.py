@@ -319,6 +319,7 @@ class GrantSlots:
         self.cnp_over_eligible = 0
         self.samples = []  # (cycle, oldest age, qpn) of idle cycles past 16
         self.lost = []  # (cycle, age, qpn) of lost grant slots
+        self.stalls_before = (bench.cpl.stalls, bench.db.stalls)
 
     def _unpaused_since(self, tc, cycle):
         """Cycle from which class tc has been unpaused, or None while its pause bit is set."""
@@ -398,5 +399,7 @@ class GrantSlots:
         return (f"{self.cycles} cycles: {self.grant} with a grant offer, {self.cnp} with a CNP request "
                 f"({self.cnp_over_eligible} of them over an eligible node), {self.idle} idle: "
                 f"{self.idle_no_node} with no eligible node, {ages}, classes {self.idle_classes}, "
-                f"paused {self.idle_paused}, lost slots {len(self.lost)}; first idle cycles past 16 "
+                f"paused {self.idle_paused}, lost slots {len(self.lost)}; completion and doorbell port "
+                f"stalls {self.bench.cpl.stalls - self.stalls_before[0]} and "
+                f"{self.bench.db.stalls - self.stalls_before[1]}; first idle cycles past 16 "
                 f"(cycle, age, QP): {self.samples}")

@@ -178,3 +178,62 @@ class MeasurePacingLine64(MeasurePacing):
 @pyuvm.test()
 class MeasurePacingLine1K(MeasurePacing):
     rate, packet = 0xFFFFF, 1024
+
+
+@pyuvm.test()
+class MeasureWheelSlotCascade(GvTest):
+    """3,000 resident QPs fall due within a few thousand cycles, 50,000 cycles after their
+    doorbells, while 4 QPs run at the line rate and a receive event comes every cycle. The
+    receive port is never held, no grant slot is lost and every node is granted."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=4096, tb_shift=4, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
+        await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0,
+                            NP_INTERVAL=0xFFFF, HOLDOFF=64)
+        slow = range(8, 3008)
+        fast = range(4)
+        slow_rate = rate_for_interval(env.model, 64, 50000)
+        await create_paced(self, [*fast, *slow], lambda qpn: slow_rate if qpn in slow else 0xFFFFF,
+                           tc_of=lambda qpn: qpn % 8)
+        env.engine.latency = (4, 12)
+        for qpn in [*fast, *slow]:
+            env.engine.configure(qpn, packet=64)
+
+        # One packet each, so every slow QP goes idle with t_next 50,000 cycles ahead, then a
+        # doorbell each at once, so all their nodes fall due together
+        for qpn in slow:
+            env.engine.add_work(bench.cycle, qpn, packets=1)
+        while any(env.model.qps[qpn].node is not None for qpn in slow):
+            await env.cycles(100)
+        first = bench.cycle
+        for qpn in slow:
+            env.engine.add_work(bench.cycle, qpn, packets=1)
+        await env.cycles(4000)
+        dues = sorted(int(env.model.qps[qpn].node.due * 16) for qpn in slow if env.model.qps[qpn].node)
+        if len(dues) != len(slow):
+            bench.fail(f"only {len(dues)} slow QPs hold a node")
+        bench.logger.info(f"slow nodes due from cycle {dues[0]} to {dues[-1]}, doorbells from cycle {first}")
+        await env.cycles(max(0, dues[0] - bench.cycle - 3000))
+
+        rng = stimulus_rng(bench, 89)
+        window = dues[-1] - bench.cycle + 3000
+        for qpn in fast:
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        valid = [*fast, *slow]
+        for _ in range(window):
+            env.send_rx(rng.choice(valid), ecn=rng.choice((1, 3)))
+        stalls = bench.rx.stalls
+        slots = await watch_grant_slots(env, window)
+        stalls = bench.rx.stalls - stalls
+        check_grant_slots(env, "3,000 nodes falling due together beside 4 line-rate QPs", slots)
+        if stalls:
+            bench.fail(f"o_rx_ready low for {stalls} cycles with every context resident")
+        left = [qpn for qpn in slow if env.model.qps[qpn].node is not None]
+        if left:
+            bench.fail(f"{len(left)} slow QPs not granted {window} cycles later, first {left[0]}")
+        for qpn in fast:
+            env.engine.stop(qpn)
+        await env.drain(limit=40000)
+        await env.check_counters()

@@ -536,3 +536,58 @@ class TxDestroyPausedFarNode(GvTest):
             bench.fail("the last incarnation was not granted exactly once after the pause")
         await env.read_qp(7)
         await env.check_counters()
+
+
+@pyuvm.test()
+class TxTombstoneTableFull(GvTest):
+    """Seventeen QPs destroyed with their grants out: the first sixteen fill the tombstone table at
+    once, the seventeenth waits for the first stray completion, and every create waits for its own."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=32, timer=64)
+        qpns = range(17)
+        for qpn in qpns:
+            await env.create(qpn, tc=qpn % 8)
+        env.engine.latency = (5000, 5000)
+        for qpn in qpns:
+            env.engine.add_work(bench.cycle, qpn, packets=3)
+        while len(bench.grants) < len(qpns):
+            await env.cycles(1)
+        strays = []
+        take_completion = env.model.completion
+
+        def note_completion(cycle, qpn, *fields):
+            strays.append((cycle, qpn))
+            take_completion(cycle, qpn, *fields)
+
+        env.model.completion = note_completion
+
+        stamps = []
+        for qpn in qpns:
+            env.engine.stop(qpn)
+            if await env.destroy(qpn) != ERR_OK:
+                bench.fail(f"destroy of QP {qpn} failed")
+            stamps.append(env.model.command_cycle_last)
+        first_completion = min(c for c, g in bench.grants) + 5000
+        early = [qpn for qpn, stamp in zip(qpns, stamps[:16]) if stamp >= first_completion]
+        if early:
+            bench.fail(f"destroys of QPs {early} waited with the tombstone table not yet full")
+        if stamps[16] < first_completion:
+            bench.fail(f"the 17th destroy was stamped at cycle {stamps[16]}, before the first stray "
+                       f"completion at {first_completion}, with 16 tombstones held")
+        bench.logger.info(f"destroy stamps {stamps}, first stray completion due at {first_completion}")
+
+        for qpn in qpns:
+            if await env.create(qpn, tc=qpn % 8) != ERR_OK:
+                bench.fail(f"create of QP {qpn} failed")
+            created = env.model.command_cycle_last
+            done = next((c for c, q in strays if q == qpn), None)
+            if done is None or created < done:
+                bench.fail(f"create of QP {qpn} stamped at {created} before its stray completion ({done})")
+        env.model.completion = take_completion
+        await env.drain(limit=20000)
+        seen = await env.check_counters()
+        if seen["CPL_STRAY"] != len(qpns):
+            bench.fail(f"CPL_STRAY {seen['CPL_STRAY']}, expected {len(qpns)}")
