@@ -80,6 +80,10 @@ What the model checks
        ``TxOneQp`` within 16 cycles of the due cycle
    * - Completions
      - Tag of the outstanding grant, stray only for a destroyed incarnation
+   * - Creates after a destroy
+     - Not stamped while the old incarnation's grant is out, nor before the earliest due cycle of
+       its node still in the scheduler, because the tombstone lasts until the node reaches the
+       arbiter
    * - Hand-backs
      - Only when the class quota or the pool is surely exhausted; near the edge the outcome is left
        open and taken from the ports
@@ -223,6 +227,11 @@ Tests
        the same QPN must wait for the due time and finish while the class is still paused. The new
        incarnation's node, ready in the paused class, is destroyed and the QPN created again, and
        only the last incarnation is granted after the resume
+     - ``test_tx``
+   * - ``TxRandomArbiter``
+     - 40 QPs of random classes and rates, quotas of 3 to 8 nodes a class, 60 steps of random work,
+       random pause masks (``CNP_TC`` included), CE marks and CNPs, back-pressure on the grant,
+       hand-back and CNP ports, and destroys and creates of QPs with nodes or grants out
      - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not

@@ -567,7 +567,8 @@ class GvModel:
             for ghost in self.ghosts:
                 if ghost.qpn == qpn and ghost.incarnation == incarnation and not ghost.granted:
                     if first_valid > ghost.destroy_cycle:
-                        self.fail(f"{where}: presented after its QP's destroy was done")
+                        self.fail(f"{where}: presented at cycle {first_valid}, after its QP's destroy "
+                                  f"took effect at cycle {ghost.destroy_cycle}")
                     node = ghost
                     break
         if node is None:
@@ -760,9 +761,14 @@ class GvModel:
     def _create(self, q, cmd, at):
         if self.store_dirty:
             raise Ambiguous("create after a reset without a scrub: the stored slot is unknown")
+        scale = 1 << self.regs["TB_SHIFT"]
         for ghost in [g for g in self.ghosts if g.qpn == q.qpn]:
             if ghost.granted:
                 self.fail(f"create of QP {q.qpn} at cycle {at} while its old grant is outstanding")
+            earliest = (ghost.due - ghost.due_err) * scale
+            if at < -(-earliest.numerator // earliest.denominator) - 1:
+                self.fail(f"create of QP {q.qpn} at cycle {at} before its destroyed node fell due "
+                          f"at cycle {float(ghost.due * scale):.1f}")
             self.ghosts.remove(ghost)
         cfg = self.regs
         q.state = STATE_IDLE

@@ -7,7 +7,7 @@ import pyuvm
 from gv_env import GvTest
 from gv_measure import (GrantSlots, check_grant_slots, create_many, create_paced, drain_paced,
                         line_bytes_per_cycle, pacing_accuracy, rate_for_interval, rx_cut_throughput,
-                        stimulus_rng)
+                        stimulus_rng, watch_grant_slots)
 
 PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
@@ -205,15 +205,19 @@ class MeasureWheelSlotCascade(GvTest):
         # doorbell each at once, so all their nodes fall due together
         for qpn in slow:
             env.engine.add_work(bench.cycle, qpn, packets=1)
-        while any(env.model.qps[qpn].node is not None for qpn in slow):
+        while not env.engine.idle() or any(env.model.qps[qpn].node is not None for qpn in slow):
             await env.cycles(100)
         first = bench.cycle
         for qpn in slow:
             env.engine.add_work(bench.cycle, qpn, packets=1)
-        await env.cycles(4000)
-        dues = sorted(int(env.model.qps[qpn].node.due * 16) for qpn in slow if env.model.qps[qpn].node)
-        if len(dues) != len(slow):
-            bench.fail(f"only {len(dues)} slow QPs hold a node")
+        for _ in range(100):
+            if sum(1 for qpn in slow if env.model.qps[qpn].node is not None) == len(slow):
+                break
+            await env.cycles(100)
+        else:
+            bench.fail("the slow QPs' doorbells were not all taken within 10,000 cycles")
+        bench.logger.info(f"{len(slow)} doorbells taken in {bench.cycle - first} cycles at most")
+        dues = sorted(int(env.model.qps[qpn].node.due * 16) for qpn in slow)
         bench.logger.info(f"slow nodes due from cycle {dues[0]} to {dues[-1]}, doorbells from cycle {first}")
         await env.cycles(max(0, dues[0] - bench.cycle - 3000))
 

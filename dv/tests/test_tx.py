@@ -591,3 +591,68 @@ class TxTombstoneTableFull(GvTest):
         seen = await env.check_counters()
         if seen["CPL_STRAY"] != len(qpns):
             bench.fail(f"CPL_STRAY {seen['CPL_STRAY']}, expected {len(qpns)}")
+
+
+@pyuvm.test()
+class TxRandomArbiter(GvTest):
+    """Random work, pauses of random classes (CNP_TC among them), small class quotas, CE marks,
+    CNPs, back-pressure, and destroys and creates of QPs with nodes or grants out, all against
+    the model."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        model = env.model
+        await self.standard_setup(qp_count=64, timer=16, SLACK=32)
+        rng = stimulus_rng(bench, 71)
+        quotas = {f"NODE_QUOTA{tc}": rng.randint(3, 8) for tc in range(8)}
+        await env.configure(BYTE_THRESH=20000, GRANT_BYTES=2048, NP_INTERVAL=8, HOLDOFF=2, **quotas)
+        qpns = rng.sample(range(64), 40)
+        classes = {}
+        for qpn in qpns:
+            classes[qpn] = rng.randrange(8)
+            await env.create(qpn, tc=classes[qpn])
+            if rng.random() < 0.5:
+                await env.modify(qpn, rate=rng.randint(0x10000, 0xFFFFF))
+            env.engine.configure(qpn, packet=rng.choice((64, 512, 1024, 2048)))
+        bench.gnt_ready.set(0.7, burst=4)
+        bench.dbr_ready.set(0.8)
+        bench.cnp_ready.set(0.9)
+        env.engine.latency = (2, 60)
+        destroyed = []
+        for step in range(60):
+            for qpn in rng.sample([q for q in qpns if q not in destroyed], 8):
+                env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 8))
+            if rng.random() < 0.4:
+                bench.set_xoff(sum(1 << tc for tc in range(8) if rng.random() < 0.25))
+            for _ in range(rng.randint(0, 6)):
+                env.send_rx(rng.choice(qpns), ecn=3)
+            if rng.random() < 0.3:
+                env.send_rx(rng.choice(qpns), cnp=1)
+            await env.cycles(rng.randint(20, 300))
+
+            # Destroy a QP whose doorbell outcome is settled, and bring back an earlier one
+            if rng.random() < 0.3:
+                candidates = [q for q in qpns if q not in destroyed and model.qps[q].deferred is None]
+                if candidates:
+                    qpn = rng.choice(candidates)
+                    env.engine.stop(qpn)
+                    if await env.destroy(qpn) != ERR_OK:
+                        bench.fail(f"destroy of QP {qpn} failed")
+                    destroyed.append(qpn)
+            if destroyed and rng.random() < 0.3:
+                qpn = destroyed.pop(0)
+                classes[qpn] = rng.randrange(8)
+                err, _ = await env.command(OP_CREATE, qpn, tc=classes[qpn], limit=40000)
+                if err != ERR_OK:
+                    bench.fail(f"create of QP {qpn} ended with {err}")
+        bench.set_xoff(0)
+        for qpn in qpns:
+            env.engine.stop(qpn)
+        bench.gnt_ready.set(1.0)
+        await env.drain(limit=200000)
+        for qpn in destroyed:
+            await env.command(OP_CREATE, qpn, tc=classes[qpn], limit=40000)
+        for qpn in qpns[:12]:
+            await env.read_qp(qpn)
+        await env.check_counters()
