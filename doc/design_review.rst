@@ -29,7 +29,8 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - high
      - One BUSY state for node or grant. The tombstone is freed by the node at the arbiter or by the
        stray completion. Create waits for the tombstone. Tombstoned heads are discarded when paused.
-     - ``TxDestroyInFlight``, ``TxDestroyCreatePaused``
+     - ``TxDestroyInFlight``, ``TxDestroyCreatePaused``, ``TxDestroyPausedFarNode``,
+       ``TxTombstoneTableFull``, ``TxRandomArbiter``
    * - 3
      - A paused class holds every scheduler node, and the next doorbell or completion stalls lane T
        and with it every other class.
@@ -49,7 +50,7 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - medium
      - None in the design, because re-pacing a queued node needs a context read at every expiry. The
        latency target is defined to the first interval computed with the cut rate.
-     - ``PerfCnpLatency``
+     - ``PerfCnpToRate``, ``PerfCnpLatency``
    * - 6
      - Writing J, TIMER, RMAX or TB_SHIFT while QPs exist re-interprets firings not yet applied.
      - high
@@ -66,7 +67,8 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
        one grant per cycle, which single linked-list arrays cannot give.
      - high
      - Nodes carry their due time. Link arrays per role, free-node FIFO, payload copies, bitmaps.
-     - ``PerfGrantRate``, ``MeasureSinglePacketMessages`` (``make measure``), wheel unit testbench
+     - ``PerfGrantRate``, ``PerfGrantRateLongIntervals``, ``MeasureSinglePacketMessages`` and
+       ``MeasureGrantRateManyQps`` (``make measure``), wheel unit testbench
    * - 9
      - Sweeping the non-resident contexts through the spare event MSHRs takes longer than half the wrap.
      - high
@@ -86,7 +88,7 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - A ten-level alpha jump table puts the cut at 19 cycles with the line idle.
      - medium
      - Level-ancestor tables answer the k-fold decay in two dependent lookups.
-     - ``PerfCnpLatency``
+     - ``PerfCnpToRate``, ``PerfCnpToRateDecayed``
    * - 13
      - A doorbell overtakes a completion that says no work remains. The doorbell is dropped as the QP
        is busy, the completion makes it idle, and the QP has work but is never granted again.
@@ -128,7 +130,8 @@ covers it. Tests are under ``dv/tests`` unless a unit testbench is named.
      - high
      - The hold-off decision reads only the NP line, so only handled CNPs use the RP banks, and lane T
        wins a bank after waiting two cycles.
-     - ``PerfGrantRate`` (CNP flood during the measurement)
+     - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``MeasureGrantRateManyQps`` (CNP flood during
+       the measurement)
 
 Findings on the built design
 ----------------------------
@@ -232,7 +235,8 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - high
      - An insertion that has waited a cycle goes before the cascade, so placement never waits two
        cycles in a row. The order unit asserts that lane T gets a wheel insertion within 256 cycles.
-     - ``dv/unit/wheel`` (a 3,000-node level-1 slot cascading while four fast QPs insert)
+     - ``dv/unit/wheel`` (a 3,000-node level-1 slot cascading while four fast QPs insert),
+       ``MeasureWheelSlotCascade`` (``make measure``)
    * - 31
      - The sweep rule cannot be met by 8 fetch slots when the store answers in more than about
        ``8 * SWEEP_INTERVAL`` cycles, so with a slow store idle QPs age past the wrap.

@@ -283,6 +283,10 @@ Tests
        completion probe, each offered 0 to 24 cycles after the CNP and without it. The cut rate
        must be usable at most 20 cycles after the CNP
      - ``test_perf``
+   * - ``PerfCnpToRateDecayed``
+     - The same with ``TIMER`` 2 and ``ALPHA_GAIN`` 10, so each cut decays alpha through about 300
+       timer firings since the last cut
+     - ``test_perf``
    * - ``PerfIdlePastWrap``
      - ``TB_SHIFT`` 0, a QP idle for 70,000 cycles, then CE, CNP and a doorbell
      - ``test_perf``
@@ -433,6 +437,8 @@ node must be offered within 16 cycles of becoming eligible and a node that old c
 the pipeline. A node counts as eligible from the later of its latest possible due time (within the
 pacer tolerance) and 8 cycles after its doorbell or 24 after its completion, as the specification
 defines it, and a class that was paused counts its nodes as eligible from its resume at the earliest.
+A doorbell taken while an older completion of its QP is in flight cannot finish before that
+completion, so its node counts as eligible 24 cycles after the completion at the earliest.
 The tests fail on any lost slot and log the grant rate and the idle cycles by the age of the oldest
 eligible node (``GrantSlots`` in ``gv_measure.py``).
 
@@ -468,7 +474,7 @@ Requirement targets and corner cases
      - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``PerfGrantRateLongIntervals``,
        ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``
    * - CNP latency
-     - ``PerfCnpToRate``, ``PerfCnpLatency``
+     - ``PerfCnpToRate``, ``PerfCnpToRateDecayed``, ``PerfCnpLatency``
    * - Pacing accuracy
      - ``PerfPacing*``, ``MeasurePacing``
    * - CNP for a context being written back
@@ -510,7 +516,7 @@ Design review cases
    * - 4
      - ``SweepRaceCeMark``, and CE storms in ``NpStormOneQp`` and ``NpStormManyQps``
    * - 5, 12
-     - ``PerfCnpToRate``, ``PerfCnpLatency``
+     - ``PerfCnpToRate``, ``PerfCnpToRateDecayed``, ``PerfCnpLatency``
    * - 6
      - ``RegStatic``
    * - 7

@@ -165,6 +165,7 @@ class Qp:
         self.deferred = None  # doorbell whose outcome (node or hand-back) is still open
         self.returns_due = 0
         self.cnp_due = 0
+        self.last_completion = None  # acceptance cycle of the QP's latest completion
 
 
 class Command:
@@ -511,6 +512,10 @@ class GvModel:
             due, err = c.t_next, c.t_next_err
         else:
             due, err = now, Fraction(0)
+        # A doorbell finishes no earlier than an older completion of its QP
+        since = cycle + DOORBELL_FINISH
+        if q.last_completion is not None:
+            since = max(since, q.last_completion + COMPLETION_FINISH)
         node = Node(
             qpn,
             q.tc,
@@ -519,7 +524,7 @@ class GvModel:
             err,
             allowance(c.rc_written, self.regs),
             allowance(probe.rc, self.regs),
-            since=cycle + DOORBELL_FINISH,
+            since=since,
         )
         sure, maybe, pool_sure, pool_maybe = self._node_counts(q.tc, cycle)
         quota = self.regs[f"NODE_QUOTA{q.tc}"]
@@ -625,6 +630,7 @@ class GvModel:
 
     def completion_held(self, cycle, qpn, tag, incarnation, tc, nbytes, more):
         q = self.qp(qpn)
+        q.last_completion = cycle
         where = f"cycle {cycle}: completion QP {qpn} tag {tag} inc {incarnation}"
         if q.state not in (STATE_BUSY, STATE_BUSY_DB) or q.incarnation != incarnation:
             self.counters["CPL_STRAY"] += 1

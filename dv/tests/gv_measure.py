@@ -320,6 +320,7 @@ class GrantSlots:
         self.samples = []  # (cycle, oldest age, qpn) of idle cycles past 16
         self.lost = []  # (cycle, age, qpn) of lost grant slots
         self.stalls_before = (bench.cpl.stalls, bench.db.stalls)
+        self.reads_before = len(bench.axi_reads)
 
     def _unpaused_since(self, tc, cycle):
         """Cycle from which class tc has been unpaused, or None while its pause bit is set."""
@@ -401,5 +402,6 @@ class GrantSlots:
                 f"{self.idle_no_node} with no eligible node, {ages}, classes {self.idle_classes}, "
                 f"paused {self.idle_paused}, lost slots {len(self.lost)}; completion and doorbell port "
                 f"stalls {self.bench.cpl.stalls - self.stalls_before[0]} and "
-                f"{self.bench.db.stalls - self.stalls_before[1]}; first idle cycles past 16 "
+                f"{self.bench.db.stalls - self.stalls_before[1]}, context reads "
+                f"{len(self.bench.axi_reads) - self.reads_before}; first idle cycles past 16 "
                 f"(cycle, age, QP): {self.samples}")

@@ -95,6 +95,18 @@ class PerfGrantRateFourQps(GvTest):
 
 
 @pyuvm.test()
+class PerfCnpToRate(CnpToRate):
+    pass
+
+
+# A timer firing every 2 cycles leaves about 300 firings between cuts, so each cut decays alpha
+# through a large t_stage (gain 2^-10 keeps alpha well above zero)
+@pyuvm.test()
+class PerfCnpToRateDecayed(CnpToRate):
+    timer, gain = 2, 10
+
+
+@pyuvm.test()
 class PerfGrantRateLongIntervals(GvTest):
     """1,024 backlogged QPs paced 256 to 65,536 cycles apart, so most nodes wait past the wheel's
     first level: no lost grant slot."""
@@ -256,8 +268,7 @@ class EventTimes:
         return [g for c, g in self.bench.grants if g["qpn"] == self.qpn and g["first_valid"] >= cycle]
 
 
-@pyuvm.test()
-class PerfCnpToRate(GvTest):
+class CnpToRate(GvTest):
     """CNP to the first grant computed with the cut rate, line idle and busy, from the ports.
 
     A handled CNP shows at the ports only through the QP's next doorbell or completion, which
@@ -270,12 +281,15 @@ class PerfCnpToRate(GvTest):
 
     target = 20
     latency = 30
+    timer = 4096
+    gain = 4
 
     async def body(self):
         env = self.env
         bench = env.bench
         qpn = 1
-        await self.standard_setup(qp_count=2, tb_shift=0, timer=4096, RATE_AI=0, RATE_HAI=0)
+        await self.standard_setup(qp_count=2, tb_shift=0, timer=self.timer, RATE_AI=0, RATE_HAI=0,
+                                  ALPHA_GAIN=self.gain)
         await env.configure(SWEEP_INTERVAL=12288, HOLDOFF=0, TPB=0, SLACK=0, GRANT_BYTES=8192,
                             ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
         await env.create(qpn)
@@ -339,10 +353,15 @@ class PerfCnpToRate(GvTest):
             for d in range(0, 25):
                 # The same probe without the CNP, because a completion in flight delays it too
                 base_stall, base_delay, base_allow = await trial(kind, j=j, with_cnp=False, d=d)
+                handled = env.model.counters["CNP_HANDLED"]
                 stall, delay, allow = await trial(kind, j=j, with_cnp=True, d=d)
                 if base_stall:
                     bench.fail(f"{kind} j={j} d={d}: probe held {base_stall} cycles at the port without a CNP")
-                if allow >= base_allow:
+                if env.model.counters["CNP_HANDLED"] != handled + 1:
+                    bench.fail(f"{kind} j={j} d={d}: the CNP was not handled")
+                # Recovery firings inside the trial may bring the rate back, so the allowance
+                # shows the cut only with a long timer
+                if self.timer > 1000 and allow >= base_allow:
                     bench.fail(f"{kind} j={j} d={d}: grant allowance {allow} is not cut from {base_allow}")
                 late = stall + max(0, delay - base_delay)
                 seen.append((d, base_delay, stall, delay - base_delay))
@@ -359,3 +378,15 @@ class PerfCnpToRate(GvTest):
                 bench.fail(f"{kind} j={j}: the cut rate was not usable until {cycles} cycles after the CNP")
         await env.read_qp(qpn)
         await env.check_counters()
+
+
+@pyuvm.test()
+class PerfCnpToRate(CnpToRate):
+    pass
+
+
+# A timer firing every 2 cycles leaves about 300 firings between cuts, so each cut decays alpha
+# through a large t_stage (gain 2^-10 keeps alpha well above zero)
+@pyuvm.test()
+class PerfCnpToRateDecayed(CnpToRate):
+    timer, gain = 2, 10
