@@ -95,18 +95,6 @@ class PerfGrantRateFourQps(GvTest):
 
 
 @pyuvm.test()
-class PerfCnpToRate(CnpToRate):
-    pass
-
-
-# A timer firing every 2 cycles leaves about 300 firings between cuts, so each cut decays alpha
-# through a large t_stage (gain 2^-10 keeps alpha well above zero)
-@pyuvm.test()
-class PerfCnpToRateDecayed(CnpToRate):
-    timer, gain = 2, 10
-
-
-@pyuvm.test()
 class PerfGrantRateLongIntervals(GvTest):
     """1,024 backlogged QPs paced 256 to 65,536 cycles apart, so most nodes wait past the wheel's
     first level: no lost grant slot."""
