@@ -4,7 +4,7 @@ import heapq
 import random
 from collections import deque
 
-from gv_regmap import BUILDS
+from gv_regmap import BUILDS, OP_CREATE
 
 
 def tpb_for(build, tb_shift, clock_mhz=600):
@@ -32,12 +32,13 @@ async def create_paced(test, qpns, rate_of, tc_of=lambda qpn: 0):
     """Create QPs at their own rates, writing RATE_INIT before each create that needs a new one."""
     env = test.env
     current = env.model.regs["RATE_INIT"]
+    creator = Creator(env)
     for qpn in qpns:
         rate = rate_of(qpn)
         if rate != current:
             await env.configure(RATE_INIT=rate)
             current = rate
-        await env.command(1, qpn, tc=tc_of(qpn))
+        await creator.create(qpn, tc_of(qpn))
 
 
 async def watch_grant_slots(env, cycles, each_cycle=None):
@@ -71,11 +72,32 @@ def check_grant_slots(env, label, slots):
                    f"{PRESENTATION_BOUND} cycles or more, first at cycle {cycle} (QP {qpn}, {age} cycles)")
 
 
+class Creator:
+    """Creates with two register writes each (QPN and opcode) plus the stamp read. CMD_ARG is
+    written only when the class changes, because a create reads nothing else from it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.tc = None
+
+    async def create(self, qpn, tc):
+        env = self.env
+        if tc != self.tc:
+            await env.apb.write("CMD_ARG", tc & 7)
+            self.tc = tc
+        await env.apb.write("CMD_QPN", qpn)
+        record = await env.apb.write("CMD", OP_CREATE)
+        if record["expected_error"]:
+            raise AssertionError(f"create of QP {qpn} refused: {record['note']}")
+        return await env.finish_command(OP_CREATE)
+
+
 async def create_many(test, qpns, tc_of=lambda qpn: 0, read_back=False):
-    """Create QPs with two register writes each (QPN and opcode) plus the stamp read."""
+    """Create QPs, optionally reading each back."""
     env = test.env
+    creator = Creator(env)
     for qpn in qpns:
-        await env.command(1, qpn, tc=tc_of(qpn))
+        await creator.create(qpn, tc_of(qpn))
         if read_back:
             await env.read_qp(qpn)
 
