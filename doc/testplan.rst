@@ -233,6 +233,10 @@ Tests
        random pause masks (``CNP_TC`` included), CE marks and CNPs, back-pressure on the grant,
        hand-back and CNP ports, and destroys and creates of QPs with nodes or grants out
      - ``test_tx``
+   * - ``TxRandomArbiterSettled``
+     - The same, destroying a QP only once its latest node was scheduled at least 32 cycles
+       earlier, so the run goes on past the race of a destroy with a node being scheduled
+     - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
        wait, the 17th must be stamped after the first stray completion, and each create of the same

@@ -593,11 +593,17 @@ class TxTombstoneTableFull(GvTest):
             bench.fail(f"CPL_STRAY {seen['CPL_STRAY']}, expected {len(qpns)}")
 
 
-@pyuvm.test()
-class TxRandomArbiter(GvTest):
+class RandomArbiter(GvTest):
     """Random work, pauses of random classes (CNP_TC among them), small class quotas, CE marks,
     CNPs, back-pressure, and destroys and creates of QPs with nodes or grants out, all against
     the model."""
+
+    settled_only = False
+
+    def settled(self, qpn):
+        """No doorbell or completion of the QP scheduled a node in the last 32 cycles."""
+        node = self.env.model.qps[qpn].node
+        return node is None or self.env.bench.cycle - node.since >= 32
 
     async def body(self):
         env = self.env
@@ -625,6 +631,7 @@ class TxRandomArbiter(GvTest):
                 env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 8))
             if rng.random() < 0.4:
                 bench.set_xoff(sum(1 << tc for tc in range(8) if rng.random() < 0.25))
+                bench.logger.info(f"cycle {bench.cycle}: pause mask {bench.xoff:#04x}")
             for _ in range(rng.randint(0, 6)):
                 env.send_rx(rng.choice(qpns), ecn=3)
             if rng.random() < 0.3:
@@ -633,9 +640,15 @@ class TxRandomArbiter(GvTest):
 
             # Destroy a QP whose doorbell outcome is settled, and bring back an earlier one
             if rng.random() < 0.3:
-                candidates = [q for q in qpns if q not in destroyed and model.qps[q].deferred is None]
+                candidates = [q for q in qpns if q not in destroyed and model.qps[q].deferred is None
+                              and (self.settled(q) or not self.settled_only)]
                 if candidates:
                     qpn = rng.choice(candidates)
+                    node = model.qps[qpn].node
+                    bench.logger.info(f"cycle {bench.cycle}: destroy QP {qpn} of class {classes[qpn]}, node "
+                                      + ("none" if node is None else
+                                         f"granted {node.granted}, due at cycle "
+                                         f"{float(node.due * (1 << model.regs['TB_SHIFT'])):.0f}"))
                     env.engine.stop(qpn)
                     if await env.destroy(qpn) != ERR_OK:
                         bench.fail(f"destroy of QP {qpn} failed")
@@ -656,3 +669,15 @@ class TxRandomArbiter(GvTest):
         for qpn in qpns[:12]:
             await env.read_qp(qpn)
         await env.check_counters()
+
+
+@pyuvm.test()
+class TxRandomArbiter(RandomArbiter):
+    pass
+
+
+# The same, but a QP is destroyed only once its latest node has been scheduled for 32 cycles,
+# so the run goes on past a destroy that meets a node just being scheduled
+@pyuvm.test()
+class TxRandomArbiterSettled(RandomArbiter):
+    settled_only = True
