@@ -237,6 +237,11 @@ Tests
      - The same, destroying a QP only once its latest node was scheduled at least 32 cycles
        earlier, so the run goes on past the race of a destroy with a node being scheduled
      - ``test_tx``
+   * - ``TxDestroyBehindPausedHead``
+     - Nodes of QPs 1, 2 and 3 wait in that order in paused class 3. The QPs of the last and of the
+       middle node are destroyed and created again, and each create must finish within 3,000
+       cycles with the class still paused. After the resume only QP 1 is granted
+     - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
        wait, the 17th must be stamped after the first stray completion, and each create of the same
@@ -488,7 +493,8 @@ Requirement targets and corner cases
    * - QP idle past the wrap
      - ``PerfIdlePastWrap``
    * - Class paused while its slots expire
-     - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``
+     - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``,
+       ``TxDestroyBehindPausedHead``
    * - Pause of ``CNP_TC`` with a full CNP queue
      - ``TxPauseCnpClassFullQueue``
    * - DWRR shares under pause and resume

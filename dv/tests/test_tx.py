@@ -681,3 +681,53 @@ class TxRandomArbiter(RandomArbiter):
 @pyuvm.test()
 class TxRandomArbiterSettled(RandomArbiter):
     settled_only = True
+
+
+@pyuvm.test()
+class TxDestroyBehindPausedHead(GvTest):
+    """Three nodes wait in a paused class. Destroying the QPs of the last and of the middle one
+    frees their nodes at the arbiter while the class stays paused, so each create of the same QPN
+    completes without a resume, and only the first QP is granted after it."""
+
+    wait_limit = 3000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=16, timer=64)
+        for qpn in (1, 2, 3):
+            await env.create(qpn, tc=3)
+        bench.set_xoff(1 << 3)
+        for qpn in (1, 2, 3):
+            env.engine.add_work(bench.cycle, qpn, packets=1)
+            await env.cycles(20)
+        await env.cycles(200)
+        waiting = [qpn for qpn in (1, 2, 3) if env.model.qps[qpn].node is not None
+                   and not env.model.qps[qpn].node.granted]
+        if waiting != [1, 2, 3]:
+            bench.fail(f"nodes waiting in the paused class: {waiting}, expected QPs 1, 2 and 3")
+
+        for qpn in (3, 2):
+            assert await env.destroy(qpn) == ERR_OK
+            env.engine.stop(qpn)
+            start = bench.cycle
+            await env.start_command(OP_CREATE, qpn, tc=3)
+            while True:
+                status = await env.apb.read("CMD_STATUS", check=False)
+                if not status & 1:
+                    break
+                if bench.cycle - start > self.wait_limit:
+                    bench.fail(f"create of QP {qpn} still waits {bench.cycle - start} cycles after its "
+                               f"destroy, with its old node behind others in paused class 3")
+            await env.finish_command(OP_CREATE)
+            bench.logger.info(f"create of QP {qpn} done {bench.cycle - start} cycles after its destroy")
+        if any(g["qpn"] in (1, 2, 3) for c, g in bench.grants):
+            bench.fail("a QP of the paused class was granted")
+        bench.set_xoff(0)
+        await env.drain()
+        granted = sorted(g["qpn"] for c, g in bench.grants)
+        if granted != [1]:
+            bench.fail(f"grants after the resume for QPs {granted}, expected QP 1 only")
+        for qpn in (1, 2, 3):
+            await env.read_qp(qpn)
+        await env.check_counters()
