@@ -735,6 +735,12 @@ class GvModel:
             if cycle <= at:
                 getattr(self, name)(*args)
         self._apply_command(cmd, at, words)
+        if cmd.op == OP_DESTROY:
+            # A destroy that waited for a fill takes effect after the events replayed ahead of it,
+            # so a node scheduled by them may be granted until DONE
+            for ghost in self.ghosts:
+                if ghost.qpn == cmd.qpn and ghost.destroy_cycle == at and not ghost.granted:
+                    ghost.destroy_cycle = done
         for cycle, name, args in held:
             if cycle > at:
                 getattr(self, name)(*args)
