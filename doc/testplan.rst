@@ -233,10 +233,6 @@ Tests
        random pause masks (``CNP_TC`` included), CE marks and CNPs, back-pressure on the grant,
        hand-back and CNP ports, and destroys and creates of QPs with nodes or grants out
      - ``test_tx``
-   * - ``TxRandomArbiterSettled``
-     - The same, destroying a QP only once its latest node was scheduled at least 32 cycles
-       earlier, so the run goes on past the race of a destroy with a node being scheduled
-     - ``test_tx``
    * - ``TxDestroyBehindPausedHead``
      - Nodes of QPs 1, 2 and 3 wait in that order in paused class 3. The QPs of the last and of the
        middle node are destroyed and created again, and each create must finish within 3,000

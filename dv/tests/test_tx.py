@@ -593,17 +593,11 @@ class TxTombstoneTableFull(GvTest):
             bench.fail(f"CPL_STRAY {seen['CPL_STRAY']}, expected {len(qpns)}")
 
 
-class RandomArbiter(GvTest):
+@pyuvm.test()
+class TxRandomArbiter(GvTest):
     """Random work, pauses of random classes (CNP_TC among them), small class quotas, CE marks,
     CNPs, back-pressure, and destroys and creates of QPs with nodes or grants out, all against
     the model."""
-
-    settled_only = False
-
-    def settled(self, qpn):
-        """No doorbell or completion of the QP scheduled a node in the last 32 cycles."""
-        node = self.env.model.qps[qpn].node
-        return node is None or self.env.bench.cycle - node.since >= 32
 
     async def body(self):
         env = self.env
@@ -640,8 +634,7 @@ class RandomArbiter(GvTest):
 
             # Destroy a QP whose doorbell outcome is settled, and bring back an earlier one
             if rng.random() < 0.3:
-                candidates = [q for q in qpns if q not in destroyed and model.qps[q].deferred is None
-                              and (self.settled(q) or not self.settled_only)]
+                candidates = [q for q in qpns if q not in destroyed and model.qps[q].deferred is None]
                 if candidates:
                     qpn = rng.choice(candidates)
                     node = model.qps[qpn].node
@@ -669,18 +662,6 @@ class RandomArbiter(GvTest):
         for qpn in qpns[:12]:
             await env.read_qp(qpn)
         await env.check_counters()
-
-
-@pyuvm.test()
-class TxRandomArbiter(RandomArbiter):
-    pass
-
-
-# The same, but a QP is destroyed only once its latest node has been scheduled for 32 cycles,
-# so the run goes on past a destroy that meets a node just being scheduled
-@pyuvm.test()
-class TxRandomArbiterSettled(RandomArbiter):
-    settled_only = True
 
 
 @pyuvm.test()
