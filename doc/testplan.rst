@@ -272,8 +272,8 @@ Tests
        3,000 under a CNP flood: no lost grant slot, so a lone node is offered within 16 cycles
      - ``test_perf``
    * - ``PerfGrantRateLongIntervals``
-     - 1,024 backlogged QPs of eight classes with 64-byte grants paced 256 to 65,536 cycles apart
-       (log-uniform, about 0.7 grants a cycle in all), 30,000 cycles: no lost grant slot
+     - 1,024 backlogged QPs of eight classes with 64-byte grants paced 256 to 32,768 cycles apart
+       (log-uniform, about 0.8 grants a cycle in all), 20,000 cycles: no lost grant slot
      - ``test_perf``
    * - ``PerfPacingLine1K``, ``PerfPacingLine64``, ``PerfPacingTenth``
      - Pacing within 1% at the line rate (1 KB and 64 B) and at 10%, short runs

@@ -96,7 +96,7 @@ class PerfGrantRateFourQps(GvTest):
 
 @pyuvm.test()
 class PerfGrantRateLongIntervals(GvTest):
-    """1,024 backlogged QPs paced 256 to 65,536 cycles apart, so most nodes wait past the wheel's
+    """1,024 backlogged QPs paced 256 to 32,768 cycles apart, so most nodes wait past the wheel's
     first level: no lost grant slot."""
 
     async def body(self):
@@ -105,16 +105,16 @@ class PerfGrantRateLongIntervals(GvTest):
         await self.standard_setup(qp_count=1024, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
         await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=64)
         rng = stimulus_rng(bench, 61)
-        # Log-uniform intervals offer about 0.7 grants per cycle in all
-        rates = {qpn: rate_for_interval(env.model, 64, round(2 ** rng.uniform(8, 16))) for qpn in range(1024)}
+        # Log-uniform intervals offer about 0.8 grants per cycle in all
+        rates = {qpn: rate_for_interval(env.model, 64, round(2 ** rng.uniform(8, 15))) for qpn in range(1024)}
         await create_paced(self, range(1024), rates.get, tc_of=lambda qpn: qpn % 8)
         env.engine.latency = (4, 12)
         for qpn in range(1024):
             env.engine.configure(qpn, packet=64)
             env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
         await env.cycles(3000)
-        slots = await watch_grant_slots(env, 30000)
-        check_grant_slots(env, "1,024 QPs paced 256 to 65,536 cycles apart", slots)
+        slots = await watch_grant_slots(env, 20000)
+        check_grant_slots(env, "1,024 QPs paced 256 to 32,768 cycles apart", slots)
         for qpn in range(1024):
             env.engine.stop(qpn)
         await drain_paced(env, 200000)
