@@ -165,6 +165,7 @@ class Qp:
         self.deferred = None  # doorbell whose outcome (node or hand-back) is still open
         self.returns_due = 0
         self.cnp_due = 0
+        self.last_completion = None  # acceptance cycle of the QP's latest completion
 
 
 class Command:
@@ -511,6 +512,10 @@ class GvModel:
             due, err = c.t_next, c.t_next_err
         else:
             due, err = now, Fraction(0)
+        # A doorbell finishes no earlier than an older completion of its QP
+        since = cycle + DOORBELL_FINISH
+        if q.last_completion is not None:
+            since = max(since, q.last_completion + COMPLETION_FINISH)
         node = Node(
             qpn,
             q.tc,
@@ -519,7 +524,7 @@ class GvModel:
             err,
             allowance(c.rc_written, self.regs),
             allowance(probe.rc, self.regs),
-            since=cycle + DOORBELL_FINISH,
+            since=since,
         )
         sure, maybe, pool_sure, pool_maybe = self._node_counts(q.tc, cycle)
         quota = self.regs[f"NODE_QUOTA{q.tc}"]
@@ -567,7 +572,8 @@ class GvModel:
             for ghost in self.ghosts:
                 if ghost.qpn == qpn and ghost.incarnation == incarnation and not ghost.granted:
                     if first_valid > ghost.destroy_cycle:
-                        self.fail(f"{where}: presented after its QP's destroy was done")
+                        self.fail(f"{where}: presented at cycle {first_valid}, after its QP's destroy "
+                                  f"took effect at cycle {ghost.destroy_cycle}")
                     node = ghost
                     break
         if node is None:
@@ -624,6 +630,7 @@ class GvModel:
 
     def completion_held(self, cycle, qpn, tag, incarnation, tc, nbytes, more):
         q = self.qp(qpn)
+        q.last_completion = cycle
         where = f"cycle {cycle}: completion QP {qpn} tag {tag} inc {incarnation}"
         if q.state not in (STATE_BUSY, STATE_BUSY_DB) or q.incarnation != incarnation:
             self.counters["CPL_STRAY"] += 1
@@ -766,9 +773,14 @@ class GvModel:
     def _create(self, q, cmd, at):
         if self.store_dirty:
             raise Ambiguous("create after a reset without a scrub: the stored slot is unknown")
+        scale = 1 << self.regs["TB_SHIFT"]
         for ghost in [g for g in self.ghosts if g.qpn == q.qpn]:
             if ghost.granted:
                 self.fail(f"create of QP {q.qpn} at cycle {at} while its old grant is outstanding")
+            earliest = (ghost.due - ghost.due_err) * scale
+            if at < -(-earliest.numerator // earliest.denominator) - 1:
+                self.fail(f"create of QP {q.qpn} at cycle {at} before its destroyed node fell due "
+                          f"at cycle {float(ghost.due * scale):.1f}")
             self.ghosts.remove(ghost)
         cfg = self.regs
         q.state = STATE_IDLE
