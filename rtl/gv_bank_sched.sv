@@ -2,7 +2,9 @@
 // its reads in the issue cycle and for writes a fixed number of cycles later,
 // and a table per bank and array remembers the writes already promised.
 // Lane F's cut path goes first unless the main slot has waited two cycles;
-// the light slot goes last until it has waited four.
+// the light slot goes last until it has waited four. The main slot may also
+// offer an alternate on another bank, which is granted only in a cycle that
+// refuses the main request, after every other grant.
 module gv_bank_sched
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -15,6 +17,8 @@ module gv_bank_sched
 
     input  bank_req_t [REQUESTERS-1:0] i_req,
     output logic      [REQUESTERS-1:0] o_grant,
+    input  bank_req_t                  i_alt_req,
+    output logic                       o_alt_grant,
 
     // Writes due this cycle, for the write-side assertions
     output logic [WAYS-1:0] o_rp_write_due,
@@ -75,6 +79,24 @@ module gv_bank_sched
   end
 
 
+  // Clashes of the alternate, which never goes with the main request
+  logic [REQUESTERS-1:0] alt_clash;
+
+  always_comb begin
+    for (int other = 0; other < REQUESTERS; other++) begin
+      logic same_bank;
+      same_bank = (i_alt_req.bank == i_req[other].bank);
+      alt_clash[other] = (other == REQ_MAIN)
+          || (same_bank && i_alt_req.rp_read && i_req[other].rp_read)
+          || (same_bank && i_alt_req.tx_read && i_req[other].tx_read)
+          || (i_alt_req.np2_read && i_req[other].np2_read)
+          || (same_bank && i_alt_req.rp_write && i_req[other].rp_write
+              && (i_alt_req.rp_offset == i_req[other].rp_offset))
+          || (same_bank && i_alt_req.tx_write && i_req[other].tx_write
+              && (i_alt_req.tx_offset == i_req[other].tx_offset));
+    end
+  end
+
   // Grants of the last cycle. Their writes join the tables a cycle late, so
   // that a grant drives a few flops instead of every table bit.
   logic [REQUESTERS-1:0] pending_r;
@@ -88,17 +110,26 @@ module gv_bank_sched
       pending_r <= '0;
     end else begin
       pending_r <= o_grant;
+      if (o_alt_grant) pending_r[REQ_MAIN] <= 1'b1;
     end
+  end
+
+  // A granted alternate takes the main slot's pending register
+  bank_req_t [REQUESTERS-1:0] booking;
+
+  always_comb begin
+    booking = i_req;
+    if (!o_grant[REQ_MAIN]) booking[REQ_MAIN] = i_alt_req;
   end
 
   always_ff @(posedge i_clk) begin
     for (int req = 0; req < REQUESTERS; req++) begin
       for (int bank = 0; bank < WAYS; bank++) begin
-        pending_rp_bank_r[req][bank] <= i_req[req].rp_write && (i_req[req].bank == WAY_W'(bank));
-        pending_tx_bank_r[req][bank] <= i_req[req].tx_write && (i_req[req].bank == WAY_W'(bank));
+        pending_rp_bank_r[req][bank] <= booking[req].rp_write && (booking[req].bank == WAY_W'(bank));
+        pending_tx_bank_r[req][bank] <= booking[req].tx_write && (booking[req].bank == WAY_W'(bank));
       end
-      pending_rp_slot_r[req] <= i_req[req].rp_offset - 1'b1;
-      pending_tx_slot_r[req] <= i_req[req].tx_offset - 1'b1;
+      pending_rp_slot_r[req] <= booking[req].rp_offset - 1'b1;
+      pending_tx_slot_r[req] <= booking[req].tx_offset - 1'b1;
     end
   end
 
@@ -173,6 +204,10 @@ module gv_bank_sched
     end
   end
 
+  // Alternate, looked up in the main slot's booking row
+  assign o_alt_grant = i_alt_req.valid && !booked[REQ_MAIN][i_alt_req.bank]
+      && !(|(o_grant & alt_clash));
+
   // Booked writes move a cycle closer
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
@@ -238,6 +273,18 @@ module gv_bank_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         able[req] && !o_grant[req] |-> |earlier_clash);
   end
+
+  a_alt_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alt_req.valid |-> i_req[REQ_MAIN].valid
+      && (i_alt_req.rp_write == i_req[REQ_MAIN].rp_write)
+      && (i_alt_req.rp_offset == i_req[REQ_MAIN].rp_offset)
+      && (i_alt_req.tx_write == i_req[REQ_MAIN].tx_write)
+      && (i_alt_req.tx_offset == i_req[REQ_MAIN].tx_offset));
+
+  a_alt_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alt_grant |-> !o_grant[REQ_MAIN] && !(|(o_grant & alt_clash)));
 `endif
 
 endmodule

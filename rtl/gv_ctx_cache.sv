@@ -406,6 +406,8 @@ module gv_ctx_cache
   // Bank scheduler
   bank_req_t [2:0] bank_req;
   logic [2:0] grant;
+  bank_req_t main_alt_req;
+  logic main_alt_grant;
   logic [WAYS-1:0] rp_write_due;
   logic [WAYS-1:0] tx_write_due;
 
@@ -414,6 +416,8 @@ module gv_ctx_cache
       .i_rst_n       (i_rst_n),
       .i_req         (bank_req),
       .o_grant       (grant),
+      .i_alt_req     (main_alt_req),
+      .o_alt_grant   (main_alt_grant),
       .o_rp_write_due(rp_write_due),
       .o_tx_write_due(tx_write_due)
   );
@@ -732,6 +736,8 @@ module gv_ctx_cache
       .i_order_ok(main_ok),
       .o_bank_req(bank_req[SLOT_MAIN]),
       .i_grant(grant[SLOT_MAIN]),
+      .o_alt_req(main_alt_req),
+      .i_alt_grant(main_alt_grant),
       .o_rp_re(rp_re[SLOT_MAIN]),
       .o_rp_rline(rp_rline[SLOT_MAIN]),
       .i_rp_rdata(rp_rdata[SLOT_MAIN]),

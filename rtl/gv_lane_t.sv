@@ -2,7 +2,10 @@
 // lookup an operation waits at issue until its line has no older write
 // pending and no older event of its QP is still ahead in another slot; from
 // then on it runs at fixed latency: catch-up, byte step, early RP write,
-// pacer, late TX write, and the wheel re-insert or free at the end.
+// pacer, late TX write, and the wheel re-insert or free at the end. The
+// window offers its oldest ready entry to the bank scheduler and, as an
+// alternate, the oldest ready entry on another bank, so a cut on one bank
+// does not cost the slot its cycle.
 module gv_lane_t
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -64,6 +67,8 @@ module gv_lane_t
     input  logic        [WINDOW-1:0] i_order_ok,
     output bank_req_t                o_bank_req,
     input  logic                     i_grant,
+    output bank_req_t                o_alt_req,
+    input  logic                     i_alt_grant,
 
     // Arrays
     output logic      o_rp_re,
@@ -167,6 +172,8 @@ module gv_lane_t
   stage_t [TX_WRITE:1] stage_r;
   logic issue;
   logic [PICK_W-1:0] pick;
+  logic [PICK_W-1:0] alt_pick;
+  logic [PICK_W-1:0] taken;
   front_t chosen;
 
   // Compare stage
@@ -204,6 +211,7 @@ module gv_lane_t
   tev_t [SKID_DEPTH-1:0] skid_r;
   logic [SKID_DEPTH-1:0] skid_valid_r;
   logic cpl_ready_r;
+  logic admit;
   logic port_take;
   logic cpl_source;
   tev_t cpl_source_ev;
@@ -295,7 +303,7 @@ module gv_lane_t
       cpl_ready_r  <= 1'b0;
     end else begin
       skid_valid_r <= skid_valid_nxt;
-      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1];
+      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1] && admit;
     end
   end
 
@@ -326,7 +334,7 @@ module gv_lane_t
   assign o_park_push = compare_park;
 
   // Issue window: the oldest ready entry goes first, and an entry never
-  // passes an older one of its own QP
+  // passes an older one of its own QP. Entries of other QPs may pass.
   logic [WINDOW-1:0] is_sweep;
   logic [WINDOW-1:0] ready;
   logic insert_room;
@@ -345,6 +353,26 @@ module gv_lane_t
   end
 
   assign insert_room = ({1'b0, insert_count} + {1'b0, in_flight}) < (INSERT_COUNT_W + 1)'(INSERT_DEPTH);
+
+  // We take a completion only while fewer than QUEUE_LIMIT operations wait
+  // in the skid, the window and the insert queue. Its node must be granted
+  // within 40 cycles of the acceptance and the fixed stages use about 35, so
+  // a longer queue is left outside the port.
+  localparam int QUEUE_LIMIT = 6;
+
+  logic [INSERT_COUNT_W:0] queued;
+
+  always_comb begin
+    queued = {1'b0, insert_count};
+    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
+      queued = queued + (INSERT_COUNT_W + 1)'(skid_valid_r[entry]);
+    end
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      queued = queued + (INSERT_COUNT_W + 1)'(window_valid_r[entry]);
+    end
+  end
+
+  assign admit = queued < (INSERT_COUNT_W + 1)'(QUEUE_LIMIT);
 
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
@@ -365,19 +393,37 @@ module gv_lane_t
     end
   end
 
+  // Oldest ready entry, and the oldest ready one on another bank
+  logic [WINDOW-1:0] oldest;
+  logic [WINDOW-1:0] alt_ready;
+
   always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      oldest[entry] = ready[entry] && !seen;
+      seen = seen || ready[entry];
+    end
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      alt_ready[entry] = 1'b0;
+      for (int older = 0; older < entry; older++) begin
+        if (oldest[older] && (window_r[older].line.way != window_r[entry].line.way)) begin
+          alt_ready[entry] = ready[entry];
+        end
+      end
+    end
     pick = '0;
+    alt_pick = '0;
     for (int entry = WINDOW - 1; entry >= 0; entry--) begin
       if (ready[entry]) pick = PICK_W'(entry);
+      if (alt_ready[entry]) alt_pick = PICK_W'(entry);
     end
   end
 
-  assign chosen = window_r[pick];
-
   always_comb begin
     o_bank_req = '0;
-    o_bank_req.valid = ready[pick];
-    o_bank_req.bank = chosen.line.way;
+    o_bank_req.valid = |ready;
+    o_bank_req.bank = window_r[pick].line.way;
     o_bank_req.rp_read = 1'b1;
     o_bank_req.tx_read = 1'b1;
     o_bank_req.np2_read = is_sweep[pick];
@@ -385,14 +431,21 @@ module gv_lane_t
     o_bank_req.rp_offset = OFFSET_W'(RP_WRITE);
     o_bank_req.tx_write = 1'b1;
     o_bank_req.tx_offset = OFFSET_W'(TX_WRITE);
+    o_alt_req = o_bank_req;
+    o_alt_req.valid = |alt_ready;
+    o_alt_req.bank = window_r[alt_pick].line.way;
+    o_alt_req.np2_read = is_sweep[alt_pick];
   end
 
-  assign issue = o_bank_req.valid && i_grant;
+  // The scheduler grants the alternate only when it refuses the oldest entry
+  assign issue = (o_bank_req.valid && i_grant) || (o_alt_req.valid && i_alt_grant);
+  assign taken = i_grant ? pick : alt_pick;
+  assign chosen = i_grant ? window_r[pick] : window_r[alt_pick];
   assign o_rp_re = issue;
   assign o_rp_rline = chosen.line;
   assign o_tx_re = issue;
   assign o_tx_rline = chosen.line;
-  assign o_np2_re = issue && is_sweep[pick];
+  assign o_np2_re = issue && (chosen.ev.kind == TEV_SWEEP);
   assign o_np2_line = chosen.line;
 
   // Window update: drop the issued entry, keep the age order, append behind
@@ -408,7 +461,7 @@ module gv_lane_t
     kept = window_r;
     if (issue) begin
       for (int entry = 0; entry < WINDOW - 1; entry++) begin
-        if (entry >= int'(pick)) begin
+        if (entry >= int'(taken)) begin
           kept_valid[entry] = window_valid_r[entry+1];
           kept[entry] = window_r[entry+1];
         end
@@ -476,7 +529,7 @@ module gv_lane_t
   assign floor_raise = (floor_distance != '0) && !floor_distance[31];
 
   always_ff @(posedge i_clk) begin
-    stage_r[1].sweep <= is_sweep[pick];
+    stage_r[1].sweep <= (chosen.ev.kind == TEV_SWEEP);
     stage_r[1].live <= 1'b0;
     stage_r[1].line <= chosen.line;
     stage_r[1].ev <= chosen.ev;

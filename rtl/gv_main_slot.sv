@@ -58,6 +58,8 @@ module gv_main_slot
     input  logic        [WINDOW-1:0] i_order_ok,
     output bank_req_t                o_bank_req,
     input  logic                     i_grant,
+    output bank_req_t                o_alt_req,
+    input  logic                     i_alt_grant,
 
     // Arrays
     output logic      o_rp_re,
@@ -171,6 +173,8 @@ module gv_main_slot
       .i_order_ok(i_order_ok),
       .o_bank_req(o_bank_req),
       .i_grant(i_grant),
+      .o_alt_req(o_alt_req),
+      .i_alt_grant(i_alt_grant),
       .o_rp_re(o_rp_re),
       .o_rp_rline(o_rp_rline),
       .i_rp_rdata(i_rp_rdata),

@@ -208,7 +208,16 @@ a cycle the slot cannot use waits in a two-entry skid, so ``o_cpl_ready`` comes 
 (doorbells have the same skid in the light slot). A skid entry is an accepted event, so it is never
 held for a starving fill, and the order checks see it like the intake's entries. After the lookup an
 operation waits in a four-entry issue window. The oldest entry that passes its checks issues, but
-never ahead of an older entry of its own QP. After the issue every stage is fixed.
+never ahead of an older entry of its own QP. When the bank scheduler refuses it, the oldest ready
+entry on another bank issues instead, so that a cut on one RP bank does not cost the slot its cycle.
+Only entries without an older entry of their QP in the window may pass, and events of different QPs
+may take effect in any order. After the issue every stage is fixed.
+
+``o_cpl_ready`` also goes low while six or more operations wait in the skid, the window and the
+insert queue. A completion's node must be granted within 40 cycles of the acceptance, and the fixed
+path from the port to a grant takes 33 cycles (two to the window, 17 stages, one in the insert queue
+and 13 in the wheel), so we keep longer queues outside the port. Under a full completion load this
+is also what lets sweeper visits in, because they only enter in a cycle without a completion.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
@@ -303,6 +312,13 @@ writes meet no booked write and no earlier request that is granted clashes with 
 comes from registers and the valids enter last, so a grant is only a few gates behind its request.
 The booking means that no two writes ever meet on one bank port, which an assertion checks for
 every bank.
+
+The main slot also offers an alternate request, its oldest ready entry on a bank other than that of
+the main request. The alternate has the same write offsets. It is granted only in a cycle that
+refuses the main request, when its writes meet no booked write and no granted request clashes with
+it, so it never takes a port from lane F or the light slot. The main slot's wait count follows the
+main request alone, so an oldest entry that is passed by alternates still goes ahead of lane F after
+two cycles. A granted alternate takes the main slot's pending register.
 
 A grant's writes reach the tables a cycle late. For one cycle they wait in a pending register per
 slot (bank, slot index and the grant itself), and a lookup checks the tables and the pending
