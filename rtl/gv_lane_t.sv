@@ -437,8 +437,10 @@ module gv_lane_t
     o_alt_req.np2_read = is_sweep[alt_pick];
   end
 
-  // The scheduler grants the alternate only when it refuses the oldest entry
-  assign issue = (o_bank_req.valid && i_grant) || (o_alt_req.valid && i_alt_grant);
+  // The scheduler grants only valid requests, and the alternate only when it
+  // refuses the oldest entry. The valids stay out of issue, which feeds the
+  // compare stage and the port.
+  assign issue = i_grant || i_alt_grant;
   assign taken = i_grant ? pick : alt_pick;
   assign chosen = i_grant ? window_r[pick] : window_r[alt_pick];
   assign o_rp_re = issue;
@@ -707,6 +709,10 @@ module gv_lane_t
 
 `ifndef SYNTHESIS
   // Window entries stay packed at the low indexes
+  a_grants_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_grant |-> o_bank_req.valid) and (i_alt_grant |-> o_alt_req.valid && !i_grant));
+
   a_window_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((window_valid_r + 1'b1) & window_valid_r) == '0);
