@@ -68,7 +68,8 @@ lane T.
 Lane T has a main slot for completions and sweeper visits and a light slot for doorbells, fills and
 evictions. The main slot catches the RP fields up, applies the byte step, writes the RP bank early and
 the TX bank after the pacer. A lane T operation whose line has an older write pending stalls at issue.
-The stall is bounded by the length of the cut path and never reaches the receive side.
+The stall is bounded by the length of the cut path and never reaches the receive side. Meanwhile a
+younger operation of another QP may issue, and it also issues when a cut holds the older one's bank.
 
 Ordering
 --------

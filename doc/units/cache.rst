@@ -214,10 +214,11 @@ Only entries without an older entry of their QP in the window may pass, and even
 may take effect in any order. After the issue every stage is fixed.
 
 ``o_cpl_ready`` also goes low while six or more operations wait in the skid, the window and the
-insert queue. A completion's node must be granted within 40 cycles of the acceptance, and the fixed
-path from the port to a grant takes 33 cycles (two to the window, 17 stages, one in the insert queue
-and 13 in the wheel), so we keep longer queues outside the port. Under a full completion load this
-is also what lets sweeper visits in, because they only enter in a cycle without a completion.
+insert queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
+wants its grant 16 cycles later when nothing competes, 40 in all. The fixed path from the port to a
+grant takes 33 cycles (two to the window, 17 stages, one in the insert queue and 13 in the wheel), so
+we keep longer queues outside the port. Under a full completion load this is also what lets sweeper
+visits in, because they only enter in a cycle without a completion.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
