@@ -55,9 +55,11 @@ def read_table():
         if not re.match(r"^\| *M\d+ ", line):
             continue
         cells = [cell.strip() for cell in re.split(r"(?<!\\)\|", line)[1:-1]]
-        mutant_id, unit, file, number, old, new, kind, test = cells
+        mutant_id, unit, file, number, old, new, kind, test = cells[:8]
+        commit = cells[9] if len(cells) > 9 else ""
         rows.append({"id": mutant_id, "unit": unit, "file": file, "line": int(number),
-                     "old": unquote(old), "new": unquote(new), "kind": kind, "test": test})
+                     "old": unquote(old), "new": unquote(new), "kind": kind, "test": test,
+                     "commit": commit})
     return rows
 
 
@@ -73,11 +75,31 @@ def make_copy(folder):
             shutil.copy2(source, folder / name)
 
 
+def occurrence(row):
+    """Which of the lines that read the row's old text it was, in the file at its run-on commit.
+
+    Returns (index, count), or None when the commit is unknown or its file does not read so.
+    """
+    if not re.fullmatch(r"[0-9a-f]{7,40}", row["commit"]):
+        return None
+    shown = subprocess.run(["git", "-C", str(REPO), "show", f"{row['commit']}:{row['file']}"],
+                           capture_output=True, text=True)
+    if shown.returncode != 0:
+        return None
+    lines = [line.strip() for line in shown.stdout.split("\n")]
+    if row["line"] > len(lines) or lines[row["line"] - 1] != row["old"]:
+        return None
+    matches = [number for number, line in enumerate(lines, 1) if line == row["old"]]
+    return matches.index(row["line"]), len(matches)
+
+
 def locate(root, row):
     """Line number of the row's old text under root, or None when the line is gone.
 
     The recorded line wins if it still reads as recorded. Otherwise the old text must occur on
     exactly one line of the file, because a moved line is the same fault and an ambiguous one is not.
+    A text that several lines share is told apart by its rank among them at the row's run-on commit,
+    as long as the file still has as many such lines.
     """
     path = root / row["file"]
     if not path.is_file():
@@ -86,7 +108,12 @@ def locate(root, row):
     if row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]:
         return row["line"]
     matches = [number for number, line in enumerate(lines, 1) if line == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) == 1:
+        return matches[0]
+    rank = occurrence(row) if matches else None
+    if rank and rank[1] == len(matches):
+        return matches[rank[0]]
+    return None
 
 
 def apply(folder, row):
@@ -128,10 +155,10 @@ def relocate():
 
 
 def failures_in(results):
-    """Number of failed test cases over all result files, None without any."""
+    """Names of the failed test cases over all result files, None without any file."""
     if not results:
         return None
-    failed = 0
+    failed = []
     for path in results:
         try:
             tree = ElementTree.parse(path)
@@ -139,12 +166,14 @@ def failures_in(results):
             return None
         for case in tree.iter("testcase"):
             if case.find("failure") is not None or case.find("error") is not None:
-                failed += 1
+                failed.append(case.get("name", "?"))
     return failed
 
 
 # cocotb's report of a failing test, as it finishes
-FAILED_TEST = re.compile(r"^\s*[\d.]+\w*s\s+\w+\s+cocotb\.regression\s+\S+ failed\s*$", re.MULTILINE)
+FAILED_TEST = re.compile(r"^\s*[\d.]+\w*s\s+\w+\s+cocotb\.regression\s+(\S+) failed\s*$", re.MULTILINE)
+# A simulator stopped by an assertion of the RTL or of a testbench
+ASSERTION = re.compile(r"^%Error: .*Assertion failed.*$|^.*Assertion failed in .*$", re.MULTILINE)
 
 
 def run_logged(command, env, cwd, log_path, timeout, stop_at_failure):
@@ -163,12 +192,12 @@ def run_logged(command, env, cwd, log_path, timeout, stop_at_failure):
             if stopped or time.monotonic() > deadline:
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
-                return "stopped" if stopped else "timeout"
+                return ("stopped", stopped.group(1)) if stopped else "timeout"
     return process.returncode
 
 
 def run_test(folder, test, seed, timeout, stop_at_failure=False):
-    """Return pass, fail or an error text for one test folder in a copy."""
+    """Return pass, fail with the failing test, or an error text for one test folder in a copy."""
     # A test is a dv-relative folder, or folder:module for one top-level test module
     test_path, _, module = test.partition(":")
     test_dir = folder / "dv" / test_path
@@ -187,17 +216,20 @@ def run_test(folder, test, seed, timeout, stop_at_failure=False):
     returncode = run_logged(command, env, test_dir, folder / "run.log", timeout, stop_at_failure)
     if returncode == "timeout":
         return "error: timeout"
-    if returncode == "stopped":
-        return "fail"
+    if isinstance(returncode, tuple):
+        return f"fail {returncode[1]}"
     results = list((folder / "build").rglob("*.xml")) + list(test_dir.rglob("results*.xml"))
     failed = failures_in(results)
-    if failed is None:
-        # An assertion that stops the simulator leaves no results file, and it still catches the fault
-        if "Assertion failed" in (folder / "run.log").read_text(errors="replace"):
-            return "fail"
-        return "error: no test results (build error?)"
     if failed:
-        return "fail"
+        return f"fail {failed[0]}"
+    # An assertion that stops a simulator leaves no failed test case (a plain Verilator binary
+    # writes no results file at all), and it still catches the fault
+    if returncode != 0:
+        assertion = ASSERTION.search((folder / "run.log").read_text(errors="replace"))
+        if assertion:
+            return f"fail assertion: {assertion.group(0).strip()[:120]}"
+    if failed is None:
+        return "error: no test results (build error?)"
     if returncode != 0:
         return "error: test run failed without a failing test case"
     return "pass"
@@ -222,8 +254,19 @@ def main():
     build_dir = Path(args.build_dir).resolve()
     enabled = read_list(HERE / "enabled.txt")
     waived = read_list(HERE / "waived.txt")
+    # A misspelt or renamed unit would drop its rows from CI without a word
+    units = {row["unit"] for row in read_table()}
+    missing = sorted(set(enabled) - units)
+    if missing:
+        print(f"mutants: enabled units without a row in mutants.md: {', '.join(missing)}")
+        return 1
     rows = [row for row in read_table()
             if (args.all or row["unit"] in enabled) and (not args.ids or row["id"] in args.ids)]
+    # An equivalent row always survives, so it runs only when asked for by id
+    for row in rows:
+        if row["id"] in waived and not args.ids:
+            print(f"mutants: {row['id']} equivalent, not run ({waived[row['id']]})")
+    rows = [row for row in rows if args.ids or row["id"] not in waived]
     if not rows:
         print("mutants: no rows for the enabled units, nothing to run")
         return 0
@@ -263,7 +306,10 @@ def main():
             return row, problem
         start = time.monotonic()
         outcome = run_test(folder, row["test"], args.seed, args.timeout, stop_at_failure=True)
-        outcome = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        if outcome.startswith("fail"):
+            outcome = "killed by" + outcome[len("fail"):]
+        elif outcome == "pass":
+            outcome = "survived"
         print(f"mutants: {row['id']} {outcome} in {time.monotonic() - start:.0f} s", flush=True)
         return row, outcome
 
@@ -275,10 +321,10 @@ def main():
         note = ""
         if outcome == "survived" and row["id"] in waived:
             note = f" (waived: {waived[row['id']]})"
-        elif outcome != "killed":
+        elif not outcome.startswith("killed"):
             bad += 1
         print(f"mutants: {row['id']} {row['unit']:16} {row['kind']:7} {outcome}{note}")
-    killed = sum(outcome == "killed" for _, outcome in outcomes)
+    killed = sum(outcome.startswith("killed") for _, outcome in outcomes)
     print(f"mutants: {killed} of {len(outcomes)} killed, {bad} survived or in error")
     gone = [row["id"] for row, outcome in outcomes if outcome == "line gone"]
     if gone:
