@@ -46,7 +46,8 @@ class Model:
     Lane F goes first, the main slot goes first once it has waited two cycles and the light slot
     once it has waited four. A request is granted when its writes meet no booked write and no
     request ahead of it that is granted clashes with it. A grant in cycle t books its writes for
-    cycle t + offset on its bank.
+    cycle t + offset on its bank. The main slot's alternate is granted only when the main request
+    is not, after the three grants, and its grant books its writes like a main grant.
     """
 
     def __init__(self):
@@ -73,16 +74,20 @@ class Model:
                     return False
         return True
 
-    def step(self, requests):
+    def step(self, requests, alternate):
         granted = []
         for slot in self.order():
             if self.able(requests[slot]) and not any(clash(requests[slot], requests[other])
                                                      for other in granted):
                 granted.append(slot)
+        alternate_granted = (MAIN not in granted and self.able(alternate)
+                             and not any(clash(alternate, requests[other]) for other in granted))
         due = {array: sum(1 << bank for bank in range(WAYS)
                           if (array, bank, self.cycle) in self.booked) for array in ("rp", "tx")}
-        for slot in granted:
-            request = requests[slot]
+        booking = [requests[slot] for slot in granted]
+        if alternate_granted:
+            booking.append(alternate)
+        for request in booking:
             for array in ("rp", "tx"):
                 if request[f"{array}_write"]:
                     booking = (array, request["bank"], self.cycle + request[f"{array}_offset"])
@@ -95,7 +100,7 @@ class Model:
             else:
                 self.waited[slot] += 1
         self.cycle += 1
-        return sum(1 << slot for slot in granted), due
+        return sum(1 << slot for slot in granted), alternate_granted, due
 
 
 class Bench:
@@ -108,6 +113,8 @@ class Bench:
         self.busy = busy
         self.model = Model()
         self.requests = [dict(IDLE) for _ in range(3)]
+        self.alternate = dict(IDLE)
+        self.alternate_grants = 0
         self.grants = [0, 0, 0]
         self.refusals = [0, 0, 0]
         self.aged_grants = [0, 0, 0]
@@ -124,14 +131,28 @@ class Bench:
                 f"{array}_write"] else rng.randrange(1 << OFFSET_BITS)
         return request
 
-    def drive(self, requests):
+    def new_alternate(self):
+        """An entry on another bank, with the main request's write offsets, or none."""
+        rng = self.rng
+        main = self.requests[MAIN]
+        if not main["valid"] or rng.random() < 0.4:
+            return dict(IDLE)
+        alternate = dict(main)
+        alternate["bank"] = rng.choice([bank for bank in range(WAYS) if bank != main["bank"]])
+        alternate["rp_read"] = int(rng.random() < 0.7)
+        alternate["tx_read"] = int(rng.random() < 0.4)
+        alternate["np2_read"] = int(rng.random() < 0.2)
+        return alternate
+
+    def drive(self, requests, alternate):
         self.dut.i_req.value = sum(pack_request(requests[slot]) << (slot * REQ_BITS)
                                    for slot in range(3))
+        self.dut.i_alt_req.value = pack_request(alternate)
 
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
-        self.drive([dict(IDLE) for _ in range(3)])
+        self.drive([dict(IDLE) for _ in range(3)], dict(IDLE))
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -142,20 +163,25 @@ class Bench:
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start(start_high=False))
         await self.reset()
 
-    async def cycle(self, requests):
+    async def cycle(self, requests, alternate=IDLE):
         """Drive one cycle's requests at the falling edge and compare the outputs."""
         dut = self.dut
-        self.drive(requests)
+        self.drive(requests, alternate)
         await ReadOnly()
         aged = [False, self.model.waited[MAIN] >= MAIN_AGE_LIMIT,
                 self.model.waited[LIGHT] >= LIGHT_AGE_LIMIT]
-        grant, due = self.model.step(requests)
+        grant, alternate_grant, due = self.model.step(requests, alternate)
         seen = int(dut.o_grant.value)
+        seen_alternate = int(dut.o_alt_grant.value)
         rp_due = int(dut.o_rp_write_due.value)
         tx_due = int(dut.o_tx_write_due.value)
         cycle = self.model.cycle - 1
         assert seen == grant, (f"cycle {cycle}: grants {seen:03b}, model {grant:03b}, "
                                f"requests {requests}")
+        assert seen_alternate == alternate_grant, (
+            f"cycle {cycle}: alternate grant {seen_alternate}, model {int(alternate_grant)}, "
+            f"requests {requests}, alternate {alternate}")
+        self.alternate_grants += int(alternate_grant)
         assert rp_due == due["rp"], f"cycle {cycle}: RP writes due {rp_due:04b}, model {due['rp']:04b}"
         assert tx_due == due["tx"], f"cycle {cycle}: TX writes due {tx_due:04b}, model {due['tx']:04b}"
         for slot in range(3):
@@ -170,19 +196,22 @@ class Bench:
     async def run(self, cycles):
         """Requests wait for their grant with probability hold, as an issuing slot does."""
         for _ in range(cycles):
-            grant = await self.cycle(self.requests)
+            grant = await self.cycle(self.requests, self.alternate)
             for slot in range(3):
                 kept = self.requests[slot]["valid"] and not grant >> slot & 1 and \
                     self.rng.random() < self.hold
                 if not kept:
                     self.requests[slot] = self.new_request(slot)
+            self.alternate = self.new_alternate()
 
     def summary(self):
         for slot in range(3):
             self.dut._log.info(f"{NAMES[slot]}: {self.grants[slot]} grants "
                                f"({self.aged_grants[slot]} after waiting to the limit), "
                                f"{self.refusals[slot]} refusals")
+        self.dut._log.info(f"alternate: {self.alternate_grants} grants")
         assert all(self.refusals), "a slot was never refused, the precedence went unchecked"
+        assert self.alternate_grants, "the alternate was never granted"
         assert self.aged_grants[MAIN] and self.aged_grants[LIGHT], "the main or the light slot never reached its wait limit"
 
 
@@ -222,6 +251,7 @@ async def test_contention_after_reset(dut):
         await bench.cycle(clashing)
         bench.requests = [dict(request) for request in clashing]
         bench.requests[F] = bench.new_request(F)
+        bench.alternate = bench.new_alternate()
         await bench.run(bench.rng.randrange(1, 40))
         await bench.reset()
     bench.summary()
