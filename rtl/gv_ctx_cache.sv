@@ -411,12 +411,19 @@ module gv_ctx_cache
   assign cpl_port_take = i_cpl_valid && o_cpl_ready;
   assign db_port_take = i_db_valid && o_db_ready;
 
+  // A completion that the main slot surely takes straight from the port enters
+  // its lane in the same cycle as a command, so the command need not wait for it
+  logic cpl_direct;
+
+  assign cpl_direct = !main_skid_views[0].valid && !block && !compare_busy[SLOT_MAIN]
+      && (main_room >= 3'd2) && !(rpl_valid[1] && !replay_is_db);
+
   // Lane F: the receive head against the skids, a command against all of them.
   // A CE mark does not wait: it changes only the NP word, which completions
   // and doorbells never touch, so its place among them cannot be seen.
   always_comb begin
     rx_clear = 1'b1;
-    cmd_clear = !(cpl_port_take && (i_cpl_qpn == i_cmd_ev.qpn))
+    cmd_clear = !(cpl_port_take && !cpl_direct && (i_cpl_qpn == i_cmd_ev.qpn))
         && !(db_port_take && (i_db_qpn == i_cmd_ev.qpn));
     for (int entry = 2; entry < 6; entry++) begin
       if (older_waiting(waiting[entry], rx_head) && (i_rx_ev.kind != FEV_CE)) rx_clear = 1'b0;

@@ -324,6 +324,10 @@ completions and doorbells never touch, so the receive head does not wait for the
 a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of its
 QP. Sweeper visits, which age the NP word, still wait for every older receive event.
 
+A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
+for each of them, except for a completion that the main slot takes straight from the port in the
+same cycle, because both then enter their lanes together.
+
 ``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
 lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
 ``i_db_clear``. The main slot takes new events on park room alone, so the wrapper shows it at most
