@@ -565,3 +565,7 @@ Known limitations
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
 * Lane F waits for a fill only when the fill has chosen the event's own line as victim.
+* A completion that waits in the main skid for an older receive event of its QP holds up the
+  completions behind it, because the skid is in order. Under the CNP flood of ``PerfGrantRate``
+  (``make -C dv/tests large SUITE_LARGE=test_perf``) the grant rate is 0.936 per cycle with 180
+  completion stalls, against 0.953 and 151 in a run of the RTL before the entry rule.
