@@ -316,13 +316,13 @@ Entry to the lanes
 Accepted events wait in front of the lanes in three places: the intake's two entries, the main
 slot's completion skid and the light slot's doorbell skid. Sweeper visits and commands have no skid
 and enter their lane straight from the port. An event may leave for its lane only when no older
-event of its QP waits in any of these places and none is being accepted at another port in the
-same cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays
-in the light skid while a completion of QP 114 accepted two cycles earlier is still in the main
-skid, even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word, which
-completions and doorbells never touch, so the receive head does not wait for the skids when it is
-a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of its
-QP. Sweeper visits, which age the NP word, still wait for every older receive event.
+event of its QP waits in any of these places and none is being accepted at another port in the same
+cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays in
+the light skid while a completion of QP 114 accepted two cycles earlier is still in the main skid,
+even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word,
+which completions and doorbells never touch, so the receive head does not wait for the skids when it
+is a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of
+its QP. Sweeper visits, which age the NP word, still wait for every older receive event.
 
 A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
 for each of them, except for a completion that the main slot takes straight from the port in the
@@ -334,8 +334,9 @@ lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light sl
 one free park queue entry while its candidate has to wait, which stops new completions and sweeps
 but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
 stage, window entry or issue register holds an event with an older event of its QP at the inputs.
-The order checks of ``gv_ctx_hazard`` and ``gv_park_arb`` against the intake and the skids are
-therefore always met for events in the lanes.
+The order checks of ``gv_ctx_hazard`` against the intake and the skids are therefore always met
+for events in the lanes (CE marks are not checked against lane T events there), and
+``gv_park_arb`` has none.
 
 Order and the scoreboard
 ------------------------
