@@ -384,13 +384,17 @@ Entry to the lanes
 Accepted events wait in front of the lanes in three places: the intake's two entries, the main
 slot's completion skid and the light slot's doorbell skid. Sweeper visits and commands have no skid
 and enter their lane straight from the port. An event may leave for its lane only when no older
-event of its QP waits in any of these places and none is being accepted at another port in the
-same cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays
-in the light skid while a completion of QP 114 accepted two cycles earlier is still in the main
-skid, even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word, which
-completions and doorbells never touch, so the receive head does not wait for the skids when it is
-a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of its
-QP. Sweeper visits, which age the NP word, still wait for every older receive event.
+event of its QP waits in any of these places and none is being accepted at another port in the same
+cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays in
+the light skid while a completion of QP 114 accepted two cycles earlier is still in the main skid,
+even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word,
+which completions and doorbells never touch, so the receive head does not wait for the skids when it
+is a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of
+its QP. Sweeper visits, which age the NP word, still wait for every older receive event.
+
+A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
+for each of them, except for a completion that the main slot takes straight from the port in the
+same cycle, because both then enter their lanes together.
 
 ``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
 lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
@@ -398,8 +402,9 @@ lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light sl
 one free park queue entry while its candidate has to wait, which stops new completions and sweeps
 but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
 stage, window entry or issue register holds an event with an older event of its QP at the inputs.
-The order checks of ``gv_ctx_hazard`` and ``gv_park_arb`` against the intake and the skids are
-therefore always met for events in the lanes.
+The order checks of ``gv_ctx_hazard`` against the intake and the skids are therefore always met
+for events in the lanes (CE marks are not checked against lane T events there), and
+``gv_park_arb`` has none.
 
 Order and the scoreboard
 ------------------------
@@ -635,3 +640,7 @@ Known limitations
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
 * Lane F waits for a fill only when the fill has chosen the event's own line as victim.
+* A completion that waits in the main skid for an older receive event of its QP holds up the
+  completions behind it, because the skid is in order. Under the CNP flood of ``PerfGrantRate``
+  (``make -C dv/tests large SUITE_LARGE=test_perf``) the grant rate is 0.936 per cycle with 180
+  completion stalls, against 0.953 and 151 in a run of the RTL before the entry rule.
