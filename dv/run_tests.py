@@ -8,6 +8,7 @@ import heapq
 import json
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -191,6 +192,8 @@ def main():
 
     for name in INHERITED:
         os.environ.pop(name, None)
+    for signum in (signal.SIGTERM, signal.SIGINT):
+        signal.signal(signum, run_suite.stop_running)
     build_dir = Path(args.build_dir).resolve()
     log_dir = build_dir / "test_logs"
     log_dir.mkdir(parents=True, exist_ok=True)

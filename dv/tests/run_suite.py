@@ -16,6 +16,17 @@ from pathlib import Path
 
 TESTS_DIR = Path(__file__).resolve().parent
 COMPILE_TIMEOUT = 1800
+# Process groups of the running commands, killed when the runner itself is stopped
+RUNNING = set()
+
+
+def stop_running(signum, frame):
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
 
 
 def tests_in(module):
@@ -42,6 +53,7 @@ def run_group(command, log, timeout, **options):
     """
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
                                **options)
+    RUNNING.add(process.pid)
     expired = threading.Event()
 
     def stop():
@@ -57,6 +69,7 @@ def run_group(command, log, timeout, **options):
         _, status, usage = os.wait4(process.pid, 0)
     finally:
         timer.cancel()
+        RUNNING.discard(process.pid)
     process.returncode = os.waitstatus_to_exitcode(status)
     cpu = usage.ru_utime + usage.ru_stime
     if expired.is_set():
@@ -130,6 +143,8 @@ def main():
     parser.add_argument("make_args", nargs="*", help="extra NAME=value arguments for make")
     args = parser.parse_intermixed_args()
 
+    for signum in (signal.SIGTERM, signal.SIGINT):
+        signal.signal(signum, stop_running)
     out = Path(args.out).resolve()
     suites = [Suite(spec, out, args.make_args) for spec in args.suite]
 
