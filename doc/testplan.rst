@@ -730,6 +730,43 @@ and error tests were run again there, and the order-hold tests are new.
    * - ``SweepRaceCeMark``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
      - Pass
 
+Receive-side, command and order tests on new seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These results are from the design of this round with the tests of this section added. The whole
+top-level suite was run once at seed 1 (93 tests), and the random tests of ``test_np``, ``test_rp``,
+``test_cmd``, ``test_order``, ``test_reset``, ``test_hold``, ``test_miss`` and ``test_slow`` were run
+on other seeds. The slow random tests that stall for good were not run on other seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Result
+   * - ``CmdScrubInvalidatesCache``
+     - Fails. A scrub zeroes the slots but leaves the destroyed QPs' lines in the cache, so a read
+       after it returns the old context and the next create gives incarnation 0 instead of 1
+   * - ``ErrTimingFirstLatched``, ``ErrTimingWriteBack``
+     - Fail. ``o_rx_ready`` falls in the third cycle after the error cycle, one cycle after the other
+       readies, and new grants and CNP requests are presented up to 30 cycles after it. Only the
+       first error is latched and ``o_irq`` is on time
+   * - ``CmdTombstoneTableFull``, ``CmdKeepsRegisters``, ``ResetWithFillOutstanding``,
+       ``ResetDuringCommand``, ``OrderCommandsDuringWriteBack``, ``MissCommandsSlowJitter``,
+       ``SlowCommandsDuringFill``, ``SlowDestroyParkedDoorbell``, ``HoldCommandWaits``,
+       ``HoldReset``, ``RegEnableToggle``, ``RegWaitStates``
+     - Pass
+   * - Other tests of the suite at seed 1
+     - Every failure is listed in ``dv/known_issues.txt``
+   * - Random tests of the receive side, commands and order on seeds 2 to 5
+     - Pass, large build, and ``test_miss`` and ``test_slow`` on the small build. ``test_np``,
+       ``test_rp``, ``CmdOrderByStamp``, ``test_order`` and ``ResetMidTraffic`` also pass on the small
+       build at seeds 2 to 4
+   * - ``SlowHitAsFillReturns`` at seed 3
+     - Failed its coverage, because ``o_rx_ready`` was low at the tenth cycle after the R beat in all
+       five fills. The test now adds fills that aim the completion at the offsets still missing, and
+       passes at seeds 1 to 5
+
 Known gaps
 ----------
 
