@@ -416,7 +416,8 @@ Tests
      - ``test_hold``
    * - ``HoldReset``
      - As ``HoldStartDense`` until a hold is seen, then a reset 200 cycles into it. After the scrub,
-       four resident QPs get a receive event in every cycle for 4,000 cycles with grants. No hold, no
+       four resident QPs get a receive event in every cycle for 4,000 cycles with grants, with
+       ``RATE_MIN`` at 1/32 of the line so that a cut QP is granted within the drain. No hold, no
        cycle with ``o_rx_ready`` low, no miss, counters and read-backs against the model
      - ``test_hold``
    * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
