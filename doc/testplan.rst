@@ -378,8 +378,9 @@ Tests
      - ``test_measure`` (``make measure``)
    * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
      - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
-       with grants and completions on all 4 or on 48 of them, ``HOLDOFF * 2^TB_SHIFT`` of 32
-       cycles. ``o_rx_ready`` must stay high in every cycle, no order hold may occur, and
+       with grants and completions on all 4 (``RATE_MIN`` at 1/32 of the line, so that a cut QP is
+       granted within the drain) or on 48 of them, ``HOLDOFF * 2^TB_SHIFT`` of 32 cycles.
+       ``o_rx_ready`` must stay high in every cycle, no order hold may occur, and
        ``CACHE_MISSES`` must not move. Counters and 24 read-backs against the model
      - ``test_hold``
    * - ``HoldStartDense``, ``HoldStartLight``

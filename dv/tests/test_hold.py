@@ -193,8 +193,9 @@ class HoldNoneFourQps(GvTest):
 
     async def body(self):
         env = self.env
-        # QP_COUNT 4, so that sweeper visits find their contexts resident too
-        await self.standard_setup(qp_count=4, tb_shift=2, timer=16, SLACK=64)
+        # QP_COUNT 4, so that sweeper visits find their contexts resident too. RATE_MIN is raised
+        # so that a QP cut by the CNPs is granted within the drain.
+        await self.standard_setup(qp_count=4, tb_shift=2, timer=16, SLACK=64, RATE_MIN=0x8000)
         await env.configure(HOLDOFF=8, NP_INTERVAL=16)
         qpns = list(range(4))
         await create_many(self, qpns, tc_of=lambda qpn: qpn)
@@ -585,9 +586,8 @@ class HoldReset(GvTest):
             await RisingEdge(bench.dut.i_clk)
         await env.wait_ready()
 
-        # QP_COUNT 4, so that sweeper visits find their contexts resident too. A CNP every fifth
-        # cycle can cut a QP to RATE_MIN, which is raised so that its next grant falls due within
-        # the drain.
+        # QP_COUNT 4, so that sweeper visits find their contexts resident too. RATE_MIN is raised
+        # so that a QP cut by the CNPs is granted within the drain.
         await self.standard_setup(qp_count=4, tb_shift=2, timer=16, SLACK=64, RATE_MIN=0x8000)
         await env.configure(HOLDOFF=8, NP_INTERVAL=16)
         qpns = list(range(4))
