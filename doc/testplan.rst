@@ -759,15 +759,20 @@ on other seeds. The slow random tests that stall for good were not run on other 
        ``HoldReset``, ``RegEnableToggle``, ``RegWaitStates``
      - Pass
    * - Other tests of the suite at seed 1
-     - Every failure is listed in ``dv/known_issues.txt``
-   * - Random tests of the receive side, commands and order on seeds 2 to 5
-     - Pass, large build, and ``test_miss`` and ``test_slow`` on the small build. ``test_np``,
-       ``test_rp``, ``CmdOrderByStamp``, ``test_order`` and ``ResetMidTraffic`` also pass on the small
-       build at seeds 2 to 4
+     - 84 of the 93 tests pass, and every failure is listed in ``dv/known_issues.txt``
+   * - Random tests of ``test_np``, ``test_rp``, ``test_cmd``, ``test_order``, ``test_reset`` and
+       ``test_hold`` (large build) and of ``test_miss`` and ``test_slow`` (small build), the new
+       tests above included, on seeds 2 to 6
+     - Pass, apart from the two test fixes below. ``test_np``, ``test_rp``, ``CmdOrderByStamp``,
+       ``test_order``, ``ResetMidTraffic``, ``CmdTombstoneTableFull`` and
+       ``ResetWithFillOutstanding`` also pass on the small build at seeds 2 to 4
    * - ``SlowHitAsFillReturns`` at seed 3
      - Failed its coverage, because ``o_rx_ready`` was low at the tenth cycle after the R beat in all
        five fills. The test now adds fills that aim the completion at the offsets still missing, and
-       passes at seeds 1 to 5
+       passes at seeds 1 to 6
+   * - ``HoldReset`` at seed 2, ``HoldNoneFourQps`` at seed 2 on the small build
+     - Not quiescent, because CNPs had cut a QP to ``RATE_MIN`` and its next grant fell due after
+       the drain's limit. Both tests now raise ``RATE_MIN`` to 1/32 of the line and pass
 
 Known gaps
 ----------
