@@ -888,3 +888,64 @@ async def test_command_beside_receive(dut):
     await tb.drain()
     await tb.command(FEV_READ, qpn)
     tb.check([qpn])
+
+
+@cocotb.test()
+async def test_command_passes_waiting_cut(dut):
+    """A command issues past an older cut that waits for a completion of its own QP.
+
+    The cut leaves the queue while the command is still on its way through the cut path, so
+    the command must answer with the context it read, not with the one the cut read.
+    """
+    tb = await setup(dut, Config(holdoff=0, byte_thresh=3000), seed=14)
+    qpns = [qpn_in_set(set_index, 1) for set_index in range(30, 42)]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for qpn in qpns:
+        tb.db_queue.append(qpn)
+    await tb.cycles(100)
+
+    # Every issue of the cut path, to count the cuts issued behind a command
+    cut_path = dut.u_cache.u_cut_path
+    issues = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(cut_path.pop.value):
+                # Lane F admits one command at a time, so an issuing command is the last one taken
+                command = int(cut_path.head_cmd.value)
+                op = [ev for ev in tb.events if ev.kind == "cmd"][-1].args["op"] if command else None
+                issues.append((tb.cycle, op))
+
+    watcher = cocotb.start_soon(watch())
+    for _ in range(60):
+        for _ in range(200):
+            if tb.grantable:
+                break
+            await tb.cycles(1)
+        assert tb.grantable, "no node to complete"
+        tag = tb.grantable.pop(tb.rng.randrange(len(tb.grantable)))
+        node = tb.node_of_tag[tag]
+        waiting = node["qpn"]
+        tb.granted.add(tag)
+        tb.cpl_queue.append((waiting, tag, node["incarnation"], node["tc"], 64, 1))
+        await tb.cycles(tb.rng.randrange(0, 3))
+        tb.rx_queue.append((FEV_CNP, waiting))
+        await tb.cycles(tb.rng.randrange(0, 3))
+        target = tb.rng.choice([qpn for qpn in qpns if qpn != waiting])
+        tb.cmd_queue.append((FEV_DESTROY, target, {}))
+        tb.cmd_queue.append((FEV_CREATE, target, {"tc": 2}))
+        tb.db_queue.append(target)
+        await tb.cycles(tb.rng.randrange(20, 40))
+    await tb.drain()
+    watcher.kill()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    destroys = [cycle for cycle, op in issues if op == FEV_DESTROY]
+    behind = sum(1 for cycle, op in issues if op is None
+                 and any(0 < cycle - issued < 8 for issued in destroys))
+    dut._log.info(f"{len(destroys)} destroys issued, {behind} cuts issued while one was in the pipe")
+    assert behind >= 10, f"only {behind} cuts issued behind a destroy"

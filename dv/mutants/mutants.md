@@ -64,6 +64,11 @@ Two rows did not build and were removed under the rules above. M023 (`shape <= S
 form never calls it. M042 (`APB_IDLE = 1'b1` in `gv_regs.sv`) gives both states of `apb_state_e`
 the same value, which Verilator rejects.
 
+M011 was killed by `test_set_thrash`, where a cut happened to issue while a command was in the
+cut path. `test_command_passes_waiting_cut` now makes that happen on purpose (a command issues past
+an older cut that waits for a completion of its QP), and on its own it kills M011 through the
+assertion `a_np_valid_matches`.
+
 M020, M032 and M040 change only which slot of the context cache gets a bank port first. They
 survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/unit/bank_sched`
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
@@ -71,10 +76,11 @@ rules of the cache unit page, and it kills all three.
 
 ## Units in CI
 
-`make mutants` runs the rows of the units in `enabled.txt`. A unit is listed once its own tests
-pass, every row of it is killed or equivalent, and its rows are short enough for a CI that aims at
-ten minutes. The times below were taken with two jobs on a loaded machine, each one a mutated copy
-built and run until its first failing test.
+`make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
+tests pass and every row of it is killed or equivalent. The CI already takes longer than the ten
+minutes it aims at, so of the units that became complete only `gv_bank_sched`, whose rows are the
+shortest, was added. The others can join when the CI has room. The times below were taken with two
+jobs on a loaded machine, each one a mutated copy built and run until its first failing test.
 
 | unit | rows | folder | time per row | in CI |
 |------|------|--------|--------------|-------|
