@@ -222,9 +222,9 @@ def run_test(folder, test, seed, timeout, stop_at_failure=False):
     failed = failures_in(results)
     if failed:
         return f"fail {failed[0]}"
-    # An assertion that stops a simulator leaves no failed test case (a plain Verilator binary
+    # An assertion that stops a simulator may leave no failed test case (a plain Verilator binary
     # writes no results file at all), and it still catches the fault
-    if returncode != 0:
+    if returncode != 0 or failed is None:
         assertion = ASSERTION.search((folder / "run.log").read_text(errors="replace"))
         if assertion:
             return f"fail assertion: {assertion.group(0).strip()[:120]}"
