@@ -151,14 +151,10 @@ module gv_wheel
     return placement;
   endfunction
 
-  // Insert FIFOs, passed by an insertion that arrives at an empty one
+  // Insert FIFOs
   insert_t [1:0] insert_head;
-  insert_t [1:0] insert_offer;
   logic [1:0] insert_empty;
   logic [1:0] insert_full;
-  logic [1:0] insert_arrive;
-  logic [1:0] insert_waiting;
-  logic [1:0] insert_bypass;
   logic [1:0] insert_pop;
   logic freeze;
   logic insert_turn_r;
@@ -174,7 +170,7 @@ module gv_wheel
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (insert_arrive[port] && !insert_bypass[port]),
+        .i_push (i_ins_valid[port] && o_ins_ready[port]),
         .i_wdata({i_ins_node[port], i_ins_tag[port]}),
         .o_full (insert_full[port]),
         .i_pop  (insert_pop[port]),
@@ -200,21 +196,11 @@ module gv_wheel
 
   assign o_ins_ready = {ready_r && !insert_full[1], ready_r && !insert_full[0]};
 
-  for (genvar port = 0; port < 2; port++) begin : g_insert_offer
-    assign insert_arrive[port] = i_ins_valid[port] && o_ins_ready[port];
-    assign insert_waiting[port] = !insert_empty[port] || insert_arrive[port];
-    assign insert_offer[port] = insert_empty[port] ? {i_ins_node[port], i_ins_tag[port]}
-                                                   : insert_head[port];
-  end
-
   // Take turns when both ports wait
-  assign insert_take = !freeze && (insert_waiting != 2'b00);
-  assign insert_port = (insert_waiting == 2'b01) ? 1'b0 :
-                       (insert_waiting == 2'b10) ? 1'b1 : insert_turn_r;
-  assign insert_bypass = {insert_take && insert_port && insert_empty[1],
-                          insert_take && !insert_port && insert_empty[0]};
-  assign insert_pop = {insert_take && insert_port && !insert_empty[1],
-                       insert_take && !insert_port && !insert_empty[0]};
+  assign insert_take = !freeze && (insert_empty != 2'b11);
+  assign insert_port = (insert_empty == 2'b10) ? 1'b0 :
+                       (insert_empty == 2'b01) ? 1'b1 : insert_turn_r;
+  assign insert_pop = {insert_take && insert_port, insert_take && !insert_port};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,7 +216,7 @@ module gv_wheel
 
   assign cycle_shift = 5'(FRAC_W) - ((i_cfg.tb_shift > 4'(TB_SHIFT_MAX)) ? 5'(TB_SHIFT_MAX)
                                                                            : 5'(i_cfg.tb_shift));
-  assign stamp_delta = insert_offer[insert_port].node.due - i_now;
+  assign stamp_delta = insert_head[insert_port].node.due - i_now;
 
   logic a_valid_r;
   insert_t a_entry_r;
@@ -279,7 +265,7 @@ module gv_wheel
 
   always_ff @(posedge i_clk) begin
     if (!freeze) begin
-      a_entry_r <= insert_offer[insert_port];
+      a_entry_r <= insert_head[insert_port];
       a_delta_r <= stamp_delta;
       a_now_r   <= wheel_now;
       b_entry_r <= a_entry_r;

@@ -425,8 +425,7 @@ Ports
    * - ``i_ins_valid[2]``, ``i_ins_node[2]``, ``i_ins_tag[2]``, ``o_ins_ready[2]``
      - in/out
      - Insertion, port 0 for lane T's main slot and port 1 for its light slot. Each port has a
-       4-entry FIFO, which an insertion arriving at an empty FIFO passes when the insert pipeline
-       takes it in that cycle. Ready is low in reset and while the FIFO is full.
+       4-entry FIFO. Ready is low in reset and while the FIFO is full.
    * - ``i_free_valid``, ``i_free_tag``
      - in
      - Node returned to the pool, always accepted
@@ -512,8 +511,8 @@ Ports
 
 The allocation, discard and arbiter outputs stay low in reset and in the cycle in which it ends.
 
-Insertion to placement takes five cycles. A node due in the future is presented eight cycles after
-its due cycle when nothing competes, and a node inserted after its due time is presented 12 cycles
+Insertion to placement takes six cycles. A node due in the future is presented eight cycles after
+its due cycle when nothing competes, and a node inserted after its due time is presented 13 cycles
 after it was accepted at its insert port.
 
 Verification
@@ -544,7 +543,7 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Pacer chained completions at 6 rates
      - Summed intervals within 2^-14 of the exact sum
    * - Alone latency, 14 due offsets
-     - 8 cycles from the due cycle, 12 from a late insertion
+     - 8 cycles from the due cycle, 13 from a late insertion
    * - 4,096 QPs, intervals 3,000 to 4,500 cycles
      - 1.000 grants per cycle
    * - DWRR shares, quanta 2:4:8:6, engine ready half the time
@@ -612,7 +611,7 @@ Size
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
 flow. The table gives the standard cells of each instance before buffering, not counting its RAM
 wrappers, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``. The whole
-wheel has 59,212 cells and 360 register-file macros and meets timing with 72 ps to spare. The
+wheel has 59,545 cells and 360 register-file macros and meets timing with 37 ps to spare. The
 occupancy words cost more cells than the flat bitmaps they replace, while the cursor's search over
 1,024 bits is gone.
 
@@ -624,23 +623,23 @@ occupancy words cost more cells than the flat bitmaps they replace, while the cu
      - Cells
      - Worst slack (ps)
    * - ``gv_wheel`` (insert pipeline, cascade, push ports)
-     - 7,708
-     - 72
+     - 7,434
+     - 163
    * - Level 0 (``gv_slot_lists``, 64 words)
-     - 19,460
-     - 120
+     - 17,406
+     - 39
    * - Level 1 (``gv_slot_lists``, 32 words)
-     - 10,341
-     - 140
+     - 9,565
+     - 37
    * - ``gv_wheel_cursor``
-     - 1,205
-     - 371
+     - 1,202
+     - 351
    * - ``gv_node_pool``
-     - 3,320
-     - 231
+     - 2,252
+     - 278
    * - ``gv_ready_lists``
-     - 14,336
-     - 222
+     - 11,630
+     - 297
 
 The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
 gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
