@@ -449,8 +449,9 @@ Tests
      - ``test_measure`` (``make measure``)
    * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
      - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
-       with grants and completions on all 4 or on 48 of them, ``HOLDOFF * 2^TB_SHIFT`` of 32
-       cycles. ``o_rx_ready`` must stay high in every cycle, no order hold may occur, and
+       with grants and completions on all 4 (``RATE_MIN`` at 1/32 of the line, so that a cut QP is
+       granted within the drain) or on 48 of them, ``HOLDOFF * 2^TB_SHIFT`` of 32 cycles.
+       ``o_rx_ready`` must stay high in every cycle, no order hold may occur, and
        ``CACHE_MISSES`` must not move. Counters and 24 read-backs against the model
      - ``test_hold``
    * - ``HoldStartDense``, ``HoldStartLight``
@@ -487,7 +488,8 @@ Tests
      - ``test_hold``
    * - ``HoldReset``
      - As ``HoldStartDense`` until a hold is seen, then a reset 200 cycles into it. After the scrub,
-       four resident QPs get a receive event in every cycle for 4,000 cycles with grants. No hold, no
+       four resident QPs get a receive event in every cycle for 4,000 cycles with grants, with
+       ``RATE_MIN`` at 1/32 of the line so that a cut QP is granted within the drain. No hold, no
        cycle with ``o_rx_ready`` low, no miss, counters and read-backs against the model
      - ``test_hold``
    * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
@@ -840,6 +842,48 @@ and error tests were run again there, and the order-hold tests are new.
        the landed design
    * - ``SweepRaceCeMark``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
      - Pass
+
+Receive-side, command and order tests on new seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These results are from the design of this round with the tests of this section added. The whole
+top-level suite was run once at seed 1 (93 tests), and the random tests of ``test_np``, ``test_rp``,
+``test_cmd``, ``test_order``, ``test_reset``, ``test_hold``, ``test_miss`` and ``test_slow`` were run
+on other seeds. The slow random tests that stall for good were not run on other seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Result
+   * - ``CmdScrubInvalidatesCache``
+     - Fails. A scrub zeroes the slots but leaves the destroyed QPs' lines in the cache, so a read
+       after it returns the old context and the next create gives incarnation 0 instead of 1
+   * - ``ErrTimingFirstLatched``, ``ErrTimingWriteBack``
+     - Fail. ``o_rx_ready`` falls in the third cycle after the error cycle, one cycle after the other
+       readies, and new grants and CNP requests are presented up to 30 cycles after it. Only the
+       first error is latched and ``o_irq`` is on time
+   * - ``CmdTombstoneTableFull``, ``CmdKeepsRegisters``, ``ResetWithFillOutstanding``,
+       ``ResetDuringCommand``, ``OrderCommandsDuringWriteBack``, ``MissCommandsSlowJitter``,
+       ``SlowCommandsDuringFill``, ``SlowDestroyParkedDoorbell``, ``HoldCommandWaits``,
+       ``HoldReset``, ``RegEnableToggle``, ``RegWaitStates``
+     - Pass
+   * - Other tests of the suite at seed 1
+     - 84 of the 93 tests pass, and every failure is listed in ``dv/known_issues.txt``
+   * - Random tests of ``test_np``, ``test_rp``, ``test_cmd``, ``test_order``, ``test_reset`` and
+       ``test_hold`` (large build) and of ``test_miss`` and ``test_slow`` (small build), the new
+       tests above included, on seeds 2 to 6
+     - Pass, apart from the two test fixes below. ``test_np``, ``test_rp``, ``CmdOrderByStamp``,
+       ``test_order``, ``ResetMidTraffic``, ``CmdTombstoneTableFull`` and
+       ``ResetWithFillOutstanding`` also pass on the small build at seeds 2 to 4
+   * - ``SlowHitAsFillReturns`` at seed 3
+     - Failed its coverage, because ``o_rx_ready`` was low at the tenth cycle after the R beat in all
+       five fills. The test now adds fills that aim the completion at the offsets still missing, and
+       passes at seeds 1 to 6
+   * - ``HoldReset`` at seed 2, ``HoldNoneFourQps`` at seed 2 on the small build
+     - Not quiescent, because CNPs had cut a QP to ``RATE_MIN`` and its next grant fell due after
+       the drain's limit. Both tests now raise ``RATE_MIN`` to 1/32 of the line and pass
 
 Known gaps
 ----------
