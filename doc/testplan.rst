@@ -329,6 +329,11 @@ Tests
        ``NP_INTERVAL``. The first marks land at every phase from -8 to 8 cycles of a visit (read
        from ``SWEEP_VISITS``). Review case 4
      - ``test_sweep``
+   * - ``SweepLimitUnderCompletions``
+     - 256 QPs at the sweep limit (``TB_SHIFT`` 0, ``SWEEP_INTERVAL`` 96), every QP backlogged with
+       64-byte grants, so a completion is offered in at least 90% of cycles. Over two passes no
+       visit falls more than 16 behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear
+     - ``test_sweep``
    * - ``SweepLimitFastStore``, ``SweepLimitSlowStore``
      - Small build, ``QP_COUNT`` 1,024, ``SWEEP_INTERVAL`` 96 and ``TB_SHIFT`` 2, so
        ``QP_COUNT * SWEEP_INTERVAL`` equals ``3 * 2^(13 + TB_SHIFT)``. After the scrub every visit
@@ -442,8 +447,10 @@ node must be offered within 16 cycles of becoming eligible and a node that old c
 the pipeline. A node counts as eligible from the later of its latest possible due time (within the
 pacer tolerance) and 8 cycles after its doorbell or 24 after its completion, as the specification
 defines it, and a class that was paused counts its nodes as eligible from its resume at the earliest.
-A doorbell taken while an older completion of its QP is in flight cannot finish before that
-completion, so its node counts as eligible 24 cycles after the completion at the earliest.
+An event taken while an earlier event of its QP is still in the block starts when that one
+finishes, so a doorbell finishes 8 cycles and a completion 24 cycles after the later of its own
+acceptance and that finish. A handled CNP counts as finished 20 cycles after it starts, and sweeper
+visits, which cannot be seen at the ports, are not counted.
 The tests fail on any lost slot and log the grant rate and the idle cycles by the age of the oldest
 eligible node (``GrantSlots`` in ``gv_measure.py``).
 

@@ -50,9 +50,12 @@ STATE_BUSY_DB = 3
 PACE_REL_ERR = Fraction(1, 1 << 14)
 PACE_ROUND = Fraction(1, 1 << 16)
 
-# Cycles after acceptance until a doorbell or completion has scheduled its node
+# Cycles after acceptance until a doorbell or completion has scheduled its node, and until a
+# cut has written its rate. An event of a QP starts no earlier than the finish of the QP's
+# previous one still in the block.
 DOORBELL_FINISH = 8
 COMPLETION_FINISH = 24
+CUT_FINISH = 20
 
 # Context layout, least significant field first
 CTX_FIELDS = [
@@ -165,7 +168,7 @@ class Qp:
         self.deferred = None  # doorbell whose outcome (node or hand-back) is still open
         self.returns_due = 0
         self.cnp_due = 0
-        self.last_completion = None  # acceptance cycle of the QP's latest completion
+        self.finish = None  # cycle by which the QP's latest doorbell, completion or cut is done
 
 
 class Command:
@@ -431,6 +434,7 @@ class GvModel:
             self.counters["CNP_IGN_HOLDOFF"] += 1
             return
         self.counters["CNP_HANDLED"] += 1
+        self._finish(q, cycle, CUT_FINISH)
         cfg = self.regs
         alpha = c.alpha
         c.rt = c.rc
@@ -497,6 +501,7 @@ class GvModel:
         q = self.qp(qpn)
         if q.deferred is not None:
             raise Ambiguous(f"doorbell for QP {qpn} while an earlier one is unresolved")
+        since = self._finish(q, cycle, DOORBELL_FINISH)
         if q.state == STATE_INVALID:
             self.counters["DB_INVALID"] += 1
             return
@@ -512,10 +517,6 @@ class GvModel:
             due, err = c.t_next, c.t_next_err
         else:
             due, err = now, Fraction(0)
-        # A doorbell finishes no earlier than an older completion of its QP
-        since = cycle + DOORBELL_FINISH
-        if q.last_completion is not None:
-            since = max(since, q.last_completion + COMPLETION_FINISH)
         node = Node(
             qpn,
             q.tc,
@@ -537,6 +538,12 @@ class GvModel:
             q.returns_due += 1
         else:
             q.deferred = node
+
+    def _finish(self, q, cycle, length):
+        """Finish cycle of an event of q accepted at cycle, after the QP's previous one."""
+        start = cycle if q.finish is None else max(cycle, q.finish)
+        q.finish = start + length
+        return q.finish
 
     def doorbell_returned(self, cycle, qpn):
         if self._hold(qpn, "doorbell_returned", (cycle, qpn)):
@@ -630,7 +637,7 @@ class GvModel:
 
     def completion_held(self, cycle, qpn, tag, incarnation, tc, nbytes, more):
         q = self.qp(qpn)
-        q.last_completion = cycle
+        since = self._finish(q, cycle, COMPLETION_FINISH)
         where = f"cycle {cycle}: completion QP {qpn} tag {tag} inc {incarnation}"
         if q.state not in (STATE_BUSY, STATE_BUSY_DB) or q.incarnation != incarnation:
             self.counters["CPL_STRAY"] += 1
@@ -671,7 +678,7 @@ class GvModel:
             q.state = STATE_BUSY
             rate_allow = allowance(c.rc, cfg)
             q.node = Node(qpn, q.tc, q.incarnation, c.t_next, c.t_next_err, rate_allow, rate_allow,
-                          since=cycle + COMPLETION_FINISH)
+                          since=since)
         else:
             q.state = STATE_IDLE
             self.freed_at.append((cycle, q.node.tc))

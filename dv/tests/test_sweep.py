@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 
 from gv_env import GvTest, read_int
-from gv_measure import stimulus_rng
+from gv_measure import create_many, stimulus_rng, tpb_for
 from gv_regmap import ERR_OK
 
 STATUS_SWEEP_LATE = 1 << 5
@@ -168,3 +168,61 @@ class SweepLimitSlowStore(GvTest):
         elif read_int(env.bench.dut.o_irq) != 1:
             env.bench.fail("o_irq low with SWEEP_LATE pending and enabled")
         env.check()
+
+
+@pyuvm.test()
+class SweepLimitUnderCompletions(GvTest):
+    """At the sweep limit with every QP backlogged, so a completion is offered in nearly every
+    cycle: the visits keep their schedule and SWEEP_LATE stays clear over two passes."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qp_count = 256
+        interval = 96
+        limit = 3 << 13
+        if qp_count * interval != limit:
+            raise AssertionError("configuration is not at the sweep limit")
+        await self.standard_setup(qp_count=qp_count, tb_shift=0, timer=1024, IRQ_ENABLE=IRQ_SWEEP_LATE)
+        await env.configure(TPB=tpb_for(env.model.build, 0), GRANT_BYTES=64, ALLOW_MIN=64, SLACK=1024,
+                            BYTE_THRESH=0xFFFFFF)
+        started = bench.ctrl_changed
+        await create_many(self, range(qp_count), tc_of=lambda qpn: qpn % 8)
+        env.engine.latency = (4, 8)
+        for qpn in range(qp_count):
+            env.engine.configure(qpn, packet=64)
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        await env.cycles(2000)
+
+        # Completions offered, taken or held, in the measured window
+        offered = bench.cpl.accepted + bench.cpl.stalls
+        begin = bench.cycle
+        samples = []
+        late_at = []
+        while bench.cycle < begin + 2 * limit:
+            count = await env.apb.read("SWEEP_VISITS", check=False)
+            status = await env.apb.read("STATUS", check=False)
+            samples.append((bench.cycle, count))
+            if status & STATUS_SWEEP_LATE and not late_at:
+                late_at.append(bench.cycle)
+            await env.cycles(400)
+        load = (bench.cpl.accepted + bench.cpl.stalls - offered) / (bench.cycle - begin)
+        for qpn in range(qp_count):
+            env.engine.stop(qpn)
+
+        # Eight fetch slots in flight, the counter lag and the polling gap
+        allowance = 16
+        behind = [(cycle, count, (cycle - started) // interval - count) for cycle, count in samples]
+        worst = max(behind, key=lambda item: item[2])
+        self.logger.info(f"completions offered in {load:.2f} of cycles; worst {worst[2]} visits behind "
+                         f"one every {interval} cycles at cycle {worst[0]}; SWEEP_LATE first seen at {late_at}")
+        if load < 0.9:
+            bench.fail(f"completions offered in only {load:.2f} of cycles, not a full completion load")
+        if worst[2] > allowance:
+            bench.fail(f"cycle {worst[0]}: {worst[1]} visits, {worst[2]} behind one every {interval} cycles "
+                       f"under a full completion load")
+        irq = await env.apb.read("IRQ_STATUS", check=False)
+        if late_at or irq & IRQ_SWEEP_LATE:
+            bench.fail(f"SWEEP_LATE raised under a full completion load (first seen at {late_at}, IRQ {irq:#x})")
+        await env.drain(limit=40000)
+        await env.check_counters()
