@@ -449,8 +449,9 @@ pacer tolerance) and 8 cycles after its doorbell or 24 after its completion, as 
 defines it, and a class that was paused counts its nodes as eligible from its resume at the earliest.
 An event taken while an earlier event of its QP is still in the block starts when that one
 finishes, so a doorbell finishes 8 cycles and a completion 24 cycles after the later of its own
-acceptance and that finish. A handled CNP counts as finished 20 cycles after it starts, and sweeper
-visits, which cannot be seen at the ports, are not counted.
+acceptance and that finish. A handled CNP counts as finished 20 cycles after its acceptance, the
+bound on a hit. Sweeper visits cannot be seen at the ports, and the model does not follow their
+schedule, so they are not accounted.
 The tests fail on any lost slot and log the grant rate and the idle cycles by the age of the oldest
 eligible node (``GrantSlots`` in ``gv_measure.py``).
 

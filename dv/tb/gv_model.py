@@ -51,8 +51,8 @@ PACE_REL_ERR = Fraction(1, 1 << 14)
 PACE_ROUND = Fraction(1, 1 << 16)
 
 # Cycles after acceptance until a doorbell or completion has scheduled its node, and until a
-# cut has written its rate. An event of a QP starts no earlier than the finish of the QP's
-# previous one still in the block.
+# cut has written its rate. A doorbell or completion starts no earlier than the finish of the
+# QP's previous event still in the block.
 DOORBELL_FINISH = 8
 COMPLETION_FINISH = 24
 CUT_FINISH = 20
@@ -434,7 +434,8 @@ class GvModel:
             self.counters["CNP_IGN_HOLDOFF"] += 1
             return
         self.counters["CNP_HANDLED"] += 1
-        self._finish(q, cycle, CUT_FINISH)
+        # A cut writes its rate at most CUT_FINISH cycles after the CNP's acceptance
+        q.finish = max(q.finish or 0, cycle + CUT_FINISH)
         cfg = self.regs
         alpha = c.alpha
         c.rt = c.rc
