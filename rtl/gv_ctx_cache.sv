@@ -17,6 +17,7 @@ module gv_ctx_cache
     output seq_t   o_seq,
     output logic   o_order_hold,
     input  logic   i_rx_accept,
+    input  qpn_t   i_rx_accept_qpn,
     input  logic   i_rebuild,
 
     // Lane F
@@ -134,7 +135,8 @@ module gv_ctx_cache
   localparam int MAIN_WINDOW = 4;
   localparam int CUT_LOOKAHEAD = 4;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
-  localparam int MAIN_STAGES = CATCHUP_LAT + 4 + PACER_LAT;
+  localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
+  localparam int MAIN_STAGES = MAIN_RP_WRITE + PACER_LAT;
   localparam int LIGHT_STAGES = 2;
   localparam int CUT_FREE_W = $clog2(CUT_DEPTH + 1);
   localparam int CUT_TAG_W = 1 + $bits(line_t);
@@ -258,6 +260,9 @@ module gv_ctx_cache
   logic [PARK_W-1:0] park_ev;
   logic fill_valid;
   logic fill_ready;
+  logic fill_retry;
+  logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_free;
+  logic sweep_parked;
   logic fill_done;
   qpn_t fill_qpn;
   ctx_t fill_ctx;
@@ -285,8 +290,11 @@ module gv_ctx_cache
       .i_park_sweep   (park_sweep),
       .i_park_qpn     (park_qpn),
       .i_park_ev      (park_ev),
+      .o_sweep_free   (sweep_free),
+      .o_sweep_parked (sweep_parked),
       .o_fill_valid   (fill_valid),
       .i_fill_ready   (fill_ready),
+      .i_fill_retry   (fill_retry),
       .o_fill_qpn     (fill_qpn),
       .o_fill_ctx     (fill_ctx),
       .o_fill_sweep   (fill_sweep),
@@ -376,6 +384,94 @@ module gv_ctx_cache
 
   assign fill_done = fill_valid && fill_ready;
 
+  // Entry to the lanes
+  // A new event enters its lane only once no older event of its QP waits at
+  // another input: the intake, a lane T skid, or a port taking one this cycle.
+  // Nothing past the inputs then waits for an event still in front of them,
+  // so the lanes, fills and replays never wait for the park room the inputs
+  // need. Events of one cycle at different ports are ordered by rank.
+  function automatic logic older_waiting(order_view_t view, order_view_t self);
+    return self.valid && view.valid && (view.qpn == self.qpn) && key_older(view.key, self.key);
+  endfunction
+
+  function automatic logic any_waiting(logic valid, qpn_t waiting, qpn_t qpn);
+    return valid && (waiting == qpn);
+  endfunction
+
+  // Inputs: 0 and 1 the intake, 2 and 3 the main skid, 4 and 5 the light skid
+  order_view_t [5:0] waiting;
+  logic cpl_port_take;
+  logic db_port_take;
+  logic rx_clear;
+  logic cmd_clear;
+  logic main_clear;
+  logic light_clear;
+  logic [2:0] main_room;
+
+  assign waiting = {light_skid_views, main_skid_views, rx_skid, rx_head};
+  assign cpl_port_take = i_cpl_valid && o_cpl_ready;
+  assign db_port_take = i_db_valid && o_db_ready;
+
+  // Lane F: the receive head against the skids, a command against all of them.
+  // A CE mark does not wait: it changes only the NP word, which completions
+  // and doorbells never touch, so its place among them cannot be seen.
+  always_comb begin
+    rx_clear = 1'b1;
+    cmd_clear = !(cpl_port_take && (i_cpl_qpn == i_cmd_ev.qpn))
+        && !(db_port_take && (i_db_qpn == i_cmd_ev.qpn));
+    for (int entry = 2; entry < 6; entry++) begin
+      if (older_waiting(waiting[entry], rx_head) && (i_rx_ev.kind != FEV_CE)) rx_clear = 1'b0;
+      if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_cmd_ev.qpn)) cmd_clear = 1'b0;
+    end
+  end
+
+  // Main slot: skid head, else a completion at the port, else a sweep
+  qpn_t main_qpn;
+
+  assign main_qpn = cpl_port_take ? i_cpl_qpn : i_sweep_qpn;
+
+  always_comb begin
+    if (main_skid_views[0].valid) begin
+      main_clear = 1'b1;
+      for (int entry = 0; entry < 6; entry++) begin
+        if (((entry < 2) || (entry >= 4))
+            && older_waiting(waiting[entry], main_skid_views[0])) begin
+          main_clear = 1'b0;
+        end
+      end
+    end else begin
+      main_clear = !(i_rx_accept && (i_rx_accept_qpn == main_qpn))
+          && !(!cpl_port_take && db_port_take && (i_db_qpn == main_qpn));
+      for (int entry = 0; entry < 6; entry++) begin
+        if (((entry < 2) || (entry >= 4))
+            && any_waiting(waiting[entry].valid, waiting[entry].qpn, main_qpn)) begin
+          main_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Light slot: skid head, else a doorbell at the port
+  always_comb begin
+    if (light_skid_views[0].valid) begin
+      light_clear = 1'b1;
+      for (int entry = 0; entry < 4; entry++) begin
+        if (older_waiting(waiting[entry], light_skid_views[0])) light_clear = 1'b0;
+      end
+    end else begin
+      light_clear = !(i_rx_accept && (i_rx_accept_qpn == i_db_qpn))
+          && !(cpl_port_take && (i_cpl_qpn == i_db_qpn));
+      for (int entry = 0; entry < 4; entry++) begin
+        if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) light_clear = 1'b0;
+      end
+    end
+  end
+
+  // The main slot lets new events in on park room alone, so the room is
+  // withheld while its candidate must wait. One entry is still shown, because
+  // the compare stage may be parking an event that entered earlier.
+  assign main_room = (main_clear || (park_free[SLOT_MAIN] == '0)) ? park_free[SLOT_MAIN] : 3'd1;
+
   gv_park_arb #(
       .SLOTS  (3),
       .DEPTH  (4),
@@ -406,6 +502,8 @@ module gv_ctx_cache
   // Bank scheduler
   bank_req_t [2:0] bank_req;
   logic [2:0] grant;
+  bank_req_t main_alt_req;
+  logic main_alt_grant;
   logic [WAYS-1:0] rp_write_due;
   logic [WAYS-1:0] tx_write_due;
 
@@ -414,6 +512,8 @@ module gv_ctx_cache
       .i_rst_n       (i_rst_n),
       .i_req         (bank_req),
       .o_grant       (grant),
+      .i_alt_req     (main_alt_req),
+      .o_alt_grant   (main_alt_grant),
       .o_rp_write_due(rp_write_due),
       .o_tx_write_due(tx_write_due)
   );
@@ -455,6 +555,7 @@ module gv_ctx_cache
       .CUT_DEPTH   (CUT_DEPTH),
       .CUT_STAGES  (CUT_STAGES),
       .MAIN_STAGES (MAIN_STAGES),
+      .MAIN_FORWARD(MAIN_RP_WRITE - 1),
       .LIGHT_STAGES(LIGHT_STAGES),
       .MAIN_WINDOW  (MAIN_WINDOW),
       .CUT_LOOKAHEAD(CUT_LOOKAHEAD)
@@ -555,6 +656,8 @@ module gv_ctx_cache
       .i_block         (block),
       .i_fill_block    (fill_block),
       .i_order_hold    (o_order_hold),
+      .i_rx_clear      (rx_clear),
+      .i_cmd_clear     (cmd_clear),
       .i_rx_ev_valid   (i_rx_ev_valid),
       .o_rx_ev_ready   (o_rx_ev_ready),
       .i_rx_ev         (i_rx_ev),
@@ -643,6 +746,9 @@ module gv_ctx_cache
       .o_rp_we           (rp_we[SLOT_F]),
       .o_rp_wline        (rp_wline[SLOT_F]),
       .o_rp_wdata        (rp_wdata[SLOT_F]),
+      .i_main_rp_we      (rp_we[SLOT_MAIN]),
+      .i_main_rp_wline   (rp_wline[SLOT_MAIN]),
+      .i_main_rp_wdata   (rp_wdata[SLOT_MAIN]),
       .o_tx_we           (tx_we[SLOT_F]),
       .o_tx_wline        (tx_wline[SLOT_F]),
       .o_tx_wdata        (tx_wdata[SLOT_F]),
@@ -688,6 +794,30 @@ module gv_ctx_cache
       .i_rebuild(i_rebuild)
   );
 
+  // Sweeper visits
+  // A visit is taken only while more sweep slots are free than visits taken
+  // that may still need one (taken, neither a hit at lookup nor out of the
+  // park stage). A parked visit then always finds its slot, and cannot hold
+  // the lane T park stage, and with it the park port, for a whole read.
+  logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_flight_r;
+  logic sweep_room;
+  logic sweep_hit;
+  logic main_sweep_ready;
+
+  assign sweep_room = (sweep_flight_r < sweep_free);
+  assign o_sweep_ready = main_sweep_ready && sweep_room;
+  assign sweep_hit = o_cnt_t.cache_hit && compare_views[SLOT_MAIN].valid
+      && (compare_views[SLOT_MAIN].key.rank == RANK_SWEEP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_flight_r <= '0;
+    end else begin
+      sweep_flight_r <= sweep_flight_r + $bits(sweep_flight_r)'(i_sweep_valid && o_sweep_ready)
+          - $bits(sweep_flight_r)'(sweep_hit) - $bits(sweep_flight_r)'(sweep_parked);
+    end
+  end
+
   // Lane T main slot with gv_catchup and gv_pacer
   gv_main_slot #(
       .NODE_BITS(NODE_BITS),
@@ -709,8 +839,8 @@ module gv_ctx_cache
       .i_cpl_tc(i_cpl_tc),
       .i_cpl_bytes(i_cpl_bytes),
       .i_cpl_more(i_cpl_more),
-      .i_sweep_valid(i_sweep_valid),
-      .o_sweep_ready(o_sweep_ready),
+      .i_sweep_valid(i_sweep_valid && sweep_room),
+      .o_sweep_ready(main_sweep_ready),
       .i_sweep_qpn(i_sweep_qpn),
       .i_rpl_valid(rpl_valid[1] && !replay_is_db),
       .o_rpl_ready(main_rpl_ready),
@@ -723,7 +853,7 @@ module gv_ctx_cache
       .i_cam_hit(cam_hit[SLOT_MAIN]),
       .i_must_park(query_hit[SLOT_MAIN]),
       .i_victim_wait(victim_wait[SLOT_MAIN]),
-      .i_park_free(park_free[SLOT_MAIN]),
+      .i_park_free(main_room),
       .o_park_push(park_push[SLOT_MAIN]),
       .o_park(park_record[SLOT_MAIN]),
       .o_window_views(main_window_views),
@@ -732,6 +862,8 @@ module gv_ctx_cache
       .i_order_ok(main_ok),
       .o_bank_req(bank_req[SLOT_MAIN]),
       .i_grant(grant[SLOT_MAIN]),
+      .o_alt_req(main_alt_req),
+      .i_alt_grant(main_alt_grant),
       .o_rp_re(rp_re[SLOT_MAIN]),
       .o_rp_rline(rp_rline[SLOT_MAIN]),
       .i_rp_rdata(rp_rdata[SLOT_MAIN]),
@@ -793,6 +925,7 @@ module gv_ctx_cache
       .i_fill_block      (fill_block),
       .i_order_hold      (o_order_hold),
       .o_fill_waiting    (fill_waiting),
+      .i_db_clear        (light_clear),
       .i_db_valid        (i_db_valid),
       .o_db_ready        (o_db_ready),
       .i_db_qpn          (i_db_qpn),
@@ -801,6 +934,7 @@ module gv_ctx_cache
       .i_rpl_ev          (t_replay),
       .i_fill_valid      (fill_valid),
       .o_fill_ready      (fill_ready),
+      .o_fill_retry      (fill_retry),
       .i_fill_qpn        (fill_qpn),
       .i_fill_ctx        (fill_ctx),
       .o_evict_valid     (evict_valid),
@@ -903,10 +1037,12 @@ module gv_ctx_cache
   end
 
   // Scoreboard: no slot reads a line while another operation's write to it
-  // is still pending (the reader's own stage 1 is the cycle after its read)
+  // is still pending (the reader's own stage 1 is the cycle after its read).
+  // A cut may read past the main slot stage one cycle before its RP write,
+  // because the cut path forwards that word.
   function automatic logic pending_write(
       line_t line, logic with_tx, line_view_t [CUT_STAGES-1:0] cut_pipe,
-      line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light);
+      line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light, int forwarded);
     logic found;
     found = 1'b0;
     for (int stage = 0; stage < CUT_STAGES; stage++) begin
@@ -916,7 +1052,7 @@ module gv_ctx_cache
       end
     end
     for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
-      if (main[stage].valid && (main[stage].line == line)
+      if (main[stage].valid && (main[stage].line == line) && (stage != forwarded)
           && (main[stage].rp_pending || (with_tx && main[stage].tx_pending))) begin
         found = 1'b1;
       end
@@ -933,7 +1069,8 @@ module gv_ctx_cache
   for (genvar req = 0; req < 3; req++) begin : g_read_check
     a_no_stale_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rp_re[req] |-> !pending_write(
-        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines
+        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines,
+        ((req == SLOT_F) && !tx_re[req]) ? MAIN_RP_WRITE - 1 : 0
     ))
     else $error("slot %0d read a line with a write pending", req);
   end
@@ -944,6 +1081,41 @@ module gv_ctx_cache
 
   a_np2_single_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(main_np2_re && light_np2_re));
+
+  // Every parked sweeper visit finds a sweep slot
+  a_sweep_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
+
+  // Entry rule: nothing past the inputs has an older event of its QP in front
+  // of them, CE marks aside
+  function automatic logic behind_input(order_view_t self);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < 6; entry++) begin
+      if (older_waiting(waiting[entry], self)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  logic entry_broken;
+
+  always_comb begin
+    entry_broken = 1'b0;
+    for (int slot = 0; slot < 3; slot++) begin
+      if ((slot != SLOT_F) && behind_input(compare_views[slot])) entry_broken = 1'b1;
+      if (behind_input(f_issue_views[slot])) entry_broken = 1'b1;
+    end
+    for (int view = 0; view <= MAIN_WINDOW; view++) begin
+      if (behind_input(main_views[view])) entry_broken = 1'b1;
+    end
+    for (int view = 0; view < 2; view++) begin
+      if (behind_input(light_issue_views[view])) entry_broken = 1'b1;
+    end
+  end
+
+  a_entry_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !entry_broken)
+  else $error("an event in a lane has an older event of its QP at the inputs");
 
   // Nothing enters while the tags are cleared
   a_quiet_in_init :

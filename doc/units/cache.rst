@@ -182,12 +182,63 @@ older queue entry belongs to the same QP. The oldest such entry goes first.
      - RP read (and TX read for a command)
    * - issue + 1
      - ``gv_rp_cut`` takes the line (op CUT, or CATCHUP for a command)
-   * - issue + 9
+   * - issue + 8
      - Result: RP write for a cut; for a command the whole context is applied, written back and
        answered on ``o_cmd_rsp``
 
-An idle line therefore has its new rate written 13 cycles after lane F took the CNP. The unit test
-measures this figure.
+The result leaves ``gv_rp_cut`` straight from its cut stage, because the write register of the RP
+array is the next flop anyway.
+
+A cut may pass one pending write that stops every other reader. When the main slot will write the
+RP word of the cut's line in the next cycle, the cut may issue now, and a cycle later it takes the word
+from the main slot's write port instead of the array read data, which still holds the old word. A
+cut cannot issue in the cycle of that write, because the new word is then neither in the bank nor in
+a write register that its read could match, so it issues in the cycle after, like every other
+reader. Commands never take this path, since they also wait for the main slot's TX write.
+
+The requirement allows 20 cycles from the receive handshake to the RP write of the new rate on a
+hit. The intake adds one or two cycles in front of lane F, and we count two. On a busy line a
+completion of the same QP is ahead of the cut in lane T, and the worst case has lane F take the CNP
+one cycle after the completion port took the completion. Counting from the cycle lane F takes the
+CNP, the completion issues in cycle 1 and the main slot writes its RP word in cycle 11, so the cut
+issues in cycle 10 and writes in cycle 18. The sum is an upper bound, because a CNP that reaches lane
+F one cycle after a completion was taken at the receive port no later than that completion, and is
+therefore the older event, which the cut never waits for.
+
+.. list-table:: CNP to new rate on a hit, in cycles (``make test``: ``dv/unit/cache`` idle, ``dv/unit/cache_latency`` busy)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Idle line
+     - Busy line
+   * - Receive intake, handshake to lane F
+     - 2
+     - 2
+   * - Lane F: tag read, compare, NP read, decision and cut queue push
+     - 4
+     - 4
+   * - Wait in the cut queue for the main slot's RP write
+     - 0
+     - 6
+   * - RP read at issue
+     - 1
+     - 1
+   * - Catch-up in ``gv_rp_cut``
+     - 6
+     - 6
+   * - Multiply ``rc * alpha``, then the cut stage drives the RP write
+     - 1
+     - 1
+   * - Total
+     - 14
+     - 20
+
+Without the forwarded word the cut would wait two more cycles, and a register at the output of
+``gv_rp_cut`` would add one to both figures. ``test_cut_beside_completion`` moves the CNP from three
+cycles before to 14 cycles after the completion. From lane F it measures 12 cycles up to an offset
+of 0, 18 at 1, one less for every further cycle down to 12 at 7, 13 at 8, where the cut meets the
+main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 
 A command is stamped in the cycle lane F takes it, so it is taken only once the intake has handed
 over every receive event it holds (they are older), and ``o_rx_hold`` keeps the intake from taking
@@ -208,7 +259,17 @@ a cycle the slot cannot use waits in a two-entry skid, so ``o_cpl_ready`` comes 
 (doorbells have the same skid in the light slot). A skid entry is an accepted event, so it is never
 held for a starving fill, and the order checks see it like the intake's entries. After the lookup an
 operation waits in a four-entry issue window. The oldest entry that passes its checks issues, but
-never ahead of an older entry of its own QP. After the issue every stage is fixed.
+never ahead of an older entry of its own QP. When the bank scheduler refuses it, the oldest ready
+entry on another bank issues instead, so that a cut on one RP bank does not cost the slot its cycle.
+Only entries without an older entry of their QP in the window may pass, and events of different QPs
+may take effect in any order. After the issue every stage is fixed.
+
+``o_cpl_ready`` also goes low while six or more operations wait in the skid, the window and the
+insert queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
+wants its grant 16 cycles later when nothing competes, 40 in all. The fixed path from the port to a
+grant takes 33 cycles (two to the window, 17 stages, one in the insert queue and 13 in the wheel), so
+we keep longer queues outside the port. Under a full completion load this is also what lets sweeper
+visits in, because they only enter in a cycle without a completion.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
@@ -261,7 +322,8 @@ QPs of a lightly used cache spread over the four banks instead of all landing in
 and the cut path would share one port. The victim must not be held by any operation past its
 lookup, by an event in a compare stage or a park queue, or by a miss slot (the fourth CAM port). A
 refused way is marked and the next one is tried. When all four are refused the fill leaves the
-slot and is taken again later, so that the replays which release pinned lines can pass it.
+slot and goes back to the end of the miss unit's fill queue (``o_fill_retry``), so that the
+replays which release pinned lines can pass it and the fills behind it can install.
 
 Once a victim passes, its NP, RP and TX words are read in the same cycle, and one cycle later the
 fill commits. The tag changes, the victim context goes to the miss unit on ``i_evict_*``, the new
@@ -284,8 +346,8 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - RP write
      - TX write
    * - Cut, command
-     - 9
-     - 9 (command)
+     - 8
+     - 8 (command)
    * - Completion, sweep
      - 10
      - 17
@@ -304,10 +366,40 @@ comes from registers and the valids enter last, so a grant is only a few gates b
 The booking means that no two writes ever meet on one bank port, which an assertion checks for
 every bank.
 
+The main slot also offers an alternate request, its oldest ready entry on a bank other than that of
+the main request. The alternate has the same write offsets. It is granted only in a cycle that
+refuses the main request, when its writes meet no booked write and no granted request clashes with
+it, so it never takes a port from lane F or the light slot. The main slot's wait count follows the
+main request alone, so an oldest entry that is passed by alternates still goes ahead of lane F after
+two cycles. A granted alternate takes the main slot's pending register.
+
 A grant's writes reach the tables a cycle late. For one cycle they wait in a pending register per
 slot (bank, slot index and the grant itself), and a lookup checks the tables and the pending
 registers together, so each grant drives a few flops rather than every table bit.
 ``o_rp_write_due`` and ``o_tx_write_due`` include the pending writes.
+
+Entry to the lanes
+------------------
+
+Accepted events wait in front of the lanes in three places: the intake's two entries, the main
+slot's completion skid and the light slot's doorbell skid. Sweeper visits and commands have no skid
+and enter their lane straight from the port. An event may leave for its lane only when no older
+event of its QP waits in any of these places and none is being accepted at another port in the
+same cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays
+in the light skid while a completion of QP 114 accepted two cycles earlier is still in the main
+skid, even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word, which
+completions and doorbells never touch, so the receive head does not wait for the skids when it is
+a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of its
+QP. Sweeper visits, which age the NP word, still wait for every older receive event.
+
+``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
+lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
+``i_db_clear``. The main slot takes new events on park room alone, so the wrapper shows it at most
+one free park queue entry while its candidate has to wait, which stops new completions and sweeps
+but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
+stage, window entry or issue register holds an event with an older event of its QP at the inputs.
+The order checks of ``gv_ctx_hazard`` and ``gv_park_arb`` against the intake and the skids are
+therefore always met for events in the lanes.
 
 Order and the scoreboard
 ------------------------
@@ -321,7 +413,8 @@ Ordering under slow memory below). An operation issues only when all of these ho
   events the intake may hold and the completions and doorbells in the lane T skids.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
-  scoreboard, and a stage stays pending until the cycle after its write.
+  scoreboard, and a stage stays pending until the cycle after its write. The one exception is the
+  main slot's RP write in the cycle after a cut's issue, which the cut path forwards.
 * A sweep also waits for older CEs of its QP, because its NP update must not reach them.
 
 The parks follow the same order. The oldest park queue head goes first, and only after every older
@@ -439,6 +532,53 @@ skids, the cache states (covered by ``gv_cache.m``), the data, the park queues a
 The unit tests ``test_slow_memory_5k`` and ``test_slow_memory_40k`` replay that counterexample in
 the RTL with reads of 5,000 and 40,000 cycles.
 
+Progress under slow memory
+--------------------------
+
+The cache waits for two reasons. An event waits for order, that is for older events of its QP, and
+it waits for room: a compare stage, two free park queue entries before it enters a lane, a miss slot
+for its park, a free light slot and an unpinned victim way for a fill. Order waits always point to
+an older event, so they cannot close a loop by themselves. A deadlock needs a room wait, and the
+long ones all lead to memory. A lane takes a new event only with park room, the park queues drain
+only into miss slots, and a miss slot frees only once its fill is installed and its list has
+replayed.
+
+Without the entry rule, a lane T event can enter its slot while an older event of its QP still waits
+at another input, and then hold the light slot or a window entry until that event moves.
+``SlowRandomJitter`` (seed 1) hung like this before the rule was added. The fill of QP 526 waited in
+front of the light slot, whose compare stage held a doorbell of QP 195 behind a doorbell of QP 114
+at issue. That doorbell waited for an older completion of QP 114 in the main skid, which needed two
+free main park queue entries. The main park queue waited for the park port, which held a lane F head
+for a park stage. That stage waited behind a sweeper visit of QP 181 in the other park stage, and
+the visit needed a sweep slot. All eight sweep slots waited for fills, and the fill queue was full
+behind QP 526, so RREADY stayed low.
+
+With the rule, nothing in the lanes, the park queues or the miss unit ever waits for an event that
+is still at the inputs, and every wait there ends without new input. A lane T issue waits only for
+older events in the lanes, the cut queue and the bank ports, so the light slot frees and every fill
+reaches its victim choice. A replay needs only a compare stage that is not held, so every list
+drains once its fill is in, and its miss slot frees. The park stages then find slots, the park
+queues drain and the lanes regain park room. At the inputs an event waits only for older events of
+its QP and for room in its own lane, so the oldest one enters as soon as its lane has room, and the
+next one after it. The order hold, finally, only needs the outstanding events to issue, which the
+above guarantees once the backing store answers.
+
+Three waits need a word more. A sweeper visit that misses needs one of the eight sweep slots.
+Waiting for one in the lane T park stage, it would hold the park port for every lane for a whole
+read, so the cache takes a visit only when a sweep slot is sure to be free for it (see
+:doc:`memory`), and the park stages wait for event MSHRs only. A fill that finds all four ways of
+its set pinned goes back behind the other fills. The pins are lines with a parked event or a live
+list, and a parked event of a resident QP may need a free miss slot, which may in turn wait for a
+later fill. Taking the later fills first breaks that loop. An unparked command holds lane F replays,
+but only while it waits in the cut queue for older lane T events of its QP, which the entry rule
+keeps inside the lanes. ``a_cmd_bounded`` in ``gv_lane_f`` checks that this lasts less than 1,024
+cycles.
+
+``dv/model/gv_cache.m`` does not model the inputs, the park queue room or the light slot that fills
+share with doorbells, so it does not cover the entry rule. The rule rests on ``a_entry_in_order``
+and on the slow-memory tests ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder``
+and ``HoldRandomSlowJitter``.
+
 Reset
 -----
 
@@ -460,6 +600,11 @@ tolerance (its interval saturates at half the stamp wrap) and taken over from ea
 shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, and the throughput figures below.
+
+The results do not show which slot got a bank port first, so ``dv/unit/bank_sched`` runs
+``gv_bank_sched`` alone against a cycle model of the precedence, clash and booking rules above. It
+checks every grant and every write-due bit, with requests shaped like the three slots' and with any
+bank and offset, and with all three slots asking for one bank in the first cycle after a reset.
 
 .. list-table:: Measured in ``test_resident_throughput`` (64 resident QPs, 2,000 cycles)
    :header-rows: 1
@@ -486,7 +631,7 @@ Known limitations
 
 * Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
-  holds its line for nine cycles against that QP's completions.
+  holds its line for eight cycles against that QP's completions.
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
 * Lane F waits for a fill only when the fill has chosen the event's own line as victim.

@@ -1,8 +1,7 @@
 """Order hold at the ports: when it may start, that it ends, and what holds meanwhile."""
 
-import random
-
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 from gv_env import SLOT_BYTES, GvTest, read_int
 from gv_measure import create_many
@@ -153,7 +152,7 @@ async def resident_traffic(test, qpns, cycles, seed, transmit):
     """Receive events every cycle over resident QPs, with CNPs, and grants and completions."""
     env = test.env
     bench = env.bench
-    rng = random.Random(seed)
+    rng = env.random(seed)
     watch = PortWatch(env)
     before = await env.read_counters()
     for _ in range(cycles):
@@ -212,7 +211,7 @@ class HoldNoneManyQps(GvTest):
         await env.configure(HOLDOFF=2, NP_INTERVAL=64)
         qpns = list(range(4096))
         await create_many(self, qpns, tc_of=lambda qpn: qpn % 8)
-        await resident_traffic(self, qpns, 6000, 82, random.Random(83).sample(qpns, 48))
+        await resident_traffic(self, qpns, 6000, 82, env.random(83).sample(qpns, 48))
 
 
 async def setup_beyond_lines(test):
@@ -271,7 +270,7 @@ async def finish(test, watch, qpns, limit=60000):
 async def wait_behind_fill(test, latency, gap_every):
     env = test.env
     bench = env.bench
-    rng = random.Random(84 + gap_every)
+    rng = env.random(84 + gap_every)
     resident, slow = await setup_beyond_lines(test)
     watch = PortWatch(env)
     bench.store.slot_latency[slow * SLOT_BYTES] = latency
@@ -308,7 +307,7 @@ class HoldEndsWithoutInput(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(86)
+        rng = env.random(86)
         resident, slow = await setup_beyond_lines(self)
         watch = PortWatch(env)
         latency = 9000
@@ -342,7 +341,7 @@ class HoldHandBackHeld(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(87)
+        rng = env.random(87)
         resident, slow = await setup_beyond_lines(self)
         # Class 1 holds one node, so further doorbells of the class are handed back
         await env.configure(NODE_QUOTA1=1)
@@ -397,7 +396,7 @@ class HoldOutOfRangeTransmit(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(88)
+        rng = env.random(88)
         resident, slow = await setup_beyond_lines(self)
         watch = PortWatch(env)
 
@@ -426,7 +425,7 @@ class HoldCommandWithEvents(GvTest):
     async def body(self):
         env = self.env
         bench = env.bench
-        rng = random.Random(89)
+        rng = env.random(89)
         await self.standard_setup(qp_count=64, tb_shift=2, timer=16, SLACK=32)
         await env.configure(HOLDOFF=2, NP_INTERVAL=0)
         target = 7
@@ -457,7 +456,7 @@ async def random_slow(test, latency, seed):
     """Seven valid QPs in each of 40 four-way sets, so they keep evicting each other behind slow reads."""
     env = test.env
     bench = env.bench
-    rng = random.Random(seed)
+    rng = env.random(seed)
     count = 3 * env.model.figures["lines"] // 2
     await env.configure(QP_COUNT=16, TB_SHIFT=5)
     await test.standard_setup(qp_count=count, tb_shift=5, timer=16, SLACK=32)
@@ -513,3 +512,82 @@ class HoldRandomSlowJitter(GvTest):
 
     async def body(self):
         await random_slow(self, (2000, 6000), 91)
+
+
+@pyuvm.test()
+class HoldCommandWaits(GvTest):
+    """A read written during an order hold stays busy and enters only once the hold ends."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(92)
+        resident, slow = await setup_beyond_lines(self)
+        watch = PortWatch(env)
+        latency = 9000
+        bench.store.slot_latency[slow * SLOT_BYTES] = latency
+        background(env, resident, latency + 4000, rng, 0, slow)
+        for _ in range(latency + 2000):
+            await env.cycles(1)
+            if watch.holds:
+                break
+        if not watch.holds:
+            bench.fail(f"no order hold within {latency + 2000} cycles of a {latency}-cycle fill")
+            env.check()
+
+        await env.cycles(20)
+        target = resident[3]
+        await env.start_command(OP_READ, target)
+        written = bench.cycle
+        held = watch.holds[-1][1] is None
+        await env.finish_command(OP_READ, limit=20000)
+        stamp = env.model.command_cycle_last
+        start, end = watch.holds[-1]
+        self.logger.info(f"hold from {start} to {end}, read of QP {target} written at {written}, "
+                         f"stamp at {stamp}")
+        if not held:
+            bench.fail(f"the hold from {start} ended at {end}, before the command was written at {written}")
+        elif end is None or stamp < end - 2:
+            bench.fail(f"command stamped at cycle {stamp} inside the order hold from {start} to {end}")
+        await finish(self, watch, [slow, target] + resident[:8], limit=latency + 40000)
+        watch.check_ends([slow])
+        env.check()
+
+
+@pyuvm.test()
+class HoldReset(GvTest):
+    """Reset in the middle of an order hold: afterwards resident traffic sees no hold and no receive stall."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(93)
+        resident, slow = await setup_beyond_lines(self)
+        watch = PortWatch(env)
+        latency = 9000
+        bench.store.slot_latency[slow * SLOT_BYTES] = latency
+        background(env, resident, latency, rng, 0, slow)
+        for _ in range(latency):
+            await env.cycles(1)
+            if watch.holds:
+                break
+        if not watch.holds:
+            bench.fail(f"no order hold within {latency} cycles of a {latency}-cycle fill")
+            env.check()
+        await env.cycles(200)
+        watch.active = False
+        self.logger.info(f"reset at cycle {bench.cycle}, {watch.summary()}")
+        if watch.holds[-1][1] is not None:
+            bench.fail(f"the hold ended at {watch.holds[-1][1]}, before the reset")
+        bench.store.slot_latency.clear()
+        bench.assert_reset(3)
+        while not bench.in_reset:
+            await RisingEdge(bench.dut.i_clk)
+        await env.wait_ready()
+
+        # QP_COUNT 4, so that sweeper visits find their contexts resident too
+        await self.standard_setup(qp_count=4, tb_shift=2, timer=16, SLACK=64)
+        await env.configure(HOLDOFF=8, NP_INTERVAL=16)
+        qpns = list(range(4))
+        await create_many(self, qpns, tc_of=lambda qpn: qpn)
+        await resident_traffic(self, qpns, 4000, 94, qpns)

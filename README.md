@@ -58,16 +58,28 @@ The sources are listed in `rtl/gv_large.f` and `rtl/gv_small.f`, which select th
 `-GBUILD=1` or `-GBUILD=0`. slang and Yosys's `read_slang` need `--relax-enum-conversions` for that
 parameter, which the Makefile passes. Python packages are pinned in `dv/requirements.txt`.
 
+`.ci/run` installs what the checks need (ccache and the Python venv of `dv/requirements.txt`) and
+then runs `make ci`. Lint and elaboration run beside the tests, the mutants after them, and each
+check prints its seconds at the end. `JOBS` sets how many jobs run at once (the core count by
+default). `make test` puts the unit folders, the two top-level builds and every top-level test in
+one pool, longest first by the CPU seconds of the last run (`dv/durations.json` on a fresh clone). Each
+top-level build is compiled once for all its tests, and the compiler cache lets mutant copies and
+folders that share RTL reuse unchanged objects. Tests in `dv/known_issues.txt` run but do not fail
+the run. Their list is printed at the end, and a line that names no existing test fails it. A
+compile error, a crash, a time-out, a missing results file or a filter that selects no test is a
+failure. `make test ONLY="tests/test_hold unit/cache"` runs only the tests whose ids start with
+these prefixes.
+
 ## Measured results
 
 Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is given.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | 0.942 grants per cycle under a CNP flood, idle in 117 of 2,000 cycles with a node eligible, 7 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
-| CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 21 cycles from lane F to the RP write, up to 23 from the port (a miss, one cycle worse than before the order hold) | `dv/unit/cache_latency` (`make test`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | 0.995 grants per cycle under a CNP flood, idle in 10 of 2,000 cycles with a node eligible, 1 of them past 16 cycles (fails). 0.904 with single-packet messages over 4,096 QPs, idle in 950 of 9,999 cycles with a node eligible, 348 of them past 16 cycles, because only 0.58 doorbells per cycle get through lane T (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
@@ -120,27 +132,32 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   and doorbell skids and the order hold were added.
 - A modify written late into a 5,000-cycle fill of a QP with parked events trips `a_cmd_bounded` in
   `gv_lane_f` (`SlowOneQp5k`). The 1,500 and 40,000-cycle cases pass.
-- `PerfGrantRate` fails: under a CNP flood the grant port idles while a rescheduled node is eligible,
-  because lane T's oldest entry loses its RP bank to a queued cut.
-- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
-  against 0.95. The grant port is idle in 9.6% of cycles although a node has been eligible for 8
-  cycles or more, with no CNP request and no pause in the way.
-- With the line busy in lane T, a CNP takes 23 cycles from the port to the new rate, against the
-  20-cycle target, because the cut waits for the completion's RP write (`dv/unit/cache_latency`).
-  It was 22 before this round.
+- `PerfGrantRate` fails: under a CNP flood the grant port idles in 10 of 2,000 cycles, one for each
+  cycle lane T's main slot loses. Three go to sweeper visits, four to a cut on the bank of every
+  entry in the window, and three to a window whose entries all wait for older events of their QPs.
+  In one of them a completion that waited 14 cycles for a cut of its own QP is 20 cycles past
+  eligible.
+- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.904 grants per cycle
+  against 0.95. The wheel is given 0.912 nodes per cycle, because the light slot takes a doorbell in
+  only 58% of cycles. Its issue waits for a bank that the main slot's completions read or have booked
+  for a write. The nodes that do arrive pass the wheel and the arbiter without waiting.
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- A full `make ci` took about 25 minutes on 8 cores, over the ten-minute aim, and the suite has grown
-  since. Most of the time is Verilator builds, one per test folder and one per mutant.
+- The ten-minute aim for CI has not been shown. The last `.ci/run` on a fresh clone ran with `JOBS=2`
+  on a shared 8-core machine under a load of 25 to 45. It printed 54 s for the packages and 4,408 s
+  for `make ci`: 4,104 s in `make test`, 304 s in `make mutants`, and 164 s for lint and 184 s for
+  elaboration beside the tests.
+  `make test` reported 66 CPU minutes: 42 in top-level tests, 18 in unit folders and 5 in the two
+  top-level builds. The longest jobs are `dv/unit/cache` (387 CPU s) and `HoldNoneManyQps` (225).
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
   hand.
-- Fifteen planted faults lost their lines in the redesign and were replaced by fifteen new rows
-  (M031 to M045), which have not been run. Only units whose rows have all been run and killed are
-  enabled in CI (`dv/mutants/enabled.txt`). Survivors from earlier runs (M011, M016, M020, M023, M028)
-  still need new tests or equivalence proofs.
+- Every planted fault of `dv/mutants/mutants.md` has been run on the current RTL and is killed or
+  equivalent (M016, M028, M045, with reasons in `dv/mutants/waived.txt`). CI runs only the units of
+  `dv/mutants/enabled.txt`, because a mutant of the cache or of the register file takes 4 to 7
+  minutes. The per-unit times are in `dv/mutants/mutants.md`.
 - The closed loop passes with little margin (0.471 against the 0.45 bound in the long run). The
   block gives the first sender 2 to 5 points less than the second in most windows, more than the
   model's loop does.
