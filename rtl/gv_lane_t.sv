@@ -212,6 +212,7 @@ module gv_lane_t
   logic [SKID_DEPTH-1:0] skid_valid_r;
   logic cpl_ready_r;
   logic admit;
+  logic sweep_due;
   logic port_take;
   logic cpl_source;
   tev_t cpl_source_ev;
@@ -236,6 +237,34 @@ module gv_lane_t
   assign o_rpl_ready = !i_block && can_take;
   assign take_cpl = cpl_source && skid_ok && !i_rpl_valid;
   assign o_sweep_ready = new_ok && !i_rpl_valid && !cpl_source && !i_order_hold;
+
+  // A sweeper visit that has waited SWEEP_WAIT cycles closes the completion
+  // port until it is taken. It enters only once the skid is empty, because
+  // the skid may hold an older event of its QP.
+  localparam int SWEEP_WAIT = 4;
+  localparam int SWEEP_WAIT_W = $clog2(SWEEP_WAIT + 1);
+
+  logic [SWEEP_WAIT_W-1:0] sweep_wait_r;
+  logic [SWEEP_WAIT_W-1:0] sweep_wait_nxt;
+
+  always_comb begin
+    sweep_wait_nxt = sweep_wait_r;
+    if (!i_sweep_valid || o_sweep_ready) begin
+      sweep_wait_nxt = '0;
+    end else if (sweep_wait_r != SWEEP_WAIT_W'(SWEEP_WAIT)) begin
+      sweep_wait_nxt = sweep_wait_r + 1'b1;
+    end
+  end
+
+  assign sweep_due = (sweep_wait_nxt == SWEEP_WAIT_W'(SWEEP_WAIT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_wait_r <= '0;
+    end else begin
+      sweep_wait_r <= sweep_wait_nxt;
+    end
+  end
 
   always_comb begin
     cpl_ev = '0;
@@ -303,7 +332,7 @@ module gv_lane_t
       cpl_ready_r  <= 1'b0;
     end else begin
       skid_valid_r <= skid_valid_nxt;
-      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1] && admit;
+      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1] && admit && !sweep_due;
     end
   end
 
@@ -393,21 +422,16 @@ module gv_lane_t
     end
   end
 
-  // Oldest ready entry, and the oldest ready one on another bank
-  logic [WINDOW-1:0] oldest;
+  // Oldest ready entry, and the oldest ready one on another bank. The first
+  // entry with an older ready entry on another bank is that one, because
+  // every ready entry before it shares the oldest one's bank.
   logic [WINDOW-1:0] alt_ready;
 
   always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      oldest[entry] = ready[entry] && !seen;
-      seen = seen || ready[entry];
-    end
     for (int entry = 0; entry < WINDOW; entry++) begin
       alt_ready[entry] = 1'b0;
       for (int older = 0; older < entry; older++) begin
-        if (oldest[older] && (window_r[older].line.way != window_r[entry].line.way)) begin
+        if (ready[older] && (window_r[older].line.way != window_r[entry].line.way)) begin
           alt_ready[entry] = ready[entry];
         end
       end
@@ -417,6 +441,30 @@ module gv_lane_t
     for (int entry = WINDOW - 1; entry >= 0; entry--) begin
       if (ready[entry]) pick = PICK_W'(entry);
       if (alt_ready[entry]) alt_pick = PICK_W'(entry);
+    end
+  end
+
+  // The issued entry is an AND-OR of one-hot picks, to keep the read
+  // address short after the grant
+  logic [WINDOW-1:0] pick_onehot;
+  logic [WINDOW-1:0] alt_onehot;
+  front_t primary;
+  front_t alternate;
+
+  always_comb begin
+    logic ready_seen;
+    logic alt_seen;
+    ready_seen = 1'b0;
+    alt_seen = 1'b0;
+    primary = '0;
+    alternate = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      pick_onehot[entry] = ready[entry] && !ready_seen;
+      alt_onehot[entry] = alt_ready[entry] && !alt_seen;
+      ready_seen = ready_seen || ready[entry];
+      alt_seen = alt_seen || alt_ready[entry];
+      primary = primary | (window_r[entry] & {$bits(front_t){pick_onehot[entry]}});
+      alternate = alternate | (window_r[entry] & {$bits(front_t){alt_onehot[entry]}});
     end
   end
 
@@ -442,7 +490,7 @@ module gv_lane_t
   // compare stage and the port.
   assign issue = i_grant || i_alt_grant;
   assign taken = i_grant ? pick : alt_pick;
-  assign chosen = i_grant ? window_r[pick] : window_r[alt_pick];
+  assign chosen = i_grant ? primary : alternate;
   assign o_rp_re = issue;
   assign o_rp_rline = chosen.line;
   assign o_tx_re = issue;
@@ -709,6 +757,10 @@ module gv_lane_t
 
 `ifndef SYNTHESIS
   // Window entries stay packed at the low indexes
+  a_alt_other_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alt_req.valid |-> o_bank_req.valid && (o_alt_req.bank != o_bank_req.bank) && (alt_pick > pick));
+
   a_grants_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_grant |-> o_bank_req.valid) and (i_alt_grant |-> o_alt_req.valid && !i_grant));

@@ -217,8 +217,12 @@ may take effect in any order. After the issue every stage is fixed.
 insert queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
 wants its grant 16 cycles later when nothing competes, 40 in all. The fixed path from the port to a
 grant takes 33 cycles (two to the window, 17 stages, one in the insert queue and 13 in the wheel), so
-we keep longer queues outside the port. Under a full completion load this is also what lets sweeper
-visits in, because they only enter in a cycle without a completion.
+we keep longer queues outside the port.
+
+A sweeper visit enters only in a cycle without a completion to take. So that a full completion load
+cannot starve it, a visit that has waited four cycles holds ``o_cpl_ready`` low until it is taken.
+It enters once the skid has drained, because a completion in the skid may be an older event of its
+QP.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1

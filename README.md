@@ -65,7 +65,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
 | Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 512 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | 0.995 grants per cycle under a CNP flood, idle in 10 of 2,000 cycles with a node eligible, 1 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | 0.985 grants per cycle under a CNP flood, idle in 30 of 2,000 cycles with a node eligible, 6 of them past 16 cycles (fails). 0.903 with single-packet messages over 4,096 QPs, idle in 957 of 9,999 cycles with a node eligible, 79 of them past 16 cycles (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 13 cycles from lane F to the RP write, at most 15 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 21 cycles from lane F to the RP write, up to 23 from the port (a miss, one cycle worse than before the order hold) | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
@@ -120,11 +120,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   and doorbell skids and the order hold were added.
 - A modify written late into a 5,000-cycle fill of a QP with parked events trips `a_cmd_bounded` in
   `gv_lane_f` (`SlowOneQp5k`). The 1,500 and 40,000-cycle cases pass.
-- `PerfGrantRate` fails: under a CNP flood the grant port idles in 10 of 2,000 cycles, one for each
-  cycle lane T's main slot loses. Three go to sweeper visits, four to a cut on the bank of every
-  entry in the window, and three to a window whose entries all wait for older events of their QPs.
-  In one of them a completion that waited 14 cycles for a cut of its own QP is 20 cycles past
-  eligible.
+- `PerfGrantRate` fails: under a CNP flood the grant port idles in 30 of 2,000 cycles, one for each
+  cycle lane T's main slot spends on other work or loses. 21 go to sweeper visits, which now close
+  the completion port after waiting four cycles, eight to a cut on the bank of every entry in the
+  window, and one to a window whose entries all wait for older events of their QPs. In six of them a
+  completion that waited for a cut of its own QP is 16 to 21 cycles past eligible.
 - `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.903 grants per cycle
   against 0.95. The grant port is idle in 9.6% of cycles although a node has been eligible for 8
   cycles or more, with no CNP request and no pause in the way.
