@@ -34,7 +34,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M034 | gv_regs | rtl/gv_regs.sv | 517 | `(cmd_busy \|\| (merged[2:0] < OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | `(cmd_busy \|\| (merged[2:0] <= OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 167 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 356 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M038 | gv_lane_t | rtl/gv_lane_t.sv | 236 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
 | M039 | gv_regs | rtl/gv_regs.sv | 349 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
 | M041 | gv_regs | rtl/gv_regs.sv | 696 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
