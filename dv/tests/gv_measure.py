@@ -17,11 +17,6 @@ def line_bytes_per_cycle(build, clock_mhz=600):
     return BUILDS[build]["gbps"] * 1e9 / 8 / (clock_mhz * 1e6)
 
 
-def stimulus_rng(bench, base):
-    """Stimulus generator of a test; seed 1 keeps the regression's stimulus, other seeds vary it."""
-    return random.Random(base + 1000 * (bench.seed - 1))
-
-
 def rate_for_interval(model, nbytes, cycles):
     """rc that paces grants of nbytes the given number of cycles apart at the configured TPB."""
     regs = model.regs

@@ -7,7 +7,7 @@ import pyuvm
 from gv_env import GvTest
 from gv_measure import (GrantSlots, check_grant_slots, create_many, create_paced, drain_paced,
                         line_bytes_per_cycle, pacing_accuracy, rate_for_interval, rx_cut_throughput,
-                        stimulus_rng, watch_grant_slots)
+                        watch_grant_slots)
 
 PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
@@ -55,7 +55,7 @@ class MeasureGrantRateManyQps(GvTest):
         bench = env.bench
         await self.standard_setup(qp_count=4096, tb_shift=4, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
         await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=256, HOLDOFF=64)
-        rng = stimulus_rng(bench, 87)
+        rng = env.random(87)
         paced = range(1024, 4096)
         rates = {qpn: rate_for_interval(env.model, 64, round(2 ** rng.uniform(10, 18))) for qpn in paced}
         await create_paced(self, range(4096), lambda qpn: rates.get(qpn, 0xFFFFF), tc_of=lambda qpn: qpn % 8)
@@ -221,7 +221,7 @@ class MeasureWheelSlotCascade(GvTest):
         bench.logger.info(f"slow nodes due from cycle {dues[0]} to {dues[-1]}, doorbells from cycle {first}")
         await env.cycles(max(0, dues[0] - bench.cycle - 3000))
 
-        rng = stimulus_rng(bench, 89)
+        rng = env.random(89)
         window = dues[-1] - bench.cycle + 3000
         for qpn in fast:
             env.engine.add_work(bench.cycle, qpn, packets=1 << 20)

@@ -4,7 +4,7 @@ import pyuvm
 
 from gv_env import GvTest
 from gv_measure import (check_grant_slots, create_many, create_paced, drain_paced, pacing_accuracy,
-                        rate_for_interval, rx_throughput, stimulus_rng, tpb_for, watch_grant_slots)
+                        rate_for_interval, rx_throughput, tpb_for, watch_grant_slots)
 
 
 @pyuvm.test()
@@ -45,7 +45,7 @@ class PerfGrantRate(GvTest):
         quiet = await watch_grant_slots(env, 1000)
 
         # A CNP every cycle, mostly inside the hold-off, must not take grant slots
-        rng = stimulus_rng(bench, 53)
+        rng = env.random(53)
         for _ in range(2000):
             env.send_rx(rng.randrange(96), cnp=1)
         flood = await watch_grant_slots(env, 2000)
@@ -67,7 +67,7 @@ class PerfGrantRateFourQps(GvTest):
         bench = env.bench
         await self.standard_setup(qp_count=16, timer=64, SLACK=256)
         await env.configure(GRANT_BYTES=512, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, HOLDOFF=64)
-        rng = stimulus_rng(bench, 57)
+        rng = env.random(57)
         qpns = (0, 5, 10, 15)
         for qpn in qpns:
             await env.create(qpn, tc=rng.randrange(8))
@@ -104,7 +104,7 @@ class PerfGrantRateLongIntervals(GvTest):
         bench = env.bench
         await self.standard_setup(qp_count=1024, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
         await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=64)
-        rng = stimulus_rng(bench, 61)
+        rng = env.random(61)
         # Log-uniform intervals offer about 0.8 grants per cycle in all
         rates = {qpn: rate_for_interval(env.model, 64, round(2 ** rng.uniform(8, 15))) for qpn in range(1024)}
         await create_paced(self, range(1024), rates.get, tc_of=lambda qpn: qpn % 8)

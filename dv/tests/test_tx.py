@@ -3,7 +3,7 @@
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import check_grant_slots, create_paced, rate_for_interval, stimulus_rng, watch_grant_slots
+from gv_measure import check_grant_slots, create_paced, rate_for_interval, watch_grant_slots
 from gv_regmap import ERR_OK, OP_CREATE
 
 
@@ -43,7 +43,7 @@ class TxManyQps(GvTest):
         env = self.env
         await self.standard_setup(qp_count=128, timer=16, SLACK=32)
         await env.configure(BYTE_THRESH=20000, GRANT_BYTES=3000)
-        rng = stimulus_rng(env.bench, 31)
+        rng = env.random(31)
         qpns = rng.sample(range(128), 64)
         for qpn in qpns:
             await env.create(qpn, tc=rng.randrange(8))
@@ -339,7 +339,7 @@ class TxPauseCascade(GvTest):
         bench = env.bench
         await self.standard_setup(qp_count=64, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
         await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0)
-        rng = stimulus_rng(bench, 67)
+        rng = env.random(67)
         slow = range(16, 48)
         rates = {qpn: rate_for_interval(env.model, 64, rng.randint(8000, 32000)) for qpn in slow}
         await create_paced(self, [*range(4), *slow], lambda qpn: rates.get(qpn, 0xFFFFF),
@@ -604,7 +604,7 @@ class TxRandomArbiter(GvTest):
         bench = env.bench
         model = env.model
         await self.standard_setup(qp_count=64, timer=16, SLACK=32)
-        rng = stimulus_rng(bench, 71)
+        rng = env.random(71)
         quotas = {f"NODE_QUOTA{tc}": rng.randint(3, 8) for tc in range(8)}
         await env.configure(BYTE_THRESH=20000, GRANT_BYTES=2048, NP_INTERVAL=8, HOLDOFF=2, **quotas)
         qpns = rng.sample(range(64), 40)
