@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 
 from gv_env import GvTest, read_int
-from gv_measure import create_many, stimulus_rng, tpb_for
+from gv_measure import create_many, tpb_for
 from gv_regmap import ERR_OK
 
 STATUS_SWEEP_LATE = 1 << 5
@@ -36,7 +36,7 @@ class SweepRaceCeMark(GvTest):
 
         # Each pair's first mark asks for a CNP and its second, 1 to 10 cycles later, must not.
         # Random gaps keep the pairs from locking onto the visits.
-        rng = stimulus_rng(env.bench, 41)
+        rng = env.random(41)
         pairs = 8 * interval
         first = env.bench.cycle + 50
         for index in range(pairs):
