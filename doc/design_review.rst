@@ -322,3 +322,61 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - low
      - 10-bit counts for about 300 outstanding events at most, asserted against overflow.
      - ``gv_ctx_order`` ``a_no_overflow``
+   * - 44
+     - Random traffic behind slow memory hangs for good. A fill waits for the light slot, whose
+       doorbell waits for an older completion of its QP in the main skid. That completion needs park
+       room, the park port is held by a lane F event waiting for a park stage, that stage waits behind
+       a sweeper visit that needs a sweep slot, and every sweep slot waits for a fill.
+     - high
+     - An event enters its lane only when no older event of its QP waits at any input (CE marks
+       excepted, as they touch only the NP word), a fill whose ways are all pinned goes back to the end
+       of the fill queue, and a sweeper visit is taken only while a sweep slot is sure to be free.
+     - ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder``,
+       ``HoldRandomSlowJitter``, ``SlowOneQp5k``; ``a_entry_in_order`` in every test
+   * - 45
+     - With a completion of the same QP in lane T, a CNP took 23 cycles from the port to its new rate,
+       against 20.
+     - medium
+     - A cut may issue one cycle before the main slot's RP write to its line and takes that word from
+       the write port, and the cut result drives the RP write without an output register.
+     - ``dv/unit/cache_latency`` ``test_cut_beside_completion``, ``PerfCnpToRate``; the lanes model
+   * - 46
+     - Under a CNP flood lane T's oldest entry loses its RP bank to a queued cut, and the window does not
+       try a younger entry on a free bank, so grant slots are lost.
+     - medium
+     - The window also offers its oldest ready entry on another bank, granted only when the oldest
+       entry is refused.
+     - ``PerfGrantRate`` (still fails, see known issues), ``dv/unit/bank_sched``
+   * - 47
+     - Sweeper visits enter the main slot only in cycles without a completion, so under a full
+       completion load the sweep rule breaks.
+     - high
+     - A visit that has waited four cycles closes the completion port until it is taken.
+     - ``SweepLimitUnderCompletions``
+   * - 48
+     - After an AXI error ``o_rx_ready`` fell one cycle late, and new grants and CNP requests were
+       presented up to 30 cycles after the error cycle. The specification gave no cycle for the latter.
+     - medium
+     - The receive ready closes with the fatal flag, the arbiter loads no new transfer once it is set,
+       and the specification names the third cycle after the error cycle.
+     - ``ErrTimingFirstLatched``, ``ErrTimingWriteBack``, ``dv/unit/tc_arb`` ``test_fatal``
+   * - 49
+     - A scrub zeroes the store but leaves the destroyed QPs' lines valid in the cache, so a read after
+       it returns the old context and a later eviction would write it back over the zeroed slot.
+     - high
+     - SCRUB_FIX
+     - ``CmdScrubInvalidatesCache``
+   * - 50
+     - A destroyed QP's node waiting behind live nodes of a paused class is not discarded until the
+       resume, so a create of the same QPN waits for the resume.
+     - medium
+     - None yet (known issue).
+     - ``TxDestroyBehindPausedHead``
+   * - 51
+     - The finish of a doorbell or completion (8 and 24 cycles after acceptance) cannot hold when an
+       earlier event of the same QP is still in the block, because lane T runs one QP's updates one
+       after another without forwarding.
+     - medium
+     - The specification chains the finish to the previous event's finish. Forwarding between
+       consecutive lane T operations of one line is not built.
+     - ``PerfGrantRateFourQps``, ``TxPauseCascade``, ``PerfGrantRate`` (the model applies the rule)

@@ -31,8 +31,8 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | Notification point: suppression interval, CNP queue, full-queue accounting | In the top level, tested (`test_np`) |
 | Reaction point: hold-off, 20-by-10 cut, alpha update, k-fold alpha decay tables | In the top level, tested (`test_rp`, `dv/unit/rp`) |
 | Exact lazy catch-up over all three recovery phases | In the top level, tested bit for bit (`test_rp`, `dv/unit/rp`) |
-| Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `test_slow`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`); deadlocks under slow memory with many misses (known issues) |
-| Per-QP order for any memory latency (order hold) | In the top level, tested with directed slow fills (`test_slow`, `test_hold`, `dv/unit/cache`); random traffic behind slow memory deadlocks (known issues) |
+| Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `test_slow`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`); a scrub leaves cached lines valid (known issues) |
+| Per-QP order and progress for any memory latency (order hold, entry rule) | In the top level, tested with directed slow fills and random traffic behind slow and jittered memory (`test_slow`, `test_hold`, `dv/unit/cache`) |
 | Pacer with a seeded reciprocal and remainder carry, byte allowances | In the top level, tested (`test_tx`, `test_perf`, `dv/unit/pacer`) |
 | Two-level timing wheel, per-class quotas, tombstones | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
 | CNP priority, DWRR over eight classes, PFC pause | In the top level, tested (`test_tx`) |
@@ -124,14 +124,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   through the order unit, the tags and the miss unit. The per-unit table is on the Memories and
   synthesis page. The small build misses the same clock (-1,389 ps, 4,548 violating endpoints,
   254,235 cells), and `make pnr` has not been run.
-- Under slow memory with many misses the block can deadlock (`SlowRandomInOrder`, `SlowRandomJitter`,
-  `HoldRandomSlowInOrder`, `HoldRandomSlowJitter`). A fill waits in the
-  light slot behind a doorbell whose older receive event cannot move, the fill queue fills and
-  `RREADY` stays low. Letting that doorbell step aside did not end the hang, so the receive head is
-  held by a further wait that has not been found. `SlowRandomInOrder` passed before the completion
-  and doorbell skids and the order hold were added.
-- A modify written late into a 5,000-cycle fill of a QP with parked events trips `a_cmd_bounded` in
-  `gv_lane_f` (`SlowOneQp5k`). The 1,500 and 40,000-cycle cases pass.
 - `PerfGrantRate` fails: under a CNP flood the grant port idles in 10 of 2,000 cycles, one for each
   cycle lane T's main slot loses. Three go to sweeper visits, four to a cut on the bank of every
   entry in the window, and three to a window whose entries all wait for older events of their QPs.
