@@ -404,8 +404,11 @@ Tests
    * - ``SweepRaceCeMark``
      - The only QP (``QP_COUNT`` 1, ``TB_SHIFT`` 0) gets pairs of CE marks at random gaps. The first
        of each pair asks for a CNP and the second, 1 to 10 cycles later, is inside
-       ``NP_INTERVAL``. The first marks land at every phase from -8 to 8 cycles of a visit (read
-       from ``SWEEP_VISITS``). Review case 4
+       ``NP_INTERVAL``. The first marks land at every phase from -8 to 8 cycles of a visit's due
+       time, which is counted from the cycle after the write of ``CTRL.ENABLE``. The visit's count
+       in ``SWEEP_VISITS`` is not used as the reference, because a mark at or just after the due
+       edge may hold the visit back a few cycles. ``SWEEP_VISITS`` must never count a visit before
+       its due time, nor after the next visit falls due. Review case 4
      - ``test_sweep``
    * - ``SweepLimitUnderCompletions``
      - 256 QPs at the sweep limit (``TB_SHIFT`` 0, ``SWEEP_INTERVAL`` 96), every QP backlogged with

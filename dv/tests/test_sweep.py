@@ -57,18 +57,29 @@ class SweepRaceCeMark(GvTest):
         if seen["CNP_SENT"] < pairs:
             env.bench.fail(f"CNP_SENT {seen['CNP_SENT']} below the {pairs} pairs")
 
-        # Phases of the first marks against the visits seen in the counter
+        # A visit falls due every interval from the cycle after the CTRL write. We place the marks
+        # against those due times and not against SWEEP_VISITS, because a mark accepted at or just
+        # after a due edge can hold its visit back a few cycles, which moves the count with the marks.
+        enable = env.bench.ctrl_changed + 1
         accepted = [cycle for cycle, item in env.bench.rx_seen if item["ecn"] == 3][-2 * pairs::2]
-        visits = [cycle for cycle, _ in samples[1:]]
         phases = set()
         for first in accepted:
-            nearest = min(visits, key=lambda visit: abs(visit - first), default=None)
-            if nearest is not None:
-                phases.add(first - nearest)
-        self.logger.info(f"{len(visits)} visit samples, first-mark phases {sorted(phases)}")
+            offset = (first - enable) % interval
+            phases.add(offset if offset <= interval // 2 else offset - interval)
         missing = [offset for offset in range(-8, 9) if offset not in phases]
         if missing:
-            env.bench.fail(f"first marks never landed at phases {missing} around a visit")
+            env.bench.fail(f"first marks never landed at phases {missing} around a visit's due time")
+
+        # Every visit shows in the counter before the next one falls due
+        late = [((cycle - enable) // interval - count, cycle, count) for cycle, count in samples[1:]]
+        early = [item for item in late if item[0] < 0]
+        behind = [item for item in late if item[0] > 0]
+        self.logger.info(f"{len(late)} visit samples, first-mark phases {len(phases)} of {interval}")
+        if early:
+            env.bench.fail(f"cycle {early[0][1]}: SWEEP_VISITS {early[0][2]} counts a visit before its due time")
+        if behind:
+            env.bench.fail(f"cycle {behind[0][1]}: SWEEP_VISITS {behind[0][2]} is {behind[0][0]} visits behind "
+                           f"one every {interval} cycles from cycle {enable}")
         env.check()
 
 
