@@ -589,8 +589,13 @@ class TxTombstoneTableFull(GvTest):
         env.model.completion = take_completion
         await env.drain(limit=20000)
         seen = await env.check_counters()
-        if seen["CPL_STRAY"] != len(qpns):
-            bench.fail(f"CPL_STRAY {seen['CPL_STRAY']}, expected {len(qpns)}")
+        # The last QP's completion may come before its destroy, which waits for a tombstone; it
+        # is then an ordinary completion
+        last = qpns[-1]
+        last_stray = any(q == last and c > stamps[-1] for c, q in strays)
+        expected = len(qpns) - 1 + int(last_stray)
+        if seen["CPL_STRAY"] != expected:
+            bench.fail(f"CPL_STRAY {seen['CPL_STRAY']}, expected {expected}")
 
 
 @pyuvm.test()
