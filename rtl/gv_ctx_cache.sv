@@ -148,11 +148,12 @@ module gv_ctx_cache
   // Gating
   logic tags_busy;
   logic tables_busy;
+  logic scrub_closed;
   logic block;
   logic fill_block;
 
-  assign o_init_busy = tags_busy || tables_busy;
-  assign block = o_init_busy || o_fatal;
+  assign o_init_busy = (tags_busy && !scrub_closed) || tables_busy;
+  assign block = tags_busy || tables_busy || scrub_closed || o_fatal;
 
   // Tags
   logic [2:0] look_en;
@@ -165,6 +166,7 @@ module gv_ctx_cache
   logic [SET_MAX_W-1:0] tag_wr_set;
   logic [WAYS-1:0] tag_wr_way_valid;
   qpn_t [WAYS-1:0] tag_wr_way_qpn;
+  logic tag_clear;
 
   gv_ctx_tags #(
       .BUILD(BUILD),
@@ -182,6 +184,7 @@ module gv_ctx_cache
       .i_wr_set      (tag_wr_set),
       .i_wr_way_valid(tag_wr_way_valid),
       .i_wr_way_qpn  (tag_wr_way_qpn),
+      .i_clear       (tag_clear),
       .o_init_busy   (tags_busy)
   );
 
@@ -273,6 +276,7 @@ module gv_ctx_cache
   logic [1:0] rpl_valid;
   logic [1:0] rpl_ready;
   logic [1:0][PARK_W-1:0] rpl_ev;
+  logic scrub_write;
 
   gv_ctx_miss #(
       .PARK_W   (PARK_W),
@@ -304,7 +308,7 @@ module gv_ctx_cache
       .o_rpl_valid    (rpl_valid),
       .i_rpl_ready    (rpl_ready),
       .o_rpl_ev       (rpl_ev),
-      .i_scrub_req    (i_scrub_req),
+      .i_scrub_req    (scrub_write),
       .o_scrub_done   (o_scrub_done),
       .o_scrub_err    (o_scrub_err),
       .o_fatal        (o_fatal),
@@ -639,6 +643,55 @@ module gv_ctx_cache
       .o_seq          (o_seq),
       .o_hold         (o_order_hold)
   );
+
+  // Scrub sequence
+  // Lines are written back on eviction whether they changed or not, so a line left in the cache
+  // would later overwrite its zeroed slot. We therefore let every event taken so far issue and the
+  // miss unit go idle, with its write-backs answered, then clear the tags with the reset walk, and
+  // only then start the zero writes. The lanes stay closed from the walk until the last write.
+  localparam int IN_FLIGHT_W = 10;
+
+  typedef enum logic [1:0] {
+    SCRUB_IDLE,
+    SCRUB_DRAIN,
+    SCRUB_WALK,
+    SCRUB_WRITE
+  } scrub_state_e;
+
+  scrub_state_e scrub_state_r;
+  logic [IN_FLIGHT_W-1:0] in_flight_r;
+  logic [IN_FLIGHT_W-1:0] in_flight_nxt;
+  logic drained;
+
+  // Events taken by a lane and not yet issued
+  always_comb begin
+    in_flight_nxt = in_flight_r;
+    for (int port = 0; port < 3; port++) in_flight_nxt += IN_FLIGHT_W'(enter_valid[port]);
+    for (int port = 0; port < 4; port++) in_flight_nxt -= IN_FLIGHT_W'(leave_valid[port]);
+  end
+
+  assign drained = o_mem_idle && (in_flight_r == '0) && (waiting_valid == '0) && !accept;
+  assign tag_clear = (scrub_state_r == SCRUB_DRAIN) && drained && !o_fatal;
+  assign scrub_write = (scrub_state_r == SCRUB_WALK) && !tags_busy && !o_fatal;
+  assign scrub_closed = (scrub_state_r == SCRUB_WALK) || (scrub_state_r == SCRUB_WRITE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_state_r <= SCRUB_IDLE;
+      in_flight_r <= '0;
+    end else begin
+      in_flight_r <= in_flight_nxt;
+      case (scrub_state_r)
+        SCRUB_IDLE: if (i_scrub_req) scrub_state_r <= SCRUB_DRAIN;
+        SCRUB_DRAIN: begin
+          if (o_fatal) scrub_state_r <= SCRUB_IDLE;
+          else if (tag_clear) scrub_state_r <= SCRUB_WALK;
+        end
+        SCRUB_WALK: if (scrub_write) scrub_state_r <= SCRUB_WRITE;
+        default: if (o_scrub_done) scrub_state_r <= SCRUB_IDLE;
+      endcase
+    end
+  end
 
   // Lane F front
   logic [CUT_FREE_W-1:0] cut_free;
@@ -1122,6 +1175,20 @@ module gv_ctx_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_init_busy |-> !o_rx_ev_ready && !o_cmd_ev_ready && !o_cpl_ready && !o_db_ready
       && !o_sweep_ready);
+
+  // A scrub starts from idle, and nothing enters from its tag walk to its last write
+  a_scrub_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_req |-> scrub_state_r == SCRUB_IDLE);
+
+  a_quiet_in_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_closed |-> !o_rx_ev_ready && !o_cmd_ev_ready && !o_cpl_ready && !o_db_ready
+      && !o_sweep_ready && (in_flight_r == '0));
+
+  a_in_flight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(in_flight_r) + 3 < (1 << IN_FLIGHT_W));
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 // Cache tags, 4-way set associative on a fold of the QPN, one copy per lookup
 // port. A lookup reads its copy in the cycle before the compare, and the
 // compare sees an install made in that read cycle or in the compare cycle
-// itself. Only fills write tags, one whole set word at a time, and after reset
-// a walk clears every set before the lanes may look anything up.
+// itself. Only fills write tags, one whole set word at a time. After reset, and
+// again on i_clear, a walk clears every set before the lanes may look anything
+// up.
 module gv_ctx_tags
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -31,6 +32,7 @@ module gv_ctx_tags
     input logic [     WAYS-1:0] i_wr_way_valid,
     input qpn_t [     WAYS-1:0] i_wr_way_qpn,
 
+    input  logic i_clear,
     output logic o_init_busy
 );
 
@@ -55,12 +57,15 @@ module gv_ctx_tags
     return qpn_t'({tag, low});
   endfunction
 
-  // Reset walk
+  // Clearing walk
   logic init_busy_r;
   logic [SET_BITS-1:0] init_set_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_set_r  <= '0;
+    end else if (i_clear) begin
       init_busy_r <= 1'b1;
       init_set_r  <= '0;
     end else if (init_busy_r) begin
@@ -187,6 +192,9 @@ module gv_ctx_tags
   // Installs wait for the walk
   a_no_install_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !i_wr_valid);
+
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> !init_busy_r && !i_wr_valid);
 
   a_install_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_wr_valid));

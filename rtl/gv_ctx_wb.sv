@@ -363,6 +363,13 @@ module gv_ctx_wb
   ));
   a_scrub_req_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_req |-> !scrub_active_r);
+
+  // A zero write never shares the buffer with a victim, which could land after it
+  a_scrub_from_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_req |-> (busy_r == '0) && queue_empty && !aw_valid_r && !w_valid_r);
+  a_no_victim_in_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_active_r |-> !i_evict_valid);
 `endif
 
 endmodule

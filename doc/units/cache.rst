@@ -579,12 +579,25 @@ share with doorbells, so it does not cover the entry rule. The rule rests on ``a
 and on the slow-memory tests ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder``
 and ``HoldRandomSlowJitter``.
 
-Reset
------
+Reset and scrub
+---------------
 
-After reset the tags are cleared by a walk over all sets. ``o_init_busy`` stays high during the walk
-and while ``gv_rp_cut`` builds its alpha tables, and every input ready of the cache is low
-meanwhile. After ``o_fatal`` the inputs stay closed as well.
+After reset the tags are cleared by a walk over all sets, one set per cycle. ``o_init_busy`` stays
+high during the walk and while ``gv_rp_cut`` builds its alpha tables, and every input ready of the
+cache is low meanwhile. After ``o_fatal`` the inputs stay closed as well.
+
+A scrub must empty the cache too. A line is written back whenever it is evicted, changed or not, so
+a line left valid would later overwrite its zeroed slot, and the next create of its QP would toggle
+the old incarnation. On ``i_scrub_req`` the cache therefore first waits until every event a lane has
+taken has issued, nothing waits at the intake or in a lane T skid, and the miss unit is idle with
+every write-back answered. We track the taken events with a 10-bit count of enters minus issues,
+which is the sum of the quarter counts of ``gv_ctx_order``. Since ``CTRL.ENABLE`` is clear, this
+takes only as long as the outstanding reads and writes. The cache then runs the same walk as after
+reset and passes the request on to the miss unit when the walk ends, so no write-back can land after
+a zero write. The lanes stay closed from the start of the walk until ``o_scrub_done``, but
+``o_init_busy`` stays low, so ``STATUS.INIT_BUSY`` reports only the initialisation after reset. A
+fatal error before the walk drops the request, and ``gv_cmd`` ends the scrub with ``FATAL`` on its
+own.
 
 Verification
 ------------
