@@ -124,15 +124,26 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   through the order unit, the tags and the miss unit. The per-unit table is on the Memories and
   synthesis page. The small build misses the same clock (-1,389 ps, 4,548 violating endpoints,
   254,235 cells), and `make pnr` has not been run.
-- `PerfGrantRate` fails: under a CNP flood the grant port idles in 10 of 2,000 cycles, one for each
-  cycle lane T's main slot loses. Three go to sweeper visits, four to a cut on the bank of every
-  entry in the window, and three to a window whose entries all wait for older events of their QPs.
-  In one of them a completion that waited 14 cycles for a cut of its own QP is 20 cycles past
-  eligible.
-- `MeasureSinglePacketMessages` (`make -C dv/tests measure`, not in CI) reaches 0.904 grants per cycle
-  against 0.95. The wheel is given 0.912 nodes per cycle, because the light slot takes a doorbell in
-  only 58% of cycles. Its issue waits for a bank that the main slot's completions read or have booked
-  for a write. The nodes that do arrive pass the wheel and the arbiter without waiting.
+- The grant port loses slots, which the requirement of one grant per cycle whenever a node is
+  eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
+  or more). GRANT_FIGURES
+- With 4,096 resident QPs the grant rate is 0.804 per cycle and `o_cpl_ready` is low in about a third
+  of cycles (`MeasureGrantRateManyQps`, `make -C dv/tests measure`, run on the design before this
+  round's lane T changes). Where those slots go has not been accounted.
+- With single-packet messages over 4,096 QPs the rate is 0.904 per cycle against 0.95
+  (`MeasureSinglePacketMessages`, `make -C dv/tests measure`). The wheel is given 0.912 nodes per
+  cycle, because the light slot takes a doorbell in only 58% of cycles. Its issue waits for a bank
+  that the main slot's completions read or have booked for a write. A bank scheduler that put the
+  light slot first gave 0.959 in a trial run, which was not taken.
+- Lane T runs the updates of one QP one after another. An operation issues only after the previous
+  one on its line has made its TX write, 17 cycles after that one issued, because nothing is
+  forwarded between lane T operations. The specification's finish times chain accordingly, and
+  under a CNP flood or with a sweeper visit of the same QP just ahead a node is granted later than a
+  block with forwarding would grant it (`PerfGrantRateFourQps`, `TxPauseCascade`).
+- Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in every
+  `SWEEP_INTERVAL` cycles goes to the sweeper.
+- A destroyed QP's node that waits behind live nodes of a paused class is discarded only after the
+  resume, so a create of the same QPN waits for the resume (`TxDestroyBehindPausedHead`).
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
