@@ -364,7 +364,8 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - A scrub zeroes the store but leaves the destroyed QPs' lines valid in the cache, so a read after
        it returns the old context and a later eviction would write it back over the zeroed slot.
      - high
-     - SCRUB_FIX
+     - A scrub first waits until the lanes, the misses and the write-backs have drained, then clears
+       the tags with the walk used after reset, and only then writes the store.
      - ``CmdScrubInvalidatesCache``
    * - 50
      - A destroyed QP's node waiting behind live nodes of a paused class is not discarded until the

@@ -555,7 +555,9 @@ stamp goes first.
    * - Scrub
      - 5
      - Needs ``CTRL.ENABLE = 0`` and no valid QP (else ``STATE``). Writes zero to slots 0 to
-       ``QP_COUNT - 1`` and invalidates the cache.
+       ``QP_COUNT - 1`` and invalidates the cache. Before the writes it waits until every event taken
+       earlier has been applied and every context read and write-back has completed, and then clears
+       the cache tags, which takes 1,024 cycles (256 in the small build).
 
 Every command needs ``CMD_QPN < QP_COUNT`` (scrub excepted), else ``RANGE``. After a fatal error every
 command ends with ``FATAL``.
