@@ -77,7 +77,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
 | Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | 0.995 grants per cycle under a CNP flood, idle in 10 of 2,000 cycles with a node eligible, 1 of them past 16 cycles (fails). 0.904 with single-packet messages over 4,096 QPs, idle in 950 of 9,999 cycles with a node eligible, 348 of them past 16 cycles, because only 0.58 doorbells per cycle get through lane T (fails) | `PerfGrantRate` (`make test`), `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | 1.000 grants per cycle without a CNP flood over 96 QPs. Lost slots under a CNP flood over 96 and over 4 QPs, with a class paused, with intervals beyond level 0, with single-packet messages (0.904 grants per cycle against 0.95) and over 4,096 QPs (0.804): fails, see known issues | `PerfGrantRate`, `PerfGrantRateFourQps`, `PerfGrantRateLongIntervals`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
@@ -126,7 +126,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   254,235 cells), and `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
-  or more). GRANT_FIGURES
+  or more). Under a CNP flood `PerfGrantRate` and `PerfGrantRateFourQps` lose slots, and
+  `TxPauseCascade` loses them while a class is paused. Their figures are in `dv/known_issues.txt`.
 - With 4,096 resident QPs the grant rate is 0.804 per cycle and `o_cpl_ready` is low in about a third
   of cycles (`MeasureGrantRateManyQps`, `make -C dv/tests measure`, run on the design before this
   round's lane T changes). Where those slots go has not been accounted.
