@@ -162,17 +162,22 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build after the redesign for area
-and timing. It has 273,060 standard cells without macros (29,898 of them flops), 16 one-port and 576
-register-file macros, and ``repair_design`` added 46,146 buffers. The worst slack is -1,341 ps, with
-5,526 violating endpoints and a total negative slack of -3.1 us. Both figures miss their targets.
-Before the redesign the same flow gave 347,117 cells and -1,784 ps with 15,980 violating endpoints,
-and after its first round 280,814 cells and -1,194 ps with 8,808. The table lists the units of the
-last run by size. Cells are counted before ``repair_design``, and a unit name with a dot is a unit
-whose parent was flattened into the top. The table is refreshed after every full run. The small
-build, synthesized from the same sources with ``make synth SYNTH_BUILD=small``, has 254,235 cells
-and a worst slack of -1,389 ps with 4,548 violating endpoints, almost all of them in the context
-cache.
+The last full run is a hierarchical ``make synth`` of the large build, made after this round's lane
+changes (the entry rule, the cut forward, the alternate bank request, the sweeper priority and the
+fatal gate in the arbiter) and before the scrub drain. It has 274,704 standard cells without macros
+(29,766 of them flops), 592 macros, and ``repair_design`` added 46,812 buffers. The
+worst slack is -1,373 ps, with 5,799 violating endpoints and a total negative
+slack of -3.0 us. Both figures miss their targets. Before the redesign of the previous round the
+same flow gave 347,117 cells and -1,784 ps with 15,980 violating endpoints, after its first round
+280,814 cells and -1,194 ps with 8,808, and after its second 273,060 cells and -1,341 ps with 5,526.
+The table lists the units of the last run by size. Cells are counted before ``repair_design``,
+and a unit name with a dot is a unit whose parent was flattened into the top. The table is
+refreshed after every full run. The small build was last synthesized before this round's changes,
+with ``make synth SYNTH_BUILD=small``: 254,235 cells and a worst slack of -1,389 ps with 4,548
+violating endpoints, almost all of them in the context cache. In this run the flow kept the context
+cache and the wheel as single units and flattened their parts into them, so the table has no rows
+for the miss unit, the lanes or the slot lists. Their figures alone come from ``make synth
+SYNTH_TOP=<module>``.
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -182,106 +187,42 @@ cache.
      - Cells
      - Worst slack (ps)
      - Violating endpoints
+   * - ``u_ctx_cache``
+     - 184,025
+     - -1,373
+     - 5,675
    * - ``u_wheel``
-     - 59,579
-     - 2
-     - 0
-   * - ``u_ctx_cache.u_miss``
-     - 51,378
-     - -1,251
-     - 496
-   * - ``u_ctx_cache.u_hazard``
-     - 19,590
-     - none timed
-     - 0
-   * - ``u_ctx_cache.u_rp_cut``
-     - 17,575
-     - 14
-     - 0
-   * - ``u_ctx_cache.u_main.u_pacer``
-     - 15,085
-     - 15
+     - 59,355
+     - 76
      - 0
    * - ``u_regs``
-     - 13,305
-     - -508
+     - 13,866
+     - -674
      - 3
-   * - ``u_ctx_cache.u_main.u_catchup``
-     - 12,421
-     - -27
-     - 3
-   * - ``u_ctx_cache.u_main.u_lane_t``
-     - 12,339
-     - -702
-     - 779
-   * - ``u_ctx_cache.u_park``
-     - 11,052
-     - -291
-     - 1,714
-   * - ``u_ctx_cache.u_lane_light``
-     - 10,899
-     - -920
-     - 604
    * - ``u_tc_arb``
-     - 9,610
-     - -44
-     - 45
-   * - ``u_ctx_cache.u_arrays.u_rp``
-     - 8,463
-     - -864
-     - 527
-   * - ``u_ctx_cache.u_cut_path``
-     - 6,247
-     - -612
-     - 493
-   * - ``u_ctx_cache.u_arrays.u_tx``
-     - 3,474
-     - -850
-     - 272
-   * - ``u_ctx_cache.u_sched``
-     - 3,395
-     - -252
-     - 9
-   * - ``u_ctx_cache.u_tags``
-     - 3,243
-     - -963
-     - 166
+     - 9,743
+     - -17
+     - 16
    * - ``u_tombstones``
-     - 2,843
-     - 461
+     - 2,842
+     - 402
      - 0
    * - ``(top)``
-     - 2,632
-     - -715
-     - 34
-   * - ``u_ctx_cache.u_arrays.u_np_lane_f``
-     - 2,005
-     - 1,278
-     - 0
-   * - ``u_ctx_cache.u_arrays.u_np_sweep``
-     - 2,005
-     - -727
-     - 261
-   * - ``u_ctx_cache.u_lane_f``
-     - 1,975
-     - 346
+     - 1,703
+     - 106
      - 0
    * - ``u_cmd``
-     - 1,486
-     - 457
-     - 0
+     - 1,479
+     - -157
+     - 38
    * - ``u_sweeper``
      - 858
-     - -965
+     - -1,031
      - 67
    * - ``u_timer_recip``
      - 831
-     - 718
+     - 727
      - 0
-   * - ``u_ctx_cache.u_order``
-     - 768
-     - -1,341
-     - 53
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
 choice and the flop count. All of them meet 1,667 ps with at least 740 ps to spare, and the flop

@@ -83,8 +83,8 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 273,060 in the last run, down from 347,117 before the redesign (a miss) | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -1,341 ps, 5,526 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -1,389 ps with 4,548 violating endpoints (a miss) | `make synth` |
+| Standard cells, large build | under 120,000 without macros | 274,704 in the last run (273,060 before this round's lane changes, 347,117 before the redesign), a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -1,373 ps, 5,799 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -1,389 ps with 4,548 violating endpoints before this round's changes (a miss) | `make synth` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -113,17 +113,20 @@ model 0.9 million in 244 s and the order-hold model 17,580 states in 1 s.
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 273,060 standard cells against the 120,000 target, after two rounds of
-  redesign (347,117 before them, 280,814 after the first round). Arrays read one entry at a time now
+- The large build has 274,704 standard cells against the 120,000 target, after two rounds of
+  redesign (347,117 before them, 280,814 after the first round, 273,060 after the second) and this
+  round's lane changes. Arrays read one entry at a time now
   sit in macros. The largest remaining parts are the miss unit with its ordering queue and
   write-back buffer, the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and
   the ready lists (see the Memories and synthesis page). The target is missed.
-- Timing misses 600 MHz after synthesis: a worst slack of -1,341 ps with 5,526 violating endpoints
-  at the slow corner, after two rounds of redesign (-1,784 ps and 15,980 endpoints before them). The
-  failing paths run from the lanes' order checks through the bank grant to the array read enables,
-  through the order unit, the tags and the miss unit. The per-unit table is on the Memories and
-  synthesis page. The small build misses the same clock (-1,389 ps, 4,548 violating endpoints,
-  254,235 cells), and `make pnr` has not been run.
+- Timing misses 600 MHz after synthesis: a worst slack of -1,373 ps with 5,799 violating endpoints
+  at the slow corner (-1,784 ps and 15,980 endpoints before the two rounds of redesign, -1,341 ps
+  and 5,526 after them). The failing paths run from the receive skid through the hazard unit's
+  lane T checks, the lane T issue and the bank grant into the light slot and the order unit. The
+  hazard unit's checks against the inputs are always met since the entry rule and could go, which
+  has not been done. The per-unit table is on the Memories and
+  synthesis page. The small build missed the same clock before this round (-1,389 ps, 4,548
+  violating endpoints, 254,235 cells) and was not synthesized again. `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood `PerfGrantRate` and `PerfGrantRateFourQps` lose slots, and
