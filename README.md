@@ -121,8 +121,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   the ready lists (see the Memories and synthesis page). The target is missed.
 - Timing misses 600 MHz after synthesis: a worst slack of -1,373 ps with 5,799 violating endpoints
   at the slow corner (-1,784 ps and 15,980 endpoints before the two rounds of redesign, -1,341 ps
-  and 5,526 after them). The failing paths run from the receive skid through the hazard unit's
-  lane T checks, the lane T issue and the bank grant into the light slot and the order unit. The
+  and 5,526 after them). The worst path runs from the cut queue through the order and hazard
+  checks, the bank grant and lane T's issue into the order unit's counts. The
   hazard unit's checks against the inputs are always met since the entry rule and could go, which
   has not been done. The per-unit table is on the Memories and
   synthesis page. The small build missed the same clock before this round (-1,389 ps, 4,548
