@@ -741,160 +741,47 @@ functional coverage, so a changed test could drop one without notice.
 Status
 ------
 
-The table gives the result of the regression on the integrated design (both builds, seed 1). The
-failure cases are numbered in the verification failure list.
+The table gives the result of ``make test`` on the integrated design of this round, both builds at
+seed 1, as run by ``.ci/run`` on a fresh clone. Every unit folder and every top-level test ran.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 45 55
 
    * - Test
      - Result
-   * - ``TxOneQp``
-     - Fails, case 5 (first grant about 19 cycles after its doorbell)
-   * - ``PerfGrantRate``
-     - Fails, case 6 (grant port idle under a CNP flood while nodes wait)
-   * - ``SlowOneQp5k``, ``SlowOneQp40k``
-     - Fail, the lane T order assertion in ``gv_park_arb`` fires when the 5,000 or 40,000-cycle
-       fill returns (``SlowOneQp1500`` passes)
-   * - ``SlowRandomJitter``
-     - Fails, ``RREADY`` stays low and every input stalls once reads return out of order
-       (``SlowRandomInOrder`` passes)
-   * - ``SlowRandomJitterReceive``
-     - Fails, the lane F order assertion in ``gv_park_arb`` fires
-   * - ``ErrReadArHeld``, ``ErrEvictionWriteBack``
-     - Fail, the misses waiting on ``ARREADY`` still issue their reads after the error
-   * - ``SweepLimitFastStore``
-     - Fails, visits come every 97 cycles at ``SWEEP_INTERVAL`` 96, so the pass at the limit
-       raises ``SWEEP_LATE``
-   * - ``RegResetValues``, ``RegUnmapped``, ``RegAccess``, ``RegRules``, ``RegStatic``,
-       ``CmdScrub``, ``CmdLifecycle``, ``CmdBusy``, ``CmdOrderByStamp``, ``NpStormOneQp``,
-       ``NpStormManyQps``, ``NpQueueFull``, ``NpTwoMarksBackToBack``, ``RpCutGain0``,
-       ``RpCutGain4``, ``RpCutGain10``, ``RpHoldoffZero``, ``RpRateFloor``,
-       ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``, ``TxManyQps``,
-       ``TxDoorbellOvertakes``, ``TxZeroBytes``, ``TxQuotaHandBack``, ``TxDestroyWhileWaiting``,
-       ``TxDestroyInFlight``, ``TxDestroyCreatePaused``, ``TxPauseWhileDue``, ``TxDwrrShares``,
-       ``TxCnpNextToCompletion``, ``ResetFirstCycleAccess``, ``ResetMidTraffic``, ``ResetMidScrub``,
-       ``ResetShortPulses``, ``ResetInitTime``, ``ErrFillResponse``, ``ErrWriteResponse``,
-       ``PerfRxFourQps``, ``PerfRxManyQps``, ``PerfPacingLine1K``, ``PerfPacingLine64``,
-       ``PerfPacingTenth``, ``PerfCnpLatency``, ``PerfIdlePastWrap``, ``MissEvictTraffic``,
-       ``LoopTwoSenders``, ``SlowOneQp1500``, ``SlowRandomInOrder``, ``SlowReplayWhileFillEvicts``,
-       ``SlowHitAsFillReturns``, ``SlowMissDuringReplay``, ``SweepRaceCeMark``,
-       ``SweepLimitSlowStore``, ``OrderCompletionModifySameCycle``
+   * - Every unit folder under ``dv/unit``
      - Pass
-   * - Long ``LoopTwoSenders`` (``make measure``)
-     - Pass (shares 0.471 and 0.535, 9.5 KB queued on average; the model's loop gives 0.499 and
-       0.509)
-   * - ``MeasureRxThroughput`` (``make measure``)
-     - Pass (no stall over 4,096 QPs)
-   * - ``MeasurePacing`` (``make measure``)
-     - Pass at all eight points, within 0.04% of ``rc`` (table in the README)
-   * - ``MeasureSinglePacketMessages`` (``make measure``)
-     - Fails, 0.904 grants per cycle against a required 0.95. The grant port is idle in 950 of 9,999
-       cycles while a node is eligible, 942 of them with one eligible for 8 cycles or more. In 941 of
-       these the oldest such node entered its stage in that same cycle: the arbiter's output register
-       (500), the head buffer (326), the refill read (76), the ready list (32) or the expiry walk (7).
-       One waited 2 cycles in a level-0 slot. The wheel takes 13 cycles from insertion to the port and
-       lane T 6 to 22 from the doorbell to the insertion, while the model counts a node eligible 8
-       cycles after its doorbell, so every gap in the supply of nodes shows up later as such an idle
-       cycle. The wheel is given 0.912 nodes per cycle (5,814 doorbells and 3,307 completions with more
-       work). The doorbell port is offered a doorbell in every cycle and takes one in 58% of them,
-       because the light slot's issue waits for the bank scheduler in 4,187 cycles.
+   * - ``PerfGrantRateFourQps``
+     - Fails. Under a CNP flood over 4 QPs the grant port idles in 7 of 3,000 cycles with a node
+       eligible for 16 cycles or more. No slot is lost without the flood
+   * - ``TxPauseCascade``
+     - Fails. While a class is paused, 39 of 34,000 cycles are lost for a lone node of another class,
+       whose completion waits in lane T behind a sweeper visit of its QP
+   * - ``TxDestroyBehindPausedHead``
+     - Fails. A destroyed QP's node behind live nodes of a paused class stays until the resume, so the
+       create of the same QPN waits for the resume
+   * - ``SweepLimitUnderCompletions``
+     - Fails. Under a completion in every cycle the sweeper falls behind and ``SWEEP_LATE`` is raised
+   * - ``HoldReset``
+     - Fails. After the reset and a scrub, ``o_rx_ready`` is low in one cycle of resident traffic
+   * - The other 100 of the 105 top-level tests
+     - Pass. ``PerfGrantRate`` gives 0.988 grants per cycle without and 0.963 under a CNP flood with no
+       lost slot, and ``PerfGrantRateLongIntervals`` loses none
+   * - ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps`` (``make -C dv/tests measure``)
+     - Fail, 0.904 and 0.804 grants per cycle, measured on the design before this round's lane T
+       changes and not run again
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
 
-The regression takes about seven minutes of wall time on eight cores, both compiles included, on
-a shared machine (load average about 10). It uses about 18 minutes of CPU time. The longest tests
-are ``MissEvictTraffic`` (1,280 creates) and ``PerfIdlePastWrap`` (70,000 idle cycles).
-
-Order hold and slow-memory tests on the designer branches
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These results are from main with the cache, miss and txarb branches merged (seed 1). The slow-memory
-and error tests were run again there, and the order-hold tests are new.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Result
-   * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
-     - Pass. No hold and no cycle with ``o_rx_ready`` low over 6,000 cycles, 32 and 264 grants
-   * - ``HoldStartDense``, ``HoldStartLight``
-     - Pass. One hold each, from cycle 16,967 for 7,163 cycles and from cycle 22,764 for 1,356
-       cycles, both after the slow QP's events had waited the required accepting cycles
-   * - ``HoldEndsWithoutInput``
-     - Pass. The hold from cycle 16,967 ended 7,173 cycles later with no new input
-   * - ``HoldHandBackHeld``
-     - Pass. ``o_dbr_valid`` waited 7,495 cycles with ``i_dbr_ready`` low. The fill returned at
-       cycle 21,105, but the hold ended only at 22,601, 59 cycles after ``i_dbr_ready`` rose, so the
-       end of a hold depends on ``i_dbr_ready`` as the specification allows
-   * - ``HoldCommandWithEvents``
-     - Pass. No event of the QP was taken from one cycle before a command's stamp to two cycles
-       after it, so a receive event and a command with one stamp do not meet at the ports
-   * - ``HoldOutOfRangeTransmit``
-     - Failed on that merge, because a completion with a QPN at or above ``QP_COUNT`` read that QPN's
-       slot. Passes since such completions and doorbells are dropped at the port
-   * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
-     - Fail. From about cycle 31,000 (29,000 with jitter) ``RREADY`` stays low with a read beat
-       presented, all three input readies stay low and the run is not quiescent after 150,000
-       cycles
-   * - ``ErrFillResponse``, ``ErrWriteResponse``, ``ErrReadArHeld``, ``ErrEvictionWriteBack``
-     - Pass
-   * - ``SlowOneQp1500``, ``SlowOneQp40k``, ``SlowReplayWhileFillEvicts``, ``SlowMissDuringReplay``
-     - Pass
-   * - ``SlowOneQp5k``
-     - Fails. ``a_cmd_bounded`` in ``gv_lane_f`` fires, because the modify waits behind the fill
-   * - ``SlowRandomJitter``, ``SlowRandomInOrder``
-     - Fail. ``RREADY`` stays low with a read beat presented and every input stalls for good
-   * - ``SlowRandomJitterReceive``, ``SlowHitAsFillReturns``
-     - Failed on that merge (``o_rx_ready`` stuck low, and one coverage offset missed). Both pass on
-       the landed design
-   * - ``SweepRaceCeMark``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
-     - Pass
-
-Receive-side, command and order tests on new seeds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These results are from the design of this round with the tests of this section added. The whole
-top-level suite was run once at seed 1 (93 tests), and the random tests of ``test_np``, ``test_rp``,
-``test_cmd``, ``test_order``, ``test_reset``, ``test_hold``, ``test_miss`` and ``test_slow`` were run
-on other seeds. The slow random tests that stall for good were not run on other seeds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Result
-   * - ``CmdScrubInvalidatesCache``
-     - Fails. A scrub zeroes the slots but leaves the destroyed QPs' lines in the cache, so a read
-       after it returns the old context and the next create gives incarnation 0 instead of 1
-   * - ``ErrTimingFirstLatched``, ``ErrTimingWriteBack``
-     - Fail. ``o_rx_ready`` falls in the third cycle after the error cycle, one cycle after the other
-       readies, and new grants and CNP requests are presented up to 30 cycles after it. Only the
-       first error is latched and ``o_irq`` is on time
-   * - ``CmdTombstoneTableFull``, ``CmdKeepsRegisters``, ``ResetWithFillOutstanding``,
-       ``ResetDuringCommand``, ``OrderCommandsDuringWriteBack``, ``MissCommandsSlowJitter``,
-       ``SlowCommandsDuringFill``, ``SlowDestroyParkedDoorbell``, ``HoldCommandWaits``,
-       ``HoldReset``, ``RegEnableToggle``, ``RegWaitStates``
-     - Pass
-   * - Other tests of the suite at seed 1
-     - 84 of the 93 tests pass, and every failure is listed in ``dv/known_issues.txt``
-   * - Random tests of ``test_np``, ``test_rp``, ``test_cmd``, ``test_order``, ``test_reset`` and
-       ``test_hold`` (large build) and of ``test_miss`` and ``test_slow`` (small build), the new
-       tests above included, on seeds 2 to 6
-     - Pass, apart from the two test fixes below. ``test_np``, ``test_rp``, ``CmdOrderByStamp``,
-       ``test_order``, ``ResetMidTraffic``, ``CmdTombstoneTableFull`` and
-       ``ResetWithFillOutstanding`` also pass on the small build at seeds 2 to 4
-   * - ``SlowHitAsFillReturns`` at seed 3
-     - Failed its coverage, because ``o_rx_ready`` was low at the tenth cycle after the R beat in all
-       five fills. The test now adds fills that aim the completion at the offsets still missing, and
-       passes at seeds 1 to 6
-   * - ``HoldReset`` at seed 2, ``HoldNoneFourQps`` at seed 2 on the small build
-     - Not quiescent, because CNPs had cut a QP to ``RATE_MIN`` and its next grant fell due after
-       the drain's limit. Both tests now raise ``RATE_MIN`` to 1/32 of the line and pass
+The random tests of the receive side, the commands and the order (``test_np``, ``test_rp``,
+``test_cmd``, ``test_order``, ``test_reset``, ``test_hold``, ``test_miss``, ``test_slow``) and of the
+transmit side (``test_tx``, the grant-rate tests, ``test_loop``, ``test_sweep``) were also run on
+seeds 2 to 6 during the round, on the branches before integration. The receive-side tests passed
+after fixes to three tests. On the transmit side ``TxRandomArbiter`` at seed 5 hangs a create behind
+a paused class as ``TxDestroyBehindPausedHead`` does, and ``PerfGrantRate`` and
+``PerfGrantRateLongIntervals`` lost slots on some seeds of the design before integration. These
+seeds have not been run on the integrated design.
 
 Known gaps
 ----------
