@@ -77,7 +77,7 @@ Figures come from the named targets on seed 1. Test names refer to `dv/tests` un
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
 | Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | 1.000 grants per cycle without a CNP flood over 96 QPs. Lost slots under a CNP flood over 96 and over 4 QPs, with a class paused, with intervals beyond level 0, with single-packet messages (0.904 grants per cycle against 0.95) and over 4,096 QPs (0.804): fails, see known issues | `PerfGrantRate`, `PerfGrantRateFourQps`, `PerfGrantRateLongIntervals`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.988 and 0.963 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (39 in 34,000). 0.904 grants per cycle with single-packet messages against 0.95, and 0.804 over 4,096 QPs, both measured before this round's lane T changes (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP | `dv/unit/cache_latency` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
@@ -129,8 +129,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   violating endpoints, 254,235 cells) and was not synthesized again. `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
-  or more). Under a CNP flood `PerfGrantRate` and `PerfGrantRateFourQps` lose slots, and
-  `TxPauseCascade` loses them while a class is paused. Their figures are in `dv/known_issues.txt`.
+  or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and
+  with a class paused 39 of 34,000 (`TxPauseCascade`). In both a completion waits in lane T for a cut
+  or a sweeper visit of its own QP.
 - With 4,096 resident QPs the grant rate is 0.804 per cycle and `o_cpl_ready` is low in about a third
   of cycles (`MeasureGrantRateManyQps`, `make -C dv/tests measure`, run on the design before this
   round's lane T changes). Where those slots go has not been accounted.
@@ -145,7 +146,12 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   under a CNP flood or with a sweeper visit of the same QP just ahead a node is granted later than a
   block with forwarding would grant it (`PerfGrantRateFourQps`, `TxPauseCascade`).
 - Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in every
-  `SWEEP_INTERVAL` cycles goes to the sweeper.
+  `SWEEP_INTERVAL` cycles goes to the sweeper. Even so, with a completion offered in every cycle and
+  the sweep rule at its limit the sweeper falls behind and `SWEEP_LATE` is raised
+  (`SweepLimitUnderCompletions`).
+- After a reset in an order hold and a scrub, resident traffic over 4 QPs sees `o_rx_ready` low in
+  one cycle (`HoldReset`). This came with the last changes of this round (sweeper priority, scrub
+  drain) and has not been traced yet.
 - A destroyed QP's node that waits behind live nodes of a paused class is discarded only after the
   resume, so a create of the same QPN waits for the resume (`TxDestroyBehindPausedHead`).
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
