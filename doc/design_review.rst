@@ -346,13 +346,14 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - medium
      - The window also offers its oldest ready entry on another bank, granted only when the oldest
        entry is refused.
-     - ``PerfGrantRate`` (still fails, see known issues), ``dv/unit/bank_sched``
+     - ``PerfGrantRate``, ``dv/unit/bank_sched``
    * - 47
      - Sweeper visits enter the main slot only in cycles without a completion, so under a full
        completion load the sweep rule breaks.
      - high
-     - A visit that has waited four cycles closes the completion port until it is taken.
-     - ``SweepLimitUnderCompletions``
+     - A visit that has waited four cycles closes the completion port until it is taken. The sweeper
+       still falls behind at the limit of the sweep rule (known issue).
+     - ``SweepLimitUnderCompletions`` (fails)
    * - 48
      - After an AXI error ``o_rx_ready`` fell one cycle late, and new grants and CNP requests were
        presented up to 30 cycles after the error cycle. The specification gave no cycle for the latter.
