@@ -108,8 +108,10 @@ loop closed around the reference model alone settles at 0.499 and 0.509, and the
 model's trajectory window by window. The shares are measured on the sending side, because the
 port's output splits evenly between the senders even when the queue grows without bound.
 
-The Murphi models pass (`make model`): the cache model explores 1.4 million states in 79 s, the lanes
-model 0.9 million in 244 s and the order-hold model 17,580 states in 1 s.
+The Murphi models pass (`make model`, run on the final design with the machine otherwise idle): the
+cache model explores 1.4 million states in 55 s, the lanes model (now with the cut's forward of the
+main slot's RP word) 0.9 million in 31 s and the order-hold model 17,580 states in under a second. On
+a machine loaded by other simulations the lanes model ran past the 300 s limit.
 
 ## Known issues
 
