@@ -150,12 +150,17 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   under a CNP flood or with a sweeper visit of the same QP just ahead a node is granted later than a
   block with forwarding would grant it (`PerfGrantRateFourQps`, `TxPauseCascade`).
 - Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in every
-  `SWEEP_INTERVAL` cycles goes to the sweeper. Even so, with a completion offered in every cycle and
-  the sweep rule at its limit the sweeper falls behind and `SWEEP_LATE` is raised
-  (`SweepLimitUnderCompletions`).
-- After a reset in an order hold and a scrub, resident traffic over 4 QPs sees `o_rx_ready` low in
-  one cycle (`HoldReset`). This came with the last changes of this round (sweeper priority, scrub
-  drain) and has not been traced yet.
+  `SWEEP_INTERVAL` cycles goes to the sweeper. A visit waits up to four cycles for the completion
+  port to close, and at the exact limit of the sweep rule that is enough to end a pass a few cycles
+  late and raise `SWEEP_LATE` (`SweepLimitUnderCompletions`), although every visit stays within one
+  of its schedule. The pass should be timed by the due time of its last visit, with the allowed wait
+  stated in the specification. This has not been done.
+- The entry rule can hold the receive head for a cycle. A completion taken in the same cycle as a CE
+  mark of its QP waits a cycle in the main skid behind that mark, and a CNP of the QP behind them
+  then waits at the receive head, so with a third event the intake fills and `o_rx_ready` is low for
+  one cycle with every context resident (`HoldReset`). Completions and doorbells need not wait for CE
+  marks, as they do not touch the NP word. Exempting them needs the same change in the hazard unit's
+  lane T checks and in the entry assertion, which has not been made.
 - A destroyed QP's node that waits behind live nodes of a paused class is discarded only after the
   resume, so a create of the same QPN waits for the resume (`TxDestroyBehindPausedHead`).
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
