@@ -351,8 +351,8 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - Sweeper visits enter the main slot only in cycles without a completion, so under a full
        completion load the sweep rule breaks.
      - high
-     - A visit that has waited four cycles closes the completion port until it is taken. The sweeper
-       still falls behind at the limit of the sweep rule (known issue).
+     - A visit that has waited four cycles closes the completion port until it is taken. At the exact
+       limit of the sweep rule that wait still ends a pass a few cycles late (known issue).
      - ``SweepLimitUnderCompletions`` (fails)
    * - 48
      - After an AXI error ``o_rx_ready`` fell one cycle late, and new grants and CNP requests were

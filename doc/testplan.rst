@@ -762,9 +762,13 @@ seed 1, as run by ``.ci/run`` on a fresh clone. Every unit folder and every top-
      - Fails. A destroyed QP's node behind live nodes of a paused class stays until the resume, so the
        create of the same QPN waits for the resume
    * - ``SweepLimitUnderCompletions``
-     - Fails. Under a completion in every cycle the sweeper falls behind and ``SWEEP_LATE`` is raised
+     - Fails. At the exact limit of the sweep rule, under a completion in every cycle, each visit
+       waits four cycles for the completion port, the first pass ends 4 cycles late and
+       ``SWEEP_LATE`` is raised, although no visit falls more than one behind its schedule
    * - ``HoldReset``
-     - Fails. After the reset and a scrub, ``o_rx_ready`` is low in one cycle of resident traffic
+     - Fails. After the reset and a scrub, ``o_rx_ready`` is low in one cycle of resident traffic,
+       because a completion held a cycle behind a CE mark of its QP makes the entry rule hold the
+       next CNP of that QP at the receive head
    * - The other 100 of the 105 top-level tests
      - Pass. ``PerfGrantRate`` gives 0.988 grants per cycle without and 0.963 under a CNP flood with no
        lost slot, and ``PerfGrantRateLongIntervals`` loses none
