@@ -382,3 +382,10 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - The specification chains the finish to the previous event's finish. Forwarding between
        consecutive lane T operations of one line is not built.
      - ``PerfGrantRateFourQps``, ``TxPauseCascade``, ``PerfGrantRate`` (the model applies the rule)
+   * - 52
+     - The entry rule holds a CNP at the receive head while an older completion of its QP waits in the
+       main skid, and such a completion waits a cycle there behind a CE mark of its QP taken in the
+       same cycle, so ``o_rx_ready`` falls for a cycle with every context resident.
+     - medium
+     - None yet (known issue). Completions and doorbells need not wait for CE marks.
+     - ``HoldReset`` (fails)
