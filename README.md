@@ -167,17 +167,18 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- The ten-minute aim for CI has not been shown. The last `.ci/run` on a fresh clone ran with `JOBS=2`
-  on a shared 8-core machine under a load of 25 to 45. It printed 54 s for the packages and 4,408 s
-  for `make ci`: 4,104 s in `make test`, 304 s in `make mutants`, and 164 s for lint and 184 s for
-  elaboration beside the tests.
-  `make test` reported 66 CPU minutes: 42 in top-level tests, 18 in unit folders and 5 in the two
-  top-level builds. The longest jobs are `dv/unit/cache` (387 CPU s) and `HoldNoneManyQps` (225).
+- CI misses its ten-minute aim by about three minutes. The last `.ci/run` on a fresh clone with an
+  empty HOME took 12 min 55 s on an 8-core machine with `JOBS` at its default (8), while other
+  simulations used up to two cores. It printed 13 s for the packages and 762 s for `make ci`: 672 s
+  in `make test` (77 CPU minutes), 90 s in `make mutants`, and 53 s for lint and 63 s for
+  elaboration beside the tests. The longest jobs are `dv/unit/cache` and `HoldNoneManyQps`.
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
   hand.
-- Every planted fault of `dv/mutants/mutants.md` has been run on the current RTL and is killed or
-  equivalent (M016, M028, M045, with reasons in `dv/mutants/waived.txt`). CI runs only the units of
+- Every planted fault of `dv/mutants/mutants.md` was run at the start of this round and is killed or
+  equivalent (M016, M028, M045, with reasons in `dv/mutants/waived.txt`). Rows in units changed
+  later in the round (the lanes, the miss unit, the cut path, the arbiter) were relocated but not run
+  again, apart from the enabled units, which `make mutants` runs in every CI run. CI runs only the units of
   `dv/mutants/enabled.txt`, because a mutant of the cache or of the register file takes 4 to 7
   minutes. The per-unit times are in `dv/mutants/mutants.md`.
 - The closed loop passes with little margin (0.471 against the 0.45 bound in the long run). The
