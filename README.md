@@ -119,18 +119,18 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 
 - The large build has 274,704 standard cells against the 120,000 target, after two rounds of
   redesign (347,117 before them, 280,814 after the first round, 273,060 after the second) and this
-  round's lane changes. Arrays read one entry at a time now
-  sit in macros. The largest remaining parts are the miss unit with its ordering queue and
-  write-back buffer, the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and
-  the ready lists (see the Memories and synthesis page). The target is missed.
+  round's lane changes. Arrays read one entry at a time sit in macros. The largest remaining parts,
+  from the earlier per-unit runs, are the miss unit with its ordering queue and write-back buffer,
+  the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and the ready lists.
+  The target is missed.
 - Timing misses 600 MHz after synthesis: a worst slack of -1,373 ps with 5,799 violating endpoints
   at the slow corner (-1,784 ps and 15,980 endpoints before the two rounds of redesign, -1,341 ps
   and 5,526 after them). The worst path runs from the cut queue through the order and hazard
-  checks, the bank grant and lane T's issue into the order unit's counts. The
-  hazard unit's checks against the inputs are always met since the entry rule and could go, which
-  has not been done. The per-unit table is on the Memories and
-  synthesis page. The small build missed the same clock before this round (-1,389 ps, 4,548
-  violating endpoints, 254,235 cells) and was not synthesized again. `make pnr` has not been run.
+  checks, the bank grant and lane T's issue into the order unit's counts. The hazard unit's checks
+  against the inputs are always met since the entry rule and could go, which has not been done. The
+  per-unit table is on the Memories and synthesis page. The small build missed the same clock before
+  this round (-1,389 ps, 4,548 violating endpoints, 254,235 cells) and was not synthesized again.
+  `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and
