@@ -772,9 +772,10 @@ seed 1, as run by ``.ci/run`` on a fresh clone. Every unit folder and every top-
    * - The other 100 of the 105 top-level tests
      - Pass. ``PerfGrantRate`` gives 0.988 grants per cycle without and 0.963 under a CNP flood with no
        lost slot, and ``PerfGrantRateLongIntervals`` loses none
-   * - ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps`` (``make -C dv/tests measure``)
-     - Fail, 0.904 and 0.804 grants per cycle, measured on the design before this round's lane T
-       changes and not run again
+   * - ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps`` (``make -C dv/tests measure``, run
+       alone on the final design)
+     - Fail. 0.903 grants per cycle with 373 lost slots in 9,999 cycles, and 0.789 with 3,390 lost in
+       40,000 (0.814 and 1,714 in 20,000 under a CNP flood)
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
 

@@ -74,12 +74,13 @@ these prefixes.
 
 Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is
 given. The `make test` figures are from the final design of this round. `make -C dv/tests measure`
-was last run in full before this round's lane changes, so its figures are from that design.
+was last run in full before this round's lane changes, so its figures are from that design, except
+where a row says that a test was run again on the final design.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
 | Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.988 and 0.963 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (39 in 34,000). 0.904 grants per cycle with single-packet messages against 0.95, and 0.804 over 4,096 QPs, both measured before this round's lane T changes (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.988 and 0.963 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (39 in 34,000). 0.903 grants per cycle with single-packet messages against 0.95 (373 lost slots in 9,999 cycles), and 0.789 over 4,096 QPs (3,390 lost in 40,000) (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. The ports see at most 12, a lower bound, because they see the rate only through the QP's next event | `dv/unit/cache_latency`, `PerfCnpToRate` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
@@ -136,14 +137,18 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and
   with a class paused 39 of 34,000 (`TxPauseCascade`). In both a completion waits in lane T for a cut
   or a sweeper visit of its own QP.
-- With 4,096 resident QPs the grant rate is 0.804 per cycle and `o_cpl_ready` is low in about a third
-  of cycles (`MeasureGrantRateManyQps`, `make -C dv/tests measure`, run on the design before this
-  round's lane T changes). Where those slots go has not been accounted.
-- With single-packet messages over 4,096 QPs the rate is 0.904 per cycle against 0.95
-  (`MeasureSinglePacketMessages`, `make -C dv/tests measure`). The wheel is given 0.912 nodes per
-  cycle, because the light slot takes a doorbell in only 58% of cycles. Its issue waits for a bank
-  that the main slot's completions read or have booked for a write. A bank scheduler that put the
-  light slot first gave 0.959 in a trial run, which was not taken.
+- With 4,096 resident QPs the grant rate is 0.789 per cycle with 3,390 lost slots in 40,000 cycles,
+  and 0.814 with 1,714 lost in 20,000 under a CNP flood (`MeasureGrantRateManyQps`,
+  `make -C dv/tests measure`, run on the final design). The completion port is low in 11,931 of the
+  40,000 cycles, so lane T's main slot does not keep up with one completion per cycle over this many
+  lines. Where its cycles go has not been accounted.
+- With single-packet messages over 4,096 QPs the rate is 0.903 per cycle against 0.95, with 373 lost
+  slots in 9,999 cycles (`MeasureSinglePacketMessages`, `make -C dv/tests measure`, run on the final
+  design). The doorbell port, offered a doorbell in every cycle, refuses one in 4,162 cycles. In the
+  accounting made before this round's lane T changes the wheel was given 0.912 nodes per cycle,
+  because the light slot's issue waits for a bank that the main slot's completions read or have
+  booked for a write. A bank scheduler that put the light slot first gave 0.959 in a trial run, which
+  was not taken.
 - Lane T runs the updates of one QP one after another. An operation issues only after the previous
   one on its line has made its TX write, 17 cycles after that one issued, because nothing is
   forwarded between lane T operations. The specification's finish times chain accordingly, and
