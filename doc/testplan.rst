@@ -772,6 +772,9 @@ seed 1, as run by ``.ci/run`` on a fresh clone. Every unit folder and every top-
    * - The other 100 of the 105 top-level tests
      - Pass. ``PerfGrantRate`` gives 0.988 grants per cycle without and 0.963 under a CNP flood with no
        lost slot, and ``PerfGrantRateLongIntervals`` loses none
+   * - ``MeasureRxCutsFourQps``, ``MeasureRxCutsManyQps`` (``make -C dv/tests measure``, run alone on
+       the final design)
+     - Pass. No receive stall, 2,000 of 2,000 and 10,016 of 10,016 CNPs handled
    * - ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps`` (``make -C dv/tests measure``, run
        alone on the final design)
      - Fail. 0.903 grants per cycle with 373 lost slots in 9,999 cycles, and 0.789 with 3,390 lost in
