@@ -563,10 +563,14 @@ Every command needs ``CMD_QPN < QP_COUNT`` (scrub excepted), else ``RANGE``. Aft
 command ends with ``FATAL``.
 
 A tombstone stands for the node of a destroyed QP. Exactly one of two things exists for it: the node in
-the scheduler, or a grant outstanding at the transmit engine. The node is freed without a grant when it
-reaches the arbiter, in any class, paused or not. The grant's completion is stray and frees it. Either
-way the tombstone is cleared. A create of the same QPN waits for that, so the one-bit incarnation never
-aliases.
+the scheduler, or a grant outstanding at the transmit engine. The node is freed without a grant at the
+arbiter, in any class, paused or not. In a class that is not paused this happens when the node reaches
+the head of its class. In a paused class the node does not wait for the live nodes ahead of it. It is
+freed during the first walk over that class's waiting nodes that starts after the destroy, while the
+class stays paused. The block walks the paused classes in turn and looks at one node in every second
+cycle in which no other class refills its ready-list head. The grant's completion is stray and frees
+it. Either way the tombstone is cleared. A create of the same QPN waits for that, so the one-bit
+incarnation never aliases.
 
 Registers
 ---------

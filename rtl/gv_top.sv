@@ -556,6 +556,7 @@ module gv_top
       .i_rst_n                 (i_rst_n),
       .i_cfg                   (cfg),
       .i_now                   (stamp),
+      .i_xoff                  (i_xoff),
       .i_alloc_valid           (alloc_valid),
       .i_alloc_tc              (alloc_tc),
       .o_alloc_ok              (alloc_ok),

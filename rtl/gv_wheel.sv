@@ -12,10 +12,11 @@ module gv_wheel
     parameter int PERIOD_BITS = 16,
     localparam int NODE_BITS = ceil_log2(NODES)
 ) (
-    input logic   i_clk,
-    input logic   i_rst_n,
-    input cfg_t   i_cfg,
-    input stamp_t i_now,
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input cfg_t                i_cfg,
+    input stamp_t              i_now,
+    input logic [TC_COUNT-1:0] i_xoff,
 
     // Node allocation
     input  logic                 i_alloc_valid,
@@ -491,6 +492,7 @@ module gv_wheel
   tag_t chain_head;
   tag_t chain_tail;
   logic expiry_walk_r;
+  logic ready_push_ready;
   tag_t expiry_node_r;
   tag_t expiry_last_r;
   logic expiry_continue;
@@ -581,8 +583,10 @@ module gv_wheel
       .o_count(chain_count)
   );
 
+  // The walk holds while the ready lists take their link write port. The link and class reads
+  // keep their data until the next read.
   assign expiry_continue = expiry_walk_r && (expiry_node_r != expiry_last_r);
-  assign expiry_issue = expiry_continue || !chain_empty;
+  assign expiry_issue = (expiry_continue || !chain_empty) && ready_push_ready;
   assign expiry_issue_node = expiry_continue ? level0_next : chain_head;
 
   always_ff @(posedge i_clk) begin
@@ -591,7 +595,9 @@ module gv_wheel
       expiry_walk_r <= 1'b0;
     end else begin
       expiry_take_r <= expiry_take;
-      expiry_walk_r <= expiry_issue;
+      if (ready_push_ready) begin
+        expiry_walk_r <= expiry_issue;
+      end
     end
   end
 
@@ -624,9 +630,11 @@ module gv_wheel
   ) u_ready (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
-      .i_push_valid         (expiry_walk_r),
+      .i_paused             (i_xoff),
+      .i_push_valid         (expiry_walk_r && ready_push_ready),
       .i_push_tc            (expiry_tc),
       .i_push_node          (expiry_node_r),
+      .o_push_ready         (ready_push_ready),
       .i_payload_write      (insert_go),
       .i_payload_node       (x_entry_r.tag),
       .i_payload_qpn        (x_entry_r.node.qpn),

@@ -302,7 +302,9 @@ The level-0 arrays also take insertions whose due time is within the cursor's pe
 insertion and a cascade move then compete for the level-0 push port, and the insertion waits. Their
 sum is bounded by the expiry rate, so this costs no throughput in the steady state, but an insertion
 can be delayed while a large level-1 slot is cascaded. The node class array (written at allocation,
-read at return) and the free FIFO sit in ``gv_node_pool``.
+read at return) and the free FIFO sit in ``gv_node_pool``. The walker of paused classes (see below)
+reads the ready link and arbiter payload arrays in cycles without a refill, and writes the ready link
+array in a cycle in which the expiry step holds.
 
 Ready lists
 -----------
@@ -315,6 +317,41 @@ reaches no payload flop. A class whose buffer is nearly empty is refilled first,
 turn. A class popped in every cycle keeps two or more entries buffered, so the arbiter can pop one
 node per cycle from one class. The arbiter can also pop a grant and a discard from two different
 classes in the same cycle.
+
+Nodes of destroyed QPs in paused classes
+----------------------------------------
+
+A paused class can hold live nodes for a long time, and a dead node behind them would otherwise wait
+for the resume before it reaches the arbiter. We therefore walk the waiting nodes of paused classes
+and take the dead ones out while the class stays paused. One walker in ``gv_ready_lists`` serves all
+classes. Every class has an unclean flag, which a tombstone insert sets for all classes and a push
+sets for its own class. The walker takes the paused unclean classes in turn and makes one lap over
+each, clearing the flag when the lap starts.
+
+A lap first looks at the head buffer. The first dead entry behind the head is presented to the
+arbiter in place of the head, with its dead mark, and the arbiter discards it as it discards any dead
+head. The entries in front of it then move one slot back and the read pointer advances, so the live
+entries keep their order and a refill landing in the same cycle keeps its write slot. When no dead
+entry is left behind the head and the buffer is full, the walker goes down the list from its head to
+its tail. It reads one node in every cycle that the refill leaves free, checks it against the
+tombstone table in the next cycle (the same lookup port as a refill) and either keeps it as the
+previous node or presents it for discard. A discarded node is unlinked by moving the list head, by
+moving the tail back to the previous node, or by one link write from the previous node to the
+successor. The link write takes a cycle in which the expiry walk holds its push.
+
+While the walker is on the list, that class is not refilled, so the list head cannot move under it.
+Pushes can still append to the node in hand, and the walker then takes the pushed node as its
+successor. A tombstone inserted during the lap marks the class unclean again, so a node that the lap
+has passed is found by the next one. A resume ends the lap at the next node and leaves the class
+unclean. A presented node is never granted, because the arbiter sees a dead head, and after a resume
+it only holds the class for the cycle of its discard.
+
+For example, with QPs 1, 2 and 3 waiting in that order in paused class 3, all three in the head
+buffer, a destroy of QP 3 marks its entry dead. The walker presents it, the arbiter discards it in the
+next cycle and the tombstone is cleared, so a create of QP 3 can go ahead while class 3 stays paused.
+A lap without competing refills takes two cycles per live node in the list, about four per dead one
+and a few cycles to start, so in a class of 40 waiting nodes a destroyed QP's node is freed within
+about 100 cycles.
 
 Arbiter
 -------
@@ -362,7 +399,8 @@ while an eligible class owes more than its quantum.
 
 A head whose ``{qpn, incarnation}`` matches a tombstone is discarded in any class, paused or not, the
 lowest such class first. The discard frees the node, clears the tombstone and does not use the output
-register.
+register. The head of a paused class can also be a dead node that the ready lists found behind it and
+present in its place.
 
 After a fatal error the arbiter loads neither a grant nor a CNP request, so it pops neither.
 The flag comes from a register of the miss unit and is set in the second cycle after the error cycle,
@@ -382,8 +420,8 @@ The ready heads are not compared with the table in every cycle, which would take
 Instead the wheel marks each node in a head buffer as dead or alive. A node is checked against the
 table (one lookup port) and against a tombstone inserted in the same cycle when it enters its head
 buffer, and every inserted tombstone is compared with the 32 buffered nodes. A node still in a
-level or in a ready list cannot be at a head, so it is checked when it gets there. The insert
-therefore goes to both ``gv_tombstones`` and ``gv_wheel``.
+level cannot be at a head, so it is checked when it gets there. A node in the list of a paused class
+is checked by the walker. The insert therefore goes to both ``gv_tombstones`` and ``gv_wheel``.
 
 Sweeper
 -------

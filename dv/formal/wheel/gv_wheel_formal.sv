@@ -118,6 +118,7 @@ module gv_wheel_formal
       .i_rst_n                 (i_rst_n),
       .i_cfg                   (cfg),
       .i_now                   ({now_r, 6'd0}),
+      .i_xoff                  ('0),
       .i_alloc_valid           (i_alloc_valid),
       .i_alloc_tc              (tc_t'(i_alloc_class)),
       .o_alloc_ok              (alloc_ok),

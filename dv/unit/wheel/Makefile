@@ -28,7 +28,7 @@ COCOTB_TOPLEVEL := gv_tx_harness
 RTL_FILELIST := $(CURDIR)/wheel.f
 TB_SOURCES := $(CURDIR)/gv_tx_harness.sv
 ifeq ($(VARIANT),full)
-  COCOTB_TEST_MODULES := test_wheel
+  COCOTB_TEST_MODULES := test_wheel,test_walk
 else
   COCOTB_TEST_MODULES := test_wheel_small
   PARAMS := NODES=256 SLOT_BITS=5 PERIOD_BITS=21

@@ -105,6 +105,7 @@ module gv_tx_harness
       .i_rst_n                 (i_rst_n),
       .i_cfg                   (i_cfg),
       .i_now                   (o_stamp),
+      .i_xoff                  (i_xoff),
       .i_alloc_valid           (i_alloc_valid),
       .i_alloc_tc              (i_alloc_tc),
       .o_alloc_ok              (o_alloc_ok),

@@ -209,7 +209,7 @@ async def test_quota(dut):
 
 @cocotb.test()
 async def test_tombstones(dut):
-    """Tombstoned heads are discarded in a paused class; stray completions clear theirs."""
+    """Tombstoned nodes are discarded in a paused class; stray completions clear theirs."""
     bench = Bench(dut, tb_shift=3, seed=15, grant_ready=1.0, cpl_latency=40)
     await bench.start()
     bench.set_xoff(3, True)
@@ -253,12 +253,12 @@ async def test_tombstones(dut):
     bench.destroy(far)
     await bench.wait(3200)
     bench.check()
-    # It waits behind the live nodes of the paused class until it reaches the head
-    assert bench.discards == 2 and far.busy
+    # Behind the live nodes of the paused class, it is found and freed while the class waits
+    assert bench.discards == 3 and not far.busy and far.grants == 0
     bench.set_xoff(3, False)
     await bench.wait(500)
     bench.check()
-    assert bench.discards == 3 and not far.busy and far.grants == 0
+    assert bench.discards == 3
     assert all(qp.grants == 2 for qp in victims[2:])
     assert victims[0].grants == 0 and victims[1].grants == 0
 
