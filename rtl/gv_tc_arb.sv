@@ -279,7 +279,8 @@ module gv_tc_arb
       {high, low} = widen(debt_r[tc]);
       earn_low = {2'b0, low} - {2'b0, quantum_r[tc]};
       charge_low = {2'b0, low} + {2'b0, i_head_allowance[tc]};
-      both_low = {2'b0, low} + {2'b0, i_head_allowance[tc]} - {2'b0, quantum_r[tc]};
+      // The allowance comes late, so it is added last, to the sum already earned
+      both_low = earn_low + {2'b0, i_head_allowance[tc]};
       earn_sum[tc] = {earn_low[ALLOW_W] ? high - 1'b1 : high, earn_low[ALLOW_W-1:0]};
       charge_sum[tc] = {charge_low[ALLOW_W] ? high + 1'b1 : high, charge_low[ALLOW_W-1:0]};
       case (both_low[ALLOW_W+1:ALLOW_W])

@@ -381,7 +381,8 @@ tombstoned. Each class has a signed deficit.
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
 sign bit of the stored value. Every next value a class can take is added up beside the decision,
-which only selects one at the end: unchanged, quantum earned, allowance charged, or both. Quantum
+which only selects one at the end: unchanged, quantum earned, allowance charged, or both. The sum
+with both adds the allowance, which arrives late, to the sum already earned. Quantum
 and allowance are 16 bits, so only the low 17 bits of these sums ripple, and the high bits are picked
 from the stored high bits minus one, as they are or plus one. The corrected class is known from the
 register at the start of the cycle, so one shared set of carry-select adders adds the correction to
@@ -562,6 +563,14 @@ grant against the rules: no grant before the due cycle, the payload of the node,
 its class by one inserted at least 16 cycles later with a later due cycle, no grant from a paused
 class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares come from the quanta.
 
+``test_walk`` in ``dv/unit/wheel`` fills a paused class with one node per QP in a known order,
+destroys some of them and checks that every destroyed QP's node is discarded and its tombstone
+cleared while the class stays paused, that the paused class is never granted, and that after the
+resume the class grants exactly its live QPs in their order. The cases are dead nodes in the buffer
+and along the list, every node behind the head dead, destroys behind, at and ahead of the walker, a
+resume during a walk followed by a second pause, nodes arriving during walks (some destroyed before
+they arrive), and two paused classes walked while two other classes are granted.
+
 ``dv/unit/tc_arb`` runs the arbiter alone against a cycle model of the rules above, written in
 Python. Heads, pauses, tombstones, CNP requests, corrections and the output handshakes are random,
 and every cycle the bench compares the pops, the presented transfer and all eight deficits with
@@ -593,8 +602,17 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Quota 5 in a paused class
      - Exactly 5 nodes held, the rest handed back
    * - Tombstones
-     - Two heads of a paused class discarded, a node destroyed in level 1 discarded at the head,
-       a stray completion clears its tombstone
+     - Two heads of a paused class discarded, a node destroyed in level 1 discarded behind the live
+       nodes of its paused class, a stray completion clears its tombstone
+   * - Paused class of 40 nodes, 11 of them destroyed in the buffer and along the list
+     - All freed while paused, within 75 cycles of the last destroy, and the 29 live nodes granted in
+       order after the resume
+   * - Paused class of 300 nodes, destroys during the walk behind, at and ahead of the walker
+     - All freed while paused, within 420 cycles of the last destroy, order kept
+   * - Resume during a walk, second pause, 240 nodes arriving with 45 destroyed on the way
+     - Nothing dead granted, all dead nodes freed, live order kept
+   * - Two paused classes of 80 nodes walked while two other classes are granted (engine ready 90%)
+     - Dead nodes freed within 1,704 cycles, 0.904 grants per cycle
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
    * - Level-0 word, page and ring boundaries, one node at a time and 54 together
@@ -714,9 +732,9 @@ the configuration take in the block, so paths from inputs show less slack here t
      - Worst slack (ps)
      - Worst path
    * - ``gv_tc_arb``
-     - 9,936
+     - 9,860
      - 445
-     - -123 (180 endpoints)
+     - -70 (67 endpoints)
      - Head allowance input through a charge sum into a debt register
    * - ``gv_ready_lists``
      - 14,621
@@ -748,7 +766,12 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
   and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* Alone, ``gv_tc_arb`` misses 600 MHz by 123 ps on paths from the head allowance, with an input
+* The walker of paused classes reads only in cycles without a refill. While the other classes are
+  refilled in every cycle, as at one grant per cycle from one class, a walk makes no progress, and
+  a dead node behind the head of a paused class waits until the grant rate drops or the class
+  resumes. A lap starts from the list head again after every tombstone insert, so frequent destroys
+  in a long paused class slow the walk down.
+* Alone, ``gv_tc_arb`` misses 600 MHz by 70 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
   a 4:1 multiplexer.
 * The wheel's longest paths run from the placement decision through the level-0 occupancy lookup
