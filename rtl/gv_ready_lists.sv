@@ -287,25 +287,19 @@ module gv_ready_lists
     end
   end
 
-  // Head buffers: circular, so a pop only moves the read pointer. Taking out a dead entry behind
-  // the head moves the entries in front of it one slot back and then pops, so the write slot of a
-  // refill landing in the same cycle stays where it was. The discard of a node from the list
-  // leaves the buffer alone.
+  // Head buffers: circular, so a pop only moves the read pointer. A dead entry behind the head
+  // that the arbiter discarded stays in its slot as spent, because moving the entries in front of
+  // it would put a second input on every buffer flop. A spent head is popped here and is not
+  // shown to the arbiter. The discard of a node from the list leaves the buffer alone.
   logic [TC_COUNT-1:0] pop;
-  logic [TC_COUNT-1:0][HEAD_DEPTH-1:0] shift;
+  logic [TC_COUNT-1:0] spent_head;
+  logic [TC_COUNT-1:0][HEAD_DEPTH-1:0] spent_r;
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      logic [SLOT_W-1:0] depth;
+      spent_head[tc] = (buffer_count_r[tc] != '0) && spent_r[tc][read_slot_r[tc]];
       pop[tc] = (i_grant_pop && (i_grant_tc == tc_t'(tc))) ||
-          (i_discard_pop && (i_discard_tc == tc_t'(tc)) && !walk_remove);
-      depth = victim_slot_r - read_slot_r[tc];
-      for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
-        logic [SLOT_W-1:0] position;
-        position = SLOT_W'(entry) - read_slot_r[tc];
-        shift[tc][entry] = walk_discard && victim_in_buffer_r && (walk_tc_r == tc_t'(tc)) &&
-            (position != '0) && (position <= depth);
-      end
+          (i_discard_pop && (i_discard_tc == tc_t'(tc)) && !walk_discard) || spent_head[tc];
     end
   end
 
@@ -313,12 +307,21 @@ module gv_ready_lists
     if (!i_rst_n) begin
       buffer_count_r <= '0;
       read_slot_r <= '0;
+      spent_r <= '0;
     end else begin
       for (int tc = 0; tc < TC_COUNT; tc++) begin
         logic fill;
+        logic [SLOT_W-1:0] write_slot;
         fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
+        write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
         buffer_count_r[tc] <= buffer_count_r[tc] + DEPTH_W'(fill) - DEPTH_W'(pop[tc]);
         read_slot_r[tc] <= read_slot_r[tc] + SLOT_W'(pop[tc]);
+        if (fill) begin
+          spent_r[tc][write_slot] <= 1'b0;
+        end
+        if (walk_discard && victim_in_buffer_r && (walk_tc_r == tc_t'(tc))) begin
+          spent_r[tc][victim_slot_r] <= 1'b1;
+        end
       end
     end
   end
@@ -342,17 +345,10 @@ module gv_ready_lists
       fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
       write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
       for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
-        head_entry_t previous;
-        previous = buffer_r[tc][SLOT_W'(entry-1)];
         if (fill && (write_slot == SLOT_W'(entry))) begin
           buffer_r[tc][entry].dead <= read_dead;
           buffer_r[tc][entry].tag <= refill_node_r;
           buffer_r[tc][entry].payload <= payload_rdata;
-        end else if (shift[tc][entry]) begin
-          buffer_r[tc][entry] <= previous;
-          if (tomb_match(previous.payload.qpn, previous.payload.incarnation)) begin
-            buffer_r[tc][entry].dead <= 1'b1;
-          end
         end else if (tomb_match(
                 buffer_r[tc][entry].payload.qpn, buffer_r[tc][entry].payload.incarnation
             )) begin
@@ -407,7 +403,7 @@ module gv_ready_lists
       logic [SLOT_W-1:0] slot;
       slot = walk_read_slot + SLOT_W'(position);
       behind_dead[position] = (DEPTH_W'(position) < walk_buffer_count) &&
-          buffer_r[walk_tc_r][slot].dead;
+          buffer_r[walk_tc_r][slot].dead && !spent_r[walk_tc_r][slot];
       if (behind_dead[position]) begin
         buffer_victim = 1'b1;
         buffer_victim_slot = slot;
@@ -574,26 +570,22 @@ module gv_ready_lists
   // only take an early OR from the walker state.
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      head_entry_t head;
-      head_entry_t shown;
       logic present;
       logic [SLOT_W-1:0] slot;
       present = (walk_state_r == WALK_PRESENT) && (walk_tc_r == tc_t'(tc));
       slot = (present && victim_in_buffer_r) ? victim_slot_r : read_slot_r[tc];
-      head = buffer_r[tc][read_slot_r[tc]];
-      shown = buffer_r[tc][slot];
-      o_head_valid[tc] = (buffer_count_r[tc] != '0) || present;
-      o_head_dead[tc] = head.dead || present;
-      o_head_allowance[tc] = head.payload.allowance;
-      o_head_qpn[tc] = shown.payload.qpn;
-      o_head_incarnation[tc] = shown.payload.incarnation;
-      o_head_tag[tc] = shown.tag;
+      o_head_valid[tc] = ((buffer_count_r[tc] != '0) && !spent_r[tc][read_slot_r[tc]]) || present;
+      o_head_dead[tc] = buffer_r[tc][read_slot_r[tc]].dead || present;
+      o_head_allowance[tc] = buffer_r[tc][read_slot_r[tc]].payload.allowance;
+      o_head_qpn[tc] = buffer_r[tc][slot].payload.qpn;
+      o_head_incarnation[tc] = buffer_r[tc][slot].payload.incarnation;
+      o_head_tag[tc] = buffer_r[tc][slot].tag;
       if (present && !victim_in_buffer_r) begin
         o_head_qpn[tc] = victim_qpn_r;
         o_head_incarnation[tc] = victim_incarnation_r;
         o_head_tag[tc] = walk_node_r;
       end
-      o_backlog[tc] = o_head_valid[tc] || (list_count_r[tc] != '0) ||
+      o_backlog[tc] = (buffer_count_r[tc] != '0) || (list_count_r[tc] != '0) ||
           (refill_valid_r && (refill_tc_r == tc_t'(tc)));
     end
   end

@@ -330,8 +330,9 @@ each, clearing the flag when the lap starts.
 
 A lap first looks at the head buffer. The first dead entry behind the head is presented to the
 arbiter in place of the head, with its dead mark, and the arbiter discards it as it discards any dead
-head. The entries in front of it then move one slot back and the read pointer advances, so the live
-entries keep their order and a refill landing in the same cycle keeps its write slot. When no dead
+head. The discarded entry stays in its slot, marked as spent, and when it reaches the head it is
+dropped without being shown to the arbiter, so the live entries keep their order and no buffer flop
+needs a second input. When no dead
 entry is left behind the head and the buffer is full, the walker goes down the list from its head to
 its tail. It reads one node in every cycle that the refill leaves free, checks it against the
 tombstone table in the next cycle (the same lookup port as a refill) and either keeps it as the
@@ -605,14 +606,16 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - Two heads of a paused class discarded, a node destroyed in level 1 discarded behind the live
        nodes of its paused class, a stray completion clears its tombstone
    * - Paused class of 40 nodes, 11 of them destroyed in the buffer and along the list
-     - All freed while paused, within 75 cycles of the last destroy, and the 29 live nodes granted in
+     - All freed while paused, within 85 cycles of the last destroy, and the 29 live nodes granted in
        order after the resume
    * - Paused class of 300 nodes, destroys during the walk behind, at and ahead of the walker
-     - All freed while paused, within 420 cycles of the last destroy, order kept
-   * - Resume during a walk, second pause, 240 nodes arriving with 45 destroyed on the way
+     - All freed while paused, within 419 cycles of the last destroy, order kept
+   * - Resume during a walk over 200 nodes, then a second pause
      - Nothing dead granted, all dead nodes freed, live order kept
+   * - 240 nodes arriving in a paused class, 51 of them destroyed on the way or after arrival
+     - All freed while paused, live order kept
    * - Two paused classes of 80 nodes walked while two other classes are granted (engine ready 90%)
-     - Dead nodes freed within 1,704 cycles, 0.904 grants per cycle
+     - Dead nodes freed within 1,706 cycles, 0.904 grants per cycle
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
    * - Level-0 word, page and ring boundaries, one node at a time and 54 together

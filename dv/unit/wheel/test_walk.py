@@ -8,6 +8,7 @@ from tx_bench import Bench, Qp
 from test_wheel import drain
 
 PAUSED = 3
+TOMBSTONES = 16
 
 
 async def tombstone_left(bench, qp):
@@ -30,7 +31,9 @@ async def fill_paused_class(bench, count, spacing=3, start=100, base_qpn=0, tc=P
 
 
 async def destroy_all(bench, victims, gap=2):
+    """Destroys wait while the tombstone table is full, as the command does."""
     for qp in victims:
+        assert await bench.wait_until(lambda: len(bench.tombstones) < TOMBSTONES, 5000)
         bench.destroy(qp)
         await bench.wait(gap)
 
