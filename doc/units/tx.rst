@@ -332,10 +332,12 @@ A lap first looks at the head buffer. The first dead entry behind the head is pr
 arbiter in place of the head, with its dead mark, and the arbiter discards it as it discards any dead
 head. The discarded entry stays in its slot, marked as spent, and when it reaches the head it is
 dropped without being shown to the arbiter, so the live entries keep their order and no buffer flop
-needs a second input. When no dead
-entry is left behind the head and the buffer is full, the walker goes down the list from its head to
-its tail. It reads one node in every cycle that the refill leaves free, checks it against the
-tombstone table in the next cycle (the same lookup port as a refill) and either keeps it as the
+needs a second input. A spent head therefore costs its class one cycle without a head after the
+resume.
+
+When no dead entry is left behind the head and the buffer is full, the walker goes down the list
+from its head to its tail. It reads a node in a cycle that the refill leaves free, checks it against
+the tombstone table in the next cycle (the same lookup port as a refill) and either keeps it as the
 previous node or presents it for discard. A discarded node is unlinked by moving the list head, by
 moving the tail back to the previous node, or by one link write from the previous node to the
 successor. The link write takes a cycle in which the expiry walk holds its push.
@@ -459,6 +461,9 @@ Ports
    * - ``i_now``
      - in
      - Current stamp from ``gv_timebase``
+   * - ``i_xoff[8]``
+     - in
+     - Per-class pause from the MAC, which selects the classes to walk for dead nodes
    * - ``i_alloc_valid``, ``i_alloc_tc``, ``o_alloc_ok``, ``o_alloc_tag``
      - in/out
      - Combinational allocation. The tag is taken when valid and ok are both high.
@@ -477,7 +482,8 @@ Ports
      - ``allowance - bytes`` of that completion, to the arbiter
    * - ``o_head_*[8]``, ``o_class_backlog[8]``
      - out
-     - Ready heads (valid, QPN, incarnation, allowance, tag, dead) and classes with any ready node
+     - Ready heads (valid, QPN, incarnation, allowance, tag, dead) and classes with any ready node.
+       The head of a paused class can be a dead node from behind it, with the real head's allowance.
    * - ``i_tomb_ins_valid``, ``i_tomb_ins_qpn``, ``i_tomb_ins_incarnation``
      - in
      - Tombstone insert, the same signals as at ``gv_tombstones``
