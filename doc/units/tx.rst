@@ -674,11 +674,13 @@ Size
 ----
 
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
-flow. The table gives the standard cells of each instance before buffering, not counting its RAM
-wrappers, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``. The whole
-wheel has 59,545 cells and 360 register-file macros and meets timing with 37 ps to spare. The
-occupancy words cost more cells than the flat bitmaps they replace, while the cursor's search over
-1,024 bits is gone.
+flow. The table gives the standard cells of each instance before buffering, with the RAM wrappers
+inside it but without the wheel's own due, class and allowance copies, and the worst slow-corner
+slack at 600 MHz after ``repair_design -pre_placement``. The whole wheel has 61,536 cells and 360
+register-file macros and meets timing with 19 ps to spare. Its worst path runs from the cursor offset
+through the placement to a level-0 tail RAM. The walker added about 2,100 cells to the ready
+lists. The occupancy words cost more cells
+than the flat bitmaps they replace, while the cursor's search over 1,024 bits is gone.
 
 .. list-table:: gv_wheel, large build, ASAP7 synthesis
    :header-rows: 1
@@ -688,23 +690,23 @@ occupancy words cost more cells than the flat bitmaps they replace, while the cu
      - Cells
      - Worst slack (ps)
    * - ``gv_wheel`` (insert pipeline, cascade, push ports)
-     - 7,434
-     - 163
+     - 7,510
+     - 139
    * - Level 0 (``gv_slot_lists``, 64 words)
-     - 17,406
-     - 39
+     - 19,540
+     - 19
    * - Level 1 (``gv_slot_lists``, 32 words)
-     - 9,565
-     - 37
+     - 10,480
+     - 107
    * - ``gv_wheel_cursor``
-     - 1,202
-     - 351
+     - 1,244
+     - 365
    * - ``gv_node_pool``
-     - 2,252
-     - 278
+     - 3,269
+     - 296
    * - ``gv_ready_lists``
-     - 11,630
-     - 297
+     - 16,651
+     - 151
 
 The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
 gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
@@ -746,10 +748,10 @@ the configuration take in the block, so paths from inputs show less slack here t
      - -70 (67 endpoints)
      - Head allowance input through a charge sum into a debt register
    * - ``gv_ready_lists``
-     - 14,621
-     - 1,902
-     - 179
-     - Link RAM read data to the next refill address
+     - 16,448
+     - 2,017
+     - 242
+     - Refill class register to a link RAM read enable
    * - ``gv_tombstones``
      - 2,839
      - 321
@@ -762,9 +764,9 @@ the configuration take in the block, so paths from inputs show less slack here t
      -
 
 Most of the ready lists' cells are the 32 head-buffer entries of 48 bits and their tombstone
-compares. Three entries per buffer instead of four save about 3,000 cells (11,627 alone), but the
-4,096-QP throughput test then drops from 1.0000 to 0.9999 grants per cycle, so the depth stays at
-four.
+compares. Before the walker was added, three entries per buffer instead of four saved about 3,000
+cells, but the 4,096-QP throughput test then dropped from 1.0000 to 0.9999 grants per cycle, so the
+depth stays at four.
 
 Limitations
 -----------
