@@ -663,7 +663,10 @@ reaches a head within ``PROGRESS`` cycles of its due cycle or its insertion, whi
 placements, parking included) and ``PROGRESS`` 20. It passes to depth 24 with two nodes and to depth
 19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). Those runs predate the
 occupancy words. With them, the two-node task was rerun with a ten-minute limit and passed to depth
-20, and the four-node task was not rerun. At these depths the
+20, and the four-node task was not rerun. After the walker was added, the two-node task passed
+steps 0 to 21 within ten minutes (step 22 after 10 minutes 39 seconds). The harness ties the pause
+input low and inserts no tombstones, so the walker stays idle in the proofs and in the SVA runs, and
+only the cocotb tests exercise it. At these depths the
 progress property only reaches the first nodes inserted after reset, and a parked node does not
 come back within the trace, so the simulation below carries most of the weight. The same properties run as concurrent SVA in
 Verilator (``make -C dv/unit/wheel VARIANT=sva sva``) under random legal stimulus for 200,000
