@@ -483,8 +483,9 @@ Sweeper
 
 The sweeper visits QPN 0 to ``QP_COUNT - 1`` in a loop. One visit falls due every ``SWEEP_INTERVAL``
 cycles from the cycle in which ``CTRL.ENABLE`` takes effect. A visit that the block cannot take at
-once is made up as soon as it can, and the visits after it keep their due times, so a pass in which no
-visit is held at its end takes exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles. The sweeper runs only
+once is made up as soon as it can, at up to one visit every second cycle, and the visits after it keep
+their due times, so a pass in which no visit is held at its end takes exactly
+``QP_COUNT * SWEEP_INTERVAL`` cycles. The sweeper runs only
 while ``CTRL.ENABLE`` is set and starts again at QPN 0 when enabled.
 A visit is an event of its QP stamped like the others. It counts in ``SWEEP_VISITS`` and does this to a
 valid QP:
@@ -503,9 +504,26 @@ own. At 1 us of memory latency, these sustain one visit per 75 cycles, so ``SWEE
 least 96. In general the sweep keeps its schedule while the store answers a read within about
 ``8 * SWEEP_INTERVAL`` cycles (768 cycles at the minimum interval). The full large build can meet the
 sweep rule only with ``TB_SHIFT`` 10 and ``SWEEP_INTERVAL`` 96, so it needs a store at least that fast.
-If a pass still takes longer than ``3 * 2^(13 + TB_SHIFT)`` cycles, ``STATUS.SWEEP_LATE`` and
-``IRQ_STATUS.SWEEP_LATE`` are set. Software must then treat the stored ticks as suspect, because a QP
-that was not touched within half the tick wrap can have its recovery firings and ``t_next`` misread.
+
+A visit taken more than ``2^(12 + TB_SHIFT)`` cycles after its due time (4,096 cycles at ``TB_SHIFT``
+0) sets ``STATUS.SWEEP_LATE`` and ``IRQ_STATUS.SWEEP_LATE``. The due time is the cycle in which the
+visit is offered when no earlier visit is owed, so a visit taken at once has waited 0 cycles. The
+bound is the margin that the sweep rule leaves. After a visit, ``t_next`` lies at most ``SLACK`` ticks
+behind the visit's stamp, and it must stay less than 2^15 ticks old. A QP must therefore be visited
+again within ``2^15 - 2^12 = 7 * 2^12`` ticks, which is ``7 * 2^(12 + TB_SHIFT)`` cycles. Two visits of a
+QP fall due one pass apart, at most ``6 * 2^(12 + TB_SHIFT)`` cycles under the rule, and the earlier one
+is never taken before its due time. The later one can thus wait ``2^(12 + TB_SHIFT)`` cycles. Stamps
+taken in whole ticks can add one tick to the distance, which the strict bound ``SLACK < 2^12``
+absorbs. The other stored ticks have more room, because ``t_ref`` is less than ``TIMER`` old after a
+visit and ``TIMER`` is at most 2^15.
+
+The visits of the first pass have no earlier visit to count from, so that pass is timed as a whole.
+``SWEEP_LATE`` is also set when the last QPN of a pass is taken more than ``7 * 2^(12 + TB_SHIFT)``
+cycles after the last QPN of the previous pass fell due, or after ``CTRL.ENABLE`` took effect for the
+first pass. After the first pass, only a configuration that breaks the sweep rule (the reset values,
+for example) can cross this limit without a visit crossing its own. Software must treat the stored
+ticks as suspect once ``SWEEP_LATE`` is set, because a QP that was not touched within half the tick
+wrap can have its recovery firings and ``t_next`` misread.
 
 Commands
 --------

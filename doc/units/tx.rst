@@ -391,20 +391,30 @@ Sweeper
 ``gv_sweeper`` offers QPN 0 to ``QP_COUNT - 1`` in a loop on a valid/ready port while ``CTRL.ENABLE``
 is set. A free-running counter makes one visit due every ``SWEEP_INTERVAL`` cycles, and the sweeper
 counts the visits that are due and not yet taken. A visit that lane T refuses is offered until it is
-taken, the next one follows at once if it is already due, and the visits after it keep their times.
-With ``SWEEP_INTERVAL`` 96, for example, visits are due 96, 192 and 288 cycles after the start. If
-lane T takes the second one only in cycle 250, the third one is still offered in cycle 288. The
-first visit is offered ``SWEEP_INTERVAL + 1`` cycles after the first cycle in which ``i_cfg.enable``
-is set, because the sweeper registers the enable. A pass whose visits are all taken when offered therefore takes
-exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles, and at the limit of the sweep rule it ends on its limit.
-The count of visits owed saturates at 2^19 - 1.
+taken, the next one follows in the second cycle after if it is already due, and the visits after it
+keep their times. With ``SWEEP_INTERVAL`` 96, for example, visits are due 96, 192 and 288 cycles after
+the start. If lane T takes the second one only in cycle 250, the third one is still offered in cycle
+288. The first visit is offered ``SWEEP_INTERVAL + 1`` cycles after the first cycle in which
+``i_cfg.enable`` is set, because the sweeper registers the enable. A pass whose visits are all taken
+when offered therefore takes exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles, and at the limit of the
+sweep rule it ends on its limit. The count of visits owed saturates at 2^19 - 1. A lowered
+``SWEEP_INTERVAL`` makes the next visit due at once when the counter is already past it.
 
-A pass is timed from the acceptance of the last QPN, or from the start of the sweep, to the next
-acceptance of the last QPN. ``o_sweep_late`` pulses once, in the first cycle past
-``3 * 2^(13 + TB_SHIFT)`` cycles. Disabling the block restarts the sweep at QPN 0 and clears the
-count. The sweeper registers the interval, the last QPN and the pass limit from ``i_cfg``, and every
-decision that depends on ``i_visit_ready`` is a final select, because the ready comes late from the
-lanes.
+Only two flops see ``i_visit_ready``, because it comes late from the lanes. They hold the valid and a
+taken flag, and the sweeper applies a taken visit to its count, its QPN and its timers in the next
+cycle, in which it offers nothing. This costs nothing at the schedule's pace and halves only the rate
+at which owed visits are made up.
+
+Two timers follow the schedule. The wait counts the cycles since the oldest owed visit was first
+offered and drops by one interval when a visit is taken with more owed. The pass time counts from the
+cycle in which the last QPN of the previous pass was first offered, which is its take cycle minus its
+wait, or from the start of the sweep. ``o_sweep_late`` pulses when an offered visit's wait passes
+``2^(12 + TB_SHIFT)`` cycles outside the first pass, or when the pass time passes
+``7 * 2^(12 + TB_SHIFT)`` cycles before the last QPN is taken (see the Sweeper section of the
+interface for the margin). A visit taken with a wait of exactly 4,096 cycles at ``TB_SHIFT`` 0 raises
+nothing, and one taken a cycle later pulses ``o_sweep_late`` in the next cycle. The wait saturates at
+2^25 - 1, far past either limit. Disabling the block restarts the sweep at QPN 0 and clears the count
+and both timers.
 
 Ports
 -----

@@ -16,6 +16,11 @@ CFG_LAYOUT = [
 ]
 
 
+# Wait past a visit's due time and pass time at TB_SHIFT 0 beyond which o_sweep_late pulses
+WAIT_LIMIT = 1 << 12
+PASS_LIMIT = 7 << 12
+
+
 def pack_cfg(**fields):
     value = 0
     for name, bits in CFG_LAYOUT:
@@ -65,11 +70,11 @@ async def run_offers(dut, cycles, ready_chance, rng, ready_fn=None):
 
 
 def check_schedule(visits, offers, interval, first_due):
-    """Visit n is offered at max(first_due + n * interval, acceptance of visit n - 1 + 1)."""
+    """Visit n is offered at max(first_due + n * interval, acceptance of visit n - 1 + 2)."""
     for index, offer in enumerate(offers):
         due = first_due + index * interval
         if index:
-            due = max(due, visits[index - 1][0] + 1)
+            due = max(due, visits[index - 1][0] + 2)
         assert offer == due, f"visit {index} offered at {offer}, expected {due}"
 
 
@@ -119,16 +124,18 @@ async def test_enable(dut):
 
 @cocotb.test()
 async def test_late(dut):
-    """A pass over 3 * 2^13 cycles at TB_SHIFT 0 pulses o_sweep_late once per pass."""
+    """A schedule slower than the sweep rule allows pulses o_sweep_late once per pass."""
     rng = random.Random(3)
-    await start(dut, enable=1, tb_shift=0, qp_count=100, sweep_interval=300)
-    visits, late = await run(dut, 62000, 1.0, rng)
-    passes = sum(1 for _, qpn in visits if qpn == 99)
-    assert passes == 2
-    limit = 3 << 13
+    interval = 300
+    await start(dut, enable=1, tb_shift=0, qp_count=100, sweep_interval=interval)
+    visits, late, offers = await run_offers(dut, 62000, 1.0, rng)
+    ends = [cycle for cycle, qpn in visits if qpn == 99]
+    assert len(ends) == 2, ends
+    # 30,000 cycles a pass, more than the 7 * 2^12 a context may go unvisited. The first pass
+    # counts from the start of the sweep, the second from the end of the first.
     assert len(late) == 2, late
-    # Each pulse comes when the pass has run for the limit
-    assert abs(late[0] - limit) < 5
+    assert late[0] == offers[0] - interval + PASS_LIMIT + 2, (late, offers[0])
+    assert late[1] == ends[0] + PASS_LIMIT + 2, (late, ends)
     dut.i_cfg.value = pack_cfg(enable=1, tb_shift=0, qp_count=80, sweep_interval=300)
     visits, late = await run(dut, 50000, 1.0, rng)
     assert not late[1:], late
@@ -181,7 +188,7 @@ async def test_limit_refused(dut):
 
 @cocotb.test()
 async def test_limit_held(dut):
-    """A last QPN held for 300 cycles makes that pass late once, and the next pass is shorter."""
+    """A last QPN held for 300 cycles makes that pass longer and the next one shorter."""
     qp_count = 256
     interval = 96
     held = {"from": None}
@@ -199,5 +206,94 @@ async def test_limit_held(dut):
     lengths = [b - a for a, b in zip(ends, ends[1:])]
     assert lengths[0] == limit + 300, lengths
     assert lengths[1] == limit - 300, lengths
-    # One pulse, in the first cycle past the limit
-    assert late == [ends[0] + limit + 1], (late, ends)
+    # Well inside the wait a visit is allowed
+    assert not late, late
+
+
+async def hold_visit(dut, pass_index, qpn, hold):
+    """At the sweep limit, take visit qpn of pass pass_index a number of cycles after its first
+    offer, given by hold(start, offer) with start the cycle one interval before the first offer.
+
+    Returns the start cycle, the cycle of that offer and the late pulses.
+    """
+    qp_count = 256
+    interval = 96
+    target = pass_index * qp_count + qpn
+    state = {"taken": 0, "start": None, "from": None, "hold": None}
+
+    def ready(cycle, offered):
+        if offered is None:
+            return False
+        if state["start"] is None:
+            state["start"] = cycle - interval
+        if state["taken"] == target:
+            if state["from"] is None:
+                state["from"] = cycle
+                state["hold"] = hold(state["start"], cycle)
+            if cycle < state["from"] + state["hold"]:
+                return False
+        state["taken"] += 1
+        return True
+
+    await start(dut, enable=1, tb_shift=0, qp_count=qp_count, sweep_interval=interval)
+    cycles = (target + 2) * interval + PASS_LIMIT
+    visits, late, offers = await run_offers(dut, cycles, 1.0, None, ready)
+    assert visits[target][1] == qpn
+    assert offers[target] == state["from"]
+    assert visits[target][0] == state["from"] + state["hold"]
+    # The visits held up behind it are made up every second cycle
+    check_schedule(visits, offers, interval, offers[0])
+    if state["hold"] > interval:
+        assert offers[target + 1] == visits[target][0] + 2
+    return state["start"], state["from"], late
+
+
+@cocotb.test()
+async def test_wait_at_limit(dut):
+    """A visit of the second pass taken 2^12 cycles after its due time raises nothing."""
+    _, _, late = await hold_visit(dut, 1, 100, lambda start, offer: WAIT_LIMIT)
+    assert not late, late
+
+
+@cocotb.test()
+async def test_wait_past_limit(dut):
+    """One cycle more pulses o_sweep_late once, in the cycle after the limit ran out."""
+    _, offer, late = await hold_visit(dut, 1, 100, lambda start, offer: WAIT_LIMIT + 1)
+    assert late == [offer + WAIT_LIMIT + 2], (late, offer)
+
+
+@cocotb.test()
+async def test_first_pass_wait(dut):
+    """A visit of the first pass may wait longer, because its pass is timed as a whole."""
+    _, _, late = await hold_visit(dut, 0, 100, lambda start, offer: 3 * WAIT_LIMIT)
+    assert not late, late
+
+
+@cocotb.test()
+async def test_first_pass_at_limit(dut):
+    """A first pass that ends 7 * 2^12 cycles after the sweep started raises nothing."""
+    _, _, late = await hold_visit(dut, 0, 255, lambda start, offer: start + PASS_LIMIT - offer)
+    assert not late, late
+
+
+@cocotb.test()
+async def test_first_pass_past_limit(dut):
+    """One cycle more pulses o_sweep_late once."""
+    start, _, late = await hold_visit(dut, 0, 255, lambda start, offer: start + PASS_LIMIT + 1 - offer)
+    assert late == [start + PASS_LIMIT + 2], (late, start)
+
+
+@cocotb.test()
+async def test_interval_lowered(dut):
+    """A SWEEP_INTERVAL lowered below the interval counter makes the next visit due at once."""
+    rng = random.Random(7)
+    await start(dut, enable=1, tb_shift=0, qp_count=64, sweep_interval=1000)
+    visits, _ = await run(dut, 700, 1.0, rng)
+    assert not visits
+    dut.i_cfg.value = pack_cfg(enable=1, tb_shift=0, qp_count=64, sweep_interval=96)
+    visits, late, offers = await run_offers(dut, 3000, 1.0, rng)
+    # The new interval reaches the counter through the configuration register
+    assert offers and offers[0] <= 3, offers[:2]
+    check_schedule(visits, offers, 96, offers[0])
+    assert [qpn for _, qpn in visits] == list(range(len(visits)))
+    assert not late, late
