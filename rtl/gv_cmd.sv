@@ -64,6 +64,7 @@ module gv_cmd
   } state_e;
 
   state_e state_r;
+  state_e state;
   state_e state_nxt;
   logic [2:0] op_r;
   logic [2:0] op_nxt;
@@ -76,13 +77,17 @@ module gv_cmd
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
   logic done_r;
+  logic done;
   logic done_nxt;
   cmd_err_e err_r;
+  cmd_err_e err;
   cmd_err_e err_nxt;
   ctx_t ctx_r;
   ctx_t ctx_nxt;
   stamp_t stamp_r;
-  stamp_t stamp_nxt;
+  stamp_t stamp_prev_r;
+  stamp_t stamp;
+  logic taken_r;
 
   logic op_known;
   logic out_of_range;
@@ -96,22 +101,29 @@ module gv_cmd
   assign out_of_range = {1'b0, qpn_r} >= i_cfg.qp_count;
   assign scrub_blocked = i_cfg.enable || (count_r != '0);
 
+  // Handshake with lane F. Its ready arrives late in the cycle, so the
+  // sequencer's flops take the outcome of ST_ISSUE as if the event had not
+  // been taken, and one flop records the handshake and overrides them in the
+  // next cycle. The error is still the CMD_OK of the start in ST_ISSUE.
+  assign state = taken_r ? ST_WAIT : state_r;
+  assign done = done_r && !taken_r;
+  assign err = taken_r ? CMD_OK : err_r;
+
   // Sequencer
   always_comb begin
-    state_nxt = state_r;
+    state_nxt = state;
     op_nxt = op_r;
     qpn_nxt = qpn_r;
     arg_nxt = arg_r;
     retry_nxt = retry_r;
     count_nxt = count_r;
     done_nxt = 1'b0;
-    err_nxt = err_r;
+    err_nxt = err;
     ctx_nxt = ctx_r;
-    stamp_nxt = stamp_r;
     finish = 1'b0;
     finish_err = CMD_OK;
 
-    case (state_r)
+    case (state)
       ST_IDLE: begin
         if (i_cmd_start) begin
           state_nxt = ST_CHECK;
@@ -160,10 +172,7 @@ module gv_cmd
       // A fatal error withdraws an unaccepted command because lane F stops
       // taking events and would otherwise leave the command busy until reset.
       ST_ISSUE: begin
-        if (i_fev_ready) begin
-          state_nxt = ST_WAIT;
-          stamp_nxt = i_stamp;
-        end else if (i_fatal) begin
+        if (i_fatal) begin
           finish = 1'b1;
           finish_err = CMD_ERR_FATAL;
         end
@@ -235,6 +244,7 @@ module gv_cmd
       done_r <= 1'b0;
       err_r <= CMD_OK;
       ctx_r <= '0;
+      taken_r <= 1'b0;
       stamp_r <= '0;
     end else begin
       state_r <= state_nxt;
@@ -246,9 +256,18 @@ module gv_cmd
       done_r <= done_nxt;
       err_r <= err_nxt;
       ctx_r <= ctx_nxt;
-      stamp_r <= stamp_nxt;
+      taken_r <= o_fev_valid && i_fev_ready;
+      stamp_r <= stamp;
     end
   end
+
+  // Command stamp. The stamp of every cycle is kept for one cycle and becomes
+  // the command's stamp if lane F took the event in that cycle.
+  always_ff @(posedge i_clk) begin
+    stamp_prev_r <= i_stamp;
+  end
+
+  assign stamp = taken_r ? stamp_prev_r : stamp_r;
 
   // Event to lane F, stamped in the cycle it is taken
   always_comb begin
@@ -269,16 +288,16 @@ module gv_cmd
     o_fev.arg = arg_r;
   end
 
-  assign o_fev_valid = (state_r == ST_ISSUE);
+  assign o_fev_valid = (state == ST_ISSUE);
   assign o_tomb_qpn = qpn_r;
-  assign o_scrub_req = (state_r == ST_SCRUB);
+  assign o_scrub_req = (state == ST_SCRUB);
 
   // Status to the register file
-  assign o_cmd_busy = (state_r != ST_IDLE);
-  assign o_cmd_done = done_r;
-  assign o_cmd_err = err_r;
+  assign o_cmd_busy = (state != ST_IDLE);
+  assign o_cmd_done = done;
+  assign o_cmd_err = err;
   assign o_cmd_ctx = ctx_r;
-  assign o_cmd_stamp = stamp_r;
+  assign o_cmd_stamp = stamp;
   assign o_qp_valid_any = (count_r != '0);
 
   // Only the range and enable fields are used here
@@ -303,7 +322,7 @@ module gv_cmd
     end else begin
       checked_q  <= 1'b1;
       fev_wait_q <= o_fev_valid && !i_fev_ready && !i_fatal;
-      result_q   <= i_rsp_valid && (state_r == ST_WAIT);
+      result_q   <= i_rsp_valid && (state == ST_WAIT);
     end
     count_q <= count_r;
     fev_fixed_q <= fev_fixed;
@@ -327,7 +346,11 @@ module gv_cmd
                    o_fev_valid |-> {1'b0, o_fev.qpn} < i_cfg.qp_count);
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rsp_valid |-> (state_r == ST_WAIT) || i_fatal);
+                   i_rsp_valid |-> (state == ST_WAIT) || i_fatal);
+
+  // No error is set before the issue
+  a_issue_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state == ST_ISSUE) |-> (err == CMD_OK));
 
   // A tombstone cannot appear between the query and the create
   a_create_clear :
