@@ -1,11 +1,14 @@
 // Event counters of the register file: 32 bits each, wrapping, one read port.
 // Strobes are registered once, so a counter moves the cycle after its event.
+// CNT_USED marks the strobes that each source can raise, and the others are
+// neither registered nor added.
 module gv_reg_counters
   import gv_pkg::*;
 #(
-    parameter  int CNT_SRC   = 4,
-    localparam int CNT_COUNT = $bits(cnt_ev_t),
-    localparam int INDEX_W   = 5
+    parameter  int                                CNT_SRC   = 4,
+    localparam int                                CNT_COUNT = $bits(cnt_ev_t),
+    parameter  logic [CNT_SRC-1:0][CNT_COUNT-1:0] CNT_USED  = '1,
+    localparam int                                INDEX_W   = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,7 +49,7 @@ module gv_reg_counters
       counter_r <= '0;
     end else begin
       for (int source = 0; source < CNT_SRC; source++) begin
-        cnt_ev_r[source] <= i_cnt_ev[source];
+        cnt_ev_r[source] <= i_cnt_ev[source] & CNT_USED[source];
       end
       counter_r <= counter_nxt;
     end
@@ -73,6 +76,13 @@ module gv_reg_counters
       checked_q <= 1'b1;
     end
     counter_q <= counter_r;
+  end
+
+  // A source raises only the strobes it is declared with
+  for (genvar source = 0; source < CNT_SRC; source++) begin : g_source_used
+    a_source_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (i_cnt_ev[source] & ~CNT_USED[source]) == '0);
   end
 
   // Counters step by at most the number of sources

@@ -8,7 +8,8 @@ module gv_regs
   import gv_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE,
-    parameter int CNT_SRC = 4
+    parameter int CNT_SRC = 4,
+    parameter logic [CNT_SRC-1:0][$bits(cnt_ev_t)-1:0] CNT_USED = '1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -748,7 +749,8 @@ module gv_regs
 
   // Event counters
   gv_reg_counters #(
-      .CNT_SRC(CNT_SRC)
+      .CNT_SRC (CNT_SRC),
+      .CNT_USED(CNT_USED)
   ) u_counters (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

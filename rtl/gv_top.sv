@@ -280,7 +280,8 @@ module gv_top
   // Register file
   gv_regs #(
       .BUILD  (BUILD),
-      .CNT_SRC(CNT_SRC)
+      .CNT_SRC(CNT_SRC),
+      .CNT_USED({cnt_ev_t'('h100040), cnt_ev_t'('h78e), cnt_ev_t'('h3d), cnt_ev_t'('hee00c), cnt_ev_t'('h211cb0)})
   ) u_regs (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

@@ -108,6 +108,11 @@ then adds the number of sources that raised its field. A counter therefore shows
 after its strobe. The first field of ``cnt_ev_t`` is the counter at 0x100, so counter ``k`` takes bit
 ``21 - k`` of each packed source vector.
 
+Most sources raise only a few of the 22 fields. ``gv_top`` therefore gives the register file a mask
+per source (``CNT_USED``), and a field outside it is neither registered nor added. For example, the
+arbiter raises only ``GRANTS`` and ``CNP_SENT``, so 20 of its 22 strobe flops and their adder inputs
+are left out.
+
 The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
 ``ALPHA_GAIN`` and ``TIMER``, and both once in the first cycle after reset. The alpha tables and the
 timer reciprocal are therefore built for the reset values before software touches anything.
@@ -225,7 +230,8 @@ Each module checks its own handshakes at the end of its file. ``gv_regs`` checks
 both sides, that every configuration rule holds at all times, that static registers never change
 while a QP is valid. ``gv_cmd`` checks that the
 event to lane F holds while it waits, that lane F answers only when asked, that a create is never
-presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_reg_counters`` checks that no counter steps by more than ``CNT_SRC``. ``gv_rx_intake`` checks
+presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_reg_counters`` checks that no counter steps by more than ``CNT_SRC`` and that
+no source raises a field outside its mask. ``gv_rx_intake`` checks
 the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
 the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.
