@@ -154,6 +154,12 @@ wait as well.
      - ``o_scrub_req`` is held until ``i_scrub_done``. ``i_scrub_err`` ends the scrub with
        ``FATAL``, otherwise it ends with ``OK``.
 
+Lane F's ready arrives late in the cycle, so in ``gv_cmd`` it drives a single flop. The state, done
+and error flops take the outcome of ``ISSUE`` as if the event had not been taken, and that flop
+overrides them in the next cycle. The stamp of every cycle is likewise kept for one cycle and becomes
+the command's stamp after a handshake. The registers read the same in every cycle as they would
+without the split.
+
 The done pulse and the end of busy come in the same cycle. ``CMD_STATUS.DONE`` also reads the pulse
 itself, so a read in that cycle never sees neither busy nor done.
 
