@@ -229,6 +229,9 @@ module gv_regs
   logic [31:0] read_value;
   logic [31:0] byte_mask;
   logic [31:0] merged;
+  logic [23:0] rule_old;
+  logic [23:0] rule_data;
+  logic [2:0] cmd_op;
   logic rule_fail;
   logic cmd_fail;
   logic write_fail;
@@ -466,15 +469,43 @@ module gv_regs
     end
   end
 
+  // Written value of the registers with rules. Their old value comes from a
+  // multiplexer of their own rather than the full read multiplexer, which
+  // keeps the checks off the long read path.
+  always_comb begin
+    rule_old = '0;
+    case (addr)
+      ADDR_TB_SHIFT: rule_old[3:0] = cfg_r.tb_shift;
+      ADDR_TIMER: rule_old[15:0] = cfg_r.timer;
+      ADDR_HOLDOFF: rule_old[15:0] = cfg_r.holdoff;
+      ADDR_ALPHA_GAIN: rule_old[3:0] = cfg_r.alpha_gain;
+      ADDR_RATE_MIN: rule_old[RATE_W-1:0] = cfg_r.rate_min;
+      ADDR_RATE_MAX: rule_old[RATE_W-1:0] = cfg_r.rate_max;
+      ADDR_RATE_INIT: rule_old[RATE_W-1:0] = cfg_r.rate_init;
+      ADDR_QP_COUNT: rule_old[QPN_W:0] = cfg_r.qp_count;
+      ADDR_BYTE_THRESH: rule_old[BYTES_W-1:0] = cfg_r.byte_thresh;
+      ADDR_SLACK: rule_old[15:0] = cfg_r.slack;
+      ADDR_ALLOW_MIN: rule_old[ALLOW_W-1:0] = cfg_r.allow_min;
+      ADDR_SWEEP_INTERVAL: rule_old[23:0] = cfg_r.sweep_interval;
+      default: begin
+        if (in_quantum) rule_old[15:0] = quantum_value;
+        if (in_quota) rule_old[12:0] = quota_value;
+      end
+    endcase
+  end
+
+  assign rule_data = (req_wdata_r[23:0] & byte_mask[23:0]) | (rule_old & ~byte_mask[23:0]);
+  assign cmd_op = req_wdata_r[2:0] & byte_mask[2:0];
+
   // Candidate values
-  assign cand_timer = (addr == ADDR_TIMER) ? merged[15:0] : cfg_r.timer;
-  assign cand_holdoff = (addr == ADDR_HOLDOFF) ? merged[15:0] : cfg_r.holdoff;
-  assign cand_rate_min = (addr == ADDR_RATE_MIN) ? merged[RATE_W-1:0] : cfg_r.rate_min;
-  assign cand_rate_max = (addr == ADDR_RATE_MAX) ? merged[RATE_W-1:0] : cfg_r.rate_max;
-  assign cand_rate_init = (addr == ADDR_RATE_INIT) ? merged[RATE_W-1:0] : cfg_r.rate_init;
-  assign cand_qp_count = (addr == ADDR_QP_COUNT) ? merged[QPN_W:0] : cfg_r.qp_count;
-  assign cand_sweep = (addr == ADDR_SWEEP_INTERVAL) ? merged[23:0] : cfg_r.sweep_interval;
-  assign cand_tb_shift = (addr == ADDR_TB_SHIFT) ? merged[3:0] : cfg_r.tb_shift;
+  assign cand_timer = (addr == ADDR_TIMER) ? rule_data[15:0] : cfg_r.timer;
+  assign cand_holdoff = (addr == ADDR_HOLDOFF) ? rule_data[15:0] : cfg_r.holdoff;
+  assign cand_rate_min = (addr == ADDR_RATE_MIN) ? rule_data[RATE_W-1:0] : cfg_r.rate_min;
+  assign cand_rate_max = (addr == ADDR_RATE_MAX) ? rule_data[RATE_W-1:0] : cfg_r.rate_max;
+  assign cand_rate_init = (addr == ADDR_RATE_INIT) ? rule_data[RATE_W-1:0] : cfg_r.rate_init;
+  assign cand_qp_count = (addr == ADDR_QP_COUNT) ? rule_data[QPN_W:0] : cfg_r.qp_count;
+  assign cand_sweep = (addr == ADDR_SWEEP_INTERVAL) ? rule_data[23:0] : cfg_r.sweep_interval;
+  assign cand_tb_shift = (addr == ADDR_TB_SHIFT) ? rule_data[3:0] : cfg_r.tb_shift;
 
   // Rules, each checked only when the write touches one of its registers
   always_comb begin
@@ -488,7 +519,7 @@ module gv_regs
       ADDR_TIMER, ADDR_HOLDOFF: begin
         rule_fail = (cand_timer == '0) || (cand_timer > TIMER_MAX) || (cand_holdoff > cand_timer);
       end
-      ADDR_ALPHA_GAIN: rule_fail = (merged[3:0] > ALPHA_GAIN_MAX);
+      ADDR_ALPHA_GAIN: rule_fail = (rule_data[3:0] > ALPHA_GAIN_MAX);
       ADDR_RATE_MIN, ADDR_RATE_MAX, ADDR_RATE_INIT: begin
         rule_fail = (cand_rate_min == '0) || (cand_rate_min > cand_rate_init) ||
             (cand_rate_init > cand_rate_max);
@@ -497,16 +528,16 @@ module gv_regs
         rule_fail = (cand_qp_count == '0) || (cand_qp_count > QP_COUNT_MAX);
         touches_sweep = 1'b1;
       end
-      ADDR_BYTE_THRESH: rule_fail = (merged[BYTES_W-1:0] == '0);
-      ADDR_SLACK: rule_fail = (merged[15:0] >= SLACK_LIMIT);
-      ADDR_ALLOW_MIN: rule_fail = (merged[ALLOW_W-1:0] == '0);
+      ADDR_BYTE_THRESH: rule_fail = (rule_data[BYTES_W-1:0] == '0);
+      ADDR_SLACK: rule_fail = (rule_data[15:0] >= SLACK_LIMIT);
+      ADDR_ALLOW_MIN: rule_fail = (rule_data[ALLOW_W-1:0] == '0);
       ADDR_SWEEP_INTERVAL: begin
         rule_fail = (cand_sweep < 24'(SWEEP_INTERVAL_MIN));
         touches_sweep = 1'b1;
       end
       default: begin
-        if (in_quantum) rule_fail = (merged[15:0] == '0);
-        if (in_quota) rule_fail = (merged[12:0] > 13'(POOL));
+        if (in_quantum) rule_fail = (rule_data[15:0] == '0);
+        if (in_quota) rule_fail = (rule_data[12:0] > 13'(POOL));
       end
     endcase
   end
@@ -515,7 +546,7 @@ module gv_regs
   assign cmd_busy = i_cmd_busy || cmd_pending_r || cmd_start_r;
   assign static_locked = i_qp_valid_any || cmd_busy;
   assign cmd_fail = (addr == ADDR_CMD) &&
-      (cmd_busy || (merged[2:0] < OP_CREATE) || (merged[2:0] > OP_SCRUB));
+      (cmd_busy || (cmd_op < OP_CREATE) || (cmd_op > OP_SCRUB));
   assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
   assign write_wait = access && req_write_r && mapped && !write_fail && touches_sweep;
 

@@ -26,7 +26,9 @@ request. The static lock cannot rise in that cycle either, because only a comman
 a command starts only after a write of ``CMD``.
 
 Every write is checked against the configuration it would produce, and it is discarded with PSLVERR
-if that breaks a rule. We check only the rules that involve the register being written. The reset
+if that breaks a rule. We check only the rules that involve the register being written. The rules
+take the old value from a small multiplexer over the registers that have rules, so the counters and
+``CMD_DATA`` on the full read multiplexer stay off the path to PSLVERR. The reset
 configuration breaks the sweep rule (``QP_COUNT * SWEEP_INTERVAL`` is far above the limit at
 ``TB_SHIFT`` 4), and checking every rule on every write would lock out all writes until software had
 fixed it.
