@@ -471,6 +471,14 @@ the allowance at grant and credited ``allowance - bytes`` at the completion. Ove
 set of classes stays backlogged and unpaused, the bytes granted to each class are proportional to its
 quantum within one quantum plus one allowance per class.
 
+Within a class, QPs are granted in the order in which their nodes became eligible, that is in the
+order of their due cycles, where a node inserted after its due time counts as due in the cycle it is
+placed in the wheel. Nodes that become eligible in the same cycle are granted in the order in which
+the wheel placed them in that cycle's slot. A node due within the current or the next 1,024-cycle
+period is placed when it is inserted, and a node due later is placed when its coarse slot is moved
+down during the period before its due period, so it can follow a node with the same due cycle that
+was inserted after it. Removing a destroyed QP's node changes the order of none of the others.
+
 A class whose ``i_xoff`` bit is set keeps its ready list, is skipped, and earns no quantum while
 paused. No node is dropped by a pause. A class with an empty ready list has its deficit reset. A
 transfer already presented on ``o_gnt_*`` or ``o_cnp_*`` stays presented until it is taken, even if
@@ -583,11 +591,13 @@ command ends with ``FATAL``.
 A tombstone stands for the node of a destroyed QP. Exactly one of two things exists for it: the node in
 the scheduler, or a grant outstanding at the transmit engine. The node is freed without a grant at the
 arbiter, in any class, paused or not. In a class that is not paused this happens when the node reaches
-the head of its class. In a paused class the node does not wait for the live nodes ahead of it. It is
-freed during the first walk over that class's waiting nodes that starts after the destroy, while the
-class stays paused. The block walks the paused classes in turn and looks at one node in every second
-cycle in which no other class refills its ready-list head. The grant's completion is stray and frees
-it. Either way the tombstone is cleared. A create of the same QPN waits for that, so the one-bit
+the head of its class. In a paused class the node does not wait for the live nodes ahead of it. The
+block walks the waiting nodes of the paused classes in turn, and the node is freed while its class
+stays paused, at most ``2 * (34 * N + 8 * P)`` cycles after the destroy, where ``N`` is the number of
+nodes waiting in the paused classes and ``P`` the number of paused classes. A discard that finds the
+node pool's discard queue full, or a lower class discarding in the same cycle, adds its wait to that.
+The walk takes at most one cycle in 32 from the refills of other classes in a way that can cost a
+grant, and only in the walks that follow a destroy. The grant's completion is stray and frees it. Either way the tombstone is cleared. A create of the same QPN waits for that, so the one-bit
 incarnation never aliases.
 
 Registers

@@ -123,6 +123,8 @@ module gv_ready_lists
   logic victim_incarnation_r;
 
   logic walk_in_list;
+  logic steal_allowed_r;
+  logic [WAIT_W-1:0] walk_denied_r;
   logic walk_read;
   logic walk_discard;
   logic walk_remove;
@@ -131,14 +133,22 @@ module gv_ready_lists
   logic walk_has_next;
 
   // Refill choice: a class whose buffer is nearly empty first, then any class with room. The
-  // class whose list is being walked is not refilled.
+  // class the walker is on is not refilled. The walker takes the read port ahead of a refill when
+  // every class that wants one has three entries buffered or on the way, which costs no grant, or
+  // after it was refused WALK_WAIT cycles in a row while a tombstone waits.
+  localparam int WALK_WAIT = 30;
+  localparam int WAIT_W = $clog2(WALK_WAIT + 1);
+
   logic [TC_COUNT-1:0] needy;
   logic [TC_COUNT-1:0] urgent;
+  logic [TC_COUNT-1:0] tight;
   logic [TC_COUNT-1:0] candidates;
   tc_t rotate_r;
+  logic refill_wanted;
   logic refill_valid;
   tc_t refill_tc;
   tag_t refill_node;
+  logic walk_take;
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
@@ -146,25 +156,28 @@ module gv_ready_lists
       filled = (DEPTH_W + 1)'(buffer_count_r[tc]) +
           (DEPTH_W + 1)'(refill_valid_r && (refill_tc_r == tc_t'(tc)));
       needy[tc] = (list_count_r[tc] != '0) && (filled < (DEPTH_W + 1)'(HEAD_DEPTH)) &&
-          !(walk_in_list && (walk_tc_r == tc_t'(tc)));
+          !((walk_state_r != WALK_IDLE) && (walk_tc_r == tc_t'(tc)));
       urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(2));
+      tight[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(3));
     end
   end
 
   assign candidates = (urgent != '0) ? urgent : needy;
 
   always_comb begin
-    refill_valid = 1'b0;
+    refill_wanted = 1'b0;
     refill_tc = '0;
     for (int step = TC_COUNT - 1; step >= 0; step--) begin
       tc_t tc;
       tc = rotate_r + tc_t'(step);
       if (candidates[tc]) begin
-        refill_valid = 1'b1;
+        refill_wanted = 1'b1;
         refill_tc = tc;
       end
     end
   end
+
+  assign refill_valid = refill_wanted && !walk_take;
 
   // The list head of the class refilled last cycle is still on its way from the link RAM
   assign refill_node = (refill_chase_r && (refill_tc_r == refill_tc)) ? link_next
@@ -360,8 +373,8 @@ module gv_ready_lists
 
   // Walker. A tombstone insert makes every class unclean, and a push makes its own class
   // unclean unless the walker is on that list and will reach the node. A paused unclean class is
-  // walked in a lap: the dead entries behind the buffer head, then, once the buffer is full and
-  // no refill can move the list head, the list from its head to its tail. We keep the last live
+  // walked in a lap: the dead entries behind the buffer head, then, once no refill of the class is
+  // in flight, the list from its head to its tail. We keep the last live
   // node as the previous node, so a dead one is unlinked by one link write. A resume ends the lap
   // at the next node, and the class stays unclean.
   logic [TC_COUNT-1:0] walk_wanted;
@@ -415,6 +428,8 @@ module gv_ready_lists
   assign walk_in_list = (walk_state_r == WALK_READ) || (walk_state_r == WALK_CHECK) ||
       (walk_state_r == WALK_UNLINK) || ((walk_state_r == WALK_PRESENT) && !victim_in_buffer_r);
   assign walk_abort = !paused_r[walk_tc_r];
+  assign walk_take = (walk_state_r == WALK_READ) && !walk_abort &&
+      ((tight == '0) || (steal_allowed_r && (walk_denied_r == WAIT_W'(WALK_WAIT))));
   assign walk_read = (walk_state_r == WALK_READ) && !walk_abort && !refill_valid;
   assign walk_discard = (walk_state_r == WALK_PRESENT) && i_discard_pop &&
       (i_discard_tc == walk_tc_r);
@@ -443,8 +458,22 @@ module gv_ready_lists
       unclean_r <= '0;
       walk_state_r <= WALK_IDLE;
       walk_tc_r <= '0;
+      steal_allowed_r <= 1'b0;
+      walk_denied_r <= '0;
     end else begin
       paused_r <= i_paused;
+
+      // Refused reads in a row, and whether a tombstone waits for the walks
+      if ((walk_state_r != WALK_READ) || walk_read) begin
+        walk_denied_r <= '0;
+      end else if (walk_denied_r != WAIT_W'(WALK_WAIT)) begin
+        walk_denied_r <= walk_denied_r + 1'b1;
+      end
+      if (i_tomb_valid) begin
+        steal_allowed_r <= 1'b1;
+      end else if ((walk_state_r == WALK_IDLE) && (walk_wanted == '0)) begin
+        steal_allowed_r <= 1'b0;
+      end
 
       for (int tc = 0; tc < TC_COUNT; tc++) begin
         logic on_class;
@@ -477,7 +506,7 @@ module gv_ready_lists
             walk_state_r <= WALK_PRESENT;
           end else if (walk_class_count == '0) begin
             walk_state_r <= WALK_IDLE;
-          end else if (32'(walk_buffer_count) == HEAD_DEPTH) begin
+          end else if (!(refill_valid_r && (refill_tc_r == walk_tc_r))) begin
             walk_state_r <= WALK_READ;
           end
         end

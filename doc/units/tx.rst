@@ -335,14 +335,18 @@ dropped without being shown to the arbiter, so the live entries keep their order
 needs a second input. A spent head therefore costs its class one cycle without a head after the
 resume.
 
-When no dead entry is left behind the head and the buffer is full, the walker goes down the list
-from its head to its tail. It reads a node in a cycle that the refill leaves free, checks it against
-the tombstone table in the next cycle (the same lookup port as a refill) and either keeps it as the
-previous node or presents it for discard. A discarded node is unlinked by moving the list head, by
+When no dead entry is left behind the head and no refill of the class is in flight, the walker goes
+down the list from its head to its tail. It reads a node in a cycle that the refill leaves free,
+checks it against the tombstone table in the next cycle (the same lookup port as a refill) and either
+keeps it as the previous node or presents it for discard. The walker also takes the read port ahead
+of a refill when every class that wants one has three entries buffered or on the way, which costs no
+grant. After a tombstone insert, and until every paused class has had its lap, it takes the port
+anyway once it has been refused 30 cycles in a row, so a lap costs at most 34 cycles per node even
+when another class is refilled in every cycle. That can cost a grant in one cycle of 32. A discarded node is unlinked by moving the list head, by
 moving the tail back to the previous node, or by one link write from the previous node to the
 successor. The link write takes a cycle in which the expiry walk holds its push.
 
-While the walker is on the list, that class is not refilled, so the list head cannot move under it.
+While the walker is on a class, that class is not refilled, so the list head cannot move under it.
 Pushes can still append to the node in hand, and the walker then takes the pushed node as its
 successor. A tombstone inserted during the lap marks the class unclean again, so a node that the lap
 has passed is found by the next one. A resume ends the lap at the next node and leaves the class
@@ -354,7 +358,9 @@ buffer, a destroy of QP 3 marks its entry dead. The walker presents it, the arbi
 next cycle and the tombstone is cleared, so a create of QP 3 can go ahead while class 3 stays paused.
 A lap without competing refills takes two cycles per live node in the list, about four per dead one
 and a few cycles to start, so in a class of 40 waiting nodes a destroyed QP's node is freed within
-about 100 cycles.
+about 100 cycles. The bound of the specification, ``2 * (34 * N + 8 * P)`` cycles for ``N`` nodes
+waiting in ``P`` paused classes, covers a lap in progress that has passed the node and one lap of
+every paused class.
 
 Arbiter
 -------
@@ -586,7 +592,8 @@ cleared while the class stays paused, that the paused class is never granted, an
 resume the class grants exactly its live QPs in their order. The cases are dead nodes in the buffer
 and along the list, every node behind the head dead, destroys behind, at and ahead of the walker, a
 resume during a walk followed by a second pause, nodes arriving during walks (some destroyed before
-they arrive), and two paused classes walked while two other classes are granted.
+they arrive), two paused classes walked while two other classes are granted, and a walk while the
+other classes need a refill in every cycle.
 
 ``dv/unit/tc_arb`` runs the arbiter alone against a cycle model of the rules above, written in
 Python. Heads, pauses, tombstones, CNP requests, corrections and the output handshakes are random,
@@ -631,7 +638,9 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - 240 nodes arriving in a paused class, 51 of them destroyed on the way or after arrival
      - All freed while paused, live order kept
    * - Two paused classes of 80 nodes walked while two other classes are granted (engine ready 90%)
-     - Dead nodes freed within 1,706 cycles, 0.904 grants per cycle
+     - Dead nodes freed within 1,560 cycles, 0.905 grants per cycle
+   * - Paused class of 80 nodes walked while two other classes take a grant in every cycle
+     - Dead nodes freed within 2,437 cycles (bound 5,456), 0.969 grants per cycle during the walk
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
    * - Level-0 word, page and ring boundaries, one node at a time and 54 together
@@ -790,11 +799,10 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
   and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* The walker of paused classes reads only in cycles without a refill. While the other classes are
-  refilled in every cycle, as at one grant per cycle from one class, a walk makes no progress, and
-  a dead node behind the head of a paused class waits until the grant rate drops or the class
-  resumes. A lap starts from the list head again after every tombstone insert, so frequent destroys
-  in a long paused class slow the walk down.
+* While other classes are refilled in every cycle, the walker of paused classes takes one read in
+  31 cycles after a destroy, which can cost a grant each time, and makes no progress at all in laps
+  that only follow pushes. A lap starts from the list head again after every tombstone insert, and
+  every push into a paused class that is not being walked costs a whole lap of reads.
 * Alone, ``gv_tc_arb`` misses 600 MHz by 70 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
   a 4:1 multiplexer.

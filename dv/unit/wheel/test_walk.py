@@ -217,3 +217,27 @@ async def test_walk_beside_traffic(dut):
     dut._log.info("freed within %d cycles beside traffic, grant rate %.3f", took, rate)
     assert not any(tc == 5 for _, _, tc, _ in bench.grant_log)
     assert rate > 0.85, f"grant rate {rate:.3f}"
+
+
+@cocotb.test()
+async def test_walk_refill_every_cycle(dut):
+    """Other classes take one grant in every cycle, so a refill is wanted in every cycle: the walker
+    still gets its share and frees the dead nodes within the bound of the specification, at a small
+    cost in grants."""
+    bench = Bench(dut, tb_shift=3, seed=48, grant_ready=1.0, cpl_latency=3)
+    await bench.start()
+    bench.set_xoff(PAUSED, True)
+    qps = await fill_paused_class(bench, 80)
+    for qpn in range(1000, 1400):
+        bench.doorbell(bench.add_qp(Qp(qpn, qpn % 2, 300, allowance=1500)))
+    await bench.wait(1500)
+    first = len(bench.grant_cycles)
+    started = bench.cycle
+    dead = [qps[index] for index in (1, 40, 79)]
+    await destroy_all(bench, dead)
+    # Two laps of at most 34 cycles a node and 8 a class, one paused class of 80 nodes
+    bound = 2 * (34 * 80 + 8)
+    took = await freed_while_paused(bench, dead, bound)
+    rate = (len(bench.grant_cycles) - first) / (bench.cycle - started)
+    dut._log.info("freed within %d cycles at a refill in every cycle, grant rate %.3f", took, rate)
+    assert rate > 0.95, f"grant rate {rate:.3f}"
