@@ -274,6 +274,16 @@ Tests
        middle node are destroyed and created again, and each create must finish within 3,000
        cycles with the class still paused. After the resume only QP 1 is granted
      - ``test_tx``
+   * - ``TxPausedDestroyMix``
+     - Seven QPs of paused class 3 get nodes in turn, and the QPs of the head, the tail and two
+       middle nodes are destroyed and created again. One QPN is then destroyed and created twice
+       with its node at the tail, and two dead nodes (one in the middle, one at the tail) are left
+       at a resume. Two more rounds follow, one with a dead head at the resume and one with
+       destroy, create, destroy, create behind a live node. Every create must finish within 3,000
+       cycles while the class is paused, and after each resume exactly the live nodes are granted,
+       in the order they became eligible. With ``NODE_QUOTA[3]`` 8, eight doorbells must then get
+       nodes in the paused class and the ninth must be handed back
+     - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
        wait, the 17th must be stamped after the first stray completion, and each create of the same
@@ -506,6 +516,20 @@ Tests
        equations and 40 read-backs (rate bounds included), at least 100 evictions, every hold
        ended, and no hold without a read outstanding or recently returned
      - ``test_hold``
+   * - ``MixReceiveRandom``
+     - Four resident QPs (``QP_COUNT`` 4), 16 windows of 1,500 cycles with a receive event in nearly
+       every cycle. Each window draws its own mix of CE marks and CNPs, how often they meet a
+       completion or doorbell of their QP one cycle before, in or after its cycle, the extra
+       doorbells, the completion latency, ``NP_INTERVAL`` (0 to 16), ``HOLDOFF`` (8 to 16 ticks at
+       ``TB_SHIFT`` 2) and ``TPB`` (zero or the line). ``o_rx_ready`` must stay high in every
+       cycle and ``CACHE_MISSES`` must not move. Read-backs of every QP and counters after each
+       window, and at least 20 meetings of each kind of mark with each port at each offset
+     - ``test_mix``
+   * - ``MixCompletionMarkCnp``
+     - The same four QPs, six windows of 1,000 cycles. Every completion is taken with a CE mark of
+       its QP in the same cycle, followed by a CNP of that QP one or two cycles later (or a second
+       mark and then the CNP). ``o_rx_ready`` must stay high, at least 40 and 20 of the two shapes
+     - ``test_mix``
 
 Order hold at the ports
 -----------------------
@@ -581,7 +605,8 @@ Requirement targets and corner cases
    * - Rate bounds
      - Every read-back, ``RpRateFloor``
    * - Receive throughput (4 to 4,096 QPs)
-     - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``
+     - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``, ``MixReceiveRandom``,
+       ``MixCompletionMarkCnp``
    * - One grant per cycle
      - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``PerfGrantRateLongIntervals``,
        ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``
@@ -597,7 +622,7 @@ Requirement targets and corner cases
      - ``PerfIdlePastWrap``
    * - Class paused while its slots expire
      - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``,
-       ``TxDestroyBehindPausedHead``
+       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``
    * - Pause of ``CNP_TC`` with a full CNP queue
      - ``TxPauseCnpClassFullQueue``
    * - DWRR shares under pause and resume

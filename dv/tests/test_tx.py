@@ -717,3 +717,147 @@ class TxDestroyBehindPausedHead(GvTest):
         for qpn in (1, 2, 3):
             await env.read_qp(qpn)
         await env.check_counters()
+
+
+async def create_while_paused(env, qpn, tc, limit):
+    """Create qpn and fail if the command is still busy limit cycles after it was written."""
+    bench = env.bench
+    start = bench.cycle
+    await env.start_command(OP_CREATE, qpn, tc=tc)
+    while True:
+        status = await env.apb.read("CMD_STATUS", check=False)
+        if not status & 1:
+            break
+        if bench.cycle - start > limit:
+            bench.fail(f"create of QP {qpn} still waits {bench.cycle - start} cycles after it was written, "
+                       f"with class {tc} paused and live nodes in it")
+    err, _ = await env.finish_command(OP_CREATE)
+    if err != ERR_OK:
+        bench.fail(f"create of QP {qpn} ended with {err}")
+
+
+def waiting_nodes(env, tc):
+    """QPs whose live node waits in class tc, in the order their nodes became eligible."""
+    nodes = [(q.node.since, q.qpn) for q in env.model.qps.values()
+             if q.node is not None and not q.node.granted and q.node.tc == tc]
+    return [qpn for _, qpn in sorted(nodes)]
+
+
+@pyuvm.test()
+class TxPausedDestroyMix(GvTest):
+    """Dead and live nodes mixed in one paused class: destroys of the head, the tail and the middle,
+    destroy, create, destroy, create of one QPN, and resumes in between. Every create finishes with
+    the class paused, only live incarnations are granted after each resume, in the order their
+    nodes became eligible, and the class's whole node quota can wait again at the end."""
+
+    wait_limit = 3000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        model = env.model
+        tc = 3
+        quota = 8
+        await self.standard_setup(qp_count=32, timer=64)
+        await env.configure(**{f"NODE_QUOTA{tc}": quota})
+        qpns = list(range(1, quota + 3))
+        for qpn in qpns:
+            await env.create(qpn, tc=tc)
+            env.engine.configure(qpn, packet=512)
+
+        async def doorbells(order):
+            for qpn in order:
+                env.engine.add_work(bench.cycle, qpn, packets=1)
+                await env.cycles(20)
+            await env.cycles(60)
+
+        async def kill(qpn):
+            if await env.destroy(qpn) != ERR_OK:
+                bench.fail(f"destroy of QP {qpn} failed")
+            env.engine.stop(qpn)
+
+        async def resume(expected, settle=600, then=()):
+            waiting = waiting_nodes(env, tc)
+            if waiting != expected:
+                bench.fail(f"live nodes waiting in class {tc}: {waiting}, expected {expected}")
+            if grants_of(env, lambda g: g["tc"] == tc and g["first_valid"] > paused_at + 4):
+                bench.fail(f"class {tc} granted while paused")
+            mark = len(bench.grants)
+            bench.set_xoff(0)
+            await env.cycles(settle)
+            granted = [g["qpn"] for _, g in bench.grants[mark:] if g["tc"] == tc]
+            bench.logger.info(f"resume at cycle {bench.cycle - settle}: class {tc} granted {granted}")
+            if granted[:len(expected)] != expected or set(granted[len(expected):]) - set(then):
+                bench.fail(f"after the resume class {tc} granted QPs {granted}, expected {expected} in that order")
+            env.check()
+
+        # Two dead nodes at the ends and two in the middle, among three live ones
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        await doorbells([2, 1, 4, 3, 6, 5, 7])
+        for qpn in (7, 2):
+            await kill(qpn)
+            await create_while_paused(env, qpn, tc, self.wait_limit)
+        await kill(4)
+        await kill(6)
+        for qpn in (4, 6):
+            await create_while_paused(env, qpn, tc, self.wait_limit)
+
+        # Destroy, create, destroy, create of QP 4 at the tail, ending live
+        for _ in range(2):
+            await doorbells([4])
+            await kill(4)
+            await create_while_paused(env, 4, tc, self.wait_limit)
+        await doorbells([4])
+
+        # A dead node between live ones and one at the tail when the class resumes
+        await doorbells([6, 2, 7])
+        await kill(6)
+        await kill(7)
+        await resume([1, 3, 5, 4, 2])
+        for qpn in (6, 7):
+            await create_while_paused(env, qpn, tc, self.wait_limit)
+        await env.drain()
+
+        # Paused again: a dead head still in the list at the resume, then destroy, create,
+        # destroy, create of QP 3 behind a live node
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        await doorbells([1, 5, 2, 6])
+        await kill(1)
+        await kill(2)
+        await create_while_paused(env, 2, tc, self.wait_limit)
+        await resume([5, 6])
+        await create_while_paused(env, 1, tc, self.wait_limit)
+        await env.drain()
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        await doorbells([5, 3])
+        for _ in range(2):
+            await kill(3)
+            await create_while_paused(env, 3, tc, self.wait_limit)
+            await doorbells([3])
+        await resume([5, 3])
+        await env.drain()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
+
+        # The quota is whole again: quota nodes wait and the next doorbell comes back
+        await env.cycles(200)
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        returned = model.counters["DB_RETURNED"]
+        await doorbells(qpns[:quota])
+        if model.counters["DB_RETURNED"] != returned:
+            bench.fail(f"doorbells handed back with {quota} QPs on a quota of {quota}")
+        await doorbells(qpns[quota:quota + 1])
+        await env.cycles(200)
+        if model.counters["DB_RETURNED"] == returned:
+            bench.fail(f"no doorbell handed back with {quota + 1} QPs on a quota of {quota}")
+        # The handed-back doorbell is posted again and may win a node right after the resume
+        await resume(qpns[:quota], settle=200, then=qpns[quota:quota + 1])
+        await env.drain()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
