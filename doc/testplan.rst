@@ -526,9 +526,15 @@ Tests
        window, and at least 20 meetings of each kind of mark with each port at each offset
      - ``test_mix``
    * - ``MixCompletionMarkCnp``
-     - The same four QPs, six windows of 1,000 cycles. Every completion is taken with a CE mark of
-       its QP in the same cycle, followed by a CNP of that QP one or two cycles later (or a second
-       mark and then the CNP). ``o_rx_ready`` must stay high, at least 40 and 20 of the two shapes
+     - The same four QPs, six windows of 1,000 cycles. Every completion and doorbell is taken with a
+       CE mark of its QP in the same cycle, followed by a CNP of that QP one or two cycles later (or
+       a second mark and then the CNP). ``o_rx_ready`` must stay high. At least 40 and 20 of the
+       two shapes with a completion, 20 and 10 with a doorbell
+     - ``test_mix``
+   * - ``MixTransmitThenCnp``
+     - As ``MixCompletionMarkCnp`` without CE marks. A CNP of the QP comes in the cycle of each
+       completion and doorbell, or one or two cycles after it. ``o_rx_ready`` must stay high, at
+       least 40 CNPs in the cycle of a completion and 40 one cycle after it, 20 and 20 for doorbells
      - ``test_mix``
 
 Order hold at the ports
@@ -606,7 +612,7 @@ Requirement targets and corner cases
      - Every read-back, ``RpRateFloor``
    * - Receive throughput (4 to 4,096 QPs)
      - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``, ``MixReceiveRandom``,
-       ``MixCompletionMarkCnp``
+       ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``
    * - One grant per cycle
      - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``PerfGrantRateLongIntervals``,
        ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``

@@ -69,10 +69,11 @@ class MixWatch:
                         counts[f"{kind} {port} {offset:+d}"] += 1
             if entry.get("cpl") == qpn and entry.get("db") == qpn:
                 counts[f"{kind} cpl db 0"] += 1
-            if kind == "ce" and entry.get("cpl") == qpn:
-                for gap in (1, 2):
-                    if self.taken.get(cycle + gap, {}).get("rx") == (qpn, "cnp"):
-                        counts[f"ce+cpl then cnp +{gap}"] += 1
+            for port in ("cpl", "db"):
+                if kind == "ce" and entry.get(port) == qpn:
+                    for gap in (1, 2):
+                        if self.taken.get(cycle + gap, {}).get("rx") == (qpn, "cnp"):
+                            counts[f"ce+{port} then cnp +{gap}"] += 1
             following = self.taken.get(cycle + 1, {}).get("rx")
             if following is not None and following[0] == qpn and following[1] != "other":
                 counts[f"{kind} then {following[1]}"] += 1
@@ -124,9 +125,8 @@ class Mixer:
             return "cnp"
         return "other"
 
-    def meet(self, cycle, qpn):
-        """Plan a receive pattern of qpn around a completion offered at cycle."""
-        meetings = self.shape["meetings"]
+    def meet(self, cycle, qpn, meetings):
+        """Plan a receive pattern of qpn around a completion or doorbell offered at cycle."""
         for offset, kind in meetings[self.rng.randrange(len(meetings))]:
             self.planned.setdefault(cycle + offset, (qpn, kind))
 
@@ -143,11 +143,11 @@ class Mixer:
         completion = engine.next_completion(cycle) if bench.cpl.current is None else None
         offered = bench.cpl.current or completion
         if live and completion is not None and rng.random() < shape["meet"]:
-            self.meet(cycle, completion["qpn"])
+            self.meet(cycle, completion["qpn"], shape["meetings"])
         if live:
             upcoming = [fields for ready, _, fields in engine.completions if ready == cycle + 1]
             if upcoming and rng.random() < shape["meet"] / 2:
-                self.meet(cycle + 1, upcoming[0]["qpn"])
+                self.meet(cycle + 1, upcoming[0]["qpn"], shape["meetings"])
 
         if self.left == 0:
             self.group = rng.sample(QPNS, rng.randint(1, len(QPNS)))
@@ -173,8 +173,8 @@ class Mixer:
                     qpn = rng.choice(self.group)
             if qpn is not None:
                 doorbell = {"qpn": qpn}
-                if live and rng.random() < shape["meet"] / 2:
-                    self.planned.setdefault(cycle + 1, (qpn, rng.choice(("ce", "cnp"))))
+                if live and rng.random() < shape["meet"]:
+                    self.meet(cycle, qpn, shape["doorbell_meetings"])
         self.choice = {"rx": rx, "cpl": completion, "db": doorbell}
         return self.choice
 
@@ -186,6 +186,7 @@ def random_shape(rng, build):
         "cnp": rng.uniform(0.15, 0.95 - ce),
         "meet": rng.uniform(0.5, 0.95),
         "meetings": MEETINGS,
+        "doorbell_meetings": MEETINGS,
         "doorbell": rng.uniform(0.02, 0.3),
         "burst": rng.choice((1, 2, 4, 8)),
         "gap": rng.choice((0.0, 0.0, 0.1)),
@@ -246,11 +247,11 @@ def check_receive(test, watch, needed):
     counts = watch.shapes()
     test.logger.info(f"receive meetings by shape: {sorted(counts.items())}")
     if watch.rx_low:
-        for cycle in watch.rx_low[:4]:
+        starts = [cycle for index, cycle in enumerate(watch.rx_low) if not index or watch.rx_low[index - 1] != cycle - 1]
+        for cycle in starts[:4]:
             around = [(at, watch.taken.get(at)) for at in range(cycle - 4, cycle + 1) if at in watch.taken]
             test.logger.info(f"o_rx_ready low at cycle {cycle}, taken before it: {around}")
-        runs = sum(1 for index, cycle in enumerate(watch.rx_low) if not index or watch.rx_low[index - 1] != cycle - 1)
-        bench.fail(f"o_rx_ready low in {len(watch.rx_low)} cycles ({runs} runs) with every context resident, "
+        bench.fail(f"o_rx_ready low in {len(watch.rx_low)} cycles ({len(starts)} runs) with every context resident, "
                    f"first at {watch.rx_low[:6]}")
     short = {name: counts[name] for name, least in needed.items() if counts[name] < least}
     if short:
@@ -277,10 +278,17 @@ class MixReceiveRandom(GvTest):
         check_receive(self, watch, needed)
 
 
+def directed_shape(meetings, tpb, ce):
+    return {"ce": ce, "cnp": 0.1, "meet": 1.0, "meetings": meetings, "doorbell_meetings": meetings,
+            "doorbell": 0.05, "burst": 4, "gap": 0.0, "latency": (2, 8), "np_interval": 16, "holdoff": 8,
+            "tpb": tpb, "busy": len(QPNS)}
+
+
 @pyuvm.test()
 class MixCompletionMarkCnp(GvTest):
-    """A completion taken in the same cycle as a CE mark of its QP and a CNP of that QP one or two
-    cycles later, at every completion, with receive events in every cycle: o_rx_ready stays high."""
+    """A completion or doorbell taken in the same cycle as a CE mark of its QP and a CNP of that QP
+    one or two cycles later, at every completion and doorbell, with receive events in every cycle:
+    o_rx_ready stays high."""
 
     async def body(self):
         env = self.env
@@ -289,8 +297,22 @@ class MixCompletionMarkCnp(GvTest):
         watch = MixWatch(env.bench)
         for meeting in (((0, "ce"), (1, "cnp")), ((0, "ce"), (2, "cnp")), ((0, "ce"), (1, "ce"), (2, "cnp"))):
             for tpb in (0, tpb_for(env.model.build, 2)):
-                shape = {"ce": 0.2, "cnp": 0.1, "meet": 1.0, "meetings": (meeting,), "doorbell": 0.05,
-                         "burst": 4, "gap": 0.0, "latency": (2, 8), "np_interval": 16, "holdoff": 8,
-                         "tpb": tpb, "busy": len(QPNS)}
-                await mix_window(self, watch, rng, shape, 1000)
-        check_receive(self, watch, {"ce+cpl then cnp +1": 40, "ce+cpl then cnp +2": 20})
+                await mix_window(self, watch, rng, directed_shape((meeting,), tpb, 0.2), 1000)
+        check_receive(self, watch, {"ce+cpl then cnp +1": 40, "ce+cpl then cnp +2": 20,
+                                    "ce+db then cnp +1": 20, "ce+db then cnp +2": 10})
+
+
+@pyuvm.test()
+class MixTransmitThenCnp(GvTest):
+    """A CNP of a QP in the cycle of its completion or doorbell, or one or two cycles after it, with
+    no CE mark of that QP near: o_rx_ready stays high."""
+
+    async def body(self):
+        env = self.env
+        rng = env.random(103)
+        await mix_setup(self)
+        watch = MixWatch(env.bench)
+        for meeting in (((0, "cnp"),), ((1, "cnp"),), ((2, "cnp"),)):
+            for tpb in (0, tpb_for(env.model.build, 2)):
+                await mix_window(self, watch, rng, directed_shape((meeting,), tpb, 0.0), 1000)
+        check_receive(self, watch, {"cnp cpl +0": 40, "cnp cpl -1": 40, "cnp db +0": 20, "cnp db -1": 20})
