@@ -432,6 +432,28 @@ Tests
        behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear. With 1,000 cycles the
        pass runs late and ``SWEEP_LATE`` is set, but not before the limit has run out
      - ``test_sweep``
+   * - ``SweepLateHeldReads``, ``SweepLateHeldBelowBound``
+     - Small build at the sweep limit (``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 0) with no
+       QP created, so every visit of the first pass fetches its slot. ``i_axi_arready`` is held low
+       from 3,000 cycles into the pass for the lateness bound plus or minus 1,500 cycles, and then
+       the store answers at once, so the visits catch up and the pass ends within its limit.
+       ``SWEEP_VISITS`` is read back to back against one visit due every ``SWEEP_INTERVAL`` cycles.
+       With the longer hold ``SWEEP_LATE`` must be raised by 1,000 cycles after the release, with the
+       shorter it must stay clear. Neither may raise it before some visit can be past the bound
+       less 896 cycles, because eight fetch slots can take visits ahead of the held reads
+     - ``test_sweep``
+   * - ``SweepLateSlowStore``
+     - The same configuration with every read taking 1,500 cycles, so visits fall about 92 cycles
+       further behind each. ``SWEEP_LATE`` must be raised within 3,000 cycles of the first sample
+       that shows a visit more than the bound plus the read latency late, and not before the
+       samples allow a visit past the bound
+     - ``test_sweep``
+   * - ``SweepLateClearUnderLoad``
+     - 128 of 256 QPs created before the enable and backlogged with 64-byte grants (a completion
+       offered in at least 90% of cycles), CNPs and some CE marks on them, the other 128 fetched
+       from a store answering in 300 to 500 cycles. Over two passes no visit may be half the bound
+       late and ``SWEEP_LATE`` must stay clear
+     - ``test_sweep``
    * - ``OrderCompletionModifySameCycle``
      - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
        cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
@@ -674,7 +696,8 @@ Design review cases
      - ``PerfGrantRate``, ``PerfGrantRateLongIntervals``, ``MeasureSinglePacketMessages``,
        ``MeasureGrantRateManyQps``
    * - 9, 17
-     - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
+     - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``,
+       ``SweepLateHeldReads``, ``SweepLateSlowStore``
    * - 10
      - ``PerfPacingLine1K``, ``PerfPacingLine64``
    * - 13

@@ -237,3 +237,268 @@ class SweepLimitUnderCompletions(GvTest):
             bench.fail(f"SWEEP_LATE raised under a full completion load (first seen at {late_at}, IRQ {irq:#x})")
         await env.drain(limit=40000)
         await env.check_counters()
+
+
+# Cycles between a visit and SWEEP_VISITS counting it, and the read-back time, in the lateness the
+# samples prove
+COUNT_LAG = 4
+
+
+def late_bound(regs):
+    """Cycles a visit may run behind its due time before SWEEP_LATE is raised."""
+    return 1 << (13 + regs["TB_SHIFT"])
+
+
+class VisitClock:
+    """SWEEP_VISITS read back to back against one visit due every SWEEP_INTERVAL cycles, and the
+    first cycle of o_irq, which only SWEEP_LATE drives here."""
+
+    def __init__(self, env, enable):
+        self.env = env
+        self.bench = env.bench
+        self.enable = enable
+        self.interval = env.model.regs["SWEEP_INTERVAL"]
+        self.samples = []
+        self.irq_at = None
+        self.bench.listeners.append(self.watch_irq)
+
+    def watch_irq(self, cycle):
+        if self.irq_at is None and read_int(self.bench.dut.o_irq):
+            self.irq_at = cycle
+
+    def due(self, index):
+        return self.enable + index * self.interval
+
+    async def run(self, until, step=None):
+        """Poll until the cycle; step(cycle) may change the stimulus between reads."""
+        while self.bench.cycle < until:
+            count = await self.env.apb.read("SWEEP_VISITS", check=False)
+            self.samples.append((self.bench.cycle, count))
+            if step is not None:
+                step(self.bench.cycle)
+
+    def most(self, before):
+        """Upper bound on the lateness of any visit counted or due by the cycle."""
+        worst = 0
+        previous = None
+        for cycle, count in self.samples:
+            if cycle > before:
+                break
+            # Nothing is known of the visits counted before the first sample
+            worst = max(worst, cycle - self.due(count if previous is None else min(previous, count)))
+            previous = count
+        return worst
+
+    def least(self, before):
+        """Lower bound on the lateness of the visit still uncounted at the latest sample by the cycle."""
+        worst = 0
+        for cycle, count in self.samples:
+            if cycle > before:
+                break
+            worst = max(worst, cycle - COUNT_LAG - self.due(count))
+        return worst
+
+    def crossed(self, level):
+        """First sample cycle at which some visit is surely more than level cycles late, or None."""
+        for cycle, count in self.samples:
+            if cycle - COUNT_LAG - self.due(count) > level:
+                return cycle
+        return None
+
+    def summary(self):
+        end = self.samples[-1][0] if self.samples else self.enable
+        return (f"{len(self.samples)} samples to cycle {end}, {self.samples[-1][1] if self.samples else 0} visits, "
+                f"lateness between {self.least(end)} and {self.most(end)} cycles, o_irq from {self.irq_at}")
+
+
+async def sweep_only_setup(test, qp_count=256, interval=96, tb_shift=0):
+    """Small build at the sweep rule's limit with no QP created, so every visit of the first pass
+    fetches its slot. Returns the cycle from which visits fall due."""
+    env = test.env
+    if qp_count * interval != 3 << (13 + tb_shift):
+        raise AssertionError("configuration is not at the sweep limit")
+    await env.configure(QP_COUNT=qp_count, SWEEP_INTERVAL=interval, TB_SHIFT=tb_shift,
+                        HOLDOFF=4, TIMER=16, IRQ_ENABLE=IRQ_SWEEP_LATE)
+    err = await env.scrub()
+    if err != ERR_OK:
+        raise AssertionError(f"scrub failed with {err}")
+    await env.configure(CTRL=1)
+    return env.bench.ctrl_changed + 1
+
+
+async def sweep_late_flags(env):
+    status = await env.apb.read("STATUS", check=False)
+    irq = await env.apb.read("IRQ_STATUS", check=False)
+    return bool(status & STATUS_SWEEP_LATE), bool(irq & IRQ_SWEEP_LATE)
+
+
+def check_not_early(env, clock, bound, margin):
+    """SWEEP_LATE must not come before some visit can be bound cycles late."""
+    if clock.irq_at is not None and clock.most(clock.irq_at + 8) < bound - margin:
+        env.bench.fail(f"SWEEP_LATE at cycle {clock.irq_at} while no visit can be more than "
+                       f"{clock.most(clock.irq_at + 8)} cycles late, bound {bound}")
+
+
+async def held_reads(test, excess):
+    """i_axi_arready held low for bound + excess cycles from 3,000 cycles into the first pass, then
+    a fast store, so the visits fall that far behind and catch up within the pass."""
+    env = test.env
+    bench = env.bench
+    enable = await sweep_only_setup(test)
+    regs = env.model.regs
+    bound = late_bound(regs)
+    limit = regs["QP_COUNT"] * regs["SWEEP_INTERVAL"]
+    clock = VisitClock(env, enable)
+    hold = bound + excess
+    start = enable + 3000
+    marks = {}
+
+    def step(cycle):
+        if "held" not in marks and cycle >= start:
+            bench.store.hold_reads(True)
+            marks["held"] = cycle
+        if "held" in marks and "released" not in marks and cycle >= marks["held"] + hold:
+            bench.store.hold_reads(False)
+            marks["released"] = cycle
+
+    await clock.run(enable + limit + 2000, step)
+    late = await sweep_late_flags(env)
+    passed = next((cycle for cycle, count in clock.samples if count >= regs["QP_COUNT"]), None)
+    test.logger.info(f"reads held from {marks.get('held')} to {marks.get('released')}, bound {bound}, first pass "
+                     f"counted by cycle {passed} (limit {enable + limit}), {clock.summary()}, "
+                     f"STATUS and IRQ_STATUS SWEEP_LATE {late}")
+    # The last visit of the pass is due one interval before the limit, and the reads add a few cycles
+    if passed is None or passed > enable + limit + 16:
+        bench.fail(f"the first pass ended at {passed}, past its limit at {enable + limit}, so the pass "
+                   f"length alone would raise SWEEP_LATE")
+    return clock, bound, marks, late
+
+
+# Eight fetch slots may take visits ahead of the held reads, so a visit's lateness as the block
+# counts it can lie up to eight intervals below the hold
+HELD_MARGIN = 8 * 96 + 128
+
+
+@pyuvm.test()
+class SweepLateHeldReads(GvTest):
+    """Reads held for 1,500 cycles more than the lateness bound in the first pass at the sweep limit,
+    after which the visits catch up and the pass ends in time: SWEEP_LATE is raised, and not before a
+    visit can be that late."""
+
+    async def body(self):
+        env = self.env
+        clock, bound, marks, late = await held_reads(self, 1500)
+        check_not_early(env, clock, bound, HELD_MARGIN)
+        if clock.irq_at is None or not late[1]:
+            env.bench.fail(f"visits fell about {bound + 1500} cycles behind, past the bound of {bound}, "
+                           f"but SWEEP_LATE was not raised (o_irq from {clock.irq_at}, flags {late})")
+        elif clock.irq_at > marks["released"] + 1000:
+            env.bench.fail(f"SWEEP_LATE only at cycle {clock.irq_at}, reads released at {marks['released']}")
+        env.check()
+
+
+@pyuvm.test()
+class SweepLateHeldBelowBound(GvTest):
+    """The same with reads held for 1,500 cycles less than the bound: SWEEP_LATE stays clear."""
+
+    async def body(self):
+        env = self.env
+        clock, bound, marks, late = await held_reads(self, -1500)
+        end = clock.samples[-1][0]
+        if clock.most(end) >= bound - 1500 + HELD_MARGIN:
+            env.bench.fail(f"a visit may have been {clock.most(end)} cycles late, more than the hold allows")
+        if clock.irq_at is not None or any(late):
+            env.bench.fail(f"SWEEP_LATE raised with every visit less than {clock.most(end)} cycles late, "
+                           f"bound {bound} (o_irq from {clock.irq_at}, flags {late})")
+        env.check()
+
+
+@pyuvm.test()
+class SweepLateSlowStore(GvTest):
+    """Every read takes 1,500 cycles at the sweep limit, so eight fetch slots give one visit per 188
+    cycles and the visits fall 92 cycles further behind each: SWEEP_LATE is raised once a visit is
+    past the bound, and not before one can be."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        latency = 1500
+        enable = await sweep_only_setup(self)
+        bound = late_bound(env.model.regs)
+        bench.store.read_latency = (latency, latency)
+        clock = VisitClock(env, enable)
+        crossing = None
+        while bench.cycle < enable + 3 * (3 << 13):
+            await clock.run(bench.cycle + 500)
+            crossing = clock.crossed(bound + latency + 128)
+            if crossing is not None and bench.cycle > crossing + 3 * latency:
+                break
+        late = await sweep_late_flags(env)
+        self.logger.info(f"bound {bound}, visits surely more than {bound + latency + 128} cycles late from "
+                         f"{crossing}, {clock.summary()}, flags {late}")
+        # The block may count a visit only once its read has returned
+        check_not_early(env, clock, bound, 128)
+        if crossing is None:
+            bench.fail(f"visits never fell {bound + latency + 128} cycles behind, so the store was not slow enough")
+        elif clock.irq_at is None or clock.irq_at > crossing + 2 * latency or not late[1]:
+            bench.fail(f"a visit was more than {bound} cycles late by cycle {crossing}, but SWEEP_LATE was "
+                       f"not raised within {2 * latency} cycles (o_irq from {clock.irq_at}, flags {late})")
+        env.check()
+
+
+@pyuvm.test()
+class SweepLateClearUnderLoad(GvTest):
+    """At the sweep limit, half the QPs backlogged with 64-byte grants and taking CNPs and some CE
+    marks, and the other half never created, so their visits of the first pass fetch from a store that
+    answers in 300 to 500 cycles: over two passes no visit nears the bound and SWEEP_LATE stays clear."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qp_count = 256
+        # RATE_MIN at half the line keeps the cut QPs asking for more than one grant a cycle. The
+        # QPs are created before the enable, so that the clock sees the sweep from its first visit.
+        await env.configure(QP_COUNT=qp_count, SWEEP_INTERVAL=96, TB_SHIFT=0, HOLDOFF=4, TIMER=1024,
+                            RATE_MIN=0x80000, IRQ_ENABLE=IRQ_SWEEP_LATE)
+        await env.configure(TPB=tpb_for(env.model.build, 0), GRANT_BYTES=64, ALLOW_MIN=64, SLACK=1024,
+                            BYTE_THRESH=0xFFFFFF, HOLDOFF=64, NP_INTERVAL=4096)
+        if await env.scrub() != ERR_OK:
+            raise AssertionError("scrub failed")
+        busy = list(range(0, qp_count, 2))
+        await create_many(self, busy, tc_of=lambda qpn: qpn % 8)
+        bench.store.read_latency = (300, 500)
+        await env.configure(CTRL=1)
+        enable = bench.ctrl_changed + 1
+        env.engine.latency = (4, 8)
+        for qpn in busy:
+            env.engine.configure(qpn, packet=64)
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        rng = env.random(111)
+        bound = late_bound(env.model.regs)
+        limit = qp_count * env.model.regs["SWEEP_INTERVAL"]
+        clock = VisitClock(env, enable)
+        offered = bench.cpl.accepted + bench.cpl.stalls
+        begin = bench.cycle
+
+        def receive(cycle):
+            while len(bench.rx.queue) < 4:
+                roll = rng.random()
+                env.send_rx(rng.choice(busy), cnp=int(roll < 0.3), ecn=3 if roll > 0.9 else rng.randrange(3))
+
+        await clock.run(enable + 2 * limit, receive)
+        load = (bench.cpl.accepted + bench.cpl.stalls - offered) / (bench.cycle - begin)
+        bench.rx.queue.clear()
+        for qpn in busy:
+            env.engine.stop(qpn)
+        late = await sweep_late_flags(env)
+        end = clock.samples[-1][0]
+        self.logger.info(f"completions offered in {load:.2f} of cycles, bound {bound}, {clock.summary()}, flags {late}")
+        if load < 0.9:
+            bench.fail(f"completions offered in only {load:.2f} of cycles, not a full completion load")
+        if clock.most(end) >= bound // 2:
+            bench.fail(f"a visit may have been {clock.most(end)} cycles late under the load, bound {bound}")
+        if clock.irq_at is not None or any(late):
+            bench.fail(f"SWEEP_LATE raised under the load (o_irq from {clock.irq_at}, flags {late}), "
+                       f"visits at most {clock.most(end)} cycles late")
+        await env.drain(limit=40000)
+        await env.check_counters()
