@@ -284,6 +284,13 @@ Tests
        in the order they became eligible. With ``NODE_QUOTA[3]`` 8, eight doorbells must then get
        nodes in the paused class and the ninth must be handed back
      - ``test_tx``
+   * - ``TxPausedDestroyQuota``
+     - Six rounds in which paused class 5 holds its whole quota of six nodes, queued in random order.
+       One to four of its QPs at random places (the head and the tail in the first two rounds) are
+       destroyed and created again with the class still paused, each create within 3,000 cycles.
+       Their new doorbells must get nodes without a hand-back, and at the resume the survivors must
+       be granted first and then the new nodes, each in the order they became eligible
+     - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
        wait, the 17th must be stamped after the first stray completion, and each create of the same
@@ -650,7 +657,7 @@ Requirement targets and corner cases
      - ``PerfIdlePastWrap``
    * - Class paused while its slots expire
      - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``,
-       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``
+       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``, ``TxPausedDestroyQuota``
    * - Pause of ``CNP_TC`` with a full CNP queue
      - ``TxPauseCnpClassFullQueue``
    * - DWRR shares under pause and resume

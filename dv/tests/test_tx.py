@@ -861,3 +861,74 @@ class TxPausedDestroyMix(GvTest):
         for qpn in qpns:
             await env.read_qp(qpn)
         await env.check_counters()
+
+
+@pyuvm.test()
+class TxPausedDestroyQuota(GvTest):
+    """Six rounds with a paused class holding its whole quota of six nodes. One to four of its QPs,
+    at random places in the list, are destroyed and created again while the class stays paused,
+    and their new doorbells must get nodes at once, because the dead nodes were freed. At each
+    resume the survivors are granted first, then the new nodes, each in the order they became
+    eligible."""
+
+    wait_limit = 3000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        model = env.model
+        tc = 5
+        quota = 6
+        rng = env.random(72)
+        await self.standard_setup(qp_count=32, timer=64)
+        await env.configure(**{f"NODE_QUOTA{tc}": quota})
+        qpns = list(range(10, 10 + quota))
+        for qpn in qpns:
+            await env.create(qpn, tc=tc)
+            env.engine.configure(qpn, packet=256)
+
+        async def doorbells(order):
+            for qpn in order:
+                env.engine.add_work(bench.cycle, qpn, packets=1)
+                await env.cycles(rng.randint(12, 30))
+            await env.cycles(60)
+
+        for round_index in range(6):
+            order = rng.sample(qpns, quota)
+            bench.set_xoff(1 << tc)
+            paused_at = bench.cycle
+            await doorbells(order)
+            if waiting_nodes(env, tc) != order:
+                bench.fail(f"round {round_index}: nodes waiting {waiting_nodes(env, tc)}, expected {order}")
+            count = rng.randint(1, 4)
+            places = [0, quota - 1] if round_index < 2 else []
+            places = (places + rng.sample(range(quota), quota))[:count]
+            victims = [order[place] for place in dict.fromkeys(places)]
+            for qpn in victims:
+                if await env.destroy(qpn) != ERR_OK:
+                    bench.fail(f"destroy of QP {qpn} failed")
+                env.engine.stop(qpn)
+            for qpn in rng.sample(victims, len(victims)):
+                await create_while_paused(env, qpn, tc, self.wait_limit)
+            returned = model.counters["DB_RETURNED"]
+            again = rng.sample(victims, len(victims))
+            await doorbells(again)
+            if model.counters["DB_RETURNED"] != returned:
+                bench.fail(f"round {round_index}: doorbells of the recreated QPs {again} handed back while "
+                           f"the class is paused")
+            expected = [qpn for qpn in order if qpn not in victims] + again
+            if grants_of(env, lambda g: g["tc"] == tc and g["first_valid"] > paused_at + 4):
+                bench.fail(f"class {tc} granted while paused")
+            mark = len(bench.grants)
+            bench.set_xoff(0)
+            await env.cycles(400)
+            granted = [g["qpn"] for _, g in bench.grants[mark:] if g["tc"] == tc]
+            bench.logger.info(f"round {round_index}: order {order}, destroyed {victims}, doorbells again "
+                              f"{again}, granted {granted}")
+            if granted != expected:
+                bench.fail(f"round {round_index}: class {tc} granted {granted} after the resume, expected {expected}")
+            await env.drain()
+            env.check()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
