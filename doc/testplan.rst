@@ -440,26 +440,31 @@ Tests
        pass runs late and ``SWEEP_LATE`` is set, but not before the limit has run out
      - ``test_sweep``
    * - ``SweepLateHeldReads``, ``SweepLateHeldBelowBound``
-     - Small build at the sweep limit (``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 0) with no
-       QP created, so every visit of the first pass fetches its slot. ``i_axi_arready`` is held low
-       from 3,000 cycles into the pass for the lateness bound plus or minus 1,500 cycles, and then
-       the store answers at once, so the visits catch up and the pass ends within its limit.
-       ``SWEEP_VISITS`` is read back to back against one visit due every ``SWEEP_INTERVAL`` cycles.
-       With the longer hold ``SWEEP_LATE`` must be raised by 1,000 cycles after the release, with the
-       shorter it must stay clear. Neither may raise it before some visit can be past the bound
-       less 896 cycles, because eight fetch slots can take visits ahead of the held reads
+     - Small build, 1,280 QPs on 1,024 lines (``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 3), none created, so
+       the visits keep fetching after the first pass. ``i_axi_arready`` is held low from 3,000 cycles
+       into the second pass for 2,000 cycles more or less than the bound of 32,768, and then the
+       store answers at once, so the visits catch up. ``SWEEP_VISITS`` is read every 128 cycles
+       against one visit due every ``SWEEP_INTERVAL`` cycles from one interval after the enable, and
+       must fall behind by the hold less nine intervals (eight fetch slots take visits ahead of the
+       held reads). With the longer hold ``SWEEP_LATE`` must be raised by 2,000 cycles after the
+       release and not before a visit can be past the bound, with the shorter it must stay clear
+     - ``test_sweep``
+   * - ``SweepLateFirstPassHeld``
+     - At the sweep limit (``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 0) reads are held in the
+       first pass for 6,000 cycles, so visits wait more than the bound of 4,096. The first pass is
+       timed as a whole, must be counted within ``7 * 2^12`` cycles of the enable, and
+       ``SWEEP_LATE`` must stay clear
      - ``test_sweep``
    * - ``SweepLateSlowStore``
-     - The same configuration with every read taking 1,500 cycles, so visits fall about 92 cycles
-       further behind each. ``SWEEP_LATE`` must be raised within 3,000 cycles of the first sample
-       that shows a visit more than the bound plus the read latency late, and not before the
-       samples allow a visit past the bound
+     - The same configuration with every read taking 1,500 cycles, so the first pass takes about
+       48,000 cycles. ``SWEEP_LATE`` must be raised, not before ``7 * 2^12`` cycles after the enable
+       and not after the pass's last visit is counted
      - ``test_sweep``
    * - ``SweepLateClearUnderLoad``
      - 128 of 256 QPs created before the enable and backlogged with 64-byte grants (a completion
        offered in at least 90% of cycles), CNPs and some CE marks on them, the other 128 fetched
-       from a store answering in 300 to 500 cycles. Over two passes no visit may be half the bound
-       late and ``SWEEP_LATE`` must stay clear
+       from a store answering in 300 to 500 cycles. Over two passes no visit may wait half the bound
+       and ``SWEEP_LATE`` must stay clear
      - ``test_sweep``
    * - ``OrderCompletionModifySameCycle``
      - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15

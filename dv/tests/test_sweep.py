@@ -239,19 +239,23 @@ class SweepLimitUnderCompletions(GvTest):
         await env.check_counters()
 
 
-# Cycles between a visit and SWEEP_VISITS counting it, and the read-back time, in the lateness the
-# samples prove
+# Cycles between a visit and SWEEP_VISITS counting it, and the read-back time
 COUNT_LAG = 4
 
 
 def late_bound(regs):
-    """Cycles a visit may run behind its due time before SWEEP_LATE is raised."""
-    return 1 << (13 + regs["TB_SHIFT"])
+    """Cycles a visit after the first pass may wait past its due time without SWEEP_LATE."""
+    return 1 << (12 + regs["TB_SHIFT"])
+
+
+def pass_bound(regs):
+    """Cycles after the enable within which the last QPN of the first pass must be taken."""
+    return 7 << (12 + regs["TB_SHIFT"])
 
 
 class VisitClock:
-    """SWEEP_VISITS read back to back against one visit due every SWEEP_INTERVAL cycles, and the
-    first cycle of o_irq, which only SWEEP_LATE drives here."""
+    """SWEEP_VISITS read back against one visit due every SWEEP_INTERVAL cycles, and the first
+    cycle of o_irq, which only SWEEP_LATE drives here."""
 
     def __init__(self, env, enable):
         self.env = env
@@ -267,30 +271,34 @@ class VisitClock:
             self.irq_at = cycle
 
     def due(self, index):
-        return self.enable + index * self.interval
+        # The first visit falls due one interval after the enable
+        return self.enable + (index + 1) * self.interval
 
-    async def run(self, until, step=None):
-        """Poll until the cycle; step(cycle) may change the stimulus between reads."""
+    async def run(self, until, step=None, gap=0):
+        """Poll until the cycle, gap cycles apart; step(cycle) may change the stimulus."""
         while self.bench.cycle < until:
             count = await self.env.apb.read("SWEEP_VISITS", check=False)
             self.samples.append((self.bench.cycle, count))
             if step is not None:
                 step(self.bench.cycle)
+            if gap:
+                await self.env.cycles(gap)
 
-    def most(self, before):
-        """Upper bound on the lateness of any visit counted or due by the cycle."""
+    def most(self, before, first=0):
+        """Upper bound on how late any visit from index first on was taken, by the cycle."""
         worst = 0
         previous = None
         for cycle, count in self.samples:
             if cycle > before:
                 break
             # Nothing is known of the visits counted before the first sample
-            worst = max(worst, cycle - self.due(count if previous is None else min(previous, count)))
+            low = count if previous is None else min(previous, count)
+            worst = max(worst, cycle - self.due(max(low, first)))
             previous = count
         return worst
 
-    def least(self, before):
-        """Lower bound on the lateness of the visit still uncounted at the latest sample by the cycle."""
+    def stalled(self, before):
+        """How far SWEEP_VISITS was surely behind the due times by the cycle."""
         worst = 0
         for cycle, count in self.samples:
             if cycle > before:
@@ -298,25 +306,23 @@ class VisitClock:
             worst = max(worst, cycle - COUNT_LAG - self.due(count))
         return worst
 
-    def crossed(self, level):
-        """First sample cycle at which some visit is surely more than level cycles late, or None."""
-        for cycle, count in self.samples:
-            if cycle - COUNT_LAG - self.due(count) > level:
-                return cycle
-        return None
+    def counted(self, count):
+        """First sample cycle at which SWEEP_VISITS reached count, or None."""
+        return next((cycle for cycle, seen in self.samples if seen >= count), None)
 
-    def summary(self):
+    def summary(self, first=0):
         end = self.samples[-1][0] if self.samples else self.enable
-        return (f"{len(self.samples)} samples to cycle {end}, {self.samples[-1][1] if self.samples else 0} visits, "
-                f"lateness between {self.least(end)} and {self.most(end)} cycles, o_irq from {self.irq_at}")
+        visits = self.samples[-1][1] if self.samples else 0
+        return (f"{len(self.samples)} samples to cycle {end}, {visits} visits, visits from {first} on at "
+                f"most {self.most(end, first)} cycles late, o_irq from {self.irq_at}")
 
 
-async def sweep_only_setup(test, qp_count=256, interval=96, tb_shift=0):
-    """Small build at the sweep rule's limit with no QP created, so every visit of the first pass
-    fetches its slot. Returns the cycle from which visits fall due."""
+async def sweep_only_setup(test, qp_count, tb_shift, interval=96):
+    """Small build with no QP created, so every visit fetches its slot while the lines last. Returns
+    the cycle in which the enable takes effect."""
     env = test.env
-    if qp_count * interval != 3 << (13 + tb_shift):
-        raise AssertionError("configuration is not at the sweep limit")
+    if qp_count * interval > 3 << (13 + tb_shift):
+        raise AssertionError("configuration breaks the sweep rule")
     await env.configure(QP_COUNT=qp_count, SWEEP_INTERVAL=interval, TB_SHIFT=tb_shift,
                         HOLDOFF=4, TIMER=16, IRQ_ENABLE=IRQ_SWEEP_LATE)
     err = await env.scrub()
@@ -332,25 +338,21 @@ async def sweep_late_flags(env):
     return bool(status & STATUS_SWEEP_LATE), bool(irq & IRQ_SWEEP_LATE)
 
 
-def check_not_early(env, clock, bound, margin):
-    """SWEEP_LATE must not come before some visit can be bound cycles late."""
-    if clock.irq_at is not None and clock.most(clock.irq_at + 8) < bound - margin:
-        env.bench.fail(f"SWEEP_LATE at cycle {clock.irq_at} while no visit can be more than "
-                       f"{clock.most(clock.irq_at + 8)} cycles late, bound {bound}")
+# Slop of the due times and of the polling in the checks below
+SLOP = 64
+# Eight fetch slots take visits ahead of held reads, and the first visit left without a slot falls
+# due up to an interval later, so the longest wait can lie nine intervals below the hold
+SLOTS_AHEAD = 9 * 96
 
 
-async def held_reads(test, excess):
-    """i_axi_arready held low for bound + excess cycles from 3,000 cycles into the first pass, then
-    a fast store, so the visits fall that far behind and catch up within the pass."""
+async def held_reads(test, qp_count, tb_shift, start, hold, gap):
+    """i_axi_arready held low for hold cycles from cycle start, then a store that answers at once.
+    Returns the clock, the hold's first and last cycle and the flags after it."""
     env = test.env
     bench = env.bench
-    enable = await sweep_only_setup(test)
-    regs = env.model.regs
-    bound = late_bound(regs)
-    limit = regs["QP_COUNT"] * regs["SWEEP_INTERVAL"]
+    enable = await sweep_only_setup(test, qp_count, tb_shift)
     clock = VisitClock(env, enable)
-    hold = bound + excess
-    start = enable + 3000
+    start += enable
     marks = {}
 
     def step(cycle):
@@ -361,88 +363,121 @@ async def held_reads(test, excess):
             bench.store.hold_reads(False)
             marks["released"] = cycle
 
-    await clock.run(enable + limit + 2000, step)
+    await clock.run(start + hold + 4000, step, gap)
     late = await sweep_late_flags(env)
-    passed = next((cycle for cycle, count in clock.samples if count >= regs["QP_COUNT"]), None)
-    test.logger.info(f"reads held from {marks.get('held')} to {marks.get('released')}, bound {bound}, first pass "
-                     f"counted by cycle {passed} (limit {enable + limit}), {clock.summary()}, "
-                     f"STATUS and IRQ_STATUS SWEEP_LATE {late}")
-    # The last visit of the pass is due one interval before the limit, and the reads add a few cycles
-    if passed is None or passed > enable + limit + 16:
-        bench.fail(f"the first pass ended at {passed}, past its limit at {enable + limit}, so the pass "
-                   f"length alone would raise SWEEP_LATE")
-    return clock, bound, marks, late
+    reads = [cycle for cycle, _ in bench.axi_reads if marks["held"] <= cycle]
+    stalled = clock.stalled(marks["released"])
+    test.logger.info(f"reads held from {marks['held']} to {marks['released']}, {len(reads)} reads after the "
+                     f"hold began, SWEEP_VISITS up to {stalled} cycles behind, enable at {enable}, "
+                     f"{clock.summary()}, STATUS and IRQ_STATUS SWEEP_LATE {late}")
+    if stalled < hold - SLOTS_AHEAD - SLOP:
+        bench.fail(f"SWEEP_VISITS fell only {stalled} cycles behind during a hold of {hold}, so the held "
+                   f"reads did not hold the visits")
+    return clock, marks, late
 
 
-# Eight fetch slots may take visits ahead of the held reads, so a visit's lateness as the block
-# counts it can lie up to eight intervals below the hold
-HELD_MARGIN = 8 * 96 + 128
+# 1,280 QPs on 1,024 lines, so the visits keep missing after the first pass. The rule needs
+# TB_SHIFT 3 at this count, which gives a bound of 32,768 cycles.
+THRASH_QPS = 1280
+THRASH_SHIFT = 3
 
 
 @pyuvm.test()
 class SweepLateHeldReads(GvTest):
-    """Reads held for 1,500 cycles more than the lateness bound in the first pass at the sweep limit,
-    after which the visits catch up and the pass ends in time: SWEEP_LATE is raised, and not before a
-    visit can be that late."""
+    """Reads held in the second pass for 2,000 cycles more than the bound of 2^(12 + TB_SHIFT), after
+    which the visits catch up: SWEEP_LATE is raised, and not before a visit can be past the bound."""
 
     async def body(self):
         env = self.env
-        clock, bound, marks, late = await held_reads(self, 1500)
-        check_not_early(env, clock, bound, HELD_MARGIN)
+        bound = 1 << (12 + THRASH_SHIFT)
+        start = (THRASH_QPS + 1) * 96 + 3000
+        clock, marks, late = await held_reads(self, THRASH_QPS, THRASH_SHIFT, start, bound + 2000, 128)
+        if clock.irq_at is not None and clock.most(clock.irq_at, THRASH_QPS) < bound - SLOP:
+            env.bench.fail(f"SWEEP_LATE at cycle {clock.irq_at} while no visit after the first pass can "
+                           f"have waited more than {clock.most(clock.irq_at, THRASH_QPS)} cycles, bound {bound}")
         if clock.irq_at is None or not late[1]:
-            env.bench.fail(f"visits fell about {bound + 1500} cycles behind, past the bound of {bound}, "
+            env.bench.fail(f"reads held {bound + 2000} cycles in the second pass, past the bound of {bound}, "
                            f"but SWEEP_LATE was not raised (o_irq from {clock.irq_at}, flags {late})")
-        elif clock.irq_at > marks["released"] + 1000:
+        elif clock.irq_at > marks["released"] + 2000:
             env.bench.fail(f"SWEEP_LATE only at cycle {clock.irq_at}, reads released at {marks['released']}")
         env.check()
 
 
 @pyuvm.test()
 class SweepLateHeldBelowBound(GvTest):
-    """The same with reads held for 1,500 cycles less than the bound: SWEEP_LATE stays clear."""
+    """The same with reads held for 2,000 cycles less than the bound: SWEEP_LATE stays clear."""
 
     async def body(self):
         env = self.env
-        clock, bound, marks, late = await held_reads(self, -1500)
+        bound = 1 << (12 + THRASH_SHIFT)
+        start = (THRASH_QPS + 1) * 96 + 3000
+        clock, marks, late = await held_reads(self, THRASH_QPS, THRASH_SHIFT, start, bound - 2000, 128)
         end = clock.samples[-1][0]
-        if clock.most(end) >= bound - 1500 + HELD_MARGIN:
-            env.bench.fail(f"a visit may have been {clock.most(end)} cycles late, more than the hold allows")
+        most = clock.most(end, THRASH_QPS)
+        if most >= bound - SLOP:
+            env.bench.fail(f"a visit may have waited {most} cycles, so the hold does not stay below the bound")
         if clock.irq_at is not None or any(late):
-            env.bench.fail(f"SWEEP_LATE raised with every visit less than {clock.most(end)} cycles late, "
-                           f"bound {bound} (o_irq from {clock.irq_at}, flags {late})")
+            env.bench.fail(f"SWEEP_LATE raised with every visit after the first pass at most {most} cycles "
+                           f"late, bound {bound} (o_irq from {clock.irq_at}, flags {late})")
+        env.check()
+
+
+@pyuvm.test()
+class SweepLateFirstPassHeld(GvTest):
+    """At the sweep limit (256 QPs, SWEEP_INTERVAL 96, TB_SHIFT 0) reads held in the first pass for
+    6,000 cycles, more than the per-visit bound of 4,096. The first pass is timed as a whole and ends
+    well within 7 * 2^12 cycles, so SWEEP_LATE stays clear."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qp_count = 256
+        clock, marks, late = await held_reads(self, qp_count, 0, 3000, 6000, 0)
+        await clock.run(clock.due(qp_count) + 4000, gap=64)
+        late = await sweep_late_flags(env)
+        regs = env.model.regs
+        passed = clock.counted(qp_count)
+        end = clock.samples[-1][0]
+        self.logger.info(f"first pass counted by {passed}, limit {clock.enable + pass_bound(regs)}, "
+                         f"{clock.summary()}, flags {late}")
+        if clock.most(end) < late_bound(regs) + 1000:
+            bench.fail(f"the visits of the first pass waited at most {clock.most(end)} cycles, not past the bound")
+        if passed is None or passed > clock.enable + pass_bound(regs) - SLOP:
+            bench.fail(f"the first pass was counted by {passed}, not clearly within its limit")
+        if clock.irq_at is not None or any(late):
+            bench.fail(f"SWEEP_LATE raised for a first pass that ended in time (o_irq from {clock.irq_at}, "
+                       f"flags {late})")
         env.check()
 
 
 @pyuvm.test()
 class SweepLateSlowStore(GvTest):
-    """Every read takes 1,500 cycles at the sweep limit, so eight fetch slots give one visit per 188
-    cycles and the visits fall 92 cycles further behind each: SWEEP_LATE is raised once a visit is
-    past the bound, and not before one can be."""
+    """At the sweep limit every read takes 1,500 cycles, so eight fetch slots give one visit per 188
+    cycles and the first pass takes about 48,000. SWEEP_LATE is raised between 7 * 2^12 cycles after
+    the enable and the count of the pass's last visit."""
 
     async def body(self):
         env = self.env
         bench = env.bench
+        qp_count = 256
         latency = 1500
-        enable = await sweep_only_setup(self)
-        bound = late_bound(env.model.regs)
+        enable = await sweep_only_setup(self, qp_count, 0)
+        limit = enable + pass_bound(env.model.regs)
         bench.store.read_latency = (latency, latency)
         clock = VisitClock(env, enable)
-        crossing = None
-        while bench.cycle < enable + 3 * (3 << 13):
-            await clock.run(bench.cycle + 500)
-            crossing = clock.crossed(bound + latency + 128)
-            if crossing is not None and bench.cycle > crossing + 3 * latency:
-                break
+        while clock.counted(qp_count) is None and bench.cycle < enable + 80000:
+            await clock.run(bench.cycle + 500, gap=16)
         late = await sweep_late_flags(env)
-        self.logger.info(f"bound {bound}, visits surely more than {bound + latency + 128} cycles late from "
-                         f"{crossing}, {clock.summary()}, flags {late}")
-        # The block may count a visit only once its read has returned
-        check_not_early(env, clock, bound, 128)
-        if crossing is None:
-            bench.fail(f"visits never fell {bound + latency + 128} cycles behind, so the store was not slow enough")
-        elif clock.irq_at is None or clock.irq_at > crossing + 2 * latency or not late[1]:
-            bench.fail(f"a visit was more than {bound} cycles late by cycle {crossing}, but SWEEP_LATE was "
-                       f"not raised within {2 * latency} cycles (o_irq from {clock.irq_at}, flags {late})")
+        passed = clock.counted(qp_count)
+        self.logger.info(f"first pass counted by {passed}, limit {limit}, {clock.summary()}, flags {late}")
+        if passed is None or passed < limit + 4 * latency:
+            bench.fail(f"the first pass was counted by {passed}, so the store was not slow enough")
+        elif clock.irq_at is None or not late[1]:
+            bench.fail(f"the first pass ended at {passed}, past its limit at {limit}, but SWEEP_LATE was "
+                       f"not raised (o_irq from {clock.irq_at}, flags {late})")
+        elif not limit - SLOP <= clock.irq_at <= passed + 200:
+            bench.fail(f"SWEEP_LATE at cycle {clock.irq_at}, outside the limit at {limit} to the end of the "
+                       f"pass at {passed}")
         env.check()
 
 
@@ -485,7 +520,7 @@ class SweepLateClearUnderLoad(GvTest):
                 roll = rng.random()
                 env.send_rx(rng.choice(busy), cnp=int(roll < 0.3), ecn=3 if roll > 0.9 else rng.randrange(3))
 
-        await clock.run(enable + 2 * limit, receive)
+        await clock.run(enable + 2 * limit + 2000, receive)
         load = (bench.cpl.accepted + bench.cpl.stalls - offered) / (bench.cycle - begin)
         bench.rx.queue.clear()
         for qpn in busy:
@@ -496,7 +531,7 @@ class SweepLateClearUnderLoad(GvTest):
         if load < 0.9:
             bench.fail(f"completions offered in only {load:.2f} of cycles, not a full completion load")
         if clock.most(end) >= bound // 2:
-            bench.fail(f"a visit may have been {clock.most(end)} cycles late under the load, bound {bound}")
+            bench.fail(f"a visit may have waited {clock.most(end)} cycles under the load, bound {bound}")
         if clock.irq_at is not None or any(late):
             bench.fail(f"SWEEP_LATE raised under the load (o_irq from {clock.irq_at}, flags {late}), "
                        f"visits at most {clock.most(end)} cycles late")
