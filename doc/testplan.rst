@@ -291,6 +291,13 @@ Tests
        Their new doorbells must get nodes without a hand-back, and at the resume the survivors must
        be granted first and then the new nodes, each in the order they became eligible
      - ``test_tx``
+   * - ``TxPausedDestroyBusyPort``
+     - Classes 2, 4 and 6 paused with four nodes each (``TPB`` 0) while 32 backlogged class 0 QPs
+       take 64-byte grants. The QPs of the head, a middle node and the tail of each paused class are
+       destroyed and created again, each create within 10,000 cycles with its class paused, and two
+       of them per class get a doorbell again. After the resume each paused class must grant
+       exactly its live nodes, in the order they became eligible
+     - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
        wait, the 17th must be stamped after the first stray completion, and each create of the same
@@ -662,7 +669,8 @@ Requirement targets and corner cases
      - ``PerfIdlePastWrap``
    * - Class paused while its slots expire
      - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``,
-       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``, ``TxPausedDestroyQuota``
+       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``, ``TxPausedDestroyQuota``,
+       ``TxPausedDestroyBusyPort``
    * - Pause of ``CNP_TC`` with a full CNP queue
      - ``TxPauseCnpClassFullQueue``
    * - DWRR shares under pause and resume

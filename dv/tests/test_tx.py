@@ -3,7 +3,7 @@
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import check_grant_slots, create_paced, rate_for_interval, watch_grant_slots
+from gv_measure import check_grant_slots, create_many, create_paced, rate_for_interval, watch_grant_slots
 from gv_regmap import ERR_OK, OP_CREATE
 
 
@@ -931,4 +931,82 @@ class TxPausedDestroyQuota(GvTest):
             env.check()
         for qpn in qpns:
             await env.read_qp(qpn)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxPausedDestroyBusyPort(GvTest):
+    """Classes 2, 4 and 6 paused with four nodes each while class 0 takes a grant in nearly every
+    cycle. QPs of the head, a middle node and the tail of each paused class are destroyed and created
+    again, and every create must finish with its class still paused. After the resume each paused
+    class grants exactly its live nodes in order."""
+
+    wait_limit = 10000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, timer=64, RATE_AI=0, RATE_HAI=0)
+        await env.configure(TPB=0, GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
+        rng = env.random(73)
+        paused = {tc: [8 * tc + index for index in range(4)] for tc in (2, 4, 6)}
+        # Enough class 0 QPs to offer a grant in nearly every cycle
+        busy = [qpn for qpn in range(64) if qpn // 8 not in paused][:32]
+        await create_many(self, busy)
+        for tc, qpns in paused.items():
+            await create_many(self, qpns, tc_of=lambda qpn, tc=tc: tc)
+        for qpn in busy + [qpn for qpns in paused.values() for qpn in qpns]:
+            env.engine.configure(qpn, packet=64)
+        env.engine.latency = (2, 6)
+        for qpn in busy:
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        mask = sum(1 << tc for tc in paused)
+        bench.set_xoff(mask)
+        paused_at = bench.cycle
+        order = {}
+        for tc, qpns in paused.items():
+            order[tc] = rng.sample(qpns, len(qpns))
+        for step in range(4):
+            for tc in paused:
+                env.engine.add_work(bench.cycle, order[tc][step], packets=1)
+                await env.cycles(rng.randint(8, 20))
+        await env.cycles(100)
+        for tc in paused:
+            if waiting_nodes(env, tc) != order[tc]:
+                bench.fail(f"class {tc}: nodes waiting {waiting_nodes(env, tc)}, expected {order[tc]}")
+
+        victims = {tc: [order[tc][0], order[tc][rng.randint(1, 2)], order[tc][3]] for tc in paused}
+        for tc in paused:
+            for qpn in victims[tc]:
+                if await env.destroy(qpn) != ERR_OK:
+                    bench.fail(f"destroy of QP {qpn} failed")
+                env.engine.stop(qpn)
+        granted_before = len(bench.grants)
+        creates_from = bench.cycle
+        for tc in rng.sample(list(paused), len(paused)):
+            for qpn in victims[tc]:
+                await create_while_paused(env, qpn, tc, self.wait_limit)
+        busy_grants = sum(1 for _, g in bench.grants[granted_before:] if g["tc"] == 0)
+        bench.logger.info(f"class 0 took {busy_grants} grants in the {bench.cycle - creates_from} cycles of the "
+                          f"nine creates")
+        again = {tc: rng.sample(victims[tc][:2], 2) for tc in paused}
+        for tc in paused:
+            for qpn in again[tc]:
+                env.engine.add_work(bench.cycle, qpn, packets=1)
+                await env.cycles(20)
+        await env.cycles(100)
+        if grants_of(env, lambda g: g["tc"] in paused and g["first_valid"] > paused_at + 4):
+            bench.fail("a paused class was granted")
+        mark = len(bench.grants)
+        bench.set_xoff(0)
+        await env.cycles(600)
+        for tc in paused:
+            expected = [qpn for qpn in order[tc] if qpn not in victims[tc]] + again[tc]
+            granted = [g["qpn"] for _, g in bench.grants[mark:] if g["tc"] == tc]
+            bench.logger.info(f"class {tc}: order {order[tc]}, destroyed {victims[tc]}, granted {granted}")
+            if granted != expected:
+                bench.fail(f"class {tc} granted {granted} after the resume, expected {expected}")
+        for qpn in busy:
+            env.engine.stop(qpn)
+        await env.drain(limit=40000)
         await env.check_counters()
