@@ -1,4 +1,4 @@
-"""Receive events, completions and doorbells of the same few resident QPs in one cycle and next to each other."""
+"""Receive events, completions and doorbells of the same few resident QPs, in one cycle and next to it."""
 
 from collections import Counter
 
@@ -8,7 +8,7 @@ from gv_env import GvTest, read_int
 from gv_measure import create_many, tpb_for
 
 QPNS = (0, 1, 2, 3)
-# Receive patterns around a completion, as (offset from its cycle, kind)
+# Receive patterns around a completion or doorbell, as (offset from its cycle, kind)
 MEETINGS = (
     ((0, "ce"), (1, "cnp")),
     ((0, "ce"), (2, "cnp")),
