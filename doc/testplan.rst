@@ -274,6 +274,30 @@ Tests
        middle node are destroyed and created again, and each create must finish within 3,000
        cycles with the class still paused. After the resume only QP 1 is granted
      - ``test_tx``
+   * - ``TxPausedDestroyMix``
+     - Seven QPs of paused class 3 get nodes in turn, and the QPs of the head, the tail and two
+       middle nodes are destroyed and created again. One QPN is then destroyed and created twice
+       with its node at the tail, and two dead nodes (one in the middle, one at the tail) are left
+       at a resume. Two more rounds follow, one with a dead head at the resume and one with
+       destroy, create, destroy, create behind a live node. Every create must finish within 3,000
+       cycles while the class is paused, and after each resume exactly the live nodes are granted,
+       in the order they became eligible. With ``NODE_QUOTA[3]`` 8, eight doorbells must then get
+       nodes in the paused class and the ninth must be handed back
+     - ``test_tx``
+   * - ``TxPausedDestroyQuota``
+     - Six rounds in which paused class 5 holds its whole quota of six nodes, queued in random order.
+       One to four of its QPs at random places (the head and the tail in the first two rounds) are
+       destroyed and created again with the class still paused, each create within 3,000 cycles.
+       Their new doorbells must get nodes without a hand-back, and at the resume the survivors must
+       be granted first and then the new nodes, each in the order they became eligible
+     - ``test_tx``
+   * - ``TxPausedDestroyBusyPort``
+     - Classes 2, 4 and 6 paused with four nodes each (``TPB`` 0) while 32 backlogged class 0 QPs
+       take 64-byte grants. The QPs of the head, a middle node and the tail of each paused class are
+       destroyed and created again, each create within 10,000 cycles with its class paused, and two
+       of them per class get a doorbell again. After the resume each paused class must grant
+       exactly its live nodes, in the order they became eligible
+     - ``test_tx``
    * - ``TxTombstoneTableFull``
      - 17 QPs destroyed while their grants are out for 5,000 cycles. The first 16 destroys must not
        wait, the 17th must be stamped after the first stray completion, and each create of the same
@@ -422,6 +446,33 @@ Tests
        behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear. With 1,000 cycles the
        pass runs late and ``SWEEP_LATE`` is set, but not before the limit has run out
      - ``test_sweep``
+   * - ``SweepLateHeldReads``, ``SweepLateHeldBelowBound``
+     - Small build, 1,280 QPs on 1,024 lines (``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 3), none created, so
+       the visits keep fetching after the first pass. ``i_axi_arready`` is held low from 3,000 cycles
+       into the second pass for 2,000 cycles more or less than the bound of 32,768, and then the
+       store answers at once, so the visits catch up. ``SWEEP_VISITS`` is read every 128 cycles
+       against one visit due every ``SWEEP_INTERVAL`` cycles from one interval after the enable, and
+       must fall behind by the hold less nine intervals (eight fetch slots take visits ahead of the
+       held reads). With the longer hold ``SWEEP_LATE`` must be raised by 2,000 cycles after the
+       release and not before a visit can be past the bound, with the shorter it must stay clear
+     - ``test_sweep``
+   * - ``SweepLateFirstPassHeld``
+     - At the sweep limit (``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 0) reads are held in the
+       first pass for 6,000 cycles, so visits wait more than the bound of 4,096. The first pass is
+       timed as a whole, must be counted within ``7 * 2^12`` cycles of the enable, and
+       ``SWEEP_LATE`` must stay clear
+     - ``test_sweep``
+   * - ``SweepLateSlowStore``
+     - The same configuration with every read taking 1,500 cycles, so the first pass takes about
+       48,000 cycles. ``SWEEP_LATE`` must be raised, not before ``7 * 2^12`` cycles after the enable
+       and not after the pass's last visit is counted
+     - ``test_sweep``
+   * - ``SweepLateClearUnderLoad``
+     - 128 of 256 QPs created before the enable and backlogged with 64-byte grants (a completion
+       offered in at least 90% of cycles), CNPs and some CE marks on them, the other 128 fetched
+       from a store answering in 300 to 500 cycles. Over two passes no visit may wait half the bound
+       and ``SWEEP_LATE`` must stay clear
+     - ``test_sweep``
    * - ``OrderCompletionModifySameCycle``
      - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
        cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
@@ -506,6 +557,26 @@ Tests
        equations and 40 read-backs (rate bounds included), at least 100 evictions, every hold
        ended, and no hold without a read outstanding or recently returned
      - ``test_hold``
+   * - ``MixReceiveRandom``
+     - Four resident QPs (``QP_COUNT`` 4), 16 windows of 1,500 cycles with a receive event in nearly
+       every cycle. Each window draws its own mix of CE marks and CNPs, how often they meet a
+       completion or doorbell of their QP one cycle before, in or after its cycle, the extra
+       doorbells, the completion latency, ``NP_INTERVAL`` (0 to 16), ``HOLDOFF`` (8 to 16 ticks at
+       ``TB_SHIFT`` 2) and ``TPB`` (zero or the line). ``o_rx_ready`` must stay high in every
+       cycle and ``CACHE_MISSES`` must not move. Read-backs of every QP and counters after each
+       window, and at least 20 meetings of each kind of mark with each port at each offset
+     - ``test_mix``
+   * - ``MixCompletionMarkCnp``
+     - The same four QPs, six windows of 1,000 cycles. Every completion and doorbell is taken with a
+       CE mark of its QP in the same cycle, followed by a CNP of that QP one or two cycles later (or
+       a second mark and then the CNP). ``o_rx_ready`` must stay high. At least 40 and 20 of the
+       two shapes with a completion, 20 and 10 with a doorbell
+     - ``test_mix``
+   * - ``MixTransmitThenCnp``
+     - As ``MixCompletionMarkCnp`` without CE marks. A CNP of the QP comes in the cycle of each
+       completion and doorbell, or one or two cycles after it. ``o_rx_ready`` must stay high, at
+       least 40 CNPs in the cycle of a completion and 40 one cycle after it, 20 and 20 for doorbells
+     - ``test_mix``
 
 Order hold at the ports
 -----------------------
@@ -581,7 +652,8 @@ Requirement targets and corner cases
    * - Rate bounds
      - Every read-back, ``RpRateFloor``
    * - Receive throughput (4 to 4,096 QPs)
-     - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``
+     - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``, ``MixReceiveRandom``,
+       ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``
    * - One grant per cycle
      - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``PerfGrantRateLongIntervals``,
        ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``
@@ -597,7 +669,8 @@ Requirement targets and corner cases
      - ``PerfIdlePastWrap``
    * - Class paused while its slots expire
      - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``,
-       ``TxDestroyBehindPausedHead``
+       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``, ``TxPausedDestroyQuota``,
+       ``TxPausedDestroyBusyPort``
    * - Pause of ``CNP_TC`` with a full CNP queue
      - ``TxPauseCnpClassFullQueue``
    * - DWRR shares under pause and resume
@@ -643,7 +716,8 @@ Design review cases
      - ``PerfGrantRate``, ``PerfGrantRateLongIntervals``, ``MeasureSinglePacketMessages``,
        ``MeasureGrantRateManyQps``
    * - 9, 17
-     - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``
+     - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``,
+       ``SweepLateHeldReads``, ``SweepLateSlowStore``
    * - 10
      - ``PerfPacingLine1K``, ``PerfPacingLine64``
    * - 13

@@ -3,7 +3,7 @@
 import pyuvm
 
 from gv_env import GvTest
-from gv_measure import check_grant_slots, create_paced, rate_for_interval, watch_grant_slots
+from gv_measure import check_grant_slots, create_many, create_paced, rate_for_interval, watch_grant_slots
 from gv_regmap import ERR_OK, OP_CREATE
 
 
@@ -716,4 +716,297 @@ class TxDestroyBehindPausedHead(GvTest):
             bench.fail(f"grants after the resume for QPs {granted}, expected QP 1 only")
         for qpn in (1, 2, 3):
             await env.read_qp(qpn)
+        await env.check_counters()
+
+
+async def create_while_paused(env, qpn, tc, limit):
+    """Create qpn and fail if the command is still busy limit cycles after it was written."""
+    bench = env.bench
+    start = bench.cycle
+    await env.start_command(OP_CREATE, qpn, tc=tc)
+    while True:
+        status = await env.apb.read("CMD_STATUS", check=False)
+        if not status & 1:
+            break
+        if bench.cycle - start > limit:
+            bench.fail(f"create of QP {qpn} still waits {bench.cycle - start} cycles after it was written, "
+                       f"with class {tc} paused and live nodes in it")
+    err, _ = await env.finish_command(OP_CREATE)
+    if err != ERR_OK:
+        bench.fail(f"create of QP {qpn} ended with {err}")
+
+
+def waiting_nodes(env, tc):
+    """QPs whose live node waits in class tc, in the order their nodes became eligible."""
+    nodes = [(q.node.since, q.qpn) for q in env.model.qps.values()
+             if q.node is not None and not q.node.granted and q.node.tc == tc]
+    return [qpn for _, qpn in sorted(nodes)]
+
+
+@pyuvm.test()
+class TxPausedDestroyMix(GvTest):
+    """Dead and live nodes mixed in one paused class: destroys of the head, the tail and the middle,
+    destroy, create, destroy, create of one QPN, and resumes in between. Every create finishes with
+    the class paused, only live incarnations are granted after each resume, in the order their
+    nodes became eligible, and the class's whole node quota can wait again at the end."""
+
+    wait_limit = 3000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        model = env.model
+        tc = 3
+        quota = 8
+        await self.standard_setup(qp_count=32, timer=64)
+        await env.configure(**{f"NODE_QUOTA{tc}": quota})
+        qpns = list(range(1, quota + 3))
+        for qpn in qpns:
+            await env.create(qpn, tc=tc)
+            env.engine.configure(qpn, packet=512)
+
+        async def doorbells(order):
+            for qpn in order:
+                env.engine.add_work(bench.cycle, qpn, packets=1)
+                await env.cycles(20)
+            await env.cycles(60)
+
+        async def kill(qpn):
+            if await env.destroy(qpn) != ERR_OK:
+                bench.fail(f"destroy of QP {qpn} failed")
+            env.engine.stop(qpn)
+
+        async def resume(expected, settle=600, then=()):
+            waiting = waiting_nodes(env, tc)
+            if waiting != expected:
+                bench.fail(f"live nodes waiting in class {tc}: {waiting}, expected {expected}")
+            if grants_of(env, lambda g: g["tc"] == tc and g["first_valid"] > paused_at + 4):
+                bench.fail(f"class {tc} granted while paused")
+            mark = len(bench.grants)
+            bench.set_xoff(0)
+            await env.cycles(settle)
+            granted = [g["qpn"] for _, g in bench.grants[mark:] if g["tc"] == tc]
+            bench.logger.info(f"resume at cycle {bench.cycle - settle}: class {tc} granted {granted}")
+            if granted[:len(expected)] != expected or set(granted[len(expected):]) - set(then):
+                bench.fail(f"after the resume class {tc} granted QPs {granted}, expected {expected} in that order")
+            env.check()
+
+        # Two dead nodes at the ends and two in the middle, among three live ones
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        await doorbells([2, 1, 4, 3, 6, 5, 7])
+        for qpn in (7, 2):
+            await kill(qpn)
+            await create_while_paused(env, qpn, tc, self.wait_limit)
+        await kill(4)
+        await kill(6)
+        for qpn in (4, 6):
+            await create_while_paused(env, qpn, tc, self.wait_limit)
+
+        # Destroy, create, destroy, create of QP 4 at the tail, ending live
+        for _ in range(2):
+            await doorbells([4])
+            await kill(4)
+            await create_while_paused(env, 4, tc, self.wait_limit)
+        await doorbells([4])
+
+        # A dead node between live ones and one at the tail when the class resumes
+        await doorbells([6, 2, 7])
+        await kill(6)
+        await kill(7)
+        await resume([1, 3, 5, 4, 2])
+        for qpn in (6, 7):
+            await create_while_paused(env, qpn, tc, self.wait_limit)
+        await env.drain()
+
+        # Paused again: a dead head still in the list at the resume, then destroy, create,
+        # destroy, create of QP 3 behind a live node
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        await doorbells([1, 5, 2, 6])
+        await kill(1)
+        await kill(2)
+        await create_while_paused(env, 2, tc, self.wait_limit)
+        await resume([5, 6])
+        await create_while_paused(env, 1, tc, self.wait_limit)
+        await env.drain()
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        await doorbells([5, 3])
+        for _ in range(2):
+            await kill(3)
+            await create_while_paused(env, 3, tc, self.wait_limit)
+            await doorbells([3])
+        await resume([5, 3])
+        await env.drain()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
+
+        # The quota is whole again: quota nodes wait and the next doorbell comes back
+        await env.cycles(200)
+        bench.set_xoff(1 << tc)
+        paused_at = bench.cycle
+        returned = model.counters["DB_RETURNED"]
+        await doorbells(qpns[:quota])
+        if model.counters["DB_RETURNED"] != returned:
+            bench.fail(f"doorbells handed back with {quota} QPs on a quota of {quota}")
+        await doorbells(qpns[quota:quota + 1])
+        await env.cycles(200)
+        if model.counters["DB_RETURNED"] == returned:
+            bench.fail(f"no doorbell handed back with {quota + 1} QPs on a quota of {quota}")
+        # The handed-back doorbell is posted again and may win a node right after the resume
+        await resume(qpns[:quota], settle=200, then=qpns[quota:quota + 1])
+        await env.drain()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxPausedDestroyQuota(GvTest):
+    """Six rounds with a paused class holding its whole quota of six nodes. One to four of its QPs,
+    at random places in the list, are destroyed and created again while the class stays paused,
+    and their new doorbells must get nodes at once, because the dead nodes were freed. At each
+    resume the survivors are granted first, then the new nodes, each in the order they became
+    eligible."""
+
+    wait_limit = 3000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        model = env.model
+        tc = 5
+        quota = 6
+        rng = env.random(72)
+        await self.standard_setup(qp_count=32, timer=64)
+        await env.configure(**{f"NODE_QUOTA{tc}": quota})
+        qpns = list(range(10, 10 + quota))
+        for qpn in qpns:
+            await env.create(qpn, tc=tc)
+            env.engine.configure(qpn, packet=256)
+
+        async def doorbells(order):
+            for qpn in order:
+                env.engine.add_work(bench.cycle, qpn, packets=1)
+                await env.cycles(rng.randint(12, 30))
+            await env.cycles(60)
+
+        for round_index in range(6):
+            order = rng.sample(qpns, quota)
+            bench.set_xoff(1 << tc)
+            paused_at = bench.cycle
+            await doorbells(order)
+            if waiting_nodes(env, tc) != order:
+                bench.fail(f"round {round_index}: nodes waiting {waiting_nodes(env, tc)}, expected {order}")
+            count = rng.randint(1, 4)
+            places = [0, quota - 1] if round_index < 2 else []
+            places = (places + rng.sample(range(quota), quota))[:count]
+            victims = [order[place] for place in dict.fromkeys(places)]
+            for qpn in victims:
+                if await env.destroy(qpn) != ERR_OK:
+                    bench.fail(f"destroy of QP {qpn} failed")
+                env.engine.stop(qpn)
+            for qpn in rng.sample(victims, len(victims)):
+                await create_while_paused(env, qpn, tc, self.wait_limit)
+            returned = model.counters["DB_RETURNED"]
+            again = rng.sample(victims, len(victims))
+            await doorbells(again)
+            if model.counters["DB_RETURNED"] != returned:
+                bench.fail(f"round {round_index}: doorbells of the recreated QPs {again} handed back while "
+                           f"the class is paused")
+            expected = [qpn for qpn in order if qpn not in victims] + again
+            if grants_of(env, lambda g: g["tc"] == tc and g["first_valid"] > paused_at + 4):
+                bench.fail(f"class {tc} granted while paused")
+            mark = len(bench.grants)
+            bench.set_xoff(0)
+            await env.cycles(400)
+            granted = [g["qpn"] for _, g in bench.grants[mark:] if g["tc"] == tc]
+            bench.logger.info(f"round {round_index}: order {order}, destroyed {victims}, doorbells again "
+                              f"{again}, granted {granted}")
+            if granted != expected:
+                bench.fail(f"round {round_index}: class {tc} granted {granted} after the resume, expected {expected}")
+            await env.drain()
+            env.check()
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
+
+
+@pyuvm.test()
+class TxPausedDestroyBusyPort(GvTest):
+    """Classes 2, 4 and 6 paused with four nodes each while class 0 takes a grant in nearly every
+    cycle. QPs of the head, a middle node and the tail of each paused class are destroyed and created
+    again, and every create must finish with its class still paused. After the resume each paused
+    class grants exactly its live nodes in order."""
+
+    wait_limit = 10000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, timer=64, RATE_AI=0, RATE_HAI=0)
+        await env.configure(TPB=0, GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
+        rng = env.random(73)
+        paused = {tc: [8 * tc + index for index in range(4)] for tc in (2, 4, 6)}
+        # Enough class 0 QPs to offer a grant in nearly every cycle
+        busy = [qpn for qpn in range(64) if qpn // 8 not in paused][:32]
+        await create_many(self, busy)
+        for tc, qpns in paused.items():
+            await create_many(self, qpns, tc_of=lambda qpn, tc=tc: tc)
+        for qpn in busy + [qpn for qpns in paused.values() for qpn in qpns]:
+            env.engine.configure(qpn, packet=64)
+        env.engine.latency = (2, 6)
+        for qpn in busy:
+            env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
+        mask = sum(1 << tc for tc in paused)
+        bench.set_xoff(mask)
+        paused_at = bench.cycle
+        order = {}
+        for tc, qpns in paused.items():
+            order[tc] = rng.sample(qpns, len(qpns))
+        for step in range(4):
+            for tc in paused:
+                env.engine.add_work(bench.cycle, order[tc][step], packets=1)
+                await env.cycles(rng.randint(8, 20))
+        await env.cycles(100)
+        for tc in paused:
+            if waiting_nodes(env, tc) != order[tc]:
+                bench.fail(f"class {tc}: nodes waiting {waiting_nodes(env, tc)}, expected {order[tc]}")
+
+        victims = {tc: [order[tc][0], order[tc][rng.randint(1, 2)], order[tc][3]] for tc in paused}
+        for tc in paused:
+            for qpn in victims[tc]:
+                if await env.destroy(qpn) != ERR_OK:
+                    bench.fail(f"destroy of QP {qpn} failed")
+                env.engine.stop(qpn)
+        granted_before = len(bench.grants)
+        creates_from = bench.cycle
+        for tc in rng.sample(list(paused), len(paused)):
+            for qpn in victims[tc]:
+                await create_while_paused(env, qpn, tc, self.wait_limit)
+        busy_grants = sum(1 for _, g in bench.grants[granted_before:] if g["tc"] == 0)
+        bench.logger.info(f"class 0 took {busy_grants} grants in the {bench.cycle - creates_from} cycles of the "
+                          f"nine creates")
+        again = {tc: rng.sample(victims[tc][:2], 2) for tc in paused}
+        for tc in paused:
+            for qpn in again[tc]:
+                env.engine.add_work(bench.cycle, qpn, packets=1)
+                await env.cycles(20)
+        await env.cycles(100)
+        if grants_of(env, lambda g: g["tc"] in paused and g["first_valid"] > paused_at + 4):
+            bench.fail("a paused class was granted")
+        mark = len(bench.grants)
+        bench.set_xoff(0)
+        await env.cycles(600)
+        for tc in paused:
+            expected = [qpn for qpn in order[tc] if qpn not in victims[tc]] + again[tc]
+            granted = [g["qpn"] for _, g in bench.grants[mark:] if g["tc"] == tc]
+            bench.logger.info(f"class {tc}: order {order[tc]}, destroyed {victims[tc]}, granted {granted}")
+            if granted != expected:
+                bench.fail(f"class {tc} granted {granted} after the resume, expected {expected}")
+        for qpn in busy:
+            env.engine.stop(qpn)
+        await env.drain(limit=40000)
         await env.check_counters()
