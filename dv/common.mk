@@ -60,13 +60,32 @@ COMPILE_ARGS += -CFLAGS $(GV_OPT) $(RTL_DIR)/lint/verilator.vlt
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += -j $(GV_JOBS)
 
+# Only the toplevel's own signals are public to the testbench, except in folders whose tests read
+# inside the design. cocotb makes every signal public by default, which keeps Verilator from
+# optimizing the model, so a top-level test then takes about twice the CPU time.
+GV_PUBLIC_ALL := unit/cache unit/cache_latency unit/gv_fifo unit/gv_ram_1r1w unit/gv_ram_1rw
+GV_PUBLIC ?= $(if $(filter $(TEST_ID),$(GV_PUBLIC_ALL)),all,top)
+ifeq ($(GV_PUBLIC),top)
+  GV_PUBLIC_VLT := $(GV_BUILD_DIR)/sim/public_$(COCOTB_TOPLEVEL).vlt
+  COMPILE_ARGS += $(GV_PUBLIC_VLT)
+endif
+
 GV_ARGS_FILE := $(SIM_BUILD)/compile_args.txt
 GV_ARGS_TEXT := $(COCOTB_TOPLEVEL) $(COMPILE_ARGS) $(VERILOG_SOURCES)
 $(shell mkdir -p $(SIM_BUILD) $(dir $(COCOTB_RESULTS_FILE)) && \
   (echo '$(GV_ARGS_TEXT)' | cmp -s - $(GV_ARGS_FILE) || echo '$(GV_ARGS_TEXT)' > $(GV_ARGS_FILE)))
 CUSTOM_COMPILE_DEPS += $(GV_ARGS_FILE) $(RTL_FILELIST)
+ifeq ($(GV_PUBLIC),top)
+  $(shell tmp=$(GV_PUBLIC_VLT).$$$$ && echo '`verilator_config' > $$tmp && \
+    echo 'public_flat_rw -module "$(COCOTB_TOPLEVEL)" -var "*"' >> $$tmp && \
+    { cmp -s $$tmp $(GV_PUBLIC_VLT) && rm $$tmp || mv $$tmp $(GV_PUBLIC_VLT); })
+endif
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+ifeq ($(GV_PUBLIC),top)
+  COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS))
+endif
 
 # A test filter that matches nothing leaves a results file without test cases, which cocotb
 # passes. We fail it, so a renamed test cannot drop out of a folder's run.
@@ -74,3 +93,15 @@ define check_results
 	@$(PYTHON_BIN) -m cocotb_tools.check_results $(COCOTB_RESULTS_FILE)
 	@grep -q '<testcase' $(COCOTB_RESULTS_FILE) || { echo "no test ran, see COCOTB_TEST_FILTER" >&2; exit 1; }
 endef
+
+# Compile only, where the model is, and the key by which dv/run_tests.py lets folders that
+# build the same configuration share one model
+.PHONY: model model-dir model-info
+model: $(SIM_BUILD)/Vtop
+
+model-dir:
+	@echo $(SIM_BUILD)
+
+model-info:
+	@echo "key $$(echo '$(GV_ARGS_TEXT)' | md5sum | cut -c1-16)"
+	@echo "dir $(SIM_BUILD)"

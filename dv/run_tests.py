@@ -14,6 +14,7 @@ import sys
 import threading
 import time
 import traceback
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 DV_DIR = Path(__file__).resolve().parent
@@ -26,6 +27,8 @@ import run_suite  # noqa: E402
 
 IGNORED = ("build", "sim_build", "__pycache__", "results.xml", "*.vcd", "*.fst", "*.pyc")
 KNOWN_ID = re.compile(r"^(unit/[\w.-]+|tests|tests/test_\w+\.\w+)$")
+# A folder's default target that builds several variants makes them one after another
+VARIANT_LINE = re.compile(r"^\t\$\(MAKE\) VARIANT=(\S+)(.*)$", re.MULTILINE)
 
 
 def tree_fingerprint(repo):
@@ -106,15 +109,20 @@ def assertions_enabled(folder):
     return "common.mk" in text or "--assert" in text or "gv_runner" in text
 
 
-def run_one(folder, seed, build_dir, timeout, log_path, compile_jobs):
+def folder_env(seed, build_dir, compile_jobs):
     env = dict(os.environ)
     env["GV_JOBS"] = str(compile_jobs)
     env["SEED"] = str(seed)
     env["COCOTB_RANDOM_SEED"] = str(seed)
     env["GV_BUILD_DIR"] = str(build_dir)
     env["PYTHONDONTWRITEBYTECODE"] = "1"
+    return env
+
+
+def run_one(folder, seed, build_dir, timeout, log_path, compile_jobs, make_args=()):
+    env = folder_env(seed, build_dir, compile_jobs)
     if (folder / "Makefile").is_file():
-        command = ["make", "-C", str(folder)]
+        command = ["make", "-C", str(folder), *make_args]
     else:
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", str(folder)]
     with open(log_path, "w") as log:
@@ -122,6 +130,32 @@ def run_one(folder, seed, build_dir, timeout, log_path, compile_jobs):
     if returncode is None:
         return "timeout", cpu
     return ("pass" if returncode == 0 else "fail"), cpu
+
+
+def builds_through_common(folder):
+    makefile = folder / "Makefile"
+    return makefile.is_file() and "common.mk" in makefile.read_text()
+
+
+def folder_variants(folder):
+    """(variant, extra make targets) for each variant the folder's default target makes."""
+    found = [(name, rest.split()) for name, rest in VARIANT_LINE.findall((folder / "Makefile").read_text())]
+    return found or [("", [])]
+
+
+def model_info(folder, variant, env):
+    """The model key and model folder of one folder variant."""
+    command = ["make", "-s", "--no-print-directory", "-C", str(folder), "model-info"]
+    if variant:
+        command.append(f"VARIANT={variant}")
+    listed = subprocess.run(command, capture_output=True, text=True, env=env)
+    info = {}
+    for line in listed.stdout.splitlines():
+        name, _, value = line.partition(" ")
+        info[name] = value.strip()
+    if listed.returncode or not info.get("key") or not info.get("dir"):
+        raise RuntimeError(f"make -C {folder} model-info failed: {listed.stderr.strip()}")
+    return info
 
 
 def suite_specs(folder, build_dir):
@@ -228,10 +262,17 @@ def main():
 
     pool = Pool(args.jobs, crashed)
 
+    def known_for(test_id):
+        """The known issue that covers a test, a folder or a job of a folder."""
+        if test_id in known:
+            return test_id
+        folder_id = "/".join(test_id.split("/")[:2])
+        return folder_id if folder_id in known and test_id.startswith("unit/") else None
+
     def record(test_id, status, elapsed, log_path, cpu=0.0):
         verdict = ""
         if status != "pass":
-            verdict = f"known issue, log {log_path}" if test_id in known else f"FAILED, log {log_path}"
+            verdict = f"known issue, log {log_path}" if known_for(test_id) else f"FAILED, log {log_path}"
         elif test_id in known:
             verdict = "passes, remove it from known_issues.txt"
         with lock:
@@ -240,18 +281,62 @@ def main():
             cpu_seconds[test_id] = round(cpu, 1)
             print(f"test: {test_id:44} {status:8} {elapsed:7.1f} s {cpu:7.1f} s CPU  {verdict}", flush=True)
 
-    def folder_job(test_id, folder):
+    def folder_job(test_id, folder, make_args=()):
         def job():
             log_path = log_dir / (test_id.replace("/", "_") + ".log")
             start = time.monotonic()
             cpu = 0.0
             if assertions_enabled(folder):
-                status, cpu = run_one(folder, args.seed, build_dir, args.timeout, log_path, folder_compile_jobs)
+                status, cpu = run_one(folder, args.seed, build_dir, args.timeout, log_path, folder_compile_jobs,
+                                      make_args)
             else:
                 log_path.write_text("assertions are not enabled: include dv/common.mk or pass --assert\n")
                 status = "fail"
             record(test_id, status, time.monotonic() - start, log_path, cpu)
         return job
+
+    # Folder variants that build the same model (same top, options and sources) share one
+    # compile job. Once it is built, each variant runs its tests on it as a job of its own.
+    def model_job(members):
+        compile_id = f"{members[0]['id']}.compile"
+        model_dir = members[0]["info"]["dir"]
+        keep = [f"SIM_BUILD={model_dir}", "-o", f"{model_dir}/Vtop.mk", "-o", f"{model_dir}/Vtop"]
+
+        def job():
+            first = members[0]
+            log_path = log_dir / (compile_id.replace("/", "_") + ".log")
+            start = time.monotonic()
+            status, cpu = run_one(first["folder"], args.seed, build_dir, args.timeout, log_path,
+                                  folder_compile_jobs, [*first["args"], f"SIM_BUILD={model_dir}", "model"])
+            record(compile_id, status, time.monotonic() - start, log_path, cpu)
+            if status != "pass":
+                return
+            for member in members:
+                pool.submit(estimates.get(member["id"], 0.0), member["id"],
+                            folder_job(member["id"], member["folder"], [*member["args"], *keep]))
+        return compile_id, job
+
+    def plan_models(folders):
+        """Models by key with the folder variants that use them, and the variants that run whole."""
+        env = folder_env(args.seed, build_dir, folder_compile_jobs)
+        members = []
+        plain = []
+        for test_id, folder in folders:
+            for variant, targets in folder_variants(folder):
+                member_id = f"{test_id}/{variant or 'tests'}"
+                variant_args = [f"VARIANT={variant}"] if variant else []
+                if targets:
+                    plain.append((member_id, folder, [*variant_args, *targets]))
+                else:
+                    members.append({"id": member_id, "folder": folder, "args": variant_args, "variant": variant})
+        with ThreadPoolExecutor(max(1, args.jobs)) as planner:
+            infos = planner.map(lambda member: model_info(member["folder"], member["variant"], env), members)
+            for member, info in zip(members, infos):
+                member["info"] = info
+        models = {}
+        for member in members:
+            models.setdefault(member["info"]["key"], []).append(member)
+        return models, plain
 
     # The top-level tests share the pool: each build compiles once, then every test of it is
     # its own job on that model
@@ -284,9 +369,12 @@ def main():
         return job
 
     folder_ids = []
+    modelled = []
     for test_id, folder in tests:
         folder_ids.append(test_id)
-        if (folder / "run_suite.py").is_file():
+        if builds_through_common(folder) and not (folder / "run_suite.py").is_file():
+            modelled.append((test_id, folder))
+        elif (folder / "run_suite.py").is_file():
             make_args = [f"SEED={args.seed}", f"GV_BUILD_DIR={build_dir}", f"GV_JOBS={suite_compile_jobs}"]
             try:
                 specs = suite_specs(folder, build_dir)
@@ -303,6 +391,18 @@ def main():
                 pool.submit(float("inf"), f"tests/compile.{suite.label}", compile_job(suite))
         else:
             pool.submit(estimates.get(test_id, 0.0), test_id, folder_job(test_id, folder))
+    try:
+        models, plain = plan_models(modelled)
+    except RuntimeError as error:
+        print(f"test: {error}")
+        return 1
+    for member_id, folder, make_args in plain:
+        pool.submit(estimates.get(member_id, 0.0), member_id, folder_job(member_id, folder, make_args))
+    for members in models.values():
+        compile_id, job = model_job(members)
+        # A model gates its tests, so it starts as early as its whole chain needs
+        chain = estimates.get(compile_id, 0.0) + sum(estimates.get(member["id"], 0.0) for member in members)
+        pool.submit(chain, compile_id, job)
     pool.run()
 
     # Folder outcome for the top-level folder: every one of its tests and builds passed
@@ -320,9 +420,9 @@ def main():
 
     # Summary: failures, then every known issue with this run's outcome
     failed = sorted(test_id for test_id, (status, _, _) in results.items()
-                    if status != "pass" and test_id not in known)
+                    if status != "pass" and not known_for(test_id))
     passed = sum(1 for test_id, (status, _, _) in results.items()
-                 if status == "pass" and "/compile." not in test_id)
+                 if status == "pass" and "/compile." not in test_id and not test_id.endswith(".compile"))
     print()
     for test_id in failed:
         status, _, log_path = results[test_id]
@@ -338,7 +438,7 @@ def main():
         print(f"test:   {test_id} [{outcome}] {reason}")
     for problem in problems:
         print(f"test: {problem}")
-    known_failed = sum(1 for test_id, (status, _, _) in results.items() if status != "pass" and test_id in known)
+    known_failed = sum(1 for test_id, (status, _, _) in results.items() if status != "pass" and known_for(test_id))
     print(f"test: {known_failed} known issues failed as listed, {len(problems)} problems in known_issues.txt")
     this_run = sum(cpu_seconds[test_id] for test_id in results)
     print(f"test: {this_run / 60:.1f} CPU minutes in test folders, builds and tests")

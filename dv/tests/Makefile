@@ -33,17 +33,11 @@ measure:
 	$(RUN_SUITE) --timeout 7200 --suite large/measure_large:test_measure \
 	  --suite small/measure_small:test_loop GV_MEASURE=1
 
-.PHONY: suite suites large small measure model model-dir
+.PHONY: suite suites large small measure
 
 include ../common.mk
 
 .DEFAULT_GOAL := suite
-
-# Compile only, and where the model is
-model: $(SIM_BUILD)/Vtop
-
-model-dir:
-	@echo $(SIM_BUILD)
 
 # The suites of a full run, as dv/run_tests.py takes them
 suites:
