@@ -487,8 +487,8 @@ once is made up as soon as it can, at up to one visit every second cycle, and th
 their due times, so a pass in which no visit is held at its end takes exactly
 ``QP_COUNT * SWEEP_INTERVAL`` cycles. The sweeper runs only
 while ``CTRL.ENABLE`` is set and starts again at QPN 0 when enabled.
-A visit is an event of its QP stamped like the others. It counts in ``SWEEP_VISITS`` and does this to a
-valid QP:
+A visit is an event of its QP stamped like the others. It counts in ``SWEEP_VISITS`` in the cycle in
+which the block takes it, before its context is read, and does this to a valid QP:
 
 * The QP is caught up (timer firings applied, as for any event).
 * A ``t_next`` before ``now - SLACK`` is raised to ``now - SLACK``. This has no effect on pacing,
@@ -505,9 +505,10 @@ least 96. In general the sweep keeps its schedule while the store answers a read
 ``8 * SWEEP_INTERVAL`` cycles (768 cycles at the minimum interval). The full large build can meet the
 sweep rule only with ``TB_SHIFT`` 10 and ``SWEEP_INTERVAL`` 96, so it needs a store at least that fast.
 
-A visit taken more than ``2^(12 + TB_SHIFT)`` cycles after its due time (4,096 cycles at ``TB_SHIFT``
-0) sets ``STATUS.SWEEP_LATE`` and ``IRQ_STATUS.SWEEP_LATE``. The due time is the cycle in which the
-visit is offered when no earlier visit is owed, so a visit taken at once has waited 0 cycles. The
+A visit that has not been taken ``2^(12 + TB_SHIFT)`` cycles after its due time (4,096 cycles at
+``TB_SHIFT`` 0) sets ``STATUS.SWEEP_LATE`` and ``IRQ_STATUS.SWEEP_LATE`` as soon as that time has
+passed, while the visit still waits. The due time is the cycle in which the visit is offered when no
+earlier visit is owed, so a visit taken at once has waited 0 cycles. The
 bound is the margin that the sweep rule leaves. After a visit, ``t_next`` lies at most ``SLACK`` ticks
 behind the visit's stamp, and it must stay less than 2^15 ticks old. A QP must therefore be visited
 again within ``2^15 - 2^12 = 7 * 2^12`` ticks, which is ``7 * 2^(12 + TB_SHIFT)`` cycles. Two visits of a
@@ -518,7 +519,7 @@ absorbs. The other stored ticks have more room, because ``t_ref`` is less than `
 visit and ``TIMER`` is at most 2^15.
 
 The visits of the first pass have no earlier visit to count from, so that pass is timed as a whole.
-``SWEEP_LATE`` is also set when the last QPN of a pass is taken more than ``7 * 2^(12 + TB_SHIFT)``
+``SWEEP_LATE`` is also set when the last QPN of a pass has not been taken ``7 * 2^(12 + TB_SHIFT)``
 cycles after the last QPN of the previous pass fell due, or after ``CTRL.ENABLE`` took effect for the
 first pass. After the first pass, only a configuration that breaks the sweep rule (the reset values,
 for example) can cross this limit without a visit crossing its own. Software must treat the stored
