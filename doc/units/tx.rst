@@ -701,7 +701,8 @@ inside it but without the wheel's own due, class and allowance copies, and the w
 slack at 600 MHz after ``repair_design -pre_placement``. The whole wheel has 61,536 cells and 360
 register-file macros and meets timing with 19 ps to spare. Its worst path runs from the cursor offset
 through the placement to a level-0 tail RAM. The walker added about 2,100 cells to the ready
-lists. The occupancy words cost more cells
+lists. These figures predate the walker's share of the read port, which adds about 230 cells to the
+ready lists alone. The occupancy words cost more cells
 than the flat bitmaps they replace, while the cursor's search over 1,024 bits is gone.
 
 .. list-table:: gv_wheel, large build, ASAP7 synthesis
@@ -770,10 +771,10 @@ the configuration take in the block, so paths from inputs show less slack here t
      - -70 (67 endpoints)
      - Head allowance input through a charge sum into a debt register
    * - ``gv_ready_lists``
-     - 16,448
-     - 2,017
-     - 242
-     - Refill class register to a link RAM read enable
+     - 16,677
+     - 2,023
+     - 160
+     - Walked class register to the head tag output
    * - ``gv_tombstones``
      - 2,839
      - 321
