@@ -698,12 +698,11 @@ Size
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
 flow. The table gives the standard cells of each instance before buffering, with the RAM wrappers
 inside it but without the wheel's own due, class and allowance copies, and the worst slow-corner
-slack at 600 MHz after ``repair_design -pre_placement``. The whole wheel has 61,536 cells and 360
-register-file macros and meets timing with 19 ps to spare. Its worst path runs from the cursor offset
-through the placement to a level-0 tail RAM. The walker added about 2,100 cells to the ready
-lists. These figures predate the walker's share of the read port, which adds about 230 cells to the
-ready lists alone. The occupancy words cost more cells
-than the flat bitmaps they replace, while the cursor's search over 1,024 bits is gone.
+slack at 600 MHz after ``repair_design -pre_placement``. The whole wheel has 61,682 cells and 360
+register-file macros and meets timing with 13 ps to spare. Its worst path runs from the cursor offset
+through the placement to a level-0 tail RAM, the same path as before the walker was added, with
+86 ps of slack then. The walker added about 2,200 cells to the ready lists. The occupancy words
+cost more cells than the flat bitmaps they replace, while the cursor's search over 1,024 bits is gone.
 
 .. list-table:: gv_wheel, large build, ASAP7 synthesis
    :header-rows: 1
@@ -713,23 +712,23 @@ than the flat bitmaps they replace, while the cursor's search over 1,024 bits is
      - Cells
      - Worst slack (ps)
    * - ``gv_wheel`` (insert pipeline, cascade, push ports)
-     - 7,510
-     - 139
+     - 7,394
+     - 144
    * - Level 0 (``gv_slot_lists``, 64 words)
      - 19,540
-     - 19
+     - 13
    * - Level 1 (``gv_slot_lists``, 32 words)
      - 10,480
-     - 107
+     - 82
    * - ``gv_wheel_cursor``
-     - 1,244
-     - 365
+     - 1,264
+     - 370
    * - ``gv_node_pool``
-     - 3,269
-     - 296
+     - 3,426
+     - 321
    * - ``gv_ready_lists``
-     - 16,651
-     - 151
+     - 16,736
+     - 153
 
 The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
 gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
