@@ -57,6 +57,8 @@ module gv_ready_lists
   localparam int COUNT_W = NODE_BITS + 1;
   localparam int DEPTH_W = $clog2(HEAD_DEPTH + 1);
   localparam int SLOT_W = $clog2(HEAD_DEPTH);
+  localparam int WALK_WAIT = 30;
+  localparam int WAIT_W = $clog2(WALK_WAIT + 1);
 
   if (HEAD_DEPTH != (1 << SLOT_W)) begin : g_depth_check
     $error("HEAD_DEPTH must be a power of two");
@@ -136,9 +138,6 @@ module gv_ready_lists
   // class the walker is on is not refilled. The walker takes the read port ahead of a refill when
   // every class that wants one has three entries buffered or on the way, which costs no grant, or
   // after it was refused WALK_WAIT cycles in a row while a tombstone waits.
-  localparam int WALK_WAIT = 30;
-  localparam int WAIT_W = $clog2(WALK_WAIT + 1);
-
   logic [TC_COUNT-1:0] needy;
   logic [TC_COUNT-1:0] urgent;
   logic [TC_COUNT-1:0] tight;
