@@ -17,6 +17,7 @@ module gv_ctx_cache
     output seq_t   o_seq,
     output logic   o_order_hold,
     input  logic   i_rx_accept,
+    input  logic   i_rx_accept_ce,
     input  qpn_t   i_rx_accept_qpn,
     input  logic   i_rebuild,
 
@@ -374,6 +375,9 @@ module gv_ctx_cache
   logic [2:0] compare_busy;
   order_view_t rx_head;
   order_view_t rx_skid;
+  logic [1:0] rx_ce;
+  order_view_t [1:0] rx_views;
+  order_view_t [1:0] rx_ce_views;
   order_view_t [1:0] main_skid_views;
   order_view_t [1:0] light_skid_views;
 
@@ -384,6 +388,14 @@ module gv_ctx_cache
     rx_skid.valid = i_rx_skid_valid;
     rx_skid.qpn   = i_rx_skid.qpn;
     rx_skid.key   = fev_key(i_rx_skid.kind, i_rx_skid.seq);
+    rx_ce[0]      = (i_rx_ev.kind == FEV_CE);
+    rx_ce[1]      = (i_rx_skid.kind == FEV_CE);
+    rx_views      = {rx_skid, rx_head};
+    rx_ce_views   = {rx_skid, rx_head};
+    for (int entry = 0; entry < 2; entry++) begin
+      rx_views[entry].valid    = rx_views[entry].valid && !rx_ce[entry];
+      rx_ce_views[entry].valid = rx_ce_views[entry].valid && rx_ce[entry];
+    end
   end
 
   assign fill_done = fill_valid && fill_ready;
@@ -394,6 +406,8 @@ module gv_ctx_cache
   // Nothing past the inputs then waits for an event still in front of them,
   // so the lanes, fills and replays never wait for the park room the inputs
   // need. Events of one cycle at different ports are ordered by rank.
+  // Completions and doorbells never touch the NP word, so they need not wait
+  // for a CE mark. A sweep ages the NP word and still waits for one.
   function automatic logic older_waiting(order_view_t view, order_view_t self);
     return self.valid && view.valid && (view.qpn == self.qpn) && key_older(view.key, self.key);
   endfunction
@@ -411,8 +425,10 @@ module gv_ctx_cache
   logic main_clear;
   logic light_clear;
   logic [2:0] main_room;
+  logic [5:0] waiting_ce;
 
   assign waiting = {light_skid_views, main_skid_views, rx_skid, rx_head};
+  assign waiting_ce = {4'b0000, rx_ce};
   assign cpl_port_take = i_cpl_valid && o_cpl_ready;
   assign db_port_take = i_db_valid && o_db_ready;
 
@@ -445,16 +461,17 @@ module gv_ctx_cache
     if (main_skid_views[0].valid) begin
       main_clear = 1'b1;
       for (int entry = 0; entry < 6; entry++) begin
-        if (((entry < 2) || (entry >= 4))
+        if (((entry < 2) || (entry >= 4)) && !waiting_ce[entry]
             && older_waiting(waiting[entry], main_skid_views[0])) begin
           main_clear = 1'b0;
         end
       end
     end else begin
-      main_clear = !(i_rx_accept && (i_rx_accept_qpn == main_qpn))
+      main_clear = !(i_rx_accept && !(cpl_port_take && i_rx_accept_ce)
+          && (i_rx_accept_qpn == main_qpn))
           && !(!cpl_port_take && db_port_take && (i_db_qpn == main_qpn));
       for (int entry = 0; entry < 6; entry++) begin
-        if (((entry < 2) || (entry >= 4))
+        if (((entry < 2) || (entry >= 4)) && !(cpl_port_take && waiting_ce[entry])
             && any_waiting(waiting[entry].valid, waiting[entry].qpn, main_qpn)) begin
           main_clear = 1'b0;
         end
@@ -467,13 +484,18 @@ module gv_ctx_cache
     if (light_skid_views[0].valid) begin
       light_clear = 1'b1;
       for (int entry = 0; entry < 4; entry++) begin
-        if (older_waiting(waiting[entry], light_skid_views[0])) light_clear = 1'b0;
+        if (!waiting_ce[entry] && older_waiting(waiting[entry], light_skid_views[0])) begin
+          light_clear = 1'b0;
+        end
       end
     end else begin
-      light_clear = !(i_rx_accept && (i_rx_accept_qpn == i_db_qpn))
+      light_clear = !(i_rx_accept && !i_rx_accept_ce && (i_rx_accept_qpn == i_db_qpn))
           && !(cpl_port_take && (i_cpl_qpn == i_db_qpn));
       for (int entry = 0; entry < 4; entry++) begin
-        if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) light_clear = 1'b0;
+        if (!waiting_ce[entry]
+            && any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) begin
+          light_clear = 1'b0;
+        end
       end
     end
   end
@@ -500,6 +522,7 @@ module gv_ctx_cache
       .i_compare_views(compare_views),
       .i_rx_head      (rx_head),
       .i_rx_skid      (rx_skid),
+      .i_rx_ce        (rx_ce),
       .i_port_skids   ({light_skid_views, main_skid_views}),
       .o_park_valid   (park_valid),
       .i_park_ready   (park_ready),
@@ -574,8 +597,8 @@ module gv_ctx_cache
       .i_f_issue_views    (f_issue_views),
       .i_f_ce_views       (f_ce_views),
       .i_f_line_views     (f_line_views),
-      .i_rx_head          (rx_head),
-      .i_rx_skid          (rx_skid),
+      .i_rx_views         (rx_views),
+      .i_rx_ce_views      (rx_ce_views),
       .i_cut_heads        (cut_heads),
       .i_cut_head_lines   (cut_head_lines),
       .i_cut_head_cmd     (cut_head_cmd),
@@ -1147,12 +1170,14 @@ module gv_ctx_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
 
   // Entry rule: nothing past the inputs has an older event of its QP in front
-  // of them, CE marks aside
+  // of them, apart from CE marks ahead of completions and doorbells
   function automatic logic behind_input(order_view_t self);
     logic found;
+    logic passes_ce;
     found = 1'b0;
+    passes_ce = (self.key.rank == RANK_CPL) || (self.key.rank == RANK_DB);
     for (int entry = 0; entry < 6; entry++) begin
-      if (older_waiting(waiting[entry], self)) found = 1'b1;
+      if (older_waiting(waiting[entry], self) && !(passes_ce && waiting_ce[entry])) found = 1'b1;
     end
     return found;
   endfunction

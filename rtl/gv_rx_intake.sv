@@ -39,6 +39,9 @@ module gv_rx_intake
     output logic o_skid_valid,
     output fev_t o_skid,
 
+    // The event taken this cycle is a CE mark for lane F
+    output logic o_accept_ce,
+
     // Counter strobes
     output logic o_cnt_ce_rx,
     output logic o_cnt_cnp_rx,
@@ -85,6 +88,7 @@ module gv_rx_intake
   assign is_cnp = i_rx_cnp;
   assign is_ce = !i_rx_cnp && (i_rx_ecn == ECN_CE);
   assign forward = accept && in_range && (is_cnp || is_ce);
+  assign o_accept_ce = accept && in_range && is_ce;
 
   always_comb begin
     incoming = '0;

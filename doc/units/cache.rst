@@ -392,9 +392,21 @@ event of its QP waits in any of these places and none is being accepted at anoth
 cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays in
 the light skid while a completion of QP 114 accepted two cycles earlier is still in the main skid,
 even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word,
-which completions and doorbells never touch, so the receive head does not wait for the skids when it
-is a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of
-its QP. Sweeper visits, which age the NP word, still wait for every older receive event.
+which completions and doorbells never touch, so either may pass the other. The receive head does
+not wait for the skids when it is a CE mark, a completion or doorbell does not wait for a CE mark in
+the intake or one accepted in the same cycle (``i_rx_accept_ce``), and a parked CE mark and a parked
+completion or doorbell of one QP may reach the QP's list in either order.
+
+Sweeper visits still wait for every older receive event, CE marks included. A sweep sets
+``np_stale`` when the CNP age at its own stamp has reached ``NP_INTERVAL``, and a CE mark that is
+older than the sweep but handled after the sweep's update has landed would then request a CNP that
+its own stamp does not justify. The sweep leaves the NP fields alone only when lane F writes the
+line between its read and its write, which does not cover this case.
+
+Without the exception a completion taken in the same cycle as a CE mark of its QP would wait a cycle
+in the main skid. A CNP of that QP accepted in the next cycle would then wait at the receive head
+for the completion, and a third event would fill the intake's second entry and close the receive
+port for a cycle.
 
 A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
 for each of them, except for a completion that the main slot takes straight from the port in the
@@ -407,7 +419,7 @@ one free park queue entry while its candidate has to wait, which stops new compl
 but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
 stage, window entry or issue register holds an event with an older event of its QP at the inputs.
 The order checks of ``gv_ctx_hazard`` against the intake and the skids are therefore always met
-for events in the lanes (CE marks are not checked against lane T events there), and
+for events in the lanes (the intake's CE marks are checked against sweeps only), and
 ``gv_park_arb`` has none.
 
 Order and the scoreboard
@@ -419,7 +431,8 @@ which is correct as long as no two events still being compared are half a wrap a
 Ordering under slow memory below). An operation issues only when all of these hold.
 
 * No older event of its QP is still before its issue in another slot, including the two receive
-  events the intake may hold and the completions and doorbells in the lane T skids.
+  events the intake may hold and the completions and doorbells in the lane T skids. CE marks count
+  for sweeps only.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
   scoreboard, and a stage stays pending until the cycle after its write. The one exception is the

@@ -193,6 +193,10 @@ with ``i_stamp`` and ``i_seq`` of that cycle. It sorts it as follows.
 Every accepted event raises exactly one strobe, one cycle after acceptance. ``i_rx_tc`` and
 ``i_rx_len`` are not used.
 
+``o_accept_ce`` is high in the cycle a CE mark for lane F is accepted. The context cache uses it to
+let a completion or doorbell of the same QP taken in that cycle enter its lane at once (see
+:doc:`cache`).
+
 The events for lane F go through a two-entry skid buffer. The head entry drives ``o_ev`` from a flop,
 and the second entry catches the event accepted in the cycle lane F stalls. ``o_rx_ready`` is a flop
 loaded with

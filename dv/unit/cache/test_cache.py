@@ -49,6 +49,8 @@ class CacheTb:
         self.rx_head = None
         self.rx_skid = None
         self.rx_lag = False
+        self.rx_intake = False
+        self.rx_ready_low = 0
         self.rx_arriving = None
         self.cmd_queue = []
         self.cmd_head = None
@@ -88,7 +90,7 @@ class CacheTb:
         packed, width = self.cfg.packed()
         assert width == len(dut.i_cfg), f"cfg width {width} != {len(dut.i_cfg)}"
         dut.i_cfg.value = packed
-        for name in ("i_rx_ev_valid", "i_rx_accept", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
+        for name in ("i_rx_ev_valid", "i_rx_accept", "i_rx_accept_ce", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
                      "i_rx_accept_qpn", "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
                      "i_rx_ev", "i_cmd_ev", "i_cpl_qpn", "i_cpl_tag", "i_cpl_incarnation",
                      "i_cpl_tc", "i_cpl_bytes", "i_cpl_more", "i_db_qpn", "i_sweep_qpn",
@@ -156,16 +158,24 @@ class CacheTb:
         order_hold = int(dut.o_order_hold.value)
         self.order_hold_cycles += order_hold
         dut.i_rx_accept.value = 0
-        room = self.rx_skid is None and not (self.rx_lag and self.rx_head is not None)
+        dut.i_rx_accept_ce.value = 0
+        # With rx_intake the port takes an event whenever the skid entry is free, as
+        # gv_rx_intake does, so a held head costs a refused cycle only once the skid fills
+        if self.rx_intake:
+            room = self.rx_skid is None
+            self.rx_ready_low += int(not room)
+        else:
+            room = self.rx_skid is None and not (self.rx_lag and self.rx_head is not None)
         if room and self.rx_queue and not self.hold_seen and not order_hold:
             kind, qpn = self.rx_queue.pop(0)
-            if self.rx_lag:
+            if self.rx_lag or self.rx_intake:
                 self.rx_arriving = (kind, qpn, self.cycle, seq)
             elif self.rx_head is None:
                 self.rx_head = (kind, qpn, self.cycle, seq)
             else:
                 self.rx_skid = (kind, qpn, self.cycle, seq)
             dut.i_rx_accept.value = 1
+            dut.i_rx_accept_ce.value = int(kind == FEV_CE)
             dut.i_rx_accept_qpn.value = qpn
         for entry, data, valid in ((self.rx_head, dut.i_rx_ev, dut.i_rx_ev_valid),
                                    (self.rx_skid, dut.i_rx_skid, dut.i_rx_skid_valid)):
@@ -889,6 +899,55 @@ async def test_command_beside_receive(dut):
     await tb.drain()
     await tb.command(FEV_READ, qpn)
     tb.check([qpn])
+
+
+@cocotb.test()
+async def test_transmit_beside_ce_mark(dut):
+    """A completion or doorbell taken in the cycle of a CE mark of its QP, then a CNP and a CE.
+
+    The completion or doorbell passes the mark, so the CNP behind them never waits at the
+    intake head and the receive port stays ready.
+    """
+    tb = await setup(dut, Config(byte_thresh=20000, holdoff=16), seed=15)
+    qpns = list(range(1, 17))
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for qpn in qpns:
+        tb.db_queue.append(qpn)
+    await tb.cycles(200)
+    tb.rx_intake = True
+    tb.rx_ready_low = 0
+
+    for round_index in range(40):
+        for _ in range(200):
+            if tb.grantable:
+                break
+            await tb.cycles(1)
+        assert tb.grantable, "no node to complete"
+        if round_index % 2 == 0:
+            tag = tb.grantable.pop(tb.rng.randrange(len(tb.grantable)))
+            node = tb.node_of_tag[tag]
+            qpn = node["qpn"]
+            tb.granted.add(tag)
+            tb.cpl_queue.append((qpn, tag, node["incarnation"], node["tc"], 64, 1))
+        else:
+            qpn = tb.rng.choice(qpns)
+            tb.db_queue.append(qpn)
+        other = tb.rng.choice([other for other in qpns if other != qpn])
+        tb.rx_queue.extend([(FEV_CE, qpn), (FEV_CNP, qpn), (FEV_CE, qpn), (FEV_CE, other)])
+        await tb.cycles(tb.rng.randrange(30, 50))
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+
+    # Both kinds were taken at their port in the cycle of the CE mark
+    marks = {(ev.key[0], ev.qpn) for ev in tb.events if ev.kind == "ce"}
+    beside = {kind: sum(1 for ev in tb.events if ev.kind == kind and (ev.key[0], ev.qpn) in marks)
+              for kind in ("cpl", "db")}
+    dut._log.info(f"beside a CE mark: {beside}, receive port low for {tb.rx_ready_low} cycles")
+    assert beside["cpl"] >= 15 and beside["db"] >= 15, f"too few events beside a mark: {beside}"
+    assert tb.rx_ready_low == 0, f"receive port low for {tb.rx_ready_low} cycles"
 
 
 @cocotb.test()
