@@ -376,8 +376,6 @@ module gv_ctx_cache
   order_view_t rx_head;
   order_view_t rx_skid;
   logic [1:0] rx_ce;
-  order_view_t [1:0] rx_views;
-  order_view_t [1:0] rx_ce_views;
   order_view_t [1:0] main_skid_views;
   order_view_t [1:0] light_skid_views;
 
@@ -390,12 +388,6 @@ module gv_ctx_cache
     rx_skid.key   = fev_key(i_rx_skid.kind, i_rx_skid.seq);
     rx_ce[0]      = (i_rx_ev.kind == FEV_CE);
     rx_ce[1]      = (i_rx_skid.kind == FEV_CE);
-    rx_views      = {rx_skid, rx_head};
-    rx_ce_views   = {rx_skid, rx_head};
-    for (int entry = 0; entry < 2; entry++) begin
-      rx_views[entry].valid    = rx_views[entry].valid && !rx_ce[entry];
-      rx_ce_views[entry].valid = rx_ce_views[entry].valid && rx_ce[entry];
-    end
   end
 
   assign fill_done = fill_valid && fill_ready;
@@ -597,8 +589,6 @@ module gv_ctx_cache
       .i_f_issue_views    (f_issue_views),
       .i_f_ce_views       (f_ce_views),
       .i_f_line_views     (f_line_views),
-      .i_rx_views         (rx_views),
-      .i_rx_ce_views      (rx_ce_views),
       .i_cut_heads        (cut_heads),
       .i_cut_head_lines   (cut_head_lines),
       .i_cut_head_cmd     (cut_head_cmd),
@@ -638,6 +628,7 @@ module gv_ctx_cache
   logic [5:0] waiting_valid;
   seq_t [5:0] waiting_seq;
   logic accept;
+  logic lanes_empty;
 
   assign accept = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
       || (i_sweep_valid && o_sweep_ready) || (i_cmd_ev_valid && o_cmd_ev_ready);
@@ -671,7 +662,8 @@ module gv_ctx_cache
       .i_waiting_seq  (waiting_seq),
       .i_mem_idle     (o_mem_idle),
       .o_seq          (o_seq),
-      .o_hold         (o_order_hold)
+      .o_hold         (o_order_hold),
+      .o_empty        (lanes_empty)
   );
 
   // Scrub sequence
@@ -679,8 +671,6 @@ module gv_ctx_cache
   // would later overwrite its zeroed slot. We therefore let every event taken so far issue and the
   // miss unit go idle, with its write-backs answered, then clear the tags with the reset walk, and
   // only then start the zero writes. The lanes stay closed from the walk until the last write.
-  localparam int IN_FLIGHT_W = 10;
-
   typedef enum logic [1:0] {
     SCRUB_IDLE,
     SCRUB_DRAIN,
@@ -689,18 +679,9 @@ module gv_ctx_cache
   } scrub_state_e;
 
   scrub_state_e scrub_state_r;
-  logic [IN_FLIGHT_W-1:0] in_flight_r;
-  logic [IN_FLIGHT_W-1:0] in_flight_nxt;
   logic drained;
 
-  // Events taken by a lane and not yet issued
-  always_comb begin
-    in_flight_nxt = in_flight_r;
-    for (int port = 0; port < 3; port++) in_flight_nxt += IN_FLIGHT_W'(enter_valid[port]);
-    for (int port = 0; port < 4; port++) in_flight_nxt -= IN_FLIGHT_W'(leave_valid[port]);
-  end
-
-  assign drained = o_mem_idle && (in_flight_r == '0) && (waiting_valid == '0) && !accept;
+  assign drained = o_mem_idle && lanes_empty && (waiting_valid == '0) && !accept;
   assign tag_clear = (scrub_state_r == SCRUB_DRAIN) && drained && !o_fatal;
   assign scrub_write = (scrub_state_r == SCRUB_WALK) && !tags_busy && !o_fatal;
   assign scrub_closed = (scrub_state_r == SCRUB_WALK) || (scrub_state_r == SCRUB_WRITE);
@@ -708,9 +689,7 @@ module gv_ctx_cache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_state_r <= SCRUB_IDLE;
-      in_flight_r <= '0;
     end else begin
-      in_flight_r <= in_flight_nxt;
       case (scrub_state_r)
         SCRUB_IDLE: if (i_scrub_req) scrub_state_r <= SCRUB_DRAIN;
         SCRUB_DRAIN: begin
@@ -1170,7 +1149,8 @@ module gv_ctx_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
 
   // Entry rule: nothing past the inputs has an older event of its QP in front
-  // of them, apart from CE marks ahead of completions and doorbells
+  // of them, apart from CE marks ahead of completions and doorbells.
+  // gv_ctx_hazard relies on it and does not compare lane T with the inputs.
   function automatic logic behind_input(order_view_t self);
     logic found;
     logic passes_ce;
@@ -1216,11 +1196,7 @@ module gv_ctx_cache
   a_quiet_in_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_closed |-> !o_rx_ev_ready && !o_cmd_ev_ready && !o_cpl_ready && !o_db_ready
-      && !o_sweep_ready && (in_flight_r == '0));
-
-  a_in_flight_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(in_flight_r) + 3 < (1 << IN_FLIGHT_W));
+      && !o_sweep_ready && lanes_empty);
 `endif
 
 endmodule

@@ -1,7 +1,10 @@
 // Cross-slot order and hazard checks of the context cache. An operation may
 // issue when no older event of its QP is still ahead of issue in another
 // slot and no older write to its line is pending; the victim of a fill must
-// not be held by any operation or parked event.
+// not be held by any operation or parked event. Lane T operations are not
+// compared with the events still at the inputs (intake and port skids),
+// because the entry rule of gv_ctx_cache never lets an event into lane T
+// ahead of an older one there.
 module gv_ctx_hazard
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -18,8 +21,6 @@ module gv_ctx_hazard
     input order_view_t [              2:0] i_f_issue_views,
     input order_view_t [              2:0] i_f_ce_views,
     input line_view_t  [              1:0] i_f_line_views,
-    input order_view_t [              1:0] i_rx_views,
-    input order_view_t [              1:0] i_rx_ce_views,
     input order_view_t [CUT_LOOKAHEAD-1:0] i_cut_heads,
     input line_t       [CUT_LOOKAHEAD-1:0] i_cut_head_lines,
     input logic        [CUT_LOOKAHEAD-1:0] i_cut_head_cmd,
@@ -103,19 +104,16 @@ module gv_ctx_hazard
     end
   end
 
-  // Lane T issue: shared part for both slots. The lane F and intake views
-  // leave out CE marks, which only a sweep has to wait for.
+  // Lane T issue: shared part for both slots. The lane F views leave out CE
+  // marks, which only a sweep has to wait for.
   function automatic logic lane_t_clear(
-      order_view_t self, line_t line, order_view_t [2:0] f_views, order_view_t [1:0] rx_views,
-      cut_view_t [CUT_DEPTH-1:0] cuts, line_view_t [CUT_STAGES-1:0] cut_pipe,
-      line_view_t [MAIN_STAGES:0] main_lines, line_view_t [LIGHT_STAGES:0] light_lines);
+      order_view_t self, line_t line, order_view_t [2:0] f_views, cut_view_t [CUT_DEPTH-1:0] cuts,
+      line_view_t [CUT_STAGES-1:0] cut_pipe, line_view_t [MAIN_STAGES:0] main_lines,
+      line_view_t [LIGHT_STAGES:0] light_lines);
     logic clear;
     clear = self.valid;
     for (int view = 0; view < 3; view++) begin
       if (older_same_qp(f_views[view], self)) clear = 1'b0;
-    end
-    for (int view = 0; view < 2; view++) begin
-      if (older_same_qp(rx_views[view], self)) clear = 1'b0;
     end
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin
       if (cuts[slot].valid && (cuts[slot].line == line) && key_older(
@@ -142,7 +140,6 @@ module gv_ctx_hazard
         i_main_views[entry+1],
         i_main_window_lines[entry],
         i_f_issue_views,
-        i_rx_views,
         i_cut_views,
         i_cut_pipe_lines,
         i_main_lines,
@@ -155,16 +152,7 @@ module gv_ctx_hazard
           o_main_ok[entry] = 1'b0;
       end
       for (int view = 0; view < 2; view++) begin
-        if (i_main_window_sweep[entry]
-            && older_same_qp(i_rx_ce_views[view], i_main_views[entry+1])) begin
-          o_main_ok[entry] = 1'b0;
-        end
-      end
-      for (int view = 0; view < 2; view++) begin
         if (older_same_qp(i_light_issue_views[view], i_main_views[entry+1])) begin
-          o_main_ok[entry] = 1'b0;
-        end
-        if (older_same_qp(i_light_skid_views[view], i_main_views[entry+1])) begin
           o_main_ok[entry] = 1'b0;
         end
       end
@@ -173,7 +161,6 @@ module gv_ctx_hazard
       i_light_issue_views[1],
       i_light_line,
       i_f_issue_views,
-      i_rx_views,
       i_cut_views,
       i_cut_pipe_lines,
       i_main_lines,
@@ -181,9 +168,6 @@ module gv_ctx_hazard
     );
     for (int view = 0; view <= MAIN_WINDOW; view++) begin
       if (older_same_qp(i_main_views[view], i_light_issue_views[1])) o_light_ok = 1'b0;
-    end
-    for (int view = 0; view < 2; view++) begin
-      if (older_same_qp(i_main_skid_views[view], i_light_issue_views[1])) o_light_ok = 1'b0;
     end
   end
 

@@ -36,7 +36,10 @@ module gv_ctx_order
     input logic i_mem_idle,
 
     output seq_t o_seq,
-    output logic o_hold
+    output logic o_hold,
+
+    // Every event a lane took has issued
+    output logic o_empty
 );
 
   localparam int OFFSET_W = SEQ_W - QUARTER_W;
@@ -55,11 +58,25 @@ module gv_ctx_order
   logic [QUARTERS-1:0][COUNT_W-1:0] count_nxt;
   logic [QUARTERS-1:0][COUNT_W:0] count_up;
   logic [QUARTERS-1:0][COUNT_W:0] count_down;
+  logic [LEAVES-1:0] leave_valid_r;
+  seq_t [LEAVES-1:0] leave_seq_r;
+  logic [QUARTERS-1:0][COUNT_W-1:0] pending;
 
   // Sequence: one step after every accepting cycle
   assign seq_nxt = seq_r + SEQ_W'(i_accept);
 
-  // Counts per quarter
+  // Counts per quarter. The issue decisions of the lanes come late in the
+  // cycle, so we register the leaves and take them off the counts a cycle
+  // later. Until then they are pending, and the hold subtracts them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leave_valid_r <= '0;
+    end else begin
+      leave_valid_r <= i_leave_valid;
+    end
+    leave_seq_r <= i_leave_seq;
+  end
+
   always_comb begin
     for (int quarter = 0; quarter < QUARTERS; quarter++) begin
       count_up[quarter]   = {1'b0, count_r[quarter]};
@@ -70,24 +87,30 @@ module gv_ctx_order
         end
       end
       for (int port = 0; port < LEAVES; port++) begin
-        if (i_leave_valid[port] && (quarter_of(i_leave_seq[port]) == QUARTER_W'(quarter))) begin
+        if (leave_valid_r[port] && (quarter_of(leave_seq_r[port]) == QUARTER_W'(quarter))) begin
           count_down[quarter] = count_down[quarter] + 1'b1;
         end
       end
       count_nxt[quarter] = COUNT_W'(count_up[quarter] - count_down[quarter]);
+      pending[quarter] = COUNT_W'(count_down[quarter]);
     end
   end
 
   // Hold: the next key starts a quarter while the quarter two back is busy.
-  // The counts are a cycle old, which errs toward holding, and the entries in
-  // front of the lanes are those of this cycle, including one being taken.
+  // Less the pending leaves, the counts are those of the last cycle, which
+  // errs toward holding, and the entries in front of the lanes are those of
+  // this cycle, including one being taken.
   logic [QUARTER_W-1:0] two_back;
+  logic [QUARTERS-1:0] busy;
   logic old_waiting;
 
   assign two_back = quarter_of(seq_nxt) ^ QUARTER_W'(2);
 
   always_comb begin
-    old_waiting = (count_r[two_back] != '0);
+    for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+      busy[quarter] = (count_r[quarter] != pending[quarter]);
+    end
+    old_waiting = busy[two_back];
     for (int entry = 0; entry < WAITING; entry++) begin
       if (i_waiting_valid[entry] && (quarter_of(i_waiting_seq[entry]) == two_back)) begin
         old_waiting = 1'b1;
@@ -109,8 +132,9 @@ module gv_ctx_order
     end
   end
 
-  assign o_seq  = seq_r;
-  assign o_hold = hold_r;
+  assign o_seq   = seq_r;
+  assign o_hold  = hold_r;
+  assign o_empty = (count_r == '0);
 
 `ifndef SYNTHESIS
   // Nothing is accepted during a hold, so the sequence stays put

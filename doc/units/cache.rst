@@ -418,9 +418,9 @@ lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light sl
 one free park queue entry while its candidate has to wait, which stops new completions and sweeps
 but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
 stage, window entry or issue register holds an event with an older event of its QP at the inputs.
-The order checks of ``gv_ctx_hazard`` against the intake and the skids are therefore always met
-for events in the lanes (the intake's CE marks are checked against sweeps only), and
-``gv_park_arb`` has none.
+An order check of a lane T operation against the intake or a skid could therefore never fail, so
+``gv_ctx_hazard`` has none, and ``gv_park_arb`` has none either. Only the cut queue heads are still
+compared with the lane T skids.
 
 Order and the scoreboard
 ------------------------
@@ -430,9 +430,9 @@ port rank (receive < completion < doorbell < sweep < command). Keys are compared
 which is correct as long as no two events still being compared are half a wrap apart (see
 Ordering under slow memory below). An operation issues only when all of these hold.
 
-* No older event of its QP is still before its issue in another slot, including the two receive
-  events the intake may hold and the completions and doorbells in the lane T skids. CE marks count
-  for sweeps only.
+* No older event of its QP is still before its issue in another slot. For a lane T operation the
+  intake and the lane T skids need no check, because the entry rule keeps it behind them. A cut or
+  command is checked against the skids as well.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
   scoreboard, and a stage stays pending until the cycle after its write. The one exception is the
@@ -459,10 +459,10 @@ Keys are compared in these places, always between events of one QP that have not
      - Compared
      - Why
    * - ``gv_ctx_hazard``, cut queue heads
-     - Lane T compare stage, issue window and light slot
+     - Lane T compare stage, issue window, light slot and skids
      - A cut or command waits for older completions, sweeps and doorbells of its QP
    * - ``gv_ctx_hazard``, lane T issue
-     - Lane F compare, read and decide stages, the intake's two entries
+     - Lane F compare, read and decide stages
      - A lane T operation waits for older receive events and commands
    * - ``gv_ctx_hazard``, lane T issue
      - Queued cuts and commands of its line
@@ -474,7 +474,7 @@ Keys are compared in these places, always between events of one QP that have not
      - The other lane T slot's compare and issue stages
      - Completions, sweeps and doorbells of a QP keep their order across the two slots
    * - ``gv_park_arb``
-     - Park queue heads, the other compare stages, the intake's two entries
+     - Park queue heads, the other compare stages
      - Lists in the miss unit are built in acceptance order
 
 Nothing bounds how long an event waits. A miss behind a 4 us AXI read, or a list queued behind many
@@ -529,10 +529,17 @@ decided, about 3,000 to 4,000 cycles, and then runs on.
 The hold is a register. It is computed from the counter value of the next cycle, the quarter counts
 of the current one and the entries in front of the lanes in the current cycle. The counts can be a
 cycle stale, but only in the safe direction: taken together with the waiting entries, the quarter
-two back gains nothing while the counter is in the quarters after it. While the hold is set,
-``o_order_hold`` closes the receive port in ``gv_rx_intake``, and ``o_cpl_ready``, ``o_db_ready``,
-``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes the intake's entries and lane T
-still drains its skids, because those events already carry their keys.
+two back gains nothing while the counter is in the quarters after it.
+
+The issues of the lanes are decided late in the cycle, after the bank grant, so we keep them off the
+count adders. Each issue waits a cycle in a register before it leaves its quarter count, and the
+hold subtracts these pending issues from the counts. It therefore sees exactly the counts it would
+see if the issues were applied at once, and no issue is lost or counted twice.
+
+While the hold is set, ``o_order_hold`` closes the receive port in ``gv_rx_intake``, and
+``o_cpl_ready``, ``o_db_ready``, ``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes
+the intake's entries and lane T still drains its skids, because those events already carry their
+keys.
 
 A hold ends once its old events have issued, and none of them waits for a new event: fills,
 replays and issue need no input from the ports. Two outside conditions are needed for this. The
@@ -612,8 +619,8 @@ A scrub must empty the cache too. A line is written back whenever it is evicted,
 a line left valid would later overwrite its zeroed slot, and the next create of its QP would toggle
 the old incarnation. On ``i_scrub_req`` the cache therefore first waits until every event a lane has
 taken has issued, nothing waits at the intake or in a lane T skid, and the miss unit is idle with
-every write-back answered. We track the taken events with a 10-bit count of enters minus issues,
-which is the sum of the quarter counts of ``gv_ctx_order``. Since ``CTRL.ENABLE`` is clear, this
+every write-back answered. The taken events are the quarter counts of ``gv_ctx_order``, which are
+all zero (``o_empty``) from the second cycle after the last issue. Since ``CTRL.ENABLE`` is clear, this
 takes only as long as the outstanding reads and writes. The cache then runs the same walk as after
 reset and passes the request on to the miss unit when the walk ends, so no write-back can land after
 a zero write. The lanes stay closed from the start of the walk until ``o_scrub_done``, but
