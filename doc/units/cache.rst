@@ -205,6 +205,13 @@ issues in cycle 10 and writes in cycle 18. The sum is an upper bound, because a 
 F one cycle after a completion was taken at the receive port no later than that completion, and is
 therefore the older event, which the cut never waits for.
 
+The bound holds only while the older completion enters lane T as soon as it is taken. An older
+doorbell or completion of the QP can instead wait in its lane T skid, for example behind doorbells
+that wait for the main slot's TX write to their line. The CNP then waits at the receive head until
+that event has entered its lane, and in the cut queue until it has issued. ``dv/unit/cache_skid``
+measures 31 cycles from the handshake to the new rate behind a held doorbell and 39 behind a held
+completion, against the target of 20, and the test is listed in ``dv/known_issues.txt``.
+
 .. list-table:: CNP to new rate on a hit, in cycles (``make test``: ``dv/unit/cache`` idle, ``dv/unit/cache_latency`` busy)
    :header-rows: 1
    :widths: 60 20 20
@@ -675,6 +682,9 @@ Known limitations
 * Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
   holds its line for eight cycles against that QP's completions.
+* A CNP whose QP has an older doorbell or completion held in a lane T skid misses the 20-cycle
+  target for its new rate (31 and 39 cycles in ``dv/unit/cache_skid``), and it holds the receive
+  port's intake head meanwhile, so the port closes even with every context resident.
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
 * Lane F waits for a fill only when the fill has chosen the event's own line as victim.

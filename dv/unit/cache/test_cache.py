@@ -950,6 +950,18 @@ async def test_transmit_beside_ce_mark(dut):
     assert tb.rx_ready_low == 0, f"receive port low for {tb.rx_ready_low} cycles"
 
 
+def order_views(signal):
+    """(QPN, sequence) of the valid entries of a packed array of order views."""
+    width = 1 + 18 + 12 + 3
+    value = int(signal.value)
+    entries = []
+    for index in range(len(signal) // width):
+        view = (value >> (index * width)) & ((1 << width) - 1)
+        if view >> (width - 1):
+            entries.append(((view >> 15) & ((1 << 18) - 1), (view >> 3) & 0xFFF))
+    return entries
+
+
 @cocotb.test()
 async def test_command_passes_waiting_cut(dut):
     """A command issues past an older cut that waits for a completion of its own QP.
