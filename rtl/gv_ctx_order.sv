@@ -58,22 +58,28 @@ module gv_ctx_order
   logic [QUARTERS-1:0][COUNT_W-1:0] count_nxt;
   logic [QUARTERS-1:0][COUNT_W:0] count_up;
   logic [QUARTERS-1:0][COUNT_W:0] count_down;
+  logic [ENTERS-1:0] enter_valid_r;
+  seq_t [ENTERS-1:0] enter_seq_r;
   logic [LEAVES-1:0] leave_valid_r;
   seq_t [LEAVES-1:0] leave_seq_r;
-  logic [QUARTERS-1:0][COUNT_W-1:0] pending;
+  logic [QUARTERS-1:0] entering;
+  logic [QUARTERS-1:0][COUNT_W-1:0] leaving;
 
   // Sequence: one step after every accepting cycle
   assign seq_nxt = seq_r + SEQ_W'(i_accept);
 
-  // Counts per quarter. The issue decisions of the lanes come late in the
-  // cycle, so we register the leaves and take them off the counts a cycle
-  // later. Until then they are pending, and the hold subtracts them.
+  // Counts per quarter. The lanes decide their enters and issues late in the
+  // cycle, after the bank grant, so we register them and apply them to the
+  // counts a cycle later. The hold takes the registered ones into account.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      enter_valid_r <= '0;
       leave_valid_r <= '0;
     end else begin
+      enter_valid_r <= i_enter_valid;
       leave_valid_r <= i_leave_valid;
     end
+    enter_seq_r <= i_enter_seq;
     leave_seq_r <= i_leave_seq;
   end
 
@@ -81,9 +87,11 @@ module gv_ctx_order
     for (int quarter = 0; quarter < QUARTERS; quarter++) begin
       count_up[quarter]   = {1'b0, count_r[quarter]};
       count_down[quarter] = '0;
+      entering[quarter]   = 1'b0;
       for (int port = 0; port < ENTERS; port++) begin
-        if (i_enter_valid[port] && (quarter_of(i_enter_seq[port]) == QUARTER_W'(quarter))) begin
+        if (enter_valid_r[port] && (quarter_of(enter_seq_r[port]) == QUARTER_W'(quarter))) begin
           count_up[quarter] = count_up[quarter] + 1'b1;
+          entering[quarter] = 1'b1;
         end
       end
       for (int port = 0; port < LEAVES; port++) begin
@@ -92,14 +100,16 @@ module gv_ctx_order
         end
       end
       count_nxt[quarter] = COUNT_W'(count_up[quarter] - count_down[quarter]);
-      pending[quarter] = COUNT_W'(count_down[quarter]);
+      leaving[quarter] = COUNT_W'(count_down[quarter]);
     end
   end
 
   // Hold: the next key starts a quarter while the quarter two back is busy.
-  // Less the pending leaves, the counts are those of the last cycle, which
-  // errs toward holding, and the entries in front of the lanes are those of
-  // this cycle, including one being taken.
+  // With the registered enters and issues, the counts are those of the last
+  // cycle, which errs toward holding, and the entries in front of the lanes
+  // are those of this cycle, including one being taken. The counts include
+  // every registered issue, so a quarter is busy when an event enters it or
+  // its count exceeds its issues.
   logic [QUARTER_W-1:0] two_back;
   logic [QUARTERS-1:0] busy;
   logic old_waiting;
@@ -108,7 +118,7 @@ module gv_ctx_order
 
   always_comb begin
     for (int quarter = 0; quarter < QUARTERS; quarter++) begin
-      busy[quarter] = (count_r[quarter] != pending[quarter]);
+      busy[quarter] = entering[quarter] || (count_r[quarter] != leaving[quarter]);
     end
     old_waiting = busy[two_back];
     for (int entry = 0; entry < WAITING; entry++) begin
@@ -134,7 +144,7 @@ module gv_ctx_order
 
   assign o_seq   = seq_r;
   assign o_hold  = hold_r;
-  assign o_empty = (count_r == '0);
+  assign o_empty = (count_r == '0) && (enter_valid_r == '0);
 
 `ifndef SYNTHESIS
   // Nothing is accepted during a hold, so the sequence stays put
@@ -185,6 +195,43 @@ module gv_ctx_order
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !count_up[quarter][COUNT_W])
     else $error("quarter %0d count overflow", quarter);
   end
+
+  // The hold sees the counts it would see with the enters and issues
+  // applied in their own cycle
+  logic [QUARTERS-1:0][COUNT_W-1:0] direct_r;
+  logic [QUARTERS-1:0] direct_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      direct_r <= '0;
+    end else begin
+      for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+        logic [COUNT_W-1:0] count;
+        count = direct_r[quarter];
+        for (int port = 0; port < ENTERS; port++) begin
+          if (i_enter_valid[port] && (quarter_of(i_enter_seq[port]) == QUARTER_W'(quarter))) begin
+            count = count + 1'b1;
+          end
+        end
+        for (int port = 0; port < LEAVES; port++) begin
+          if (i_leave_valid[port] && (quarter_of(i_leave_seq[port]) == QUARTER_W'(quarter))) begin
+            count = count - 1'b1;
+          end
+        end
+        direct_r[quarter] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int quarter = 0; quarter < QUARTERS; quarter++) begin
+      direct_busy[quarter] = (direct_r[quarter] != '0);
+    end
+  end
+
+  a_counts_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy == direct_busy)
+  else $error("quarter counts %h disagree with the direct counts %h", busy, direct_busy);
 
   // With the store idle, the waiting events only need the lanes, so a hold
   // must end within a bound

@@ -538,10 +538,13 @@ of the current one and the entries in front of the lanes in the current cycle. T
 cycle stale, but only in the safe direction: taken together with the waiting entries, the quarter
 two back gains nothing while the counter is in the quarters after it.
 
-The issues of the lanes are decided late in the cycle, after the bank grant, so we keep them off the
-count adders. Each issue waits a cycle in a register before it leaves its quarter count, and the
-hold subtracts these pending issues from the counts. It therefore sees exactly the counts it would
-see if the issues were applied at once, and no issue is lost or counted twice.
+The lanes decide their enters and issues late in the cycle, after the bank grant, so we keep them
+off the count adders. Each enter and issue waits a cycle in a register before it changes its
+quarter count, and the hold takes these registered events into account. A quarter counts as busy
+while an event is entering it or its count exceeds its registered issues, so the hold sees exactly
+the counts it would see if the events were applied at once, and none is lost or counted twice. An
+event issues no earlier than two cycles after it entered, so a count never falls below its
+registered issues.
 
 While the hold is set, ``o_order_hold`` closes the receive port in ``gv_rx_intake``, and
 ``o_cpl_ready``, ``o_db_ready``, ``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes
@@ -627,7 +630,7 @@ a line left valid would later overwrite its zeroed slot, and the next create of 
 the old incarnation. On ``i_scrub_req`` the cache therefore first waits until every event a lane has
 taken has issued, nothing waits at the intake or in a lane T skid, and the miss unit is idle with
 every write-back answered. The taken events are the quarter counts of ``gv_ctx_order``, which are
-all zero (``o_empty``) from the second cycle after the last issue. Since ``CTRL.ENABLE`` is clear, this
+all zero with no enter registered (``o_empty``) from the second cycle after the last issue. Since ``CTRL.ENABLE`` is clear, this
 takes only as long as the outstanding reads and writes. The cache then runs the same walk as after
 reset and passes the request on to the miss unit when the walk ends, so no write-back can land after
 a zero write. The lanes stay closed from the start of the walk until ``o_scrub_done``, but
