@@ -134,6 +134,7 @@ module gv_ctx_cache
 
   localparam int CUT_DEPTH = 8;
   localparam int MAIN_WINDOW = 4;
+  localparam int LIGHT_WINDOW = 1;
   localparam int CUT_LOOKAHEAD = 4;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
   localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
@@ -559,9 +560,9 @@ module gv_ctx_cache
   line_t [MAIN_WINDOW-1:0] main_window_lines;
   logic [MAIN_WINDOW-1:0] main_window_sweep;
   line_view_t [MAIN_STAGES:0] main_lines;
-  order_view_t [1:0] light_issue_views;
+  order_view_t [LIGHT_WINDOW:0] light_issue_views;
   order_view_t light_issue_view;
-  line_t light_line;
+  line_t [LIGHT_WINDOW-1:0] light_line;
   line_view_t [LIGHT_STAGES:0] light_lines;
   order_view_t victim_view;
   line_t victim_line;
@@ -570,7 +571,7 @@ module gv_ctx_cache
   logic [2:0] victim_wait;
   logic [CUT_LOOKAHEAD-1:0] cut_ok;
   logic [MAIN_WINDOW-1:0] main_ok;
-  logic light_ok;
+  logic [LIGHT_WINDOW-1:0] light_ok;
 
   assign query_qpn[SLOT_F] = cam_qpn[SLOT_F];
   assign query_qpn[SLOT_MAIN] = cam_qpn[SLOT_MAIN];
@@ -584,6 +585,7 @@ module gv_ctx_cache
       .MAIN_FORWARD(MAIN_RP_WRITE - 1),
       .LIGHT_STAGES(LIGHT_STAGES),
       .MAIN_WINDOW  (MAIN_WINDOW),
+      .LIGHT_WINDOW (LIGHT_WINDOW),
       .CUT_LOOKAHEAD(CUT_LOOKAHEAD)
   ) u_hazard (
       .i_f_issue_views    (f_issue_views),
@@ -601,9 +603,9 @@ module gv_ctx_cache
       .i_main_lines       (main_lines),
       .i_main_skid_views  (main_skid_views),
       .i_light_skid_views (light_skid_views),
-      .i_light_issue_views(light_issue_views),
-      .i_light_line       (light_line),
-      .i_light_lines      (light_lines),
+      .i_light_views       (light_issue_views),
+      .i_light_window_lines(light_line),
+      .i_light_lines       (light_lines),
       .i_victim_valid     (victim_view.valid),
       .i_victim_qpn       (victim_view.qpn),
       .i_victim_line      (victim_line),
@@ -1173,7 +1175,7 @@ module gv_ctx_cache
     for (int view = 0; view <= MAIN_WINDOW; view++) begin
       if (behind_input(main_views[view])) entry_broken = 1'b1;
     end
-    for (int view = 0; view < 2; view++) begin
+    for (int view = 0; view <= LIGHT_WINDOW; view++) begin
       if (behind_input(light_issue_views[view])) entry_broken = 1'b1;
     end
   end

@@ -15,6 +15,7 @@ module gv_ctx_hazard
     parameter int MAIN_FORWARD = 9,
     parameter int LIGHT_STAGES = 2,
     parameter int MAIN_WINDOW = 4,
+    parameter int LIGHT_WINDOW = 1,
     parameter int CUT_LOOKAHEAD = 4
 ) (
     // Lane F front and cut path
@@ -38,10 +39,10 @@ module gv_ctx_hazard
     input order_view_t [1:0] i_main_skid_views,
     input order_view_t [1:0] i_light_skid_views,
 
-    // Lane T light slot
-    input order_view_t [           1:0] i_light_issue_views,
-    input line_t                        i_light_line,
-    input line_view_t  [LIGHT_STAGES:0] i_light_lines,
+    // Lane T light slot: compare stage and issue window
+    input order_view_t [LIGHT_WINDOW:0] i_light_views,
+    input line_t [LIGHT_WINDOW-1:0] i_light_window_lines,
+    input line_view_t [LIGHT_STAGES:0] i_light_lines,
 
     // Victim candidate
     input  logic  i_victim_valid,
@@ -58,7 +59,7 @@ module gv_ctx_hazard
 
     output logic [CUT_LOOKAHEAD-1:0] o_cut_ok,
     output logic [  MAIN_WINDOW-1:0] o_main_ok,
-    output logic                     o_light_ok
+    output logic [ LIGHT_WINDOW-1:0] o_light_ok
 );
 
   function automatic logic older_same_qp(order_view_t other, order_view_t self);
@@ -83,8 +84,10 @@ module gv_ctx_hazard
       for (int view = 0; view <= MAIN_WINDOW; view++) begin
         if (older_same_qp(i_main_views[view], head)) o_cut_ok[slot] = 1'b0;
       end
+      for (int view = 0; view <= LIGHT_WINDOW; view++) begin
+        if (older_same_qp(i_light_views[view], head)) o_cut_ok[slot] = 1'b0;
+      end
       for (int view = 0; view < 2; view++) begin
-        if (older_same_qp(i_light_issue_views[view], head)) o_cut_ok[slot] = 1'b0;
         if (older_same_qp(i_main_skid_views[view], head)) o_cut_ok[slot] = 1'b0;
         if (older_same_qp(i_light_skid_views[view], head)) o_cut_ok[slot] = 1'b0;
       end
@@ -151,23 +154,25 @@ module gv_ctx_hazard
         if (i_main_window_sweep[entry] && older_same_qp(i_f_ce_views[view], i_main_views[entry+1]))
           o_main_ok[entry] = 1'b0;
       end
-      for (int view = 0; view < 2; view++) begin
-        if (older_same_qp(i_light_issue_views[view], i_main_views[entry+1])) begin
+      for (int view = 0; view <= LIGHT_WINDOW; view++) begin
+        if (older_same_qp(i_light_views[view], i_main_views[entry+1])) begin
           o_main_ok[entry] = 1'b0;
         end
       end
     end
-    o_light_ok = lane_t_clear(
-      i_light_issue_views[1],
-      i_light_line,
-      i_f_issue_views,
-      i_cut_views,
-      i_cut_pipe_lines,
-      i_main_lines,
-      i_light_lines
-    );
-    for (int view = 0; view <= MAIN_WINDOW; view++) begin
-      if (older_same_qp(i_main_views[view], i_light_issue_views[1])) o_light_ok = 1'b0;
+    for (int entry = 0; entry < LIGHT_WINDOW; entry++) begin
+      o_light_ok[entry] = lane_t_clear(
+        i_light_views[entry+1],
+        i_light_window_lines[entry],
+        i_f_issue_views,
+        i_cut_views,
+        i_cut_pipe_lines,
+        i_main_lines,
+        i_light_lines
+      );
+      for (int view = 0; view <= MAIN_WINDOW; view++) begin
+        if (older_same_qp(i_main_views[view], i_light_views[entry+1])) o_light_ok[entry] = 1'b0;
+      end
     end
   end
 
@@ -210,6 +215,11 @@ module gv_ctx_hazard
     end
     for (int stage = 0; stage <= LIGHT_STAGES; stage++) begin
       if (i_light_lines[stage].valid && (i_light_lines[stage].line == i_victim_line)) begin
+        o_victim_held = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < LIGHT_WINDOW; entry++) begin
+      if (i_light_views[entry+1].valid && (i_light_window_lines[entry] == i_victim_line)) begin
         o_victim_held = 1'b1;
       end
     end
