@@ -630,10 +630,19 @@ module gv_ctx_cache
   logic [5:0] waiting_valid;
   seq_t [5:0] waiting_seq;
   logic accept;
+  logic sweep_room;
+  logic seq_step;
   logic lanes_empty;
 
   assign accept = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
       || (i_sweep_valid && o_sweep_ready) || (i_cmd_ev_valid && o_cmd_ev_ready);
+
+  // Lane T decides on a sweeper visit after the bank grant, so the sequence
+  // steps on every visit offered outside a hold, taken or not. Steps without
+  // an event only age the keys a little sooner.
+  assign seq_step = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
+      || (i_sweep_valid && sweep_room && !o_order_hold && !block)
+      || (i_cmd_ev_valid && o_cmd_ev_ready);
 
   always_comb begin
     waiting_valid[0] = i_rx_ev_valid;
@@ -655,7 +664,7 @@ module gv_ctx_cache
   ) u_order (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_accept       (accept),
+      .i_accept       (seq_step),
       .i_enter_valid  (enter_valid),
       .i_enter_seq    (enter_seq),
       .i_leave_valid  (leave_valid),
@@ -864,7 +873,6 @@ module gv_ctx_cache
   // park stage). A parked visit then always finds its slot, and cannot hold
   // the lane T park stage, and with it the park port, for a whole read.
   logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_flight_r;
-  logic sweep_room;
   logic sweep_hit;
   logic main_sweep_ready;
 

@@ -493,7 +493,10 @@ of ``gv_ctx_hazard`` grow with every bit.
 ``gv_ctx_order`` owns the sequence counter, and the intake, ``gv_cmd`` and both lane T slots take
 their keys from its ``o_seq``. The counter advances after every cycle in which an event was accepted
 (a receive event at the intake, a completion, a doorbell, a sweeper visit or a command), so two
-accepting cycles never share a value and idle cycles do not age anything. The key space is split
+accepting cycles never share a value. Lane T decides on a sweeper visit only after the bank grant,
+so the counter also advances after a cycle in which a visit was offered outside a hold and not
+taken. Such a step only ages the keys a little sooner, and other idle cycles do not age anything.
+The key space is split
 into four quarters of 1,024 values, and a 10-bit count per quarter holds the number of events with
 a key in it that a lane has taken and not yet issued. At most about 300 events can be outstanding
 (256 in the ordering queue, 12 in the park queues, 8 in the cut queue and about 20 in the lane
