@@ -18,7 +18,7 @@ module gv_ctx_order
     input logic i_clk,
     input logic i_rst_n,
 
-    // A port, the sweeper or a command took an event this cycle
+    // A port or a command took an event this cycle, or a visit was offered
     input logic i_accept,
 
     // Events entering a lane (counted from then on) and leaving their last
