@@ -2,9 +2,9 @@
 // its reads in the issue cycle and for writes a fixed number of cycles later,
 // and a table per bank and array remembers the writes already promised.
 // Lane F's cut path goes first unless the main slot has waited two cycles;
-// the light slot goes last until it has waited four. The main slot may also
-// offer an alternate on another bank, which is granted only in a cycle that
-// refuses the main request, after every other grant.
+// the light slot goes last until it has been refused once. The main slot may
+// also offer an alternate on another bank, which is granted only in a cycle
+// that refuses the main request, after every other grant.
 module gv_bank_sched
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -30,7 +30,9 @@ module gv_bank_sched
   localparam int REQ_LIGHT = 2;
   localparam int AGE_W = 3;
   localparam int MAIN_AGE_LIMIT = 2;
-  localparam int LIGHT_AGE_LIMIT = 4;
+  // The light slot has a single issue entry and no alternate, so every cycle a
+  // doorbell waits delays its node and the doorbells behind it
+  localparam int LIGHT_AGE_LIMIT = 1;
 
   logic [WAYS-1:0][HORIZON-1:0] rp_table_r;
   logic [WAYS-1:0][HORIZON-1:0] rp_table_nxt;

@@ -362,13 +362,17 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - 1
      - 1
 
-Lane F goes first, except that the main slot goes first after it has waited two cycles and the
-light slot after four. Two requests clash when they read the same bank of one array, both read NP
-copy 2, or write the same bank of one array at the same offset. A request is granted when its
-writes meet no booked write and no earlier request that is granted clashes with it. The precedence
-comes from registers and the valids enter last, so a grant is only a few gates behind its request.
-The booking means that no two writes ever meet on one bank port, which an assertion checks for
-every bank.
+Lane F goes first, except that the main slot goes first after it has waited two cycles and the light
+slot after one. The light slot has a single issue entry and no alternate, so every cycle a doorbell
+waits at issue delays its node and the doorbells behind it. With single-packet messages over 4,096
+QPs the light slot going first after one refusal instead of four raised the grant rate from 0.903 to
+0.928 per cycle and cut the lost grant slots from 373 to 149 in 9,999 cycles
+(``MeasureSinglePacketMessages``, ``make -C dv/tests measure``). Two requests clash when they read
+the same bank of one array, both read NP copy 2, or write the same bank of one array at the same
+offset. A request is granted when its writes meet no booked write and no earlier request that is
+granted clashes with it. The precedence comes from registers and the valids enter last, so a grant
+is only a few gates behind its request. The booking means that no two writes ever meet on one bank
+port, which an assertion checks for every bank.
 
 The main slot also offers an alternate request, its oldest ready entry on a bank other than that of
 the main request. The alternate has the same write offsets. It is granted only in a cycle that

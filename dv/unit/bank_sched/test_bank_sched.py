@@ -13,7 +13,7 @@ OFFSET_BITS = 5
 F, MAIN, LIGHT = range(3)
 NAMES = ("lane F", "main", "light")
 MAIN_AGE_LIMIT = 2
-LIGHT_AGE_LIMIT = 4
+LIGHT_AGE_LIMIT = 1
 
 # bank_req_t, most significant field first
 FIELDS = [("valid", 1), ("bank", WAY_BITS), ("rp_read", 1), ("tx_read", 1), ("np2_read", 1),
@@ -44,7 +44,7 @@ class Model:
     """Precedence, clashes and booked writes as the cache unit page states them.
 
     Lane F goes first, the main slot goes first once it has waited two cycles and the light slot
-    once it has waited four. A request is granted when its writes meet no booked write and no
+    once it has waited one. A request is granted when its writes meet no booked write and no
     request ahead of it that is granted clashes with it. A grant in cycle t books its writes for
     cycle t + offset on its bank. The main slot's alternate is granted only when the main request
     is not, after the three grants, and its grant books its writes like a main grant.
