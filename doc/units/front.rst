@@ -26,7 +26,9 @@ request. The static lock cannot rise in that cycle either, because only a comman
 a command starts only after a write of ``CMD``.
 
 Every write is checked against the configuration it would produce, and it is discarded with PSLVERR
-if that breaks a rule. We check only the rules that involve the register being written. The reset
+if that breaks a rule. We check only the rules that involve the register being written. The rules
+take the old value from a small multiplexer over the registers that have rules, so the counters and
+``CMD_DATA`` on the full read multiplexer stay off the path to PSLVERR. The reset
 configuration breaks the sweep rule (``QP_COUNT * SWEEP_INTERVAL`` is far above the limit at
 ``TB_SHIFT`` 4), and checking every rule on every write would lock out all writes until software had
 fixed it.
@@ -108,6 +110,11 @@ then adds the number of sources that raised its field. A counter therefore shows
 after its strobe. The first field of ``cnt_ev_t`` is the counter at 0x100, so counter ``k`` takes bit
 ``21 - k`` of each packed source vector.
 
+Most sources raise only a few of the 22 fields. ``gv_top`` therefore gives the register file a mask
+per source (``CNT_USED``), and a field outside it is neither registered nor added. For example, the
+arbiter raises only ``GRANTS`` and ``CNP_SENT``, so 20 of its 22 strobe flops and their adder inputs
+are left out.
+
 The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
 ``ALPHA_GAIN`` and ``TIMER``, and both once in the first cycle after reset. The alpha tables and the
 timer reciprocal are therefore built for the reset values before software touches anything.
@@ -148,6 +155,12 @@ wait as well.
    * - ``SCRUB``
      - ``o_scrub_req`` is held until ``i_scrub_done``. ``i_scrub_err`` ends the scrub with
        ``FATAL``, otherwise it ends with ``OK``.
+
+Lane F's ready arrives late in the cycle, so in ``gv_cmd`` it drives a single flop. The state, done
+and error flops take the outcome of ``ISSUE`` as if the event had not been taken, and that flop
+overrides them in the next cycle. The stamp of every cycle is likewise kept for one cycle and becomes
+the command's stamp after a handshake. The registers read the same in every cycle as they would
+without the split.
 
 The done pulse and the end of busy come in the same cycle. ``CMD_STATUS.DONE`` also reads the pulse
 itself, so a read in that cycle never sees neither busy nor done.
@@ -225,7 +238,8 @@ Each module checks its own handshakes at the end of its file. ``gv_regs`` checks
 both sides, that every configuration rule holds at all times, that static registers never change
 while a QP is valid. ``gv_cmd`` checks that the
 event to lane F holds while it waits, that lane F answers only when asked, that a create is never
-presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_reg_counters`` checks that no counter steps by more than ``CNT_SRC``. ``gv_rx_intake`` checks
+presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_reg_counters`` checks that no counter steps by more than ``CNT_SRC`` and that
+no source raises a field outside its mask. ``gv_rx_intake`` checks
 the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
 the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.

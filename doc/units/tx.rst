@@ -302,7 +302,9 @@ The level-0 arrays also take insertions whose due time is within the cursor's pe
 insertion and a cascade move then compete for the level-0 push port, and the insertion waits. Their
 sum is bounded by the expiry rate, so this costs no throughput in the steady state, but an insertion
 can be delayed while a large level-1 slot is cascaded. The node class array (written at allocation,
-read at return) and the free FIFO sit in ``gv_node_pool``.
+read at return) and the free FIFO sit in ``gv_node_pool``. The walker of paused classes (see below)
+reads the ready link and arbiter payload arrays in cycles without a refill, and writes the ready link
+array in a cycle in which the expiry step holds.
 
 Ready lists
 -----------
@@ -315,6 +317,44 @@ reaches no payload flop. A class whose buffer is nearly empty is refilled first,
 turn. A class popped in every cycle keeps two or more entries buffered, so the arbiter can pop one
 node per cycle from one class. The arbiter can also pop a grant and a discard from two different
 classes in the same cycle.
+
+Nodes of destroyed QPs in paused classes
+----------------------------------------
+
+A paused class can hold live nodes for a long time, and a dead node behind them would otherwise wait
+for the resume before it reaches the arbiter. We therefore walk the waiting nodes of paused classes
+and take the dead ones out while the class stays paused. One walker in ``gv_ready_lists`` serves all
+classes. Every class has an unclean flag, which a tombstone insert sets for all classes and a push
+sets for its own class. The walker takes the paused unclean classes in turn and makes one lap over
+each, clearing the flag when the lap starts.
+
+A lap first looks at the head buffer. The first dead entry behind the head is presented to the
+arbiter in place of the head, with its dead mark, and the arbiter discards it as it discards any dead
+head. The discarded entry stays in its slot, marked as spent, and when it reaches the head it is
+dropped without being shown to the arbiter, so the live entries keep their order and no buffer flop
+needs a second input. A spent head therefore costs its class one cycle without a head after the
+resume.
+
+When no dead entry is left behind the head and the buffer is full, the walker goes down the list
+from its head to its tail. It reads a node in a cycle that the refill leaves free, checks it against
+the tombstone table in the next cycle (the same lookup port as a refill) and either keeps it as the
+previous node or presents it for discard. A discarded node is unlinked by moving the list head, by
+moving the tail back to the previous node, or by one link write from the previous node to the
+successor. The link write takes a cycle in which the expiry walk holds its push.
+
+While the walker is on the list, that class is not refilled, so the list head cannot move under it.
+Pushes can still append to the node in hand, and the walker then takes the pushed node as its
+successor. A tombstone inserted during the lap marks the class unclean again, so a node that the lap
+has passed is found by the next one. A resume ends the lap at the next node and leaves the class
+unclean. A presented node is never granted, because the arbiter sees a dead head, and after a resume
+it only holds the class for the cycle of its discard.
+
+For example, with QPs 1, 2 and 3 waiting in that order in paused class 3, all three in the head
+buffer, a destroy of QP 3 marks its entry dead. The walker presents it, the arbiter discards it in the
+next cycle and the tombstone is cleared, so a create of QP 3 can go ahead while class 3 stays paused.
+A lap without competing refills takes two cycles per live node in the list, about four per dead one
+and a few cycles to start, so in a class of 40 waiting nodes a destroyed QP's node is freed within
+about 100 cycles.
 
 Arbiter
 -------
@@ -344,7 +384,8 @@ tombstoned. Each class has a signed deficit.
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
 sign bit of the stored value. Every next value a class can take is added up beside the decision,
-which only selects one at the end: unchanged, quantum earned, allowance charged, or both. Quantum
+which only selects one at the end: unchanged, quantum earned, allowance charged, or both. The sum
+with both adds the allowance, which arrives late, to the sum already earned. Quantum
 and allowance are 16 bits, so only the low 17 bits of these sums ripple, and the high bits are picked
 from the stored high bits minus one, as they are or plus one. The corrected class is known from the
 register at the start of the cycle, so one shared set of carry-select adders adds the correction to
@@ -362,7 +403,8 @@ while an eligible class owes more than its quantum.
 
 A head whose ``{qpn, incarnation}`` matches a tombstone is discarded in any class, paused or not, the
 lowest such class first. The discard frees the node, clears the tombstone and does not use the output
-register.
+register. The head of a paused class can also be a dead node that the ready lists found behind it and
+present in its place.
 
 After a fatal error the arbiter loads neither a grant nor a CNP request, so it pops neither.
 The flag comes from a register of the miss unit and is set in the second cycle after the error cycle,
@@ -382,8 +424,8 @@ The ready heads are not compared with the table in every cycle, which would take
 Instead the wheel marks each node in a head buffer as dead or alive. A node is checked against the
 table (one lookup port) and against a tombstone inserted in the same cycle when it enters its head
 buffer, and every inserted tombstone is compared with the 32 buffered nodes. A node still in a
-level or in a ready list cannot be at a head, so it is checked when it gets there. The insert
-therefore goes to both ``gv_tombstones`` and ``gv_wheel``.
+level cannot be at a head, so it is checked when it gets there. A node in the list of a paused class
+is checked by the walker. The insert therefore goes to both ``gv_tombstones`` and ``gv_wheel``.
 
 Sweeper
 -------
@@ -391,20 +433,30 @@ Sweeper
 ``gv_sweeper`` offers QPN 0 to ``QP_COUNT - 1`` in a loop on a valid/ready port while ``CTRL.ENABLE``
 is set. A free-running counter makes one visit due every ``SWEEP_INTERVAL`` cycles, and the sweeper
 counts the visits that are due and not yet taken. A visit that lane T refuses is offered until it is
-taken, the next one follows at once if it is already due, and the visits after it keep their times.
-With ``SWEEP_INTERVAL`` 96, for example, visits are due 96, 192 and 288 cycles after the start. If
-lane T takes the second one only in cycle 250, the third one is still offered in cycle 288. The
-first visit is offered ``SWEEP_INTERVAL + 1`` cycles after the first cycle in which ``i_cfg.enable``
-is set, because the sweeper registers the enable. A pass whose visits are all taken when offered therefore takes
-exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles, and at the limit of the sweep rule it ends on its limit.
-The count of visits owed saturates at 2^19 - 1.
+taken, the next one follows in the second cycle after if it is already due, and the visits after it
+keep their times. With ``SWEEP_INTERVAL`` 96, for example, visits are due 96, 192 and 288 cycles after
+the start. If lane T takes the second one only in cycle 250, the third one is still offered in cycle
+288. The first visit is offered ``SWEEP_INTERVAL + 1`` cycles after the first cycle in which
+``i_cfg.enable`` is set, because the sweeper registers the enable. A pass whose visits are all taken
+when offered therefore takes exactly ``QP_COUNT * SWEEP_INTERVAL`` cycles, and at the limit of the
+sweep rule it ends on its limit. The count of visits owed saturates at 2^19 - 1. A lowered
+``SWEEP_INTERVAL`` makes the next visit due at once when the counter is already past it.
 
-A pass is timed from the acceptance of the last QPN, or from the start of the sweep, to the next
-acceptance of the last QPN. ``o_sweep_late`` pulses once, in the first cycle past
-``3 * 2^(13 + TB_SHIFT)`` cycles. Disabling the block restarts the sweep at QPN 0 and clears the
-count. The sweeper registers the interval, the last QPN and the pass limit from ``i_cfg``, and every
-decision that depends on ``i_visit_ready`` is a final select, because the ready comes late from the
-lanes.
+Only two flops see ``i_visit_ready``, because it comes late from the lanes. They hold the valid and a
+taken flag, and the sweeper applies a taken visit to its count, its QPN and its timers in the next
+cycle, in which it offers nothing. This costs nothing at the schedule's pace and halves only the rate
+at which owed visits are made up.
+
+Two timers follow the schedule. The wait counts the cycles since the oldest owed visit was first
+offered and drops by one interval when a visit is taken with more owed. The pass time counts from the
+cycle in which the last QPN of the previous pass was first offered, which is its take cycle minus its
+wait, or from the start of the sweep. ``o_sweep_late`` pulses when an offered visit's wait passes
+``2^(12 + TB_SHIFT)`` cycles outside the first pass, or when the pass time passes
+``7 * 2^(12 + TB_SHIFT)`` cycles before the last QPN is taken (see the Sweeper section of the
+interface for the margin). A visit taken with a wait of exactly 4,096 cycles at ``TB_SHIFT`` 0 raises
+nothing, and one taken a cycle later pulses ``o_sweep_late`` in the next cycle. The wait saturates at
+2^25 - 1, far past either limit. Disabling the block restarts the sweep at QPN 0 and clears the count
+and both timers.
 
 Ports
 -----
@@ -419,6 +471,9 @@ Ports
    * - ``i_now``
      - in
      - Current stamp from ``gv_timebase``
+   * - ``i_xoff[8]``
+     - in
+     - Per-class pause from the MAC, which selects the classes to walk for dead nodes
    * - ``i_alloc_valid``, ``i_alloc_tc``, ``o_alloc_ok``, ``o_alloc_tag``
      - in/out
      - Combinational allocation. The tag is taken when valid and ok are both high.
@@ -437,7 +492,8 @@ Ports
      - ``allowance - bytes`` of that completion, to the arbiter
    * - ``o_head_*[8]``, ``o_class_backlog[8]``
      - out
-     - Ready heads (valid, QPN, incarnation, allowance, tag, dead) and classes with any ready node
+     - Ready heads (valid, QPN, incarnation, allowance, tag, dead) and classes with any ready node.
+       The head of a paused class can be a dead node from behind it, with the real head's allowance.
    * - ``i_tomb_ins_valid``, ``i_tomb_ins_qpn``, ``i_tomb_ins_incarnation``
      - in
      - Tombstone insert, the same signals as at ``gv_tombstones``
@@ -524,6 +580,14 @@ grant against the rules: no grant before the due cycle, the payload of the node,
 its class by one inserted at least 16 cycles later with a later due cycle, no grant from a paused
 class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares come from the quanta.
 
+``test_walk`` in ``dv/unit/wheel`` fills a paused class with one node per QP in a known order,
+destroys some of them and checks that every destroyed QP's node is discarded and its tombstone
+cleared while the class stays paused, that the paused class is never granted, and that after the
+resume the class grants exactly its live QPs in their order. The cases are dead nodes in the buffer
+and along the list, every node behind the head dead, destroys behind, at and ahead of the walker, a
+resume during a walk followed by a second pause, nodes arriving during walks (some destroyed before
+they arrive), and two paused classes walked while two other classes are granted.
+
 ``dv/unit/tc_arb`` runs the arbiter alone against a cycle model of the rules above, written in
 Python. Heads, pauses, tombstones, CNP requests, corrections and the output handshakes are random,
 and every cycle the bench compares the pops, the presented transfer and all eight deficits with
@@ -555,8 +619,19 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Quota 5 in a paused class
      - Exactly 5 nodes held, the rest handed back
    * - Tombstones
-     - Two heads of a paused class discarded, a node destroyed in level 1 discarded at the head,
-       a stray completion clears its tombstone
+     - Two heads of a paused class discarded, a node destroyed in level 1 discarded behind the live
+       nodes of its paused class, a stray completion clears its tombstone
+   * - Paused class of 40 nodes, 11 of them destroyed in the buffer and along the list
+     - All freed while paused, within 85 cycles of the last destroy, and the 29 live nodes granted in
+       order after the resume
+   * - Paused class of 300 nodes, destroys during the walk behind, at and ahead of the walker
+     - All freed while paused, within 419 cycles of the last destroy, order kept
+   * - Resume during a walk over 200 nodes, then a second pause
+     - Nothing dead granted, all dead nodes freed, live order kept
+   * - 240 nodes arriving in a paused class, 51 of them destroyed on the way or after arrival
+     - All freed while paused, live order kept
+   * - Two paused classes of 80 nodes walked while two other classes are granted (engine ready 90%)
+     - Dead nodes freed within 1,706 cycles, 0.904 grants per cycle
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
    * - Level-0 word, page and ring boundaries, one node at a time and 54 together
@@ -609,11 +684,13 @@ Size
 ----
 
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
-flow. The table gives the standard cells of each instance before buffering, not counting its RAM
-wrappers, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``. The whole
-wheel has 59,545 cells and 360 register-file macros and meets timing with 37 ps to spare. The
-occupancy words cost more cells than the flat bitmaps they replace, while the cursor's search over
-1,024 bits is gone.
+flow. The table gives the standard cells of each instance before buffering, with the RAM wrappers
+inside it but without the wheel's own due, class and allowance copies, and the worst slow-corner
+slack at 600 MHz after ``repair_design -pre_placement``. The whole wheel has 61,536 cells and 360
+register-file macros and meets timing with 19 ps to spare. Its worst path runs from the cursor offset
+through the placement to a level-0 tail RAM. The walker added about 2,100 cells to the ready
+lists. The occupancy words cost more cells
+than the flat bitmaps they replace, while the cursor's search over 1,024 bits is gone.
 
 .. list-table:: gv_wheel, large build, ASAP7 synthesis
    :header-rows: 1
@@ -623,23 +700,23 @@ occupancy words cost more cells than the flat bitmaps they replace, while the cu
      - Cells
      - Worst slack (ps)
    * - ``gv_wheel`` (insert pipeline, cascade, push ports)
-     - 7,434
-     - 163
+     - 7,510
+     - 139
    * - Level 0 (``gv_slot_lists``, 64 words)
-     - 17,406
-     - 39
+     - 19,540
+     - 19
    * - Level 1 (``gv_slot_lists``, 32 words)
-     - 9,565
-     - 37
+     - 10,480
+     - 107
    * - ``gv_wheel_cursor``
-     - 1,202
-     - 351
+     - 1,244
+     - 365
    * - ``gv_node_pool``
-     - 2,252
-     - 278
+     - 3,269
+     - 296
    * - ``gv_ready_lists``
-     - 11,630
-     - 297
+     - 16,651
+     - 151
 
 The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
 gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
@@ -676,15 +753,15 @@ the configuration take in the block, so paths from inputs show less slack here t
      - Worst slack (ps)
      - Worst path
    * - ``gv_tc_arb``
-     - 9,936
+     - 9,860
      - 445
-     - -123 (180 endpoints)
+     - -70 (67 endpoints)
      - Head allowance input through a charge sum into a debt register
    * - ``gv_ready_lists``
-     - 14,621
-     - 1,902
-     - 179
-     - Link RAM read data to the next refill address
+     - 16,448
+     - 2,017
+     - 242
+     - Refill class register to a link RAM read enable
    * - ``gv_tombstones``
      - 2,839
      - 321
@@ -697,9 +774,9 @@ the configuration take in the block, so paths from inputs show less slack here t
      -
 
 Most of the ready lists' cells are the 32 head-buffer entries of 48 bits and their tombstone
-compares. Three entries per buffer instead of four save about 3,000 cells (11,627 alone), but the
-4,096-QP throughput test then drops from 1.0000 to 0.9999 grants per cycle, so the depth stays at
-four.
+compares. Before the walker was added, three entries per buffer instead of four saved about 3,000
+cells, but the 4,096-QP throughput test then dropped from 1.0000 to 0.9999 grants per cycle, so the
+depth stays at four.
 
 Limitations
 -----------
@@ -710,7 +787,12 @@ Limitations
 * Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
   and insertions compete for its port, both run at half rate.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
-* Alone, ``gv_tc_arb`` misses 600 MHz by 123 ps on paths from the head allowance, with an input
+* The walker of paused classes reads only in cycles without a refill. While the other classes are
+  refilled in every cycle, as at one grant per cycle from one class, a walk makes no progress, and
+  a dead node behind the head of a paused class waits until the grant rate drops or the class
+  resumes. A lap starts from the list head again after every tombstone insert, so frequent destroys
+  in a long paused class slow the walk down.
+* Alone, ``gv_tc_arb`` misses 600 MHz by 70 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
   a 4:1 multiplexer.
 * The wheel's longest paths run from the placement decision through the level-0 occupancy lookup
