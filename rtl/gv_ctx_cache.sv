@@ -17,6 +17,7 @@ module gv_ctx_cache
     output seq_t   o_seq,
     output logic   o_order_hold,
     input  logic   i_rx_accept,
+    input  logic   i_rx_accept_ce,
     input  qpn_t   i_rx_accept_qpn,
     input  logic   i_rebuild,
 
@@ -133,6 +134,7 @@ module gv_ctx_cache
 
   localparam int CUT_DEPTH = 8;
   localparam int MAIN_WINDOW = 4;
+  localparam int LIGHT_WINDOW = 1;
   localparam int CUT_LOOKAHEAD = 4;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
   localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
@@ -374,6 +376,7 @@ module gv_ctx_cache
   logic [2:0] compare_busy;
   order_view_t rx_head;
   order_view_t rx_skid;
+  logic [1:0] rx_ce;
   order_view_t [1:0] main_skid_views;
   order_view_t [1:0] light_skid_views;
 
@@ -384,6 +387,8 @@ module gv_ctx_cache
     rx_skid.valid = i_rx_skid_valid;
     rx_skid.qpn   = i_rx_skid.qpn;
     rx_skid.key   = fev_key(i_rx_skid.kind, i_rx_skid.seq);
+    rx_ce[0]      = (i_rx_ev.kind == FEV_CE);
+    rx_ce[1]      = (i_rx_skid.kind == FEV_CE);
   end
 
   assign fill_done = fill_valid && fill_ready;
@@ -394,6 +399,8 @@ module gv_ctx_cache
   // Nothing past the inputs then waits for an event still in front of them,
   // so the lanes, fills and replays never wait for the park room the inputs
   // need. Events of one cycle at different ports are ordered by rank.
+  // Completions and doorbells never touch the NP word, so they need not wait
+  // for a CE mark. A sweep ages the NP word and still waits for one.
   function automatic logic older_waiting(order_view_t view, order_view_t self);
     return self.valid && view.valid && (view.qpn == self.qpn) && key_older(view.key, self.key);
   endfunction
@@ -411,8 +418,10 @@ module gv_ctx_cache
   logic main_clear;
   logic light_clear;
   logic [2:0] main_room;
+  logic [5:0] waiting_ce;
 
   assign waiting = {light_skid_views, main_skid_views, rx_skid, rx_head};
+  assign waiting_ce = {4'b0000, rx_ce};
   assign cpl_port_take = i_cpl_valid && o_cpl_ready;
   assign db_port_take = i_db_valid && o_db_ready;
 
@@ -445,16 +454,17 @@ module gv_ctx_cache
     if (main_skid_views[0].valid) begin
       main_clear = 1'b1;
       for (int entry = 0; entry < 6; entry++) begin
-        if (((entry < 2) || (entry >= 4))
+        if (((entry < 2) || (entry >= 4)) && !waiting_ce[entry]
             && older_waiting(waiting[entry], main_skid_views[0])) begin
           main_clear = 1'b0;
         end
       end
     end else begin
-      main_clear = !(i_rx_accept && (i_rx_accept_qpn == main_qpn))
+      main_clear = !(i_rx_accept && !(cpl_port_take && i_rx_accept_ce)
+          && (i_rx_accept_qpn == main_qpn))
           && !(!cpl_port_take && db_port_take && (i_db_qpn == main_qpn));
       for (int entry = 0; entry < 6; entry++) begin
-        if (((entry < 2) || (entry >= 4))
+        if (((entry < 2) || (entry >= 4)) && !(cpl_port_take && waiting_ce[entry])
             && any_waiting(waiting[entry].valid, waiting[entry].qpn, main_qpn)) begin
           main_clear = 1'b0;
         end
@@ -467,13 +477,18 @@ module gv_ctx_cache
     if (light_skid_views[0].valid) begin
       light_clear = 1'b1;
       for (int entry = 0; entry < 4; entry++) begin
-        if (older_waiting(waiting[entry], light_skid_views[0])) light_clear = 1'b0;
+        if (!waiting_ce[entry] && older_waiting(waiting[entry], light_skid_views[0])) begin
+          light_clear = 1'b0;
+        end
       end
     end else begin
-      light_clear = !(i_rx_accept && (i_rx_accept_qpn == i_db_qpn))
+      light_clear = !(i_rx_accept && !i_rx_accept_ce && (i_rx_accept_qpn == i_db_qpn))
           && !(cpl_port_take && (i_cpl_qpn == i_db_qpn));
       for (int entry = 0; entry < 4; entry++) begin
-        if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) light_clear = 1'b0;
+        if (!waiting_ce[entry]
+            && any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) begin
+          light_clear = 1'b0;
+        end
       end
     end
   end
@@ -500,6 +515,7 @@ module gv_ctx_cache
       .i_compare_views(compare_views),
       .i_rx_head      (rx_head),
       .i_rx_skid      (rx_skid),
+      .i_rx_ce        (rx_ce),
       .i_port_skids   ({light_skid_views, main_skid_views}),
       .o_park_valid   (park_valid),
       .i_park_ready   (park_ready),
@@ -544,9 +560,9 @@ module gv_ctx_cache
   line_t [MAIN_WINDOW-1:0] main_window_lines;
   logic [MAIN_WINDOW-1:0] main_window_sweep;
   line_view_t [MAIN_STAGES:0] main_lines;
-  order_view_t [1:0] light_issue_views;
+  order_view_t [LIGHT_WINDOW:0] light_issue_views;
   order_view_t light_issue_view;
-  line_t light_line;
+  line_t [LIGHT_WINDOW-1:0] light_line;
   line_view_t [LIGHT_STAGES:0] light_lines;
   order_view_t victim_view;
   line_t victim_line;
@@ -555,7 +571,7 @@ module gv_ctx_cache
   logic [2:0] victim_wait;
   logic [CUT_LOOKAHEAD-1:0] cut_ok;
   logic [MAIN_WINDOW-1:0] main_ok;
-  logic light_ok;
+  logic [LIGHT_WINDOW-1:0] light_ok;
 
   assign query_qpn[SLOT_F] = cam_qpn[SLOT_F];
   assign query_qpn[SLOT_MAIN] = cam_qpn[SLOT_MAIN];
@@ -569,13 +585,12 @@ module gv_ctx_cache
       .MAIN_FORWARD(MAIN_RP_WRITE - 1),
       .LIGHT_STAGES(LIGHT_STAGES),
       .MAIN_WINDOW  (MAIN_WINDOW),
+      .LIGHT_WINDOW (LIGHT_WINDOW),
       .CUT_LOOKAHEAD(CUT_LOOKAHEAD)
   ) u_hazard (
       .i_f_issue_views    (f_issue_views),
       .i_f_ce_views       (f_ce_views),
       .i_f_line_views     (f_line_views),
-      .i_rx_head          (rx_head),
-      .i_rx_skid          (rx_skid),
       .i_cut_heads        (cut_heads),
       .i_cut_head_lines   (cut_head_lines),
       .i_cut_head_cmd     (cut_head_cmd),
@@ -588,9 +603,9 @@ module gv_ctx_cache
       .i_main_lines       (main_lines),
       .i_main_skid_views  (main_skid_views),
       .i_light_skid_views (light_skid_views),
-      .i_light_issue_views(light_issue_views),
-      .i_light_line       (light_line),
-      .i_light_lines      (light_lines),
+      .i_light_views       (light_issue_views),
+      .i_light_window_lines(light_line),
+      .i_light_lines       (light_lines),
       .i_victim_valid     (victim_view.valid),
       .i_victim_qpn       (victim_view.qpn),
       .i_victim_line      (victim_line),
@@ -615,9 +630,19 @@ module gv_ctx_cache
   logic [5:0] waiting_valid;
   seq_t [5:0] waiting_seq;
   logic accept;
+  logic sweep_room;
+  logic seq_step;
+  logic lanes_empty;
 
   assign accept = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
       || (i_sweep_valid && o_sweep_ready) || (i_cmd_ev_valid && o_cmd_ev_ready);
+
+  // Lane T decides on a sweeper visit after the bank grant, so the sequence
+  // steps on every visit offered outside a hold, taken or not. Steps without
+  // an event only age the keys a little sooner.
+  assign seq_step = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
+      || (i_sweep_valid && sweep_room && !o_order_hold && !block)
+      || (i_cmd_ev_valid && o_cmd_ev_ready);
 
   always_comb begin
     waiting_valid[0] = i_rx_ev_valid;
@@ -639,7 +664,7 @@ module gv_ctx_cache
   ) u_order (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_accept       (accept),
+      .i_accept       (seq_step),
       .i_enter_valid  (enter_valid),
       .i_enter_seq    (enter_seq),
       .i_leave_valid  (leave_valid),
@@ -648,7 +673,8 @@ module gv_ctx_cache
       .i_waiting_seq  (waiting_seq),
       .i_mem_idle     (o_mem_idle),
       .o_seq          (o_seq),
-      .o_hold         (o_order_hold)
+      .o_hold         (o_order_hold),
+      .o_empty        (lanes_empty)
   );
 
   // Scrub sequence
@@ -656,8 +682,6 @@ module gv_ctx_cache
   // would later overwrite its zeroed slot. We therefore let every event taken so far issue and the
   // miss unit go idle, with its write-backs answered, then clear the tags with the reset walk, and
   // only then start the zero writes. The lanes stay closed from the walk until the last write.
-  localparam int IN_FLIGHT_W = 10;
-
   typedef enum logic [1:0] {
     SCRUB_IDLE,
     SCRUB_DRAIN,
@@ -666,18 +690,9 @@ module gv_ctx_cache
   } scrub_state_e;
 
   scrub_state_e scrub_state_r;
-  logic [IN_FLIGHT_W-1:0] in_flight_r;
-  logic [IN_FLIGHT_W-1:0] in_flight_nxt;
   logic drained;
 
-  // Events taken by a lane and not yet issued
-  always_comb begin
-    in_flight_nxt = in_flight_r;
-    for (int port = 0; port < 3; port++) in_flight_nxt += IN_FLIGHT_W'(enter_valid[port]);
-    for (int port = 0; port < 4; port++) in_flight_nxt -= IN_FLIGHT_W'(leave_valid[port]);
-  end
-
-  assign drained = o_mem_idle && (in_flight_r == '0) && (waiting_valid == '0) && !accept;
+  assign drained = o_mem_idle && lanes_empty && (waiting_valid == '0) && !accept;
   assign tag_clear = (scrub_state_r == SCRUB_DRAIN) && drained && !o_fatal;
   assign scrub_write = (scrub_state_r == SCRUB_WALK) && !tags_busy && !o_fatal;
   assign scrub_closed = (scrub_state_r == SCRUB_WALK) || (scrub_state_r == SCRUB_WRITE);
@@ -685,9 +700,7 @@ module gv_ctx_cache
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_state_r <= SCRUB_IDLE;
-      in_flight_r <= '0;
     end else begin
-      in_flight_r <= in_flight_nxt;
       case (scrub_state_r)
         SCRUB_IDLE: if (i_scrub_req) scrub_state_r <= SCRUB_DRAIN;
         SCRUB_DRAIN: begin
@@ -860,7 +873,6 @@ module gv_ctx_cache
   // park stage). A parked visit then always finds its slot, and cannot hold
   // the lane T park stage, and with it the park port, for a whole read.
   logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_flight_r;
-  logic sweep_room;
   logic sweep_hit;
   logic main_sweep_ready;
 
@@ -1147,12 +1159,15 @@ module gv_ctx_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
 
   // Entry rule: nothing past the inputs has an older event of its QP in front
-  // of them, CE marks aside
+  // of them, apart from CE marks ahead of completions and doorbells.
+  // gv_ctx_hazard relies on it and does not compare lane T with the inputs.
   function automatic logic behind_input(order_view_t self);
     logic found;
+    logic passes_ce;
     found = 1'b0;
+    passes_ce = (self.key.rank == RANK_CPL) || (self.key.rank == RANK_DB);
     for (int entry = 0; entry < 6; entry++) begin
-      if (older_waiting(waiting[entry], self)) found = 1'b1;
+      if (older_waiting(waiting[entry], self) && !(passes_ce && waiting_ce[entry])) found = 1'b1;
     end
     return found;
   endfunction
@@ -1168,7 +1183,7 @@ module gv_ctx_cache
     for (int view = 0; view <= MAIN_WINDOW; view++) begin
       if (behind_input(main_views[view])) entry_broken = 1'b1;
     end
-    for (int view = 0; view < 2; view++) begin
+    for (int view = 0; view <= LIGHT_WINDOW; view++) begin
       if (behind_input(light_issue_views[view])) entry_broken = 1'b1;
     end
   end
@@ -1191,11 +1206,7 @@ module gv_ctx_cache
   a_quiet_in_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_closed |-> !o_rx_ev_ready && !o_cmd_ev_ready && !o_cpl_ready && !o_db_ready
-      && !o_sweep_ready && (in_flight_r == '0));
-
-  a_in_flight_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(in_flight_r) + 3 < (1 << IN_FLIGHT_W));
+      && !o_sweep_ready && lanes_empty);
 `endif
 
 endmodule
