@@ -1,14 +1,19 @@
 // Lane T light slot: doorbells, and the install of fills with the eviction of
-// their victims. A doorbell reads TX and rc, takes a scheduler node for an
-// IDLE QP and writes the new state two cycles after its issue. A fill picks a
-// victim way that no operation, parked event or pending list holds, reads the
-// victim a cycle before it changes the tag, and hands the victim to the miss
-// unit in the cycle of the fill handshake.
+// their victims. Doorbells wait in a small issue window, and the oldest one
+// whose line is free issues, so a doorbell that waits for a write to its line
+// does not hold the ones behind it. A doorbell reads TX and rc, takes a
+// scheduler node for an IDLE QP and writes the new state two cycles after its
+// issue. A fill waits for an empty window, picks a victim way that no
+// operation, parked event or pending list holds, reads the victim a cycle
+// before it changes the tag, and hands the victim to the miss unit in the
+// cycle of the fill handshake.
 module gv_lane_t_light
   import gv_pkg::*;
   import gv_cache_pkg::*;
 #(
     parameter int NODE_BITS = 12,
+    parameter int WINDOW = 1,
+    localparam int PICK_W = (WINDOW > 1) ? $clog2(WINDOW) : 1,
     localparam int TX_WRITE = 2,
     localparam int FILL_WRITE = 1,
     localparam int QUEUE_DEPTH = 8
@@ -73,11 +78,11 @@ module gv_lane_t_light
     output park_t       o_park,
 
     // Issue
-    output order_view_t o_issue_view,
-    output line_t       o_issue_line,
-    input  logic        i_order_ok,
-    output bank_req_t   o_bank_req,
-    input  logic        i_grant,
+    output order_view_t              o_issue_view,
+    output line_t       [WINDOW-1:0] o_issue_line,
+    input  logic        [WINDOW-1:0] i_order_ok,
+    output bank_req_t                o_bank_req,
+    input  logic                     i_grant,
 
     // Arrays
     output logic      o_rp_re,
@@ -116,7 +121,7 @@ module gv_lane_t_light
     // Views
     output logic                     o_compare_busy,
     output order_view_t              o_compare_view,
-    output order_view_t [       1:0] o_issue_views,
+    output order_view_t [  WINDOW:0] o_issue_views,
     output order_view_t [       1:0] o_skid_views,
     output logic                     o_enter_valid,
     output seq_t                     o_enter_seq,
@@ -157,6 +162,12 @@ module gv_lane_t_light
   front_t incoming;
   logic compare_valid_r;
   logic issue_valid_r;
+  front_t [WINDOW-1:0] window_r;
+  logic [WINDOW-1:0] window_valid_r;
+  logic [WINDOW-1:0] ready;
+  logic [WINDOW-1:0] pick_onehot;
+  logic [PICK_W-1:0] taken;
+  front_t picked;
   logic fill_in_pipe_r;
   fill_state_e fill_state_r;
 
@@ -164,31 +175,44 @@ module gv_lane_t_light
   logic compare_hold;
   logic compare_park;
   logic compare_pass;
-  logic issue_free;
+  logic window_free;
+  logic fill_free;
+  logic fill_enter;
   logic db_issue;
   logic fill_done;
   logic fill_give_up;
 
-  assign issue_free = !issue_valid_r || db_issue || fill_done;
+  // A doorbell enters the window only when an entry was free at the start of
+  // the cycle. Counting this cycle's issue as well would put the bank grant
+  // on the path into the compare hold, the lookup and the port. A fill takes
+  // the issue register only with the window empty, and no doorbell issues
+  // while it holds the register.
+  assign window_free = !window_valid_r[WINDOW-1];
+  assign fill_free = !issue_valid_r && (window_valid_r == '0);
 
   always_comb begin
     compare_hold = 1'b0;
     compare_park = 1'b0;
     compare_pass = 1'b0;
     if (compare_valid_r) begin
-      if (compare_r.fill || compare_r.replay) begin
-        compare_pass = issue_free;
-        compare_hold = !issue_free;
+      if (compare_r.fill) begin
+        compare_pass = fill_free;
+        compare_hold = !fill_free;
+      end else if (compare_r.replay) begin
+        compare_pass = window_free;
+        compare_hold = !window_free;
       end else if (i_victim_wait) begin
         compare_hold = 1'b1;
       end else if (!i_hit || i_cam_hit || i_must_park) begin
         compare_park = 1'b1;
       end else begin
-        compare_pass = issue_free;
-        compare_hold = !issue_free;
+        compare_pass = window_free;
+        compare_hold = !window_free;
       end
     end
   end
+
+  assign fill_enter = compare_pass && compare_r.fill;
 
   // Doorbell skid. The port ready is a register, so a doorbell taken in a
   // cycle the slot cannot use waits here, in acceptance order.
@@ -299,6 +323,49 @@ module gv_lane_t_light
 
   assign o_park_push = compare_park;
 
+  // Window update: drop the issued entry, keep the age order, append behind
+  front_t arriving;
+  logic [WINDOW-1:0] kept_valid;
+  front_t [WINDOW-1:0] kept;
+  logic [PICK_W:0] kept_count;
+  logic window_push;
+
+  assign window_push = compare_pass && !compare_r.fill;
+
+  always_comb begin
+    arriving = compare_r;
+    arriving.line = i_line;
+    kept_valid = window_valid_r;
+    kept = window_r;
+    if (db_issue) begin
+      for (int entry = 0; entry < WINDOW - 1; entry++) begin
+        if (entry >= int'(taken)) begin
+          kept_valid[entry] = window_valid_r[entry+1];
+          kept[entry] = window_r[entry+1];
+        end
+      end
+      kept_valid[WINDOW-1] = 1'b0;
+    end
+    kept_count = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      kept_count = kept_count + (PICK_W + 1)'(kept_valid[entry]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_valid_r <= '0;
+    end else begin
+      window_valid_r <= kept_valid;
+      if (window_push) window_valid_r[kept_count[PICK_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    window_r <= kept;
+    if (window_push) window_r[kept_count[PICK_W-1:0]] <= arriving;
+  end
+
   // Fill victim choice: a free way first, else rotate over ways not yet refused
   logic [WAYS-1:0] snap_valid_r;
   qpn_t [WAYS-1:0] snap_qpn_r;
@@ -365,16 +432,39 @@ module gv_lane_t_light
   assign db_room = (insert_count + in_flight < COUNT_W'(QUEUE_DEPTH))
       && (dbr_count + in_flight < COUNT_W'(QUEUE_DEPTH));
 
+  // Doorbell window: the oldest ready entry issues, and an entry never passes
+  // an older one of its own QP
   always_comb begin
-    o_issue_view.valid = issue_valid_r && !issue_r.fill;
-    o_issue_view.qpn = issue_r.ev.qpn;
-    o_issue_view.key = tev_key(issue_r.ev.kind, issue_r.ev.seq);
-    o_issue_line = issue_r.line;
+    logic ready_seen;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      ready[entry] = window_valid_r[entry] && i_order_ok[entry] && db_room && !issue_valid_r;
+      for (int older = 0; older < entry; older++) begin
+        if (window_valid_r[older] && (window_r[older].ev.qpn == window_r[entry].ev.qpn)) begin
+          ready[entry] = 1'b0;
+        end
+      end
+    end
+    ready_seen = 1'b0;
+    picked = '0;
+    taken = '0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      pick_onehot[entry] = ready[entry] && !ready_seen;
+      ready_seen = ready_seen || ready[entry];
+      picked = picked | (window_r[entry] & {$bits(front_t){pick_onehot[entry]}});
+      if (pick_onehot[entry]) taken = PICK_W'(entry);
+    end
+  end
+
+  always_comb begin
+    o_issue_view.valid = window_valid_r[0];
+    o_issue_view.qpn = window_r[0].ev.qpn;
+    o_issue_view.key = tev_key(window_r[0].ev.kind, window_r[0].ev.seq);
+    for (int entry = 0; entry < WINDOW; entry++) o_issue_line[entry] = window_r[entry].line;
 
     o_bank_req = '0;
-    if (issue_valid_r && !issue_r.fill) begin
-      o_bank_req.valid = i_order_ok && db_room;
-      o_bank_req.bank = issue_r.line.way;
+    if (!issue_valid_r) begin
+      o_bank_req.valid = |ready;
+      o_bank_req.bank = picked.line.way;
       o_bank_req.rp_read = 1'b1;
       o_bank_req.tx_read = 1'b1;
       o_bank_req.tx_write = 1'b1;
@@ -396,7 +486,7 @@ module gv_lane_t_light
 
   // Each issue takes its own request terms, so the fill's victim checks stay
   // off the doorbell's path into the compare hold and the lookup
-  assign db_issue = issue_valid_r && !issue_r.fill && i_order_ok && db_room && i_grant;
+  assign db_issue = (|ready) && i_grant;
   assign fill_issue = issue_valid_r && issue_r.fill && (fill_state_r == FILL_READ)
       && o_bank_req.valid && i_grant;
   assign fill_done = issue_valid_r && issue_r.fill && (fill_state_r == FILL_COMMIT);
@@ -407,7 +497,7 @@ module gv_lane_t_light
       && victim_refused && ((tried_r | (WAYS'(1) << victim_r)) == '1);
 
   assign o_rp_re = db_issue || (fill_issue && victim_valid);
-  assign o_rp_rline = issue_r.fill ? victim_line : issue_r.line;
+  assign o_rp_rline = issue_valid_r ? victim_line : picked.line;
   assign o_tx_re = o_rp_re;
   assign o_tx_rline = o_rp_rline;
   assign o_np2_re = fill_issue && victim_valid;
@@ -425,8 +515,8 @@ module gv_lane_t_light
       retry_gap_r <= '0;
     end else begin
       if (!compare_hold) compare_valid_r <= incoming_valid;
-      if (issue_free) issue_valid_r <= compare_pass;
-      else if (fill_give_up) issue_valid_r <= 1'b0;
+      if (fill_enter) issue_valid_r <= 1'b1;
+      else if (fill_done || fill_give_up) issue_valid_r <= 1'b0;
       if (take_fill) begin
         fill_in_pipe_r <= 1'b1;
       end else if (fill_done || fill_give_up) begin
@@ -435,7 +525,7 @@ module gv_lane_t_light
 
       case (fill_state_r)
         FILL_IDLE: begin
-          if (issue_free && compare_pass && compare_r.fill) fill_state_r <= FILL_READ;
+          if (fill_enter) fill_state_r <= FILL_READ;
           tried_r <= '0;
         end
         FILL_READ: begin
@@ -449,7 +539,7 @@ module gv_lane_t_light
           end
         end
         default: begin
-          fill_state_r <= (issue_free && compare_pass && compare_r.fill) ? FILL_READ : FILL_IDLE;
+          fill_state_r <= FILL_IDLE;
           rotate_r <= rotate_r + 1'b1;
           tried_r <= '0;
         end
@@ -463,21 +553,17 @@ module gv_lane_t_light
         starve_r <= starve_r + 1'b1;
       end
 
-      if (issue_free && compare_pass && compare_r.fill) begin
-        victim_r <= pick_way(i_way_valid, '0, rotate_r + WAY_W'(fill_done));
-      end
+      if (fill_enter) victim_r <= pick_way(i_way_valid, '0, rotate_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!compare_hold) compare_r <= incoming;
-    if (issue_free) begin
+    if (fill_enter) begin
       issue_r <= compare_r;
       issue_r.line <= i_line;
-    end
-    if (issue_free && compare_pass && compare_r.fill) begin
       snap_valid_r <= i_way_valid;
-      snap_qpn_r   <= i_way_qpn;
+      snap_qpn_r <= i_way_qpn;
     end
     if (take_fill) fill_ctx_r <= i_fill_ctx;
   end
@@ -566,8 +652,8 @@ module gv_lane_t_light
   end
 
   always_ff @(posedge i_clk) begin
-    db_r[1].ev <= issue_r.ev;
-    db_r[1].line <= issue_r.line;
+    db_r[1].ev <= picked.ev;
+    db_r[1].line <= picked.line;
     db_r[1].tx <= '0;
     db_r[1].rc <= '0;
     db_r[2].ev <= db_r[1].ev;
@@ -683,7 +769,7 @@ module gv_lane_t_light
   assign o_enter_valid = take_db;
   assign o_enter_seq = incoming.ev.seq;
   assign o_leave_valid = db_issue;
-  assign o_leave_seq = issue_r.ev.seq;
+  assign o_leave_seq = picked.ev.seq;
 
   // Views
   assign o_compare_busy = compare_valid_r && !compare_r.fill;
@@ -695,13 +781,17 @@ module gv_lane_t_light
     o_issue_views[0].valid = compare_valid_r && !compare_r.fill;
     o_issue_views[0].qpn = compare_r.ev.qpn;
     o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
-    o_issue_views[1] = o_issue_view;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      o_issue_views[entry+1].valid = window_valid_r[entry];
+      o_issue_views[entry+1].qpn = window_r[entry].ev.qpn;
+      o_issue_views[entry+1].key = tev_key(window_r[entry].ev.kind, window_r[entry].ev.seq);
+    end
     for (int entry = 0; entry < SKID_DEPTH; entry++) begin
       o_skid_views[entry].valid = skid_valid_r[entry];
       o_skid_views[entry].qpn   = skid_r[entry].qpn;
       o_skid_views[entry].key   = tev_key(TEV_DB, skid_r[entry].seq);
     end
-    o_line_views[0] = line_view(issue_valid_r && !issue_r.fill, issue_r.line, 1'b0, 1'b0);
+    o_line_views[0] = line_view(window_valid_r[0], window_r[0].line, 1'b0, 1'b0);
     o_line_views[1] = line_view(db_valid_r[1], db_r[1].line, 1'b0, 1'b1);
     o_line_views[2] = line_view(db_valid_r[2], db_r[2].line, 1'b0, 1'b1);
   end
@@ -727,13 +817,21 @@ module gv_lane_t_light
       fill_done && victim_valid |-> !i_victim_held)
   else $error("victim line in use at install");
 
+  a_window_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((window_valid_r + 1'b1) & window_valid_r) == '0);
+
+  a_fill_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_valid_r && db_issue));
+
   a_one_tx_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_done && db_valid_r[TX_WRITE]))
   else $error("doorbell and fill write in one cycle");
 
   a_fill_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_in_pipe_r |-> i_fill_valid && (i_fill_qpn == issue_r.ev.qpn || !issue_r.fill));
+      fill_in_pipe_r |-> i_fill_valid
+      && (i_fill_qpn == (issue_valid_r ? issue_r.ev.qpn : compare_r.ev.qpn)));
 
   a_insert_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_push |-> !insert_full);

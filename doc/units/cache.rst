@@ -309,6 +309,15 @@ Lane T light slot
 -----------------
 
 Doorbells enter the light slot, and so do fills, which the miss unit offers on the fill port.
+After the lookup a doorbell waits in a four-entry issue window, like the main slot's. The oldest
+entry that passes its checks issues, but never ahead of an older entry of its own QP. A doorbell
+whose line still has a write pending, most often the main slot's TX write 17 cycles after a
+completion of its QP issued, therefore waits inside the window while the doorbells of other QPs
+pass it, and the doorbell skid keeps draining. Without the window such a doorbell held the skid,
+and the entry rule then held a CNP of its QP at the receive head. The compare stage hands a
+doorbell to the window only if an entry was free at the start of the cycle, so the bank grant does
+not reach the lookup, the skid or the doorbell port. A fill takes the slot's issue register only
+once the window is empty, and no doorbell issues while a fill holds it.
 
 .. list-table:: Doorbell stages
    :header-rows: 1
@@ -370,8 +379,8 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - 1
 
 Lane F goes first, except that the main slot goes first after it has waited two cycles and the light
-slot after one. The light slot has a single issue entry and no alternate, so every cycle a doorbell
-waits at issue delays its node and the doorbells behind it. With single-packet messages over 4,096
+slot after one. The light slot has no alternate request, so every cycle a doorbell waits at issue
+delays its node and the doorbells behind it. With single-packet messages over 4,096
 QPs the light slot going first after one refusal instead of four raised the grant rate from 0.903 to
 0.928 per cycle and cut the lost grant slots from 373 to 149 in 9,999 cycles
 (``MeasureSinglePacketMessages``, ``make -C dv/tests measure``). Two requests clash when they read
