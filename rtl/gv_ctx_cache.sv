@@ -134,7 +134,7 @@ module gv_ctx_cache
 
   localparam int CUT_DEPTH = 8;
   localparam int MAIN_WINDOW = 4;
-  localparam int LIGHT_WINDOW = 1;
+  localparam int LIGHT_WINDOW = 4;
   localparam int CUT_LOOKAHEAD = 4;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
   localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
@@ -986,7 +986,8 @@ module gv_ctx_cache
   assign fill_block = fill_waiting;
 
   gv_lane_t_light #(
-      .NODE_BITS(NODE_BITS)
+      .NODE_BITS(NODE_BITS),
+      .WINDOW   (LIGHT_WINDOW)
   ) u_lane_light (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
