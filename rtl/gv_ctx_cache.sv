@@ -432,6 +432,14 @@ module gv_ctx_cache
   assign cpl_direct = !main_skid_views[0].valid && !block && !compare_busy[SLOT_MAIN]
       && (main_room >= 3'd2) && !(rpl_valid[1] && !replay_is_db);
 
+  // A light skid head that enters its slot in this cycle counts as entered
+  // for the receive head, as both then enter their lanes together. The main
+  // slot's take depends on the bank grant, so its skid gets no such pass.
+  logic [2:0] enter_valid;
+  logic light_skid_leaves;
+
+  assign light_skid_leaves = light_skid_views[0].valid && enter_valid[SLOT_LIGHT];
+
   // Lane F: the receive head against the skids, a command against all of them.
   // A CE mark does not wait: it changes only the NP word, which completions
   // and doorbells never touch, so its place among them cannot be seen.
@@ -440,7 +448,10 @@ module gv_ctx_cache
     cmd_clear = !(cpl_port_take && !cpl_direct && (i_cpl_qpn == i_cmd_ev.qpn))
         && !(db_port_take && (i_db_qpn == i_cmd_ev.qpn));
     for (int entry = 2; entry < 6; entry++) begin
-      if (older_waiting(waiting[entry], rx_head) && (i_rx_ev.kind != FEV_CE)) rx_clear = 1'b0;
+      if (older_waiting(waiting[entry], rx_head) && (i_rx_ev.kind != FEV_CE)
+          && !((entry == 4) && light_skid_leaves)) begin
+        rx_clear = 1'b0;
+      end
       if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_cmd_ev.qpn)) cmd_clear = 1'b0;
     end
   end
@@ -623,7 +634,6 @@ module gv_ctx_cache
   // Acceptance sequence and the order hold
   localparam int LEAVE_CUT = 3;
 
-  logic [2:0] enter_valid;
   seq_t [2:0] enter_seq;
   logic [3:0] leave_valid;
   seq_t [3:0] leave_seq;

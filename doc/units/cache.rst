@@ -209,7 +209,7 @@ The bound holds only while the older completion enters lane T as soon as it is t
 doorbell or completion of the QP can instead wait in its lane T skid, for example behind doorbells
 that wait for the main slot's TX write to their line. The CNP then waits at the receive head until
 that event has entered its lane, and in the cut queue until it has issued. ``dv/unit/cache_skid``
-measures 31 cycles from the handshake to the new rate behind a held doorbell and 39 behind a held
+measures 37 cycles from the handshake to the new rate behind a held doorbell and 38 behind a held
 completion, against the target of 20, and the test is listed in ``dv/known_issues.txt``.
 
 .. list-table:: CNP to new rate on a hit, in cycles (``make test``: ``dv/unit/cache`` idle, ``dv/unit/cache_latency`` busy)
@@ -431,6 +431,11 @@ port for a cycle.
 A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
 for each of them, except for a completion that the main slot takes straight from the port in the
 same cycle, because both then enter their lanes together.
+
+For the same reason a doorbell that leaves the light skid for its slot in a cycle counts as entered
+for the receive head in that cycle. The main slot decides on its skid head only after the bank
+grant, so a completion that leaves the main skid still holds the receive head for that cycle, which
+keeps the grant out of lane F's ready and tag read.
 
 ``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
 lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
@@ -702,7 +707,7 @@ Known limitations
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
   holds its line for eight cycles against that QP's completions.
 * A CNP whose QP has an older doorbell or completion held in a lane T skid misses the 20-cycle
-  target for its new rate (31 and 39 cycles in ``dv/unit/cache_skid``), and it holds the receive
+  target for its new rate (37 and 38 cycles in ``dv/unit/cache_skid``), and it holds the receive
   port's intake head meanwhile, so the port closes even with every context resident.
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.

@@ -37,7 +37,7 @@ async def test_cut_behind_held_skid(dut):
         tb.cpl_queue.append((qpn, tag, node["incarnation"], node["tc"], 100, 1))
         await wait_taken(tb, "cpl", qpn, mark)
         await tb.cycles(2)
-        tb.db_queue.extend([qpn] * (3 if held == "doorbell" else 8))
+        tb.db_queue.extend([qpn] * (8 if held == "doorbell" else 12))
         await wait_for_skid(tb, cache.light_skid_views, qpn)
         if held == "completion":
             tag, node = await take_node(tb, qpn)
