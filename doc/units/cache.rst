@@ -205,6 +205,13 @@ issues in cycle 10 and writes in cycle 18. The sum is an upper bound, because a 
 F one cycle after a completion was taken at the receive port no later than that completion, and is
 therefore the older event, which the cut never waits for.
 
+The bound holds only while the older completion enters lane T as soon as it is taken. An older
+doorbell or completion of the QP can instead wait in its lane T skid, for example behind doorbells
+that wait for the main slot's TX write to their line. The CNP then waits at the receive head until
+that event has entered its lane, and in the cut queue until it has issued. ``dv/unit/cache_skid``
+measures 37 cycles from the handshake to the new rate behind a held doorbell and 38 behind a held
+completion, against the target of 20, and the test is listed in ``dv/known_issues.txt``.
+
 .. list-table:: CNP to new rate on a hit, in cycles (``make test``: ``dv/unit/cache`` idle, ``dv/unit/cache_latency`` busy)
    :header-rows: 1
    :widths: 60 20 20
@@ -302,6 +309,15 @@ Lane T light slot
 -----------------
 
 Doorbells enter the light slot, and so do fills, which the miss unit offers on the fill port.
+After the lookup a doorbell waits in a four-entry issue window, like the main slot's. The oldest
+entry that passes its checks issues, but never ahead of an older entry of its own QP. A doorbell
+whose line still has a write pending, most often the main slot's TX write 17 cycles after a
+completion of its QP issued, therefore waits inside the window while the doorbells of other QPs
+pass it, and the doorbell skid keeps draining. Without the window such a doorbell held the skid,
+and the entry rule then held a CNP of its QP at the receive head. The compare stage hands a
+doorbell to the window only if an entry was free at the start of the cycle, so the bank grant does
+not reach the lookup, the skid or the doorbell port. A fill takes the slot's issue register only
+once the window is empty, and no doorbell issues while a fill holds it.
 
 .. list-table:: Doorbell stages
    :header-rows: 1
@@ -362,13 +378,17 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - 1
      - 1
 
-Lane F goes first, except that the main slot goes first after it has waited two cycles and the
-light slot after four. Two requests clash when they read the same bank of one array, both read NP
-copy 2, or write the same bank of one array at the same offset. A request is granted when its
-writes meet no booked write and no earlier request that is granted clashes with it. The precedence
-comes from registers and the valids enter last, so a grant is only a few gates behind its request.
-The booking means that no two writes ever meet on one bank port, which an assertion checks for
-every bank.
+Lane F goes first, except that the main slot goes first after it has waited two cycles and the light
+slot after one. The light slot has no alternate request, so every cycle a doorbell waits at issue
+delays its node and the doorbells behind it. With single-packet messages over 4,096
+QPs the light slot going first after one refusal instead of four raised the grant rate from 0.903 to
+0.928 per cycle and cut the lost grant slots from 373 to 149 in 9,999 cycles
+(``MeasureSinglePacketMessages``, ``make -C dv/tests measure``). Two requests clash when they read
+the same bank of one array, both read NP copy 2, or write the same bank of one array at the same
+offset. A request is granted when its writes meet no booked write and no earlier request that is
+granted clashes with it. The precedence comes from registers and the valids enter last, so a grant
+is only a few gates behind its request. The booking means that no two writes ever meet on one bank
+port, which an assertion checks for every bank.
 
 The main slot also offers an alternate request, its oldest ready entry on a bank other than that of
 the main request. The alternate has the same write offsets. It is granted only in a cycle that
@@ -392,13 +412,30 @@ event of its QP waits in any of these places and none is being accepted at anoth
 cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays in
 the light skid while a completion of QP 114 accepted two cycles earlier is still in the main skid,
 even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word,
-which completions and doorbells never touch, so the receive head does not wait for the skids when it
-is a CE mark, and a parked CE mark may reach its list ahead of an older completion or doorbell of
-its QP. Sweeper visits, which age the NP word, still wait for every older receive event.
+which completions and doorbells never touch, so either may pass the other. The receive head does
+not wait for the skids when it is a CE mark, a completion or doorbell does not wait for a CE mark in
+the intake or one accepted in the same cycle (``i_rx_accept_ce``), and a parked CE mark and a parked
+completion or doorbell of one QP may reach the QP's list in either order.
+
+Sweeper visits still wait for every older receive event, CE marks included. A sweep sets
+``np_stale`` when the CNP age at its own stamp has reached ``NP_INTERVAL``, and a CE mark that is
+older than the sweep but handled after the sweep's update has landed would then request a CNP that
+its own stamp does not justify. The sweep leaves the NP fields alone only when lane F writes the
+line between its read and its write, which does not cover this case.
+
+Without the exception a completion taken in the same cycle as a CE mark of its QP would wait a cycle
+in the main skid. A CNP of that QP accepted in the next cycle would then wait at the receive head
+for the completion, and a third event would fill the intake's second entry and close the receive
+port for a cycle.
 
 A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
 for each of them, except for a completion that the main slot takes straight from the port in the
 same cycle, because both then enter their lanes together.
+
+For the same reason a doorbell that leaves the light skid for its slot in a cycle counts as entered
+for the receive head in that cycle. The main slot decides on its skid head only after the bank
+grant, so a completion that leaves the main skid still holds the receive head for that cycle, which
+keeps the grant out of lane F's ready and tag read.
 
 ``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
 lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
@@ -406,9 +443,9 @@ lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light sl
 one free park queue entry while its candidate has to wait, which stops new completions and sweeps
 but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
 stage, window entry or issue register holds an event with an older event of its QP at the inputs.
-The order checks of ``gv_ctx_hazard`` against the intake and the skids are therefore always met
-for events in the lanes (CE marks are not checked against lane T events there), and
-``gv_park_arb`` has none.
+An order check of a lane T operation against the intake or a skid could therefore never fail, so
+``gv_ctx_hazard`` has none, and ``gv_park_arb`` has none either. Only the cut queue heads are still
+compared with the lane T skids.
 
 Order and the scoreboard
 ------------------------
@@ -418,8 +455,9 @@ port rank (receive < completion < doorbell < sweep < command). Keys are compared
 which is correct as long as no two events still being compared are half a wrap apart (see
 Ordering under slow memory below). An operation issues only when all of these hold.
 
-* No older event of its QP is still before its issue in another slot, including the two receive
-  events the intake may hold and the completions and doorbells in the lane T skids.
+* No older event of its QP is still before its issue in another slot. For a lane T operation the
+  intake and the lane T skids need no check, because the entry rule keeps it behind them. A cut or
+  command is checked against the skids as well.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
   scoreboard, and a stage stays pending until the cycle after its write. The one exception is the
@@ -446,10 +484,10 @@ Keys are compared in these places, always between events of one QP that have not
      - Compared
      - Why
    * - ``gv_ctx_hazard``, cut queue heads
-     - Lane T compare stage, issue window and light slot
+     - Lane T compare stage, issue window, light slot and skids
      - A cut or command waits for older completions, sweeps and doorbells of its QP
    * - ``gv_ctx_hazard``, lane T issue
-     - Lane F compare, read and decide stages, the intake's two entries
+     - Lane F compare, read and decide stages
      - A lane T operation waits for older receive events and commands
    * - ``gv_ctx_hazard``, lane T issue
      - Queued cuts and commands of its line
@@ -461,7 +499,7 @@ Keys are compared in these places, always between events of one QP that have not
      - The other lane T slot's compare and issue stages
      - Completions, sweeps and doorbells of a QP keep their order across the two slots
    * - ``gv_park_arb``
-     - Park queue heads, the other compare stages, the intake's two entries
+     - Park queue heads, the other compare stages
      - Lists in the miss unit are built in acceptance order
 
 Nothing bounds how long an event waits. A miss behind a 4 us AXI read, or a list queued behind many
@@ -473,7 +511,10 @@ of ``gv_ctx_hazard`` grow with every bit.
 ``gv_ctx_order`` owns the sequence counter, and the intake, ``gv_cmd`` and both lane T slots take
 their keys from its ``o_seq``. The counter advances after every cycle in which an event was accepted
 (a receive event at the intake, a completion, a doorbell, a sweeper visit or a command), so two
-accepting cycles never share a value and idle cycles do not age anything. The key space is split
+accepting cycles never share a value. Lane T decides on a sweeper visit only after the bank grant,
+so the counter also advances after a cycle in which a visit was offered outside a hold and not
+taken. Such a step only ages the keys a little sooner, and other idle cycles do not age anything.
+The key space is split
 into four quarters of 1,024 values, and a 10-bit count per quarter holds the number of events with
 a key in it that a lane has taken and not yet issued. At most about 300 events can be outstanding
 (256 in the ordering queue, 12 in the park queues, 8 in the cut queue and about 20 in the lane
@@ -516,10 +557,20 @@ decided, about 3,000 to 4,000 cycles, and then runs on.
 The hold is a register. It is computed from the counter value of the next cycle, the quarter counts
 of the current one and the entries in front of the lanes in the current cycle. The counts can be a
 cycle stale, but only in the safe direction: taken together with the waiting entries, the quarter
-two back gains nothing while the counter is in the quarters after it. While the hold is set,
-``o_order_hold`` closes the receive port in ``gv_rx_intake``, and ``o_cpl_ready``, ``o_db_ready``,
-``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes the intake's entries and lane T
-still drains its skids, because those events already carry their keys.
+two back gains nothing while the counter is in the quarters after it.
+
+The lanes decide their enters and issues late in the cycle, after the bank grant, so we keep them
+off the count adders. Each enter and issue waits a cycle in a register before it changes its
+quarter count, and the hold takes these registered events into account. A quarter counts as busy
+while an event is entering it or its count exceeds its registered issues, so the hold sees exactly
+the counts it would see if the events were applied at once, and none is lost or counted twice. An
+event issues no earlier than two cycles after it entered, so a count never falls below its
+registered issues.
+
+While the hold is set, ``o_order_hold`` closes the receive port in ``gv_rx_intake``, and
+``o_cpl_ready``, ``o_db_ready``, ``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes
+the intake's entries and lane T still drains its skids, because those events already carry their
+keys.
 
 A hold ends once its old events have issued, and none of them waits for a new event: fills,
 replays and issue need no input from the ports. Two outside conditions are needed for this. The
@@ -599,8 +650,8 @@ A scrub must empty the cache too. A line is written back whenever it is evicted,
 a line left valid would later overwrite its zeroed slot, and the next create of its QP would toggle
 the old incarnation. On ``i_scrub_req`` the cache therefore first waits until every event a lane has
 taken has issued, nothing waits at the intake or in a lane T skid, and the miss unit is idle with
-every write-back answered. We track the taken events with a 10-bit count of enters minus issues,
-which is the sum of the quarter counts of ``gv_ctx_order``. Since ``CTRL.ENABLE`` is clear, this
+every write-back answered. The taken events are the quarter counts of ``gv_ctx_order``, which are
+all zero with no enter registered (``o_empty``) from the second cycle after the last issue. Since ``CTRL.ENABLE`` is clear, this
 takes only as long as the outstanding reads and writes. The cache then runs the same walk as after
 reset and passes the request on to the miss unit when the walk ends, so no write-back can land after
 a zero write. The lanes stay closed from the start of the walk until ``o_scrub_done``, but
@@ -655,6 +706,9 @@ Known limitations
 * Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
   holds its line for eight cycles against that QP's completions.
+* A CNP whose QP has an older doorbell or completion held in a lane T skid misses the 20-cycle
+  target for its new rate (37 and 38 cycles in ``dv/unit/cache_skid``), and it holds the receive
+  port's intake head meanwhile, so the port closes even with every context resident.
 * Every victim is written back; there is no dirty bit.
 * A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
 * Lane F waits for a fill only when the fill has chosen the event's own line as victim.
