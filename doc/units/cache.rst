@@ -319,6 +319,12 @@ doorbell to the window only if an entry was free at the start of the cycle, so t
 not reach the lookup, the skid or the doorbell port. A fill takes the slot's issue register only
 once the window is empty, and no doorbell issues while a fill holds it.
 
+The window has a cost when doorbells arrive faster than the slot can issue them. Up to four accepted
+doorbells then wait inside the lane, and the node of each is due 8 cycles after its acceptance.
+With single-packet messages over 4,096 QPs the grant rate stays at 0.929 per cycle, but the lost
+grant slots rose from 149 to 615 in 9,999 cycles when the window was added
+(``MeasureSinglePacketMessages``, ``make -C dv/tests measure``).
+
 .. list-table:: Doorbell stages
    :header-rows: 1
    :widths: 12 88
@@ -382,8 +388,7 @@ Lane F goes first, except that the main slot goes first after it has waited two 
 slot after one. The light slot has no alternate request, so every cycle a doorbell waits at issue
 delays its node and the doorbells behind it. With single-packet messages over 4,096
 QPs the light slot going first after one refusal instead of four raised the grant rate from 0.903 to
-0.928 per cycle and cut the lost grant slots from 373 to 149 in 9,999 cycles
-(``MeasureSinglePacketMessages``, ``make -C dv/tests measure``). Two requests clash when they read
+0.928 per cycle (``MeasureSinglePacketMessages``, ``make -C dv/tests measure``). Two requests clash when they read
 the same bank of one array, both read NP copy 2, or write the same bank of one array at the same
 offset. A request is granted when its writes meet no booked write and no earlier request that is
 granted clashes with it. The precedence comes from registers and the valids enter last, so a grant
