@@ -93,13 +93,41 @@ def occurrence(row):
     return matches.index(row["line"]), len(matches)
 
 
+def carried(row):
+    """The row's line carried through the diff from its run-on commit to the working tree.
+
+    Returns None when the commit is unknown or a hunk of the diff changed the line itself.
+    """
+    if not re.fullmatch(r"[0-9a-f]{7,40}", row["commit"]):
+        return None
+    diff = subprocess.run(["git", "-C", str(REPO), "diff", "-U0", row["commit"], "--", row["file"]],
+                          capture_output=True, text=True)
+    if diff.returncode != 0:
+        return None
+    number = row["line"]
+    shift = 0
+    for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff.stdout, re.MULTILINE):
+        old_start = int(hunk.group(1))
+        old_count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+        new_count = int(hunk.group(4)) if hunk.group(4) is not None else 1
+        # A hunk without old lines inserts after old_start
+        if old_count == 0:
+            if old_start < number:
+                shift += new_count
+        elif number >= old_start + old_count:
+            shift += new_count - old_count
+        elif number >= old_start:
+            return None
+    return number + shift
+
+
 def locate(root, row):
     """Line number of the row's old text under root, or None when the line is gone.
 
     The recorded line wins if it still reads as recorded. Otherwise the old text must occur on
     exactly one line of the file, because a moved line is the same fault and an ambiguous one is not.
     A text that several lines share is told apart by its rank among them at the row's run-on commit,
-    as long as the file still has as many such lines.
+    as long as the file still has as many such lines, and otherwise by the diff from that commit.
     """
     path = root / row["file"]
     if not path.is_file():
@@ -113,6 +141,10 @@ def locate(root, row):
     rank = occurrence(row) if matches else None
     if rank and rank[1] == len(matches):
         return matches[rank[0]]
+    # Lines of the same text were added or removed, so follow the diff from the run-on commit
+    number = carried(row) if rank else None
+    if number in matches:
+        return number
     return None
 
 

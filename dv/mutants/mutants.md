@@ -19,28 +19,28 @@ run on. A row that survives is either equivalent, with the reason in
 | M005 | gv_catchup | rtl/gv_catchup.sv | 340 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp | killed by test_catchup.test_random | 2878241 |
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
 | M007 | gv_catchup | rtl/gv_catchup.sv | 337 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp | killed by test_catchup.test_random | 2878241 |
-| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | 2878241 |
-| M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | 2878241 |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 44 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
+| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
+| M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 44 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | 2878241 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 204 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | 2878241 |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | 2878241 |
-| M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
-| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
+| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M034 | gv_regs | rtl/gv_regs.sv | 517 | `(cmd_busy \|\| (merged[2:0] < OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | `(cmd_busy \|\| (merged[2:0] <= OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
-| M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
-| M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
+| M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
+| M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M039 | gv_regs | rtl/gv_regs.sv | 349 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
-| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
+| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M041 | gv_regs | rtl/gv_regs.sv | 696 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
-| M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | 2878241 |
+| M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
 | M044 | gv_regs | rtl/gv_regs.sv | 428 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
-| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 2878241 |
+| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
 
 ## Results
 
@@ -50,12 +50,21 @@ M029), which left the table under the rules above. `draw.py` then appended M031 
 units. `run.py` finds a row by its old text: at the recorded line if it still reads so, or else at
 the one line of the file with exactly that text. When several lines share the text (M037, M039,
 M040, M044 and M045), the row's rank among them in the file at its run-on commit picks the line, as
-long as the count of such lines has not changed. `run.py --relocate` brings the line numbers of
-moved rows up to date.
+long as the count of such lines has not changed. When the count has changed, the recorded line is
+carried through the diff from the run-on commit, and the row is found if the line it lands on
+still reads the old text. M037 needed this after a reset block was added above it in
+`gv_ctx_miss.sv`. `run.py --relocate` brings the line numbers of moved rows up to date.
 
 Every row was run on main 2878241 with `python3 dv/mutants/run.py --all --jobs 2`, seed 1. All rows
 are killed except the three equivalent ones (M016, M028, M045), whose reasons are in `waived.txt`.
 `run.py` skips a row of `waived.txt` unless the row is named on its command line.
+
+The lanes, the miss unit, the write-back buffer, the cut path and the bank scheduler changed after
+that run. Their thirteen rows (M010, M011, M016, M020, M031 to M033, M035, M037, M038, M040, M043
+and M045) were moved to their new lines and run again on main c1c767a, seed 1, with the
+equivalent rows named so that they ran too. The eleven other rows were killed by the same tests as
+before, and M016 and M045 survived as equivalent. The files of the other units have not changed
+since 2878241, so their rows were not run again.
 
 Two rows did not build and were removed under the rules above. M023 (`shape <= SHAPES` in
 `best_shape` of `gv_ram_1rw.sv`) reads `SHAPE[14]`, past the end of the shape table, so
