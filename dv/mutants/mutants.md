@@ -14,8 +14,8 @@ run on. A row that survives is either equivalent, with the reason in
 
 | id | unit | file | line | old | new | kind | test | status | run on |
 |----|------|------|------|-----|-----|------|------|--------|--------|
-| M001 | gv_regs | rtl/gv_reg_counters.sv | 31 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
-| M004 | gv_regs | rtl/gv_regs.sv | 484 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M001 | gv_regs | rtl/gv_reg_counters.sv | 34 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
+| M004 | gv_regs | rtl/gv_regs.sv | 516 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
 | M005 | gv_catchup | rtl/gv_catchup.sv | 340 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp | killed by test_catchup.test_random | 2878241 |
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
 | M007 | gv_catchup | rtl/gv_catchup.sv | 337 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp | killed by test_catchup.test_random | 2878241 |
@@ -26,21 +26,29 @@ run on. A row that survives is either equivalent, with the reason in
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | 2878241 |
-| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 204 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | 2878241 |
+| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 273 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | 2878241 |
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M034 | gv_regs | rtl/gv_regs.sv | 517 | `(cmd_busy \|\| (merged[2:0] < OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | `(cmd_busy \|\| (merged[2:0] <= OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
+| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M039 | gv_regs | rtl/gv_regs.sv | 349 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M039 | gv_regs | rtl/gv_regs.sv | 353 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 696 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
+| M041 | gv_regs | rtl/gv_regs.sv | 728 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M044 | gv_regs | rtl/gv_regs.sv | 428 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M044 | gv_regs | rtl/gv_regs.sv | 432 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
+| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | not run | |
+| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | not run | |
+| M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | not run | |
+| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | not run | |
+| M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | not run | |
+| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | not run | |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | not run | |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | not run | |
 
 ## Results
 
