@@ -31,7 +31,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
+| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | not run | |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
