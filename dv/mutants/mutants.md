@@ -31,7 +31,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | not run | |
+| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | f97ad3f |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
@@ -41,14 +41,14 @@ run on. A row that survives is either equivalent, with the reason in
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
 | M044 | gv_regs | rtl/gv_regs.sv | 432 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
-| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | not run | |
-| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | not run | |
-| M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | not run | |
-| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | not run | |
-| M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | not run | |
-| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | not run | |
-| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | not run | |
-| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | not run | |
+| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | f97ad3f |
+| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
+| M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | f97ad3f |
+| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | survived | f97ad3f |
+| M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | survived | f97ad3f |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 
 ## Results
 
@@ -79,6 +79,25 @@ Two rows did not build and were removed under the rules above. M023 (`shape <= S
 `best_shape` is no longer a constant function and every macro build fails to elaborate. The flop
 form never calls it. M042 (`APB_IDLE = 1'b1` in `gv_regs.sv`) gives both states of `apb_state_e`
 the same value, which Verilator rejects.
+
+The sweeper, the class arbiter, the wheel, the ready lists and the register file changed next.
+The rows of the register file and the ready lists were moved to their new lines and run on main
+f97ad3f, seed 1. The compare of M034 was
+rewritten to read `cmd_op` where it read `merged[2:0]`, so the row now puts the same `<` to `<=`
+fault on the new line, and `test_regs.RegStatic` still kills it. M001, M004, M039, M041 and M044
+were killed by the same tests as before, and M028 survived as equivalent.
+
+Before that run `gv_sweeper`, `gv_tc_arb` and `gv_wheel` had no rows, and `gv_ready_lists` only the
+equivalent M028. Two rows were drawn for each with `draw.py --count 2 --units <unit>`, seed 1
+(M046 to M053), and six of them are killed. M052 falls in the walker of paused classes and is
+killed by `test_walk`. Two rows survive and are gaps until shown otherwise:
+
+* M049 gives all ones in place of zero as the start of the search for a dead head in `gv_tc_arb`. The
+  four tests of `dv/unit/tc_arb` pass, although their model checks the discarded class every cycle.
+  The picks can only differ while two classes have a dead head at once, and the random stimulus
+  makes a head dead with a chance of 2%, so such cycles are likely rare or absent.
+* M051 sets `cascade_take_r` of `gv_wheel` to one where it is cleared. All 25 tests of
+  `dv/unit/wheel` (`test_wheel`, `test_walk` and `test_wheel_small`) pass.
 
 M011 was killed by `test_set_thrash`, where a cut happened to issue while a command was in the
 cut path. `test_command_passes_waiting_cut` now makes that happen on purpose (a command issues past
@@ -114,4 +133,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
 | gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
-| gv_ready_lists | M028 (equivalent) | unit/wheel | | no, nothing to run |
+| gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
+| gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
+| gv_tc_arb | M048 (M049 survives) | unit/tc_arb | 0.7 min | no, survivor |
+| gv_wheel | M050 (M051 survives) | unit/wheel | 1.2 min | no, survivor |
