@@ -161,6 +161,8 @@ class Bench:
         self.offers = 0
         self.offers_after_fatal = 0
         self.taken_after_fatal = 0
+        self.dead_with_top = 0
+        self.dead_paused = 0
 
     def node(self, tc):
         self.next_tag = (self.next_tag + 1) % (1 << TAG_BITS)
@@ -210,6 +212,11 @@ class Bench:
                 self.xoff ^= 1 << self.rng.randrange(TC_COUNT)
             heads = [queue[0] if queue else None for queue in self.queues]
             backlog = sum(1 << tc for tc in range(TC_COUNT) if self.queues[tc])
+            dead = [tc for tc in range(TC_COUNT) if heads[tc] and heads[tc]["dead"]]
+            if len(dead) > 1 and TC_COUNT - 1 in dead:
+                self.dead_with_top += 1
+            if len(dead) > 1 and any(self.xoff >> tc & 1 for tc in dead):
+                self.dead_paused += 1
             corr = self.correction()
             if fatal_at is not None and cycle >= fatal_at:
                 self.fatal = True
@@ -363,3 +370,13 @@ async def test_fatal(dut):
     # The cycle in which the flag rises may still show a transfer loaded in the cycle before
     assert bench.offers_after_fatal == 0, f"{bench.offers_after_fatal} transfers offered after the flag"
     assert bench.taken_after_fatal == 1, f"{bench.taken_after_fatal} transfers taken after the flag"
+
+
+@cocotb.test()
+async def test_dead_heads_together(dut):
+    """Dead heads in several classes at once, the top class and paused classes among them."""
+    bench = Bench(dut, 15, [1500, 4096, 9000, 300, 65535, 2048, 1, 20000], dead_chance=0.5)
+    await bench.start()
+    await bench.run(3000, [0.5] * TC_COUNT, xoff_chance=0.2, cnp_chance=0.05, ready_chance=0.8)
+    assert bench.dead_with_top > 100, f"{bench.dead_with_top} cycles with the top class among dead heads"
+    assert bench.dead_paused > 100, f"{bench.dead_paused} cycles with a paused class among dead heads"

@@ -44,9 +44,9 @@ run on. A row that survives is either equivalent, with the reason in
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | f97ad3f |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
 | M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | f97ad3f |
-| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | survived | f97ad3f |
+| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | killed by test_tc_arb.test_dead_heads_together | f97ad3f |
 | M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
-| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | survived | f97ad3f |
+| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 
@@ -89,15 +89,19 @@ were killed by the same tests as before, and M028 survived as equivalent.
 
 Before that run `gv_sweeper`, `gv_tc_arb` and `gv_wheel` had no rows, and `gv_ready_lists` only the
 equivalent M028. Two rows were drawn for each with `draw.py --count 2 --units <unit>`, seed 1
-(M046 to M053), and six of them are killed. M052 falls in the walker of paused classes and is
-killed by `test_walk`. Two rows survive and are gaps until shown otherwise:
+(M046 to M053), and six of them were killed at once. M052 falls in the walker of paused classes
+and is killed by `test_walk`. Two rows survived that run:
 
-* M049 gives all ones in place of zero as the start of the search for a dead head in `gv_tc_arb`. The
-  four tests of `dv/unit/tc_arb` pass, although their model checks the discarded class every cycle.
-  The picks can only differ while two classes have a dead head at once, and the random stimulus
-  makes a head dead with a chance of 2%, so such cycles are likely rare or absent.
+* M049 gives all ones in place of zero as the start of the search for a dead head in `gv_tc_arb`.
+  The model of `dv/unit/tc_arb` checks the discarded class in every cycle, but the picks only differ
+  while two classes have a dead head at once, and the random tests made a head dead with a chance
+  of 2%. `test_dead_heads_together` makes half the heads dead and toggles pauses often, and it
+  counts more than 100 cycles with the top class among several dead heads and more than 100 with a
+  paused class among them. It passes on the design and kills M049 by a mismatch of the discarded
+  class in its fourth cycle.
 * M051 sets `cascade_take_r` of `gv_wheel` to one where it is cleared. All 25 tests of
-  `dv/unit/wheel` (`test_wheel`, `test_walk` and `test_wheel_small`) pass.
+  `dv/unit/wheel` (`test_wheel`, `test_walk` and `test_wheel_small`) pass, and the row is
+  equivalent, with its reason in `waived.txt`.
 
 M011 was killed by `test_set_thrash`, where a cut happened to issue while a command was in the
 cut path. `test_command_passes_waiting_cut` now makes that happen on purpose (a command issues past
@@ -135,5 +139,5 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
-| gv_tc_arb | M048 (M049 survives) | unit/tc_arb | 0.7 min | no, survivor |
-| gv_wheel | M050 (M051 survives) | unit/wheel | 1.2 min | no, survivor |
+| gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
+| gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
