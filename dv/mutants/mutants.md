@@ -14,33 +14,41 @@ run on. A row that survives is either equivalent, with the reason in
 
 | id | unit | file | line | old | new | kind | test | status | run on |
 |----|------|------|------|-----|-----|------|------|--------|--------|
-| M001 | gv_regs | rtl/gv_reg_counters.sv | 31 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
-| M004 | gv_regs | rtl/gv_regs.sv | 484 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
+| M001 | gv_regs | rtl/gv_reg_counters.sv | 34 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
+| M004 | gv_regs | rtl/gv_regs.sv | 516 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
 | M005 | gv_catchup | rtl/gv_catchup.sv | 340 | `assign case2 = !case1 && seg_a_pos && seg_d_nonneg;` | `assign case2 = case1 && seg_a_pos && seg_d_nonneg;` | control | unit/rp | killed by test_catchup.test_random | 2878241 |
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
 | M007 | gv_catchup | rtl/gv_catchup.sv | 337 | `assign seg_d_nonneg = !seg_d[WIDE_W-1];` | `assign seg_d_nonneg = seg_d[WIDE_W-1];` | data | unit/rp | killed by test_catchup.test_random | 2878241 |
-| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M011 | gv_cut_path | rtl/gv_cut_path.sv | 244 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | 2878241 |
-| M016 | gv_cut_path | rtl/gv_cut_path.sv | 120 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | 2878241 |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 44 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
+| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
+| M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 44 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | 2878241 |
-| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 204 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | 2878241 |
+| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 273 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | 2878241 |
-| M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 661 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
-| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 224 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
-| M034 | gv_regs | rtl/gv_regs.sv | 517 | `(cmd_busy \|\| (merged[2:0] < OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | `(cmd_busy \|\| (merged[2:0] <= OP_CREATE) \|\| (merged[2:0] > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | 2878241 |
-| M035 | gv_lane_f | rtl/gv_lane_f.sv | 167 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
-| M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 356 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 2878241 |
-| M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | 2878241 |
-| M039 | gv_regs | rtl/gv_regs.sv | 349 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
-| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 2878241 |
-| M041 | gv_regs | rtl/gv_regs.sv | 696 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 2878241 |
-| M043 | gv_cut_path | rtl/gv_cut_path.sv | 308 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | 2878241 |
-| M044 | gv_regs | rtl/gv_regs.sv | 428 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 2878241 |
-| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 693 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 2878241 |
+| M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
+| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
+| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | f97ad3f |
+| M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
+| M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
+| M039 | gv_regs | rtl/gv_regs.sv | 353 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
+| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
+| M041 | gv_regs | rtl/gv_regs.sv | 728 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
+| M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
+| M044 | gv_regs | rtl/gv_regs.sv | 432 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
+| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
+| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | f97ad3f |
+| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
+| M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | f97ad3f |
+| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | killed by test_tc_arb.test_dead_heads_together | f97ad3f |
+| M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 
 ## Results
 
@@ -50,18 +58,50 @@ M029), which left the table under the rules above. `draw.py` then appended M031 
 units. `run.py` finds a row by its old text: at the recorded line if it still reads so, or else at
 the one line of the file with exactly that text. When several lines share the text (M037, M039,
 M040, M044 and M045), the row's rank among them in the file at its run-on commit picks the line, as
-long as the count of such lines has not changed. `run.py --relocate` brings the line numbers of
-moved rows up to date.
+long as the count of such lines has not changed. When the count has changed, the recorded line is
+carried through the diff from the run-on commit, and the row is found if the line it lands on
+still reads the old text. M037 needed this after a reset block was added above it in
+`gv_ctx_miss.sv`. `run.py --relocate` brings the line numbers of moved rows up to date.
 
 Every row was run on main 2878241 with `python3 dv/mutants/run.py --all --jobs 2`, seed 1. All rows
 are killed except the three equivalent ones (M016, M028, M045), whose reasons are in `waived.txt`.
 `run.py` skips a row of `waived.txt` unless the row is named on its command line.
+
+The lanes, the miss unit, the write-back buffer, the cut path and the bank scheduler changed after
+that run. Their thirteen rows (M010, M011, M016, M020, M031 to M033, M035, M037, M038, M040, M043
+and M045) were moved to their new lines and run again on main c1c767a, seed 1, with the
+equivalent rows named so that they ran too. The eleven other rows were killed by the same tests as
+before, and M016 and M045 survived as equivalent. The files of the other units have not changed
+since 2878241, so their rows were not run again.
 
 Two rows did not build and were removed under the rules above. M023 (`shape <= SHAPES` in
 `best_shape` of `gv_ram_1rw.sv`) reads `SHAPE[14]`, past the end of the shape table, so
 `best_shape` is no longer a constant function and every macro build fails to elaborate. The flop
 form never calls it. M042 (`APB_IDLE = 1'b1` in `gv_regs.sv`) gives both states of `apb_state_e`
 the same value, which Verilator rejects.
+
+The sweeper, the class arbiter, the wheel, the ready lists and the register file changed next.
+The rows of the register file and the ready lists were moved to their new lines and run on main
+f97ad3f, seed 1. The compare of M034 was
+rewritten to read `cmd_op` where it read `merged[2:0]`, so the row now puts the same `<` to `<=`
+fault on the new line, and `test_regs.RegStatic` still kills it. M001, M004, M039, M041 and M044
+were killed by the same tests as before, and M028 survived as equivalent.
+
+Before that run `gv_sweeper`, `gv_tc_arb` and `gv_wheel` had no rows, and `gv_ready_lists` only the
+equivalent M028. Two rows were drawn for each with `draw.py --count 2 --units <unit>`, seed 1
+(M046 to M053), and six of them were killed at once. M052 falls in the walker of paused classes
+and is killed by `test_walk`. Two rows survived that run:
+
+* M049 gives all ones in place of zero as the start of the search for a dead head in `gv_tc_arb`.
+  The model of `dv/unit/tc_arb` checks the discarded class in every cycle, but the picks only differ
+  while two classes have a dead head at once, and the random tests made a head dead with a chance
+  of 2%. `test_dead_heads_together` makes half the heads dead and toggles pauses often, and it
+  counts more than 100 cycles with the top class among several dead heads and more than 100 with a
+  paused class among them. It passes on the design and kills M049 by a mismatch of the discarded
+  class in its fourth cycle.
+* M051 sets `cascade_take_r` of `gv_wheel` to one where it is cleared. All 25 tests of
+  `dv/unit/wheel` (`test_wheel`, `test_walk` and `test_wheel_small`) pass, and the row is
+  equivalent, with its reason in `waived.txt`.
 
 M011 was killed by `test_set_thrash`, where a cut happened to issue while a command was in the
 cut path. `test_command_passes_waiting_cut` now makes that happen on purpose (a command issues past
@@ -97,4 +137,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
 | gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
-| gv_ready_lists | M028 (equivalent) | unit/wheel | | no, nothing to run |
+| gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
+| gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
+| gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
+| gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
