@@ -351,9 +351,10 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - Sweeper visits enter the main slot only in cycles without a completion, so under a full
        completion load the sweep rule breaks.
      - high
-     - A visit that has waited four cycles closes the completion port until it is taken. At the exact
-       limit of the sweep rule that wait still ends a pass a few cycles late (known issue).
-     - ``SweepLimitUnderCompletions`` (fails)
+     - A visit that has waited four cycles closes the completion port until it is taken. Lateness is
+       timed per visit from its due time, with the bound in the specification, so that wait no
+       longer raises ``SWEEP_LATE`` at the exact limit of the sweep rule.
+     - ``SweepLimitUnderCompletions``, ``SweepLateClearUnderLoad``, ``dv/unit/sweeper``
    * - 48
      - After an AXI error ``o_rx_ready`` fell one cycle late, and new grants and CNP requests were
        presented up to 30 cycles after the error cycle. The specification gave no cycle for the latter.
@@ -372,8 +373,11 @@ revised ordering design by a reviewer who had only the requirements and the desi
      - A destroyed QP's node waiting behind live nodes of a paused class is not discarded until the
        resume, so a create of the same QPN waits for the resume.
      - medium
-     - None yet (known issue).
-     - ``TxDestroyBehindPausedHead``
+     - While a class is paused, a walk of its buffered and listed nodes unlinks dead ones and shows each
+       to the arbiter's discard, which frees it and clears its tombstone. The walk takes read cycles
+       the refills do not need, and after 30 refused cycles one that they do.
+     - ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``, ``TxPausedDestroyQuota``,
+       ``TxPausedDestroyBusyPort``, ``dv/unit/wheel`` ``test_walk``
    * - 51
      - The finish of a doorbell or completion (8 and 24 cycles after acceptance) cannot hold when an
        earlier event of the same QP is still in the block, because lane T runs one QP's updates one
@@ -387,5 +391,28 @@ revised ordering design by a reviewer who had only the requirements and the desi
        main skid, and such a completion waits a cycle there behind a CE mark of its QP taken in the
        same cycle, so ``o_rx_ready`` falls for a cycle with every context resident.
      - medium
-     - None yet (known issue). Completions and doorbells need not wait for CE marks.
-     - ``HoldReset`` (fails)
+     - Completions and doorbells no longer wait for CE marks of their QP, at the inputs or in the hazard
+       checks. Sweeper visits still do, because they write the NP word.
+     - ``HoldReset``, ``MixCompletionMarkCnp`` (fails for the case of row 53),
+       ``test_transmit_beside_ce_mark`` (``dv/unit/cache``)
+   * - 53
+     - The entry rule holds a CNP at the receive head while an older completion or doorbell of its QP
+       waits in a lane T skid, and a doorbell waits there for the main slot's TX write to its line, so
+       the receive port closes with every context resident.
+     - high
+     - The light slot has a four-entry issue window, so a doorbell waits inside the lane, and a
+       doorbell leaving the light skid counts as entered in that cycle. A completion waiting in the
+       main skid still holds the CNP (known issue). Letting the CNP pass the skids was reviewed and
+       rejected, because its cut would then wait for an event outside the lanes, which can deadlock
+       with the replays through the cut queue.
+     - ``MixReceiveRandom``, ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``, ``dv/unit/cache_skid``
+       (all fail)
+   * - 54
+     - The sweeper flagged a late pass from the pass length alone, so a store held for longer than the
+       margin in the second pass went unflagged while visits were tens of thousands of cycles late, and
+       a lowered ``SWEEP_INTERVAL`` let the interval counter run to its wrap and stall the sweep.
+     - medium
+     - Each visit is timed from its due time and may wait ``2^(12 + TB_SHIFT)`` cycles, and the first
+       pass as a whole. The interval ends at once when it is lowered below the current phase.
+     - ``SweepLateHeldReads``, ``SweepLateSlowStore``, ``SweepLateFirstPassHeld``,
+       ``SweepLateHeldBelowBound``, ``dv/unit/sweeper``

@@ -98,7 +98,7 @@ clear wins. ``o_irq`` is a flop that always equals ``|(IRQ_STATUS & IRQ_ENABLE)`
      - Every command done pulse
      - Not in ``STATUS`` (see ``CMD_STATUS``)
    * - ``SWEEP_LATE``
-     - Every late-pass pulse from the sweeper
+     - Every pulse from the sweeper, raised as a visit or a pass runs late
      - Sticky until reset
 
 ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are loaded once, in the first cycle of ``i_fatal``,

@@ -569,7 +569,7 @@ Ports
      - Sweeper visits (``gv_sweeper``, with ``i_cfg``)
    * - ``o_sweep_late``
      - out
-     - One-cycle pulse per late pass
+     - One-cycle pulse as a visit or a pass runs past its limit
 
 The allocation, discard and arbiter outputs stay low in reset and in the cycle in which it ends.
 
