@@ -68,8 +68,12 @@ lane T.
 Lane T has a main slot for completions and sweeper visits and a light slot for doorbells, fills and
 evictions. The main slot catches the RP fields up, applies the byte step, writes the RP bank early and
 the TX bank after the pacer. A lane T operation whose line has an older write pending stalls at issue.
-The stall is bounded by the length of the cut path and never reaches the receive side. Meanwhile a
-younger operation of another QP may issue, and it also issues when a cut holds the older one's bank.
+The stall is bounded by the length of the cut path. Meanwhile a younger operation of another QP may
+issue, and it also issues when a cut holds the older one's bank. The light slot keeps up to four
+doorbells in an issue window for the same reason, so a doorbell that waits for its line does not
+hold the doorbells behind it in the skid. A stall can still reach the receive side, because a CNP
+waits at the receive head while an older completion or doorbell of its QP has not yet entered lane
+T (the entry rule, see the cache page). That is a known miss of the receive target.
 
 Ordering
 --------

@@ -162,22 +162,25 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build, made after this round's lane
-changes (the entry rule, the cut forward, the alternate bank request, the sweeper priority and the
-fatal gate in the arbiter) and before the scrub drain. It has 274,704 standard cells without macros
-(29,766 of them flops), 592 macros, and ``repair_design`` added 46,812 buffers. The
-worst slack is -1,373 ps, with 5,799 violating endpoints and a total negative
-slack of -3.0 us. Both figures miss their targets. Before the redesign of the previous round the
-same flow gave 347,117 cells and -1,784 ps with 15,980 violating endpoints, after its first round
-280,814 cells and -1,194 ps with 8,808, and after its second 273,060 cells and -1,341 ps with 5,526.
-The table lists the units of the last run by size. Cells are counted before ``repair_design``,
-and a unit name with a dot is a unit whose parent was flattened into the top. The table is
-refreshed after every full run. The small build was last synthesized before this round's changes,
-with ``make synth SYNTH_BUILD=small``: 254,235 cells and a worst slack of -1,389 ps with 4,548
-violating endpoints, almost all of them in the context cache. In this run the flow kept the context
-cache and the wheel as single units and flattened their parts into them, so the table has no rows
-for the miss unit, the lanes or the slot lists. Their figures alone come from ``make synth
-SYNTH_TOP=<module>``.
+The last full run is a hierarchical ``make synth`` of the large build on the final design of this
+round (the CE-mark exemption, the registered order counts, the light slot's issue window, the
+paused-class walk, the sweeper's lateness timing and the register and command changes). It has
+284,484 standard cells without macros (30,154 of them flops), 592 macros, and ``repair_design``
+added 48,324 buffers. The worst slack is -947 ps, with 5,677 violating endpoints and a
+total negative slack of -2.7 us. Both figures miss their targets. Before the redesign of an
+earlier round the same flow gave 347,117 cells and -1,784 ps with 15,980 violating endpoints, after
+its two rounds 280,814 cells and -1,194 ps with 8,808, then 273,060 cells and -1,341 ps with 5,526,
+and the previous round's final run 274,704 cells and -1,373 ps with 5,799. The worst path now runs
+from lane T's issue views through the hazard unit's check of the cut queue heads, the cut path, the
+bank grant and lane T's issue to the read enable of the main slot's tag copy. The table lists the
+units of the last run by size. Cells are counted before ``repair_design``, and a unit name with a
+dot is a unit whose parent was flattened into the top. The table is refreshed after every full
+run. The small build, synthesized from the same design with ``make synth SYNTH_BUILD=small``, has
+266,566 cells and a worst slack of -928 ps with 4,881 violating endpoints, almost all of them in the
+context cache (254,235 cells, -1,389 ps and 4,548 in the run before this round). In this run the
+flow kept the context cache and the wheel as single units and
+flattened their parts into them, so the table has no rows for the miss unit, the lanes or the slot
+lists. Their figures alone come from ``make synth SYNTH_TOP=<module>``.
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -188,40 +191,40 @@ SYNTH_TOP=<module>``.
      - Worst slack (ps)
      - Violating endpoints
    * - ``u_ctx_cache``
-     - 184,025
-     - -1,373
-     - 5,675
+     - 192,663
+     - -947
+     - 5,310
    * - ``u_wheel``
-     - 59,355
-     - 76
-     - 0
+     - 61,253
+     - -90
+     - 20
    * - ``u_regs``
-     - 13,866
-     - -674
-     - 3
+     - 12,465
+     - -676
+     - 2
    * - ``u_tc_arb``
-     - 9,743
-     - -17
-     - 16
+     - 9,753
+     - -236
+     - 216
    * - ``u_tombstones``
-     - 2,842
-     - 402
+     - 2,843
+     - 131
      - 0
    * - ``(top)``
-     - 1,703
-     - 106
-     - 0
+     - 1,643
+     - -211
+     - 127
    * - ``u_cmd``
-     - 1,479
-     - -157
-     - 38
+     - 1,548
+     - 181
+     - 0
    * - ``u_sweeper``
-     - 858
-     - -1,031
-     - 67
+     - 1,483
+     - -659
+     - 2
    * - ``u_timer_recip``
      - 831
-     - 727
+     - 738
      - 0
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
@@ -272,3 +275,54 @@ count of the FIFO grows only with its pointers.
      - 92
      - 1
      - 893
+
+The units changed in this round were synthesized alone before and after their change with
+``make synth SYNTH_TOP=<module>`` and the large build's parameters. Their inputs arrive at the
+default input delay, so a path that in the full chip starts late in another unit shows here only as
+far as it lies inside the unit. Runs of the same logic move by up to a few hundred cells and about
+40 ps.
+
+.. list-table:: Changed units alone, slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Module
+     - Before: cells, slack (ps), violating
+     - After: cells, slack (ps), violating
+     - Change
+   * - ``gv_ctx_cache``
+     - 187,107, -1,431, 5,554
+     - 181,044, -1,121, 5,536
+     - Lane T checks against the inputs removed, order counts registered (before the light window)
+   * - ``gv_lane_t_light``
+     - 10,993, -7, 1
+     - 12,881, -27, 6
+     - Four-entry doorbell issue window
+   * - ``gv_bank_sched``
+     - 3,486, 25, 0
+     - 3,497, 14, 0
+     - Light slot first after one refused cycle
+   * - ``gv_ready_lists``
+     - 14,621, 199, 0
+     - 16,677, 160, 0
+     - Paused-class walk
+   * - ``gv_wheel``
+     - 59,215, 86, 0
+     - 61,682, 13, 0
+     - Pause input and expiry hold for the walk
+   * - ``gv_tc_arb``
+     - 9,936, -123, 180
+     - 9,860, -70, 67
+     - Head allowance added last
+   * - ``gv_sweeper``
+     - 839, 524, 0
+     - 1,490, 395, 0
+     - Lateness per visit, ready into two flops
+   * - ``gv_cmd``
+     - 1,458, 645, 0
+     - 1,515, 645, 0
+     - Lane F's ready into one flop
+   * - ``gv_regs``
+     - 13,027, 283, 0
+     - 12,926, 283, 0
+     - Counter strobes per source, rule multiplexer

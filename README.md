@@ -34,9 +34,9 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `test_slow`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`) |
 | Per-QP order and progress for any memory latency (order hold, entry rule) | In the top level, tested with directed slow fills and random traffic behind slow and jittered memory (`test_slow`, `test_hold`, `dv/unit/cache`) |
 | Pacer with a seeded reciprocal and remainder carry, byte allowances | In the top level, tested (`test_tx`, `test_perf`, `dv/unit/pacer`) |
-| Two-level timing wheel, per-class quotas, tombstones | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
+| Two-level timing wheel, per-class quotas, tombstones, dead nodes freed in paused classes | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
 | CNP priority, DWRR over eight classes, PFC pause | In the top level, tested (`test_tx`) |
-| Background sweeper | In the top level, tested (`PerfIdlePastWrap`, `dv/unit/sweeper`) |
+| Background sweeper, lateness per visit | In the top level, tested (`PerfIdlePastWrap`, `test_sweep`, `dv/unit/sweeper`) |
 | AXI error handling (fatal, no transaction after the error) and reset in mid-traffic | In the top level, tested (`test_errors`, `test_reset`) |
 
 ## Using it
@@ -63,7 +63,10 @@ then runs `make ci`. Lint and elaboration run beside the tests, the mutants afte
 check prints its seconds at the end. `JOBS` sets how many jobs run at once (the core count by
 default). `make test` puts the unit folders, the two top-level builds and every top-level test in
 one pool, longest first by the CPU seconds of the last run (`dv/durations.json` on a fresh clone). Each
-top-level build is compiled once for all its tests, and the compiler cache lets mutant copies and
+top-level build is compiled once for all its tests. Each variant of a unit folder is a job of its
+own after one compile per distinct model, and folders that build the same model share it. Only the
+top module's own signals are public to the testbench, except in the unit folders whose tests read
+inside the design, which keeps Verilator's optimizations. The compiler cache lets mutant copies and
 folders that share RTL reuse unchanged objects. Tests in `dv/known_issues.txt` run but do not fail
 the run. Their list is printed at the end, and a line that names no existing test fails it. A
 compile error, a crash, a time-out, a missing results file or a filter that selects no test is a
@@ -73,34 +76,36 @@ these prefixes.
 ## Measured results
 
 Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is
-given. The `make test` figures are from the final design of this round. `make -C dv/tests measure`
-was last run in full before this round's lane changes, so its figures are from that design, except
-where a row says that a test was run again on the final design.
+given. The `make test` figures are from the final design. `make -C dv/tests measure` was last run in
+full on the design before the light issue window, the bank scheduler's light-slot rule and the entry
+changes, which do not touch pacing. `MeasureSinglePacketMessages` and `MeasureGrantRateManyQps` were
+run again on the final design.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096, both run again on the final design) | `PerfRxFourQps`, `PerfRxManyQps` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.988 and 0.963 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (39 in 34,000). 0.903 grants per cycle with single-packet messages against 0.95 (373 lost slots in 9,999 cycles), and 0.789 over 4,096 QPs (3,390 lost in 40,000) (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP, `o_rx_ready` is low in 1,128 of about 24,000 cycles (`MixReceiveRandom`), 3 of 6,000 (`MixCompletionMarkCnp`) and 1 of 6,000 (`MixTransmitThenCnp`) (fails) | `PerfRxFourQps`, `PerfRxManyQps`, `test_mix` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.988 and 0.969 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (39 in 34,000). 0.929 grants per cycle with 615 lost slots in 9,999 cycles with single-packet messages against 0.95, and 0.788 with 3,386 lost slots in 40,000 cycles (0.811 and 1,743 in 20,000 under a CNP flood) over 4,096 QPs (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. The ports see at most 12, a lower bound, because they see the rate only through the QP's next event | `dv/unit/cache_latency`, `PerfCnpToRate` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.04% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
-| Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.471 and 0.535 of the port over the last 40,000 of 120,000 cycles, 9.5 KB queued on average; 0.473 and 0.510 over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
+| Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 274,704 in the last run (273,060 before this round's lane changes, 347,117 before the redesign), a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -1,373 ps, 5,799 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -1,389 ps with 4,548 violating endpoints before this round's changes (a miss) | `make synth` |
+| Standard cells, large build | under 120,000 without macros | 284,484 (274,704 in the previous round's final run, 347,117 before the redesign), a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -947 ps, 5,677 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -928 ps with 4,881 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
 
 | `rc` | 64 B packets | 1 KB packets |
 |---|---|---|
-| 1% (`0x028F6`) | 1.00000 over 2,014 packets | 1.00001 over 2,014 packets (`TPB` / 16) |
+| 1% (`0x028F6`) | 1.00000 over 2,014 packets | 1.00000 over 2,008 packets, and 1.00001 over 2,014 with `TPB` / 16 |
 | 10% (`0x1999A`) | 1.00002 over 2,065 packets | 1.00001 over 2,012 packets |
 | 50% (`0x80000`) | 0.99999 over 2,304 packets | 1.00001 over 2,026 packets |
 | 100% (`0xFFFFF`) | 0.99963 over 2,624 packets | 0.99999 over 2,044 packets |
 
-The 1% point with 1 KB packets would need 2.5 million cycles at the build's `TPB`, so it runs with
-`TPB` divided by 16, which paces the same `rc` against a faster line.
+The 1% point with 1 KB packets takes 2.5 million cycles at the build's `TPB` (`MeasurePacingOne1KLine`,
+57 minutes), so it also runs with `TPB` divided by 16, which paces the same `rc` against a faster
+line.
 
 The closed loop follows the reference documents' case of two senders at the line rate into one
 port. The bottleneck marks with RED from 8 KB to every packet at 20 KB, and the feedback delay is
@@ -109,85 +114,108 @@ loop closed around the reference model alone settles at 0.499 and 0.509, and the
 model's trajectory window by window. The shares are measured on the sending side, because the
 port's output splits evenly between the senders even when the queue grows without bound.
 
-The Murphi models pass (`make model`, run on the final design with the machine otherwise idle): the
-cache model explores 1.4 million states in 55 s, the lanes model (now with the cut's forward of the
-main slot's RP word) 0.9 million in 31 s and the order-hold model 17,580 states in under a second. On
-a machine loaded by other simulations the lanes model ran past the 300 s limit.
+The Murphi models pass (`make model`, last run in the previous round with the machine otherwise
+idle): the cache model explores 1.4 million states in 55 s, the lanes model (with the cut's forward of
+the main slot's RP word) 0.9 million in 31 s and the order-hold model 17,580 states in under a
+second. On a machine loaded by other simulations the lanes model ran past the 300 s limit. The
+models are unchanged this round. They do not encode the entry rule or the light slot's issue window.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 274,704 standard cells against the 120,000 target, after two rounds of
-  redesign (347,117 before them, 280,814 after the first round, 273,060 after the second) and this
-  round's lane changes. Arrays read one entry at a time sit in macros. The largest remaining parts,
-  from the earlier per-unit runs, are the miss unit with its ordering queue and write-back buffer,
-  the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and the ready lists.
-  The target is missed.
-- Timing misses 600 MHz after synthesis: a worst slack of -1,373 ps with 5,799 violating endpoints
-  at the slow corner (-1,784 ps and 15,980 endpoints before the two rounds of redesign, -1,341 ps
-  and 5,526 after them). The worst path runs from the cut queue through the order and hazard
-  checks, the bank grant and lane T's issue into the order unit's counts. The hazard unit's checks
-  against the inputs are always met since the entry rule and could go, which has not been done. The
-  per-unit table is on the Memories and synthesis page. The small build missed the same clock before
-  this round (-1,389 ps, 4,548 violating endpoints, 254,235 cells) and was not synthesized again.
-  `make pnr` has not been run.
+- The large build has 284,484 standard cells against the 120,000 target, after two rounds of
+  redesign (347,117 before them, 280,814 after the first round, 273,060 after the second, 274,704 in
+  the previous round's final run). Arrays read one entry at a time sit in macros. The largest
+  remaining parts, from the per-unit runs, are the miss unit with its ordering queue and write-back
+  buffer, the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and the ready
+  lists. The target is missed.
+- Timing misses 600 MHz after synthesis: a worst slack of -947 ps with 5,677 violating endpoints at
+  the slow corner (-1,784 ps and 15,980 endpoints before the two rounds of redesign, -1,373 ps and
+  5,799 in the previous round's final run). The worst path runs from lane T's issue views through
+  the hazard unit's check of the cut queue heads, the cut path, the bank grant and lane T's issue to
+  the read enable of the main slot's tag copy. This round took the hazard unit's lane T checks
+  against the inputs out and registered the order unit's counts, which moved the worst slack from
+  -1,373 ps. The wheel and the arbiter lost slack in this run (-90 ps and -236 ps, from +76 and
+  -17), which has not been traced. The completion port's ready, the sweeper's visit ready and lane
+  T's counter strobes still depend on the bank grant in the same cycle, which ended the
+  failing paths of `u_sweeper` and `u_regs` where they were traced. The per-unit table is on the Memories and synthesis page. The small
+  build gives 266,566 cells, -928 ps and 4,881 violating endpoints. `make pnr` has not been run.
+- The receive port still closes with every context resident when a CNP follows a completion or
+  doorbell of its own QP within a few cycles. The CNP waits at the receive head until that older
+  event has entered lane T (the entry rule). With the light slot's four-entry issue window a
+  doorbell no longer waits in its skid for the main slot's writes, and the cycles left have not been
+  traced. `test_mix` over four QPs gives `o_rx_ready` low in 1,128 of about 24,000 cycles in random
+  mixes (6,359 before this round's changes), 3 of 6,000 in `MixCompletionMarkCnp` and 1 of 6,000 in
+  `MixTransmitThenCnp`. `HoldReset` and the CE-mark cases pass since completions and doorbells no
+  longer wait for CE marks. A change of the entry rule that let the CNP pass was reviewed and
+  rejected (it opened a deadlock through the cut queue and the replays), so the remaining waits have
+  to go in lane T.
+- A CNP whose QP has an older doorbell or completion held in a lane T skid gets its new rate later
+  than 20 cycles after acceptance (31 cycles behind a held doorbell and 39 behind a held completion,
+  measured before the light window). `dv/unit/cache_skid` fails as listed. Its
+  `test_cut_behind_held_skid` no longer finds a doorbell held in the skid with the light window, so
+  that case has to be built another way.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and
-  with a class paused 39 of 34,000 (`TxPauseCascade`). In both a completion waits in lane T for a cut
-  or a sweeper visit of its own QP.
-- With 4,096 resident QPs the grant rate is 0.789 per cycle with 3,390 lost slots in 40,000 cycles,
-  and 0.814 with 1,714 lost in 20,000 under a CNP flood (`MeasureGrantRateManyQps`,
-  `make -C dv/tests measure`, run on the final design). The completion port is low in 11,931 of the
-  40,000 cycles, so lane T's main slot does not keep up with one completion per cycle over this many
-  lines. Where its cycles go has not been accounted.
-- With single-packet messages over 4,096 QPs the rate is 0.903 per cycle against 0.95, with 373 lost
-  slots in 9,999 cycles (`MeasureSinglePacketMessages`, `make -C dv/tests measure`, run on the final
-  design). The doorbell port, offered a doorbell in every cycle, refuses one in 4,162 cycles. In the
-  accounting made before this round's lane T changes the wheel was given 0.912 nodes per cycle,
-  because the light slot's issue waits for a bank that the main slot's completions read or have
-  booked for a write. A bank scheduler that put the light slot first gave 0.959 in a trial run, which
-  was not taken.
-- Lane T runs the updates of one QP one after another. An operation issues only after the previous
-  one on its line has made its TX write, 17 cycles after that one issued, because nothing is
-  forwarded between lane T operations. The specification's finish times chain accordingly, and
-  under a CNP flood or with a sweeper visit of the same QP just ahead a node is granted later than a
-  block with forwarding would grant it (`PerfGrantRateFourQps`, `TxPauseCascade`).
-- Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in every
-  `SWEEP_INTERVAL` cycles goes to the sweeper. A visit waits up to four cycles for the completion
-  port to close, and at the exact limit of the sweep rule that is enough to end a pass a few cycles
-  late and raise `SWEEP_LATE` (`SweepLimitUnderCompletions`), although every visit stays within one
-  of its schedule. The pass should be timed by the due time of its last visit, with the allowed wait
-  stated in the specification. This has not been done.
-- The entry rule can hold the receive head for a cycle. A completion taken in the same cycle as a CE
-  mark of its QP waits a cycle in the main skid behind that mark, and a CNP of the QP behind them
-  then waits at the receive head, so with a third event the intake fills and `o_rx_ready` is low for
-  one cycle with every context resident (`HoldReset`). Completions and doorbells need not wait for CE
-  marks, as they do not touch the NP word. Exempting them needs the same change in the hazard unit's
-  lane T checks and in the entry assertion, which has not been made.
-- A destroyed QP's node that waits behind live nodes of a paused class is discarded only after the
-  resume, so a create of the same QPN waits for the resume (`TxDestroyBehindPausedHead`).
+  with a class paused 39 of 34,000 (`TxPauseCascade`). In both a completion waits in lane T for a
+  cut or a sweeper visit of its own QP. Lane T runs the updates of one QP one after another: an
+  operation issues only after the previous one on its line has made its TX write, 17 cycles after
+  that one issued, because nothing is forwarded between lane T operations. The specification's
+  finish times chain accordingly. Forwarding has not been designed.
+- With 4,096 resident QPs the grant rate is 0.788 per cycle with 3,386 lost slots in 40,000 cycles,
+  and 0.811 with 1,743 lost in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
+  dv/tests measure`). The wheel takes lane T's inserts too slowly. In an accounting on the design
+  before the light issue window, its insert pipeline was frozen in 6,126 of 40,000 cycles while a
+  cascade move held the level's push port. Lane T's insert queue then backs up, and the main slot's
+  admission limit, which counts that queue, closes the completion port. The main slot itself waited
+  for order, its line or a bank in only 41 cycles. The wheel has not been changed for it.
+- With single-packet messages over 4,096 QPs the rate is 0.929 grants per cycle against 0.95, with
+  615 lost slots in 9,999 cycles (`MeasureSinglePacketMessages`, `make -C dv/tests measure`). The
+  light slot now goes first at the bank scheduler after one refused cycle (0.928 with 149 lost slots
+  before the issue window). The window holds up to four accepted doorbells whose nodes are already
+  due, which raised the lost slots. Doorbells still wait when a completion has booked a write on
+  their bank. Putting the light slot always first gave 0.959, but then `PerfGrantRate` lost two
+  slots at seed 1.
+- Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in
+  every `SWEEP_INTERVAL` cycles goes to the sweeper. Visits owed are made up at one every second
+  cycle.
+- `NP_INTERVAL` can be written up to 65,535 ticks, but the sweep keeps `t_last_cnp` readable only
+  while `NP_INTERVAL` is at most 36,864 ticks (2^16 minus the 7 * 2^12 ticks a visit may take). No
+  write rule enforces that. This was found by reasoning and has no test.
+- A destroyed QP's node waiting in a paused class is freed while the class stays paused, within the
+  bound that the specification gives. Under a grant in every cycle from other classes, the walk that
+  finds it takes the read port only after 30 refused cycles, which can cost one grant in 32 while
+  such a walk runs. A walk started by a push alone gets no such share. The bounded proofs in
+  `dv/formal/wheel` tie `i_xoff` low, so the walk is covered by the cocotb tests only.
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- CI misses its ten-minute aim by about three minutes. The last `.ci/run` on a fresh clone with an
-  empty HOME took 12 min 55 s on an 8-core machine with `JOBS` at its default (8), while other
-  simulations used up to two cores. It printed 13 s for the packages and 762 s for `make ci`: 672 s
-  in `make test` (77 CPU minutes), 90 s in `make mutants`, and 53 s for lint and 63 s for
-  elaboration beside the tests. The longest jobs are `dv/unit/cache` and `HoldNoneManyQps`.
+- CI misses its ten-minute aim by 2 s. The last `.ci/run` on a fresh clone with an empty HOME took
+  602 s on an 8-core machine with `JOBS` at its default (8). It printed 17 s for the tools and
+  packages and 585 s for `make ci`: 513 s in `make test` (64 CPU minutes), 72 s in `make mutants`,
+  and 61 s for lint and 70 s for elaboration beside the tests. A synthesis run used two cores in its
+  first three minutes. The longest jobs are the compiles of the two top-level builds and of
+  `dv/unit/cache`.
 - The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
   `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
-  hand.
-- Every planted fault of `dv/mutants/mutants.md` was run at the start of this round and is killed or
-  equivalent (M016, M028, M045, with reasons in `dv/mutants/waived.txt`). Rows in units changed
-  later in the round (the lanes, the miss unit, the cut path, the arbiter) were relocated but not run
-  again, apart from the enabled units, which `make mutants` runs in every CI run. CI runs only the units of
-  `dv/mutants/enabled.txt`, because a mutant of the cache or of the register file takes 4 to 7
-  minutes. The per-unit times are in `dv/mutants/mutants.md`.
-- The closed loop passes with little margin (0.471 against the 0.45 bound in the long run). The
-  block gives the first sender 2 to 5 points less than the second in most windows, more than the
-  model's loop does.
+  hand. The wheel proof ran to step 22 after the paused-class walk went in.
+- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 35 rows) is killed or
+  equivalent (M016, M028, M045 and M051, with reasons in `dv/mutants/waived.txt`). The rows were run
+  in this round on two designs, the lanes, miss unit and cut path rows on the design before this
+  round's changes and the register file, sweeper, arbiter, wheel and ready-list rows on the design
+  after the sweeper, arbiter and register changes. M049 survived until `test_dead_heads_together`
+  was added to `dv/unit/tc_arb`. The light issue window, the light-slot rule, the entry changes and
+  the walk's read share came later and were not covered by a rerun, apart from the units of
+  `dv/mutants/enabled.txt`, which `make mutants` runs in every CI run. CI runs only those units,
+  because a mutant of the cache or of the register file takes 4 to 7 minutes.
+- The closed loop passes with little margin (0.467 against the 0.45 bound in the long run). The
+  senders' shares differ by 7 points (0.538 and 0.467), against 1 point in the model's own loop
+  (0.499 and 0.509).
 - The sweep rule needs a store that answers within about `8 * SWEEP_INTERVAL` cycles. With a slower
-  store a pass runs late and `SWEEP_LATE` is set.
+  store visits run late and `SWEEP_LATE` is set.
+- Counters show an event a little later than "two cycles" in the specification suggests: a CE mark
+  accepted in cycle t is first read in `CE_RX` by an access that starts in cycle t+3. No test checks
+  counter latency.
