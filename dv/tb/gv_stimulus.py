@@ -90,6 +90,47 @@ async def evict(env, victim, others, rounds=3):
     env.check()
 
 
+async def push_out(env, victim, peers):
+    """Evict the victim with CE marks to valid QPs of its set.
+
+    Misses of QPs that are not valid may pass a valid line over for thousands of cycles. The
+    block may also fetch the context again soon after the write-back, so we go on until it
+    stays out.
+    """
+    bench = env.bench
+    for _ in range(6):
+        for qpn in peers:
+            env.send_rx(qpn, ecn=3)
+        while bench.rx.busy():
+            await env.cycles(1)
+        await env.cycles(300)
+        reads = slot_reads(env, victim)
+        writes = slot_writes(env, victim)
+        if writes and (not reads or writes[-1] > reads[-1]):
+            return
+    bench.fail(f"QP {victim} stayed resident through six rounds of misses of {peers}")
+    env.check()
+
+
+def watch_read_returns(env):
+    """Cycles of every R handshake, with the slot it answered (by the order of ARs per ID)."""
+    bench = env.bench
+    dut = bench.dut
+    returns = []
+    issued = {}
+
+    def listener(cycle):
+        if read_int(dut.o_axi_arvalid) and read_int(dut.i_axi_arready):
+            issued.setdefault(read_int(dut.o_axi_arid), []).append(read_int(dut.o_axi_araddr))
+        if read_int(dut.i_axi_rvalid) and read_int(dut.o_axi_rready):
+            pending = issued.get(read_int(dut.i_axi_rid))
+            if pending:
+                returns.append((cycle, pending.pop(0) // SLOT_BYTES))
+
+    bench.listeners.append(listener)
+    return returns
+
+
 def hold_completions(env):
     """Completions wait in the engine until released."""
     env.engine.latency = (HELD, HELD)

@@ -2,18 +2,20 @@
 
 import pyuvm
 
-from gv_env import SLOT_BYTES, GvTest, read_int
+from gv_env import SLOT_BYTES, GvTest
 from gv_regmap import OP_CREATE, OP_DESTROY, OP_MODIFY, OP_READ
 from gv_stimulus import (
     evict,
     grant_out,
     port_summary,
+    push_out,
     quiesce,
     record_completions,
     release_completion,
     same_set,
     slot_reads,
     slot_writes,
+    watch_read_returns,
 )
 
 QP_COUNT = 1536
@@ -60,25 +62,6 @@ def record_doorbells(env):
 
     model.doorbell = doorbell
     return accepted
-
-
-def watch_read_returns(env):
-    """Cycles of every R handshake, with the slot it answered (by the order of ARs per ID)."""
-    bench = env.bench
-    dut = bench.dut
-    returns = []
-    issued = {}
-
-    def listener(cycle):
-        if read_int(dut.o_axi_arvalid) and read_int(dut.i_axi_arready):
-            issued.setdefault(read_int(dut.o_axi_arid), []).append(read_int(dut.o_axi_araddr))
-        if read_int(dut.i_axi_rvalid) and read_int(dut.o_axi_rready):
-            pending = issued.get(read_int(dut.i_axi_rid))
-            if pending:
-                returns.append((cycle, pending.pop(0) // SLOT_BYTES))
-
-    bench.listeners.append(listener)
-    return returns
 
 
 async def one_qp_across_miss(test, latency, seed):
@@ -415,28 +398,6 @@ class SlowMissDuringReplay(GvTest):
         if not owner_fill or missed != {same, other}:
             bench.fail(f"owner fill {owner_fill}, misses during its replay only for {sorted(missed)}")
         env.check()
-
-
-async def push_out(env, victim, peers):
-    """Evict the victim with CE marks to valid QPs of its set.
-
-    Misses of QPs that are not valid may pass a valid line over for thousands of cycles. The
-    block may also fetch the context again soon after the write-back, so we go on until it
-    stays out.
-    """
-    bench = env.bench
-    for _ in range(6):
-        for qpn in peers:
-            env.send_rx(qpn, ecn=3)
-        while bench.rx.busy():
-            await env.cycles(1)
-        await env.cycles(300)
-        reads = slot_reads(env, victim)
-        writes = slot_writes(env, victim)
-        if writes and (not reads or writes[-1] > reads[-1]):
-            return
-    bench.fail(f"QP {victim} stayed resident through six rounds of misses of {peers}")
-    env.check()
 
 
 async def command_behind_fill(test, victim, peers, op, latency, rng, release=False, **fields):
