@@ -2,7 +2,7 @@
 
 import pyuvm
 
-from gv_env import GvTest
+from gv_env import GvTest, read_int
 from gv_measure import (check_grant_slots, create_many, create_paced, drain_paced, pacing_accuracy,
                         rate_for_interval, rx_throughput, tpb_for, watch_grant_slots)
 
@@ -119,6 +119,129 @@ class PerfGrantRateLongIntervals(GvTest):
             env.engine.stop(qpn)
         await drain_paced(env, 200000)
         await env.check_counters()
+
+
+class RxCutLimit(GvTest):
+    """Receive events every cycle over resident QPs with handled cuts packed at the hold-off, first with
+    HOLDOFF * 2^TB_SHIFT at 32 cycles, where o_rx_ready must stay high, then at 16 and 0 cycles,
+    where only the results are checked and the refused cycles are logged."""
+
+    qp_count = 4
+    cycles = 3000
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        count = self.qp_count
+        tb_shift = 2 if count <= 1024 else 4
+        await self.standard_setup(qp_count=count, tb_shift=tb_shift, timer=64)
+        await env.configure(NP_INTERVAL=4 * count + 64)
+        await create_many(self, sorted(range(count), key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
+        self.outcomes = {}
+        record_cnp_outcomes(env.model, self.outcomes)
+        misses = await env.apb.read("CACHE_MISSES", check=False)
+
+        limit = 32 >> tb_shift
+        hot = min(count, 16)
+        low, exact = await self.phase(limit, 32, hot, self.cycles, 111)
+        self.logger.info(f"HOLDOFF {limit} ({32} cycles): o_rx_ready low in {len(low)} cycles, "
+                         f"{exact} cuts exactly one hold-off after the previous cut of their QP")
+        if low:
+            bench.fail(f"o_rx_ready low in {len(low)} cycles with every context resident and cuts at "
+                       f"HOLDOFF * 2^TB_SHIFT = 32 cycles, first at {low[:6]}")
+        if exact < self.cycles // 64:
+            bench.fail(f"only {exact} cuts came exactly one hold-off after the previous cut of their QP")
+
+        # Below the limit the specification promises no throughput, so we only log the refusals
+        for holdoff, frame, pairs in ((limit // 2, 16, False), (0, 8, True)):
+            low, exact = await self.phase(holdoff, frame, min(hot, frame // 2), self.cycles // 2, 112 + frame,
+                                          pairs=pairs)
+            self.logger.info(f"HOLDOFF {holdoff} ({holdoff << tb_shift} cycles): o_rx_ready low in {len(low)} "
+                             f"cycles, {exact} cuts at the hold-off of their QP")
+        for qpn in env.random(115).sample(range(count), min(count, 16)):
+            await env.read_qp(qpn)
+        seen = await env.check_counters()
+        if seen["CACHE_MISSES"] != misses:
+            bench.fail(f"{seen['CACHE_MISSES'] - misses} misses, so not every context was resident")
+
+    async def phase(self, holdoff, frame, hot_count, cycles, seed, pairs=False):
+        """Queue one receive event a cycle: hot_count CNPs at the start of every frame on QPs that keep
+        their place for 16 frames, random CE marks and other events after them. Returns the cycles
+        with o_rx_ready low while events waited and how many hot CNPs cut exactly one frame after
+        the previous cut of their QP."""
+        env = self.env
+        bench = env.bench
+        count = self.qp_count
+        rng = env.random(seed)
+        await env.configure(HOLDOFF=holdoff)
+        hot = []
+        for index in range(cycles):
+            offset = index % frame
+            # A new hot set leaves out the last one, so no QP comes back early in its frame
+            if index % (16 * frame) == 0 and (not hot or count >= 2 * hot_count):
+                hot = rng.sample([qpn for qpn in range(count) if qpn not in hot], hot_count)
+            if offset < (2 * hot_count if pairs else hot_count):
+                qpn = hot[offset // 2 if pairs else offset]
+                bench.rx.queue.append({"qpn": qpn, "ecn": rng.randrange(4), "cnp": 1, "tc": rng.randrange(8),
+                                       "len": 64, "hot": 1})
+            else:
+                qpn = rng.randrange(count)
+                ecn = 3 if rng.random() < 0.7 else rng.randrange(3)
+                bench.rx.queue.append({"qpn": qpn, "ecn": ecn, "cnp": 0, "tc": rng.randrange(8), "len": 1024})
+
+        low = []
+
+        def watch(cycle):
+            if bench.rx.busy() and not read_int(bench.dut.o_rx_ready):
+                low.append(cycle)
+
+        first = len(bench.rx_seen)
+        bench.listeners.append(watch)
+        while bench.rx.busy():
+            await env.cycles(1)
+        bench.listeners.remove(watch)
+        await env.drain(limit=cycles * 4)
+
+        # Every hot CNP must cut, or the phase did not run at its hold-off
+        last_cut = {}
+        exact = 0
+        ignored = []
+        for cycle, item in bench.rx_seen[first:]:
+            if not item["cnp"]:
+                continue
+            handled = self.outcomes.get((cycle, item["qpn"]))
+            if item.get("hot") and not handled:
+                ignored.append((cycle, item["qpn"]))
+            if handled:
+                if item.get("hot") and cycle - last_cut.get(item["qpn"], -frame - 1) == frame:
+                    exact += 1
+                last_cut[item["qpn"]] = cycle
+        if ignored:
+            bench.fail(f"test defect: {len(ignored)} hot CNPs were not handled at HOLDOFF {holdoff}, first {ignored[:4]}")
+        env.check()
+        return low, exact
+
+
+def record_cnp_outcomes(model, outcomes):
+    """Keep whether the model handled each CNP, by acceptance cycle and QP."""
+    original = model._cnp
+
+    def cnp(cycle, qpn):
+        handled = model.counters["CNP_HANDLED"]
+        original(cycle, qpn)
+        outcomes[(cycle, qpn)] = model.counters["CNP_HANDLED"] > handled
+
+    model._cnp = cnp
+
+
+@pyuvm.test()
+class PerfRxCutLimitFourQps(RxCutLimit):
+    qp_count = 4
+
+
+@pyuvm.test()
+class PerfRxCutLimitManyQps(RxCutLimit):
+    qp_count = 4096
 
 
 class PacingCase(GvTest):
@@ -271,20 +394,37 @@ class CnpToRate(GvTest):
     latency = 30
     timer = 4096
     gain = 4
+    qp_count = 2
+    sweep_interval = 12288
+    cases = [("idle", None), ("busy_doorbell", 1), ("busy_doorbell", 2), ("busy_doorbell", 4),
+             ("busy_doorbell", 8), ("busy_completion", None)]
+    offsets = range(0, 25)
 
     async def body(self):
         env = self.env
         bench = env.bench
-        qpn = 1
-        await self.standard_setup(qp_count=2, tb_shift=0, timer=self.timer, RATE_AI=0, RATE_HAI=0,
-                                  ALPHA_GAIN=self.gain)
-        await env.configure(SWEEP_INTERVAL=12288, HOLDOFF=0, TPB=0, SLACK=0, GRANT_BYTES=8192,
-                            ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
+        qpn = self.qp_count - 1
+        await self.standard_setup(qp_count=self.qp_count, tb_shift=0, timer=self.timer, RATE_AI=0, RATE_HAI=0,
+                                  ALPHA_GAIN=self.gain, SWEEP_INTERVAL=self.sweep_interval)
+        await env.configure(HOLDOFF=0, TPB=0, SLACK=0, GRANT_BYTES=8192, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF)
+        enable = bench.ctrl_changed + 1
         await env.create(qpn)
         env.engine.latency = (self.latency, self.latency)
         env.engine.configure(qpn, packet=64)
         times = EventTimes(bench, qpn)
         bench.listeners.append(times)
+        windows = []
+
+        def visited(window):
+            """True if a visit of the QP fell due in the window, give or take two cycles."""
+            first, last = window
+            interval = self.sweep_interval
+            number = max(1, -(-(first - 2 - enable) // interval))
+            while enable + number * interval <= last + 2:
+                if (number - 1) % self.qp_count == qpn:
+                    return True
+                number += 1
+            return False
 
         async def trial(kind, d, j, with_cnp):
             """One probe; returns its stall at the port, the delay to its grant and the allowance."""
@@ -294,12 +434,21 @@ class CnpToRate(GvTest):
             start = begin + 8
             plan = {}
 
+            cuts = []
             if kind == "idle":
                 offer = start + 32
                 if with_cnp:
                     env.send_rx(qpn, cnp=1, at=offer - d)
                 env.engine.add_work(offer, qpn, packets=1)
                 plan["offer"] = offer
+            elif kind == "visit":
+                # Visits of the only QP fall due every sweep interval from the enable
+                interval = self.sweep_interval
+                visit = enable + -(-(start + 40 - enable) // interval) * interval + self.visit_lag
+                if with_cnp:
+                    env.send_rx(qpn, cnp=1, at=visit + j)
+                plan["offer"] = visit + j + d
+                env.engine.add_work(plan["offer"], qpn, packets=1)
             else:
                 # Completion of the QP offered at a known cycle, the CNP and the probe around it
                 def arm(cycle, granted):
@@ -307,7 +456,11 @@ class CnpToRate(GvTest):
                         return
                     done = cycle + self.latency
                     plan["done"] = done
-                    if kind == "busy_doorbell":
+                    if kind == "queued":
+                        # A cut right before the completion keeps it waiting in the block
+                        env.send_rx(qpn, cnp=1, at=done - 1)
+                        cuts.append(done - 1)
+                    if kind in ("busy_doorbell", "queued"):
                         if with_cnp:
                             env.send_rx(qpn, cnp=1, at=done + j)
                         plan["offer"] = done + j + d
@@ -327,25 +480,41 @@ class CnpToRate(GvTest):
             accept = next(c for c in accepted if c >= offer)
             grant = times.grants_since(accept)[0]
             cnp = [c for c, item in bench.rx_seen if item["cnp"] and c >= begin]
-            if cnp != ([offer - d] if with_cnp else []):
-                bench.fail(f"{kind} d={d}: CNP taken at {cnp}, planned at cycle {offer - d}")
-            if kind == "busy_doorbell" and plan["done"] not in times.completions:
+            if cnp != cuts + ([offer - d] if with_cnp else []):
+                bench.fail(f"{kind} d={d}: CNP taken at {cnp}, planned at cycles {cuts + [offer - d]}")
+            if kind in ("busy_doorbell", "queued") and plan["done"] not in times.completions:
                 bench.fail(f"{kind} j={j} d={d}: the completion was not taken at cycle {plan['done']}")
+            windows.append((begin, grant["first_valid"]))
             return accept - offer, grant["first_valid"] - accept, grant["allow"]
 
+        # The edge at which the block takes a visit: a doorbell at that edge goes ahead of the visit
+        # and one a cycle later waits behind it
+        self.visit_lag = 0
+        if any(kind == "visit" for kind, _ in self.cases):
+            delays = [(await trial("visit", d=0, j=k, with_cnp=False))[1] for k in range(5)]
+            later = [k for k in range(1, 5) if delays[k] > delays[0] + 8]
+            self.visit_lag = later[0] - 1 if later else 0
+            bench.logger.info(f"probe-to-grant for a doorbell 0 to 4 cycles after a visit's due cycle: {delays}, "
+                              f"so the visit is taken {self.visit_lag} cycles after it")
+
         results = {}
-        cases = [("idle", None), ("busy_doorbell", 1), ("busy_doorbell", 2), ("busy_doorbell", 4),
-                 ("busy_doorbell", 8), ("busy_completion", None)]
-        for kind, j in cases:
+        rerun = 0
+        for kind, j in self.cases:
             seen = []
-            for d in range(0, 25):
-                # The same probe without the CNP, because a completion in flight delays it too
-                base_stall, base_delay, base_allow = await trial(kind, j=j, with_cnp=False, d=d)
-                handled = env.model.counters["CNP_HANDLED"]
-                stall, delay, allow = await trial(kind, j=j, with_cnp=True, d=d)
+            for d in self.offsets:
+                # The same probe without the CNP, because a completion in flight delays it too. A
+                # visit of the QP inside either trial of a pair delays the probe for as long as the
+                # visit takes, which is not bounded, so such a pair is run again.
+                for _ in range(3):
+                    base_stall, base_delay, base_allow = await trial(kind, j=j, with_cnp=False, d=d)
+                    handled = env.model.counters["CNP_HANDLED"]
+                    stall, delay, allow = await trial(kind, j=j, with_cnp=True, d=d)
+                    if kind == "visit" or not any(visited(window) for window in windows[-2:]):
+                        break
+                    rerun += 1
                 if base_stall:
                     bench.fail(f"{kind} j={j} d={d}: probe held {base_stall} cycles at the port without a CNP")
-                if env.model.counters["CNP_HANDLED"] != handled + 1:
+                if env.model.counters["CNP_HANDLED"] != handled + (2 if kind == "queued" else 1):
                     bench.fail(f"{kind} j={j} d={d}: the CNP was not handled")
                 # Recovery firings inside the trial may bring the rate back, so the allowance
                 # shows the cut only with a long timer
@@ -360,6 +529,7 @@ class CnpToRate(GvTest):
         bench.listeners.remove(times)
 
         report = {case: max(values) for case, values in results.items()}
+        bench.logger.info(f"{rerun} pairs of trials run again for a visit of the QP")
         bench.logger.info(f"CNP to cut rate usable at the ports, cycles (case, j): {report or 'no delay seen'}")
         for (kind, j), cycles in report.items():
             if cycles > self.target:
@@ -378,3 +548,29 @@ class PerfCnpToRate(CnpToRate):
 @pyuvm.test()
 class PerfCnpToRateDecayed(CnpToRate):
     timer, gain = 2, 10
+
+
+# A CNP 1 to 20 cycles behind a completion of its QP, a sweeper visit of its QP or a completion
+# still waiting behind a cut, with the probe 0 to 16 cycles after the CNP. A CNP at the same edge
+# goes first, so the doorbell probe would wait for the completion or visit queued behind the cut.
+# That edge is covered with the completion as the probe (busy_completion at d 0 in PerfCnpToRate).
+SWEEP_OFFSETS = (0, 2, 4, 8, 12, 16)
+
+
+@pyuvm.test()
+class PerfCnpBehindCompletion(CnpToRate):
+    cases = [("busy_doorbell", j) for j in range(1, 21)]
+    offsets = SWEEP_OFFSETS
+
+
+@pyuvm.test()
+class PerfCnpBehindVisit(CnpToRate):
+    qp_count, sweep_interval = 1, 256
+    cases = [("visit", j) for j in range(1, 21)]
+    offsets = SWEEP_OFFSETS
+
+
+@pyuvm.test()
+class PerfCnpBehindQueuedCompletion(CnpToRate):
+    cases = [("queued", j) for j in range(1, 21)]
+    offsets = SWEEP_OFFSETS
