@@ -62,7 +62,9 @@ class MixWatch:
             if rx is None or rx[1] == "other":
                 continue
             qpn, kind = rx
-            for offset in (-1, 0, 1):
+            for offset in (-4, -3, -2, -1, 0, 1):
+                if offset < -1 and kind != "cnp":
+                    continue
                 near = self.taken.get(cycle + offset, {})
                 for port in ("cpl", "db"):
                     if near.get(port) == qpn:
@@ -84,7 +86,7 @@ class Mixer:
     """Chooses each cycle's receive event, completion and doorbell together, so that they land
     on the same QPs in the same and adjacent cycles."""
 
-    def __init__(self, env, rng, shape, cycles):
+    def __init__(self, env, rng, shape, cycles, qpns=QPNS):
         self.env = env
         self.bench = env.bench
         self.engine = env.engine
@@ -93,7 +95,8 @@ class Mixer:
         self.end = self.bench.cycle + cycles
         self.cycle = None
         self.choice = {}
-        self.group = list(QPNS)
+        self.qpns = list(qpns)
+        self.group = list(qpns)
         self.left = 0
         self.planned = {}
         self.bench.rx.source = lambda cycle: self.plan(cycle)["rx"]
@@ -150,7 +153,7 @@ class Mixer:
                 self.meet(cycle + 1, upcoming[0]["qpn"], shape["meetings"])
 
         if self.left == 0:
-            self.group = rng.sample(QPNS, rng.randint(1, len(QPNS)))
+            self.group = rng.sample(self.qpns, rng.randint(1, shape.get("group", len(self.qpns))))
             self.left = rng.randint(1, shape["burst"])
         self.left -= 1
 
@@ -179,7 +182,7 @@ class Mixer:
         return self.choice
 
 
-def random_shape(rng, build):
+def random_shape(rng, build, qp_count=len(QPNS), tb_shift=2, holdoffs=(8, 9, 16)):
     ce = rng.uniform(0.3, 0.6)
     return {
         "ce": ce,
@@ -192,9 +195,9 @@ def random_shape(rng, build):
         "gap": rng.choice((0.0, 0.0, 0.1)),
         "latency": rng.choice(((1, 3), (2, 8), (4, 20))),
         "np_interval": rng.choice((0, 1, 4, 16)),
-        "holdoff": rng.choice((8, 9, 16)),
-        "tpb": rng.choice((0, 0, tpb_for(build, 2))),
-        "busy": rng.randint(1, len(QPNS)),
+        "holdoff": rng.choice(holdoffs),
+        "tpb": rng.choice((0, 0, tpb_for(build, tb_shift))),
+        "busy": rng.randint(1, qp_count),
     }
 
 
@@ -207,28 +210,28 @@ async def mix_setup(test):
     await create_many(test, QPNS, tc_of=lambda qpn: qpn % 3)
 
 
-async def mix_window(test, watch, rng, shape, cycles):
+async def mix_window(test, watch, rng, shape, cycles, qpns=QPNS):
     """One window of mixed traffic, then a drain, read-backs of every QP and the counters."""
     env = test.env
     bench = env.bench
     await env.configure(NP_INTERVAL=shape["np_interval"], HOLDOFF=shape["holdoff"], TPB=shape["tpb"])
     env.engine.latency = shape["latency"]
-    for qpn in QPNS:
+    for qpn in qpns:
         env.engine.configure(qpn, packet=rng.choice((64, 256, 512)))
-    busy = rng.sample(QPNS, shape["busy"])
+    busy = rng.sample(qpns, shape["busy"])
     for qpn in busy:
         env.engine.add_work(bench.cycle, qpn, packets=1 << 20)
     before = await env.read_counters()
     watch.active = True
-    mixer = Mixer(env, rng, shape, cycles)
+    mixer = Mixer(env, rng, shape, cycles, qpns)
     while mixer.running():
         await env.cycles(1)
-    for qpn in QPNS:
+    for qpn in qpns:
         env.engine.stop(qpn)
     await env.drain(limit=40000)
     watch.active = False
     mixer.detach()
-    for qpn in QPNS:
+    for qpn in (qpns if len(qpns) <= 8 else rng.sample(qpns, 8)):
         await env.read_qp(qpn)
     seen = await env.check_counters()
     if seen["CACHE_MISSES"] != before["CACHE_MISSES"]:
@@ -316,3 +319,38 @@ class MixTransmitThenCnp(GvTest):
             for tpb in (0, tpb_for(env.model.build, 2)):
                 await mix_window(self, watch, rng, directed_shape((meeting,), tpb, 0.0), 1000)
         check_receive(self, watch, {"cnp cpl +0": 40, "cnp cpl -1": 40, "cnp db +0": 20, "cnp db -1": 20})
+
+
+# CNPs up to four cycles behind a completion or doorbell of their QP, alone, in pairs and around a mark
+BEHIND = (
+    ((1, "cnp"),),
+    ((2, "cnp"),),
+    ((3, "cnp"),),
+    ((4, "cnp"),),
+    ((1, "cnp"), (2, "cnp")),
+    ((0, "ce"), (3, "cnp")),
+    ((-1, "cnp"), (1, "cnp")),
+    ((0, "cnp"), (4, "cnp")),
+)
+
+
+@pyuvm.test()
+class MixManyQpsCnpBehind(GvTest):
+    """64 resident QPs at TB_SHIFT 4 with the hold-off at 2 to 4 ticks, 10 windows of random shape in
+    which CNPs come up to four cycles behind a completion or doorbell of their QP: o_rx_ready stays high."""
+
+    async def body(self):
+        env = self.env
+        rng = env.random(104)
+        qpns = list(range(64))
+        await self.standard_setup(qp_count=len(qpns), tb_shift=4, timer=16, SLACK=16, RATE_MIN=0x40000)
+        await env.configure(GRANT_BYTES=512, ALLOW_MIN=64, HOLDOFF=2, NP_INTERVAL=4)
+        await create_many(self, qpns, tc_of=lambda qpn: qpn % 8)
+        watch = MixWatch(env.bench)
+        for _ in range(10):
+            shape = random_shape(rng, env.model.build, len(qpns) // 4, 4, (2, 2, 3, 4))
+            shape.update(meetings=BEHIND, doorbell_meetings=BEHIND, group=8, np_interval=rng.choice((0, 1, 4)))
+            await mix_window(self, watch, rng, shape, 1500, qpns)
+        needed = {f"cnp {port} {offset:+d}": 20 for port in ("cpl", "db") for offset in (-1, -2, -3, -4)}
+        needed.update({"cnp then cnp": 20, "ce cpl +0": 10})
+        check_receive(self, watch, needed)
