@@ -200,6 +200,88 @@ async def pacing_accuracy(test, rate, packet, packets, tb_shift=2, tpb_divisor=1
     return achieved / expected, sent // packet
 
 
+WHEEL_PERIOD = 1024
+
+
+async def one_slot_grants(test, nodes, tb_shift):
+    """Give nodes QPs a node each, all due in one level-1 slot of the wheel, and account for the
+    grant port while they fall due."""
+    env = test.env
+    bench = env.bench
+    model = env.model
+    await test.standard_setup(qp_count=nodes, tb_shift=tb_shift, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
+
+    # With TPB at one cycle per byte at the line rate, a completion's byte count sets how many
+    # cycles after its acceptance the QP's next node falls due. The first grants carry up to
+    # 65,534 bytes to allow for that.
+    await env.configure(TPB=1 << (24 - tb_shift), GRANT_BYTES=0xFFFF, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0,
+                        HOLDOFF=64)
+    await create_many(test, sorted(range(nodes), key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
+    env.engine.latency = (4, 12)
+    for qpn in range(nodes):
+        env.engine.configure(qpn, packet=64)
+
+    # Half the QPs due in one cycle, the others spread over the slot
+    slot = bench.cycle // WHEEL_PERIOD + nodes * 5 // WHEEL_PERIOD + 4
+    base = slot * WHEEL_PERIOD
+
+    def due_of(qpn):
+        return base + 200 if qpn % 2 == 0 else base + 64 + (qpn * 7) % 896
+
+    def stretched(cycle):
+        fields = env.engine.next_completion(cycle)
+        if fields is not None:
+            fields["bytes"] = due_of(fields["qpn"]) - cycle
+        return fields
+
+    bench.cpl.source = stretched
+    for qpn in range(nodes):
+        env.engine.add_work(bench.cycle, qpn, packets=1)
+    while not env.engine.idle() or any(model.qps[qpn].node is not None for qpn in range(nodes)):
+        await env.cycles(50)
+    bench.cpl.source = bench._engine_completion
+    dues = [int(model.qps[qpn].ctx.t_next * (1 << model.regs["TB_SHIFT"])) for qpn in range(nodes)]
+    outside = [(qpn, due) for qpn, due in enumerate(dues) if due // WHEEL_PERIOD != slot]
+    bench.logger.info(f"next due cycles from {min(dues)} to {max(dues)}, slot {slot} from cycle {base}, "
+                      f"completions done by cycle {bench.cycle}")
+    if outside:
+        bench.fail(f"test defect: {len(outside)} QPs fall due outside slot {slot}, first {outside[:4]}")
+    env.check()
+
+    # A doorbell each. A node due two periods or more ahead waits in level 1. The grants are
+    # 64 bytes again, because an allowance many quanta long leaves every class without credit
+    # for the DWRR rounds that earn it back.
+    await env.configure(GRANT_BYTES=64)
+    await env.cycles(100)
+    first = bench.cycle
+    for qpn in range(nodes):
+        env.engine.add_work(bench.cycle, qpn, packets=1)
+    while any(model.qps[qpn].node is None for qpn in range(nodes)):
+        await env.cycles(50)
+    bench.logger.info(f"{nodes} doorbells taken from cycle {first} to about {bench.cycle}, "
+                      f"doorbell stalls {bench.db.stalls}")
+    if bench.cycle >= base - 2 * WHEEL_PERIOD:
+        bench.fail(f"test defect: the doorbells took until cycle {bench.cycle}, too close to slot {slot}")
+    env.check()
+
+    await env.cycles(base - bench.cycle - 64)
+    granted = len(bench.grants)
+    slots = await watch_grant_slots(env, WHEEL_PERIOD + nodes + 1024)
+    check_grant_slots(env, f"{nodes} nodes due in one level-1 slot", slots)
+    left = [qpn for qpn in range(nodes) if model.qps[qpn].node is not None and not model.qps[qpn].node.granted]
+    by_class = {tc: sum(1 for qpn in left if qpn % 8 == tc) for tc in range(8)}
+    granted_by_class = {tc: sum(1 for _, grant in bench.grants[granted:] if grant["tc"] == tc) for tc in range(8)}
+    bench.logger.info(f"grants in the window by class {granted_by_class}, nodes left by class {by_class}")
+    if left:
+        bench.fail(f"{len(left)} nodes not granted {slots.cycles} cycles into their slot, first QP {left[0]}")
+    if len(bench.grants) - granted < nodes:
+        bench.fail(f"only {len(bench.grants) - granted} grants for {nodes} nodes")
+    await env.drain(limit=40000)
+    for qpn in (0, 1, nodes // 2 + 3, nodes - 1):
+        await env.read_qp(qpn)
+    await env.check_counters()
+
+
 # Closed loop of two senders into one RED port, shared by the block's run and the model's run
 
 RECEIVER_OFFSET = 100

@@ -6,8 +6,8 @@ import pyuvm
 
 from gv_env import GvTest
 from gv_measure import (GrantSlots, check_grant_slots, create_many, create_paced, drain_paced,
-                        line_bytes_per_cycle, pacing_accuracy, rate_for_interval, rx_cut_throughput,
-                        watch_grant_slots)
+                        line_bytes_per_cycle, one_slot_grants, pacing_accuracy, rate_for_interval,
+                        rx_cut_throughput, watch_grant_slots)
 
 PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
@@ -82,83 +82,13 @@ class MeasureGrantRateManyQps(GvTest):
         await env.check_counters()
 
 
-WHEEL_PERIOD = 1024
-
-
 @pyuvm.test()
 class MeasureGrantRateOneSlot(GvTest):
     """Every node of the build falls due in one level-1 slot of the wheel: no lost grant slot while
     they drain through the grant port."""
 
     async def body(self):
-        env = self.env
-        bench = env.bench
-        model = env.model
-        nodes = model.figures["nodes"]
-        await self.standard_setup(qp_count=nodes, tb_shift=4, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
-
-        # With TPB at one cycle per byte at the line rate, a completion's byte count sets how many
-        # cycles after its acceptance the QP's next node falls due
-        await env.configure(TPB=1 << 20, GRANT_BYTES=0xFFFF, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0,
-                            HOLDOFF=64)
-        await create_many(self, sorted(range(nodes), key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
-        env.engine.latency = (4, 12)
-        for qpn in range(nodes):
-            env.engine.configure(qpn, packet=64)
-
-        # Half the QPs due in one cycle, the others spread over the slot
-        slot = bench.cycle // WHEEL_PERIOD + 24
-        base = slot * WHEEL_PERIOD
-
-        def due_of(qpn):
-            return base + 200 if qpn % 2 == 0 else base + 64 + (qpn * 7) % 896
-
-        def stretched(cycle):
-            fields = env.engine.next_completion(cycle)
-            if fields is not None:
-                fields["bytes"] = due_of(fields["qpn"]) - cycle
-            return fields
-
-        bench.cpl.source = stretched
-        for qpn in range(nodes):
-            env.engine.add_work(bench.cycle, qpn, packets=1)
-        while not env.engine.idle() or any(model.qps[qpn].node is not None for qpn in range(nodes)):
-            await env.cycles(50)
-        bench.cpl.source = bench._engine_completion
-        dues = [int(model.qps[qpn].ctx.t_next * (1 << model.regs["TB_SHIFT"])) for qpn in range(nodes)]
-        outside = [(qpn, due) for qpn, due in enumerate(dues) if due // WHEEL_PERIOD != slot]
-        bench.logger.info(f"next due cycles from {min(dues)} to {max(dues)}, slot {slot} from cycle {base}, "
-                          f"completions done by cycle {bench.cycle}")
-        if outside:
-            bench.fail(f"test defect: {len(outside)} QPs fall due outside slot {slot}, first {outside[:4]}")
-        env.check()
-
-        # A doorbell each. A node due two periods or more ahead waits in level 1.
-        await env.cycles(100)
-        first = bench.cycle
-        for qpn in range(nodes):
-            env.engine.add_work(bench.cycle, qpn, packets=1)
-        while any(model.qps[qpn].node is None for qpn in range(nodes)):
-            await env.cycles(50)
-        bench.logger.info(f"{nodes} doorbells taken from cycle {first} to about {bench.cycle}, "
-                          f"doorbell stalls {bench.db.stalls}")
-        if bench.cycle >= base - 2 * WHEEL_PERIOD:
-            bench.fail(f"test defect: the doorbells took until cycle {bench.cycle}, too close to slot {slot}")
-        env.check()
-
-        await env.cycles(base - bench.cycle - 64)
-        granted = len(bench.grants)
-        slots = await watch_grant_slots(env, WHEEL_PERIOD + nodes + 1024)
-        check_grant_slots(env, f"{nodes} nodes due in one level-1 slot", slots)
-        left = [qpn for qpn in range(nodes) if model.qps[qpn].node is not None and not model.qps[qpn].node.granted]
-        if left:
-            bench.fail(f"{len(left)} nodes not granted {slots.cycles} cycles into their slot, first QP {left[0]}")
-        if len(bench.grants) - granted < nodes:
-            bench.fail(f"only {len(bench.grants) - granted} grants for {nodes} nodes")
-        await env.drain(limit=40000)
-        for qpn in (0, 1, nodes // 2 + 3, nodes - 1):
-            await env.read_qp(qpn)
-        await env.check_counters()
+        await one_slot_grants(self, self.env.model.figures["nodes"], tb_shift=4)
 
 
 class MeasureRxCuts(GvTest):

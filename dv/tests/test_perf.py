@@ -3,8 +3,8 @@
 import pyuvm
 
 from gv_env import GvTest, read_int
-from gv_measure import (check_grant_slots, create_many, create_paced, drain_paced, pacing_accuracy,
-                        rate_for_interval, rx_throughput, tpb_for, watch_grant_slots)
+from gv_measure import (check_grant_slots, create_many, create_paced, drain_paced, one_slot_grants,
+                        pacing_accuracy, rate_for_interval, rx_throughput, tpb_for, watch_grant_slots)
 
 
 @pyuvm.test()
@@ -119,6 +119,15 @@ class PerfGrantRateLongIntervals(GvTest):
             env.engine.stop(qpn)
         await drain_paced(env, 200000)
         await env.check_counters()
+
+
+@pyuvm.test()
+class PerfGrantRateOneSlot(GvTest):
+    """2,048 nodes fall due in one level-1 slot of the wheel, half of them in one cycle: no lost
+    grant slot while they drain through the grant port."""
+
+    async def body(self):
+        await one_slot_grants(self, 2048, tb_shift=4)
 
 
 class RxCutLimit(GvTest):
