@@ -160,14 +160,13 @@ class RaceReplayAppend(GvTest):
                     if taken:
                         seen = taken[0] - plan["beat"]
                         reached.setdefault(second, set()).add(seen)
-                        reached.setdefault((first, second), set()).add(seen)
         await quiesce(env)
         await env.check_counters()
         for qpn in peers:
             await env.read_qp(qpn)
 
         self.logger.info(f"{missed} of {rounds} rounds missed; second event minus R beat by kind: "
-                         f"{ {key: sorted(value) for key, value in reached.items() if isinstance(key, str)} }")
+                         f"{ {key: sorted(value) for key, value in reached.items()} }")
         if missed < rounds * 3 // 4:
             bench.fail(f"only {missed} of {rounds} rounds found QP {victim} out of the cache")
         for kind in KINDS:
