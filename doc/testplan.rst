@@ -345,6 +345,16 @@ Tests
    * - ``PerfRxFourQps``, ``PerfRxManyQps``
      - Receive event every cycle over 4 and 256 resident QPs, no back-pressure
      - ``test_perf``
+   * - ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``
+     - 4 or 4,096 resident QPs (``QP_COUNT`` the same), a receive event in every cycle for 3,000
+       cycles. Each 32-cycle frame starts with CNPs of 4 or 16 QPs that keep their place for 16
+       frames, so each is handled exactly ``HOLDOFF * 2^TB_SHIFT`` = 32 cycles after the last cut
+       of its QP, and CE marks and other events fill the rest. ``o_rx_ready`` must stay high, every
+       such CNP must be handled and at least one in 64 cycles must be at exactly that distance.
+       Then 1,500 cycles each at 16 cycles (CNPs 16 cycles apart) and at 0 (pairs of CNPs of one
+       QP in consecutive cycles), below the condition. There only the counters, the read-backs and
+       the absence of misses are checked, and the cycles with ``o_rx_ready`` low are logged
+     - ``test_perf``
    * - ``PerfGrantRate``
      - 96 backlogged QPs, 64-byte grants, 1,000 cycles without and 2,000 under a CNP flood: no lost
        grant slot (see below). The grant rate and the idle cycles are logged
@@ -356,6 +366,10 @@ Tests
    * - ``PerfGrantRateLongIntervals``
      - 1,024 backlogged QPs of eight classes with 64-byte grants paced 256 to 32,768 cycles apart
        (log-uniform, about 0.8 grants a cycle in all), 20,000 cycles: no lost grant slot
+     - ``test_perf``
+   * - ``PerfGrantRateOneSlot``
+     - As ``MeasureGrantRateOneSlot`` with 2,048 QPs, so 1,024 nodes are due in one cycle and 1,024
+       spread over the same level-1 slot. No lost grant slot, every node granted
      - ``test_perf``
    * - ``PerfPacingLine1K``, ``PerfPacingLine64``, ``PerfPacingTenth``
      - Pacing within 1% at the line rate (1 KB and 64 B) and at 10%, short runs
@@ -373,6 +387,17 @@ Tests
    * - ``PerfCnpToRateDecayed``
      - The same with ``TIMER`` 2 and ``ALPHA_GAIN`` 10, so each cut decays alpha through about 300
        timer firings since the last cut
+     - ``test_perf``
+   * - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``
+     - The ``PerfCnpToRate`` measurement with the CNP 1 to 20 cycles behind a no-more-work
+       completion of its QP, behind a sweeper visit of its QP (``QP_COUNT`` 1, ``SWEEP_INTERVAL``
+       256), or behind a completion that waits for a cut of its QP taken one cycle before it
+       (``HOLDOFF`` 0). The doorbell probe follows the CNP by 0, 2, 4, 8, 12 or 16 cycles. The
+       visit's edge is found first: a doorbell at that edge goes ahead of the visit and one a cycle
+       later is delayed by it. A CNP at the same edge as the completion or visit goes first, so the
+       doorbell probe would also wait for what is queued behind the cut. That offset is measured
+       with the completion as the probe in ``PerfCnpToRate`` and cannot be seen for a visit. The cut
+       rate must be usable at most 20 cycles after the CNP
      - ``test_perf``
    * - ``PerfIdlePastWrap``
      - ``TB_SHIFT`` 0, a QP idle for 70,000 cycles, then CE, CNP and a doorbell
@@ -412,6 +437,30 @@ Tests
    * - ``SlowMissDuringReplay``
      - While a list of 30 events replays, a QP of another set and one of the same set miss
      - ``test_slow``
+   * - ``RaceReplayAppend``
+     - Small build, store answering in 4 to 12 cycles and 8 for the victim. The victim is evicted
+       with a grant out, then one event of it (CE mark, CNP, completion or doorbell) misses, and a
+       second event of it is offered from two cycles before to three after the R beat of the fill,
+       for every pair of kinds (90 rounds). Read-backs and counters against the model, at least
+       three rounds in four must miss, and every kind of second event must be taken at every
+       offset from -2 to 3
+     - ``test_race``
+   * - ``RaceMissHitVictim``
+     - Small build, fast store. V and three other QPs of its set are used after B, so B is out and
+       V is the oldest line. Then a CNP of V with a completion of B in one cycle (B has a grant out),
+       a completion of V with a CNP of B in one cycle, a CE mark of V with a CNP of B 1 to 3 cycles
+       later, and a CE mark or CNP of V followed by CE marks of the three others and a CNP of B, so V
+       is the oldest line again while its event may still be in flight. Each shape must meet at the
+       planned cycles with a miss of B at least twice. Read-backs of V and B after every round and
+       counters against the model. The rounds in which V was written back are logged
+     - ``test_race``
+   * - ``RaceCommandThenMarks``
+     - One QP at ``TB_SHIFT`` 0, 24 commands (destroy, create, modify, read in turn, two destroys
+       with a grant out), ``NP_INTERVAL`` 0, 2 or 5. A CE mark of the QP is offered in every one of
+       the 20 cycles from the ``CMD`` write on. CNP requests, read-backs and counters against the
+       model, which places each mark by ``CMD_STAMP``. Every opcode must have marks taken one to
+       four cycles after the PREADY cycle of its ``CMD`` write
+     - ``test_race``
    * - ``SlowCommandsDuringFill``
      - Small build. One QP is evicted six times by CE marks of five valid QPs of its set, and each
        time its receive events park behind a 1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
@@ -506,6 +555,14 @@ Tests
        receive event comes every cycle. ``o_rx_ready`` must stay high, no grant slot may be lost
        and every node must be granted (review case 30 at the ports)
      - ``test_measure`` (``make measure``)
+   * - ``MeasureGrantRateOneSlot``
+     - All 4,096 QPs of the large build, ``TPB`` at one cycle per byte and ``SLACK`` 0. Each QP
+       sends once and its completion carries as many bytes as cycles remain to its next due time,
+       which puts every next due time in one 1,024-cycle level-1 slot about 24 slots ahead (half
+       the QPs in one cycle, the others spread over the slot). Doorbells then give every QP a node
+       with a 64-byte allowance, placed at least two slots ahead. From 64 cycles before the slot for
+       6,144 cycles, no grant slot may be lost and every node must be granted
+     - ``test_measure`` (``make measure``)
    * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
      - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
        with grants and completions on all 4 (``RATE_MIN`` at 1/32 of the line, so that a cut QP is
@@ -576,6 +633,13 @@ Tests
      - As ``MixCompletionMarkCnp`` without CE marks. A CNP of the QP comes in the cycle of each
        completion and doorbell, or one or two cycles after it. ``o_rx_ready`` must stay high, at
        least 40 CNPs in the cycle of a completion and 40 one cycle after it, 20 and 20 for doorbells
+     - ``test_mix``
+   * - ``MixManyQpsCnpBehind``
+     - 64 resident QPs (``QP_COUNT`` 64) at ``TB_SHIFT`` 4 with ``HOLDOFF`` 2 to 4, 10 windows of
+       1,500 cycles of random shape over groups of up to 8 QPs, in which CNPs come 1 to 4 cycles
+       behind a completion or doorbell of their QP, alone, in pairs, after a CE mark in the cycle
+       of the completion, and around it. ``o_rx_ready`` must stay high, at least 20 CNPs at each
+       offset from 1 to 4 behind each port, and read-backs and counters after each window
      - ``test_mix``
 
 Order hold at the ports
@@ -730,6 +794,39 @@ Design review cases
      - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``MeasureGrantRateManyQps`` (CNP flood during the
        measurement)
 
+Cases of the cache and scheduler revision
+-----------------------------------------
+
+The revision of the context cache, the wheel and the arbiter added cases 13 to 17 to the review.
+Their tests drive the ports only, so they run unchanged on any cache or wheel behind the same
+interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Case
+     - Case in short
+     - Tests
+   * - 13
+     - A replay draining while events of its QP are appended
+     - ``RaceReplayAppend``
+   * - 14
+     - A miss and a hit on the victim line in one cycle, and a CE mark followed by a miss that picks
+       its line
+     - ``RaceMissHitVictim``
+   * - 15
+     - A command followed by CE marks of its QP
+     - ``RaceCommandThenMarks``, with marks around the stamp in ``HoldCommandWithEvents``
+   * - 16
+     - CNP latency sweep, and receive throughput at and below the cut-loop condition
+     - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``,
+       ``PerfCnpToRate``, ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``,
+       ``MixManyQpsCnpBehind``
+   * - 17
+     - Every scheduler node in one level-1 slot
+     - ``MeasureGrantRateOneSlot``, and ``PerfGrantRateOneSlot`` with half the nodes
+
 Protocol-model cases
 --------------------
 
@@ -851,6 +948,20 @@ folder and every top-level test ran.
      - Pass, with the figures in the README
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
+   * - ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``, ``PerfCnpBehindCompletion``,
+       ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``, ``RaceReplayAppend``,
+       ``RaceMissHitVictim``, ``RaceCommandThenMarks`` (added this round, run alone)
+     - Pass. No refused receive cycle with cuts 32 cycles apart over 4 and 4,096 QPs. Below the
+       condition none at 16 cycles, and 1,939 and 1,778 refused cycles in 1,500 with pairs of CNPs
+       of one QP at ``HOLDOFF`` 0. The cut rate is usable at the ports at most 14 cycles after a
+       CNP behind a completion, 13 behind a visit and 13 behind a queued completion
+   * - ``MixManyQpsCnpBehind`` (added this round)
+     - Fails. ``o_rx_ready`` is low in 201 cycles in 119 runs over 64 QPs with CNPs one to four
+       cycles behind completions and doorbells of their QP
+   * - ``PerfGrantRateOneSlot``, ``MeasureGrantRateOneSlot`` (added this round)
+     - Fail. With 2,048 nodes in one level-1 slot 948 slots are lost in 4,096 cycles (0.5 grants
+       per cycle), and with 4,096 nodes 2,995 in 6,144 cycles (0.488), with 1,100 nodes still
+       waiting at the end. With 1,024 nodes none is lost
 
 The receive-side and transmit-side random tests were run on seeds 2 to 6 in an earlier round, on the
 branches before integration, and have not been run on other seeds since. ``TxRandomArbiter`` at seed
