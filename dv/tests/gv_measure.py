@@ -214,8 +214,8 @@ async def one_slot_grants(test, nodes, tb_shift):
     # With TPB at one cycle per byte at the line rate, a completion's byte count sets how many
     # cycles after its acceptance the QP's next node falls due. The first grants carry up to
     # 65,534 bytes to allow for that.
-    await env.configure(TPB=1 << (24 - tb_shift), GRANT_BYTES=0xFFFF, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0,
-                        HOLDOFF=64)
+    await env.configure(TPB=1 << (24 - tb_shift), GRANT_BYTES=0xFFFF, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF,
+                        SLACK=0, HOLDOFF=64)
     await create_many(test, sorted(range(nodes), key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
     env.engine.latency = (4, 12)
     for qpn in range(nodes):
@@ -270,7 +270,8 @@ async def one_slot_grants(test, nodes, tb_shift):
     check_grant_slots(env, f"{nodes} nodes due in one level-1 slot", slots)
     left = [qpn for qpn in range(nodes) if model.qps[qpn].node is not None and not model.qps[qpn].node.granted]
     by_class = {tc: sum(1 for qpn in left if qpn % 8 == tc) for tc in range(8)}
-    granted_by_class = {tc: sum(1 for _, grant in bench.grants[granted:] if grant["tc"] == tc) for tc in range(8)}
+    granted_by_class = {tc: sum(1 for _, grant in bench.grants[granted:] if grant["tc"] == tc)
+                        for tc in range(8)}
     bench.logger.info(f"grants in the window by class {granted_by_class}, nodes left by class {by_class}")
     if left:
         bench.fail(f"{len(left)} nodes not granted {slots.cycles} cycles into their slot, first QP {left[0]}")

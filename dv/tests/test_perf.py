@@ -226,7 +226,8 @@ class RxCutLimit(GvTest):
                     exact += 1
                 last_cut[item["qpn"]] = cycle
         if ignored:
-            bench.fail(f"test defect: {len(ignored)} hot CNPs were not handled at HOLDOFF {holdoff}, first {ignored[:4]}")
+            bench.fail(f"test defect: {len(ignored)} hot CNPs were not handled at HOLDOFF {holdoff}, "
+                       f"first {ignored[:4]}")
         env.check()
         return low, exact
 

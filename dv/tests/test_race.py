@@ -320,8 +320,8 @@ class RaceCommandThenMarks(GvTest):
         await env.check_counters()
 
         names = {OP_CREATE: "create", OP_MODIFY: "modify", OP_READ: "read", OP_DESTROY: "destroy"}
-        self.logger.info(f"mark minus CMD write cycle: { {names[op]: sorted(value) for op, value in offsets.items()} }")
-        self.logger.info(f"mark minus stamp cycle: { {names[op]: sorted(value) for op, value in after_stamp.items()} }")
+        for label, table in (("CMD write", offsets), ("stamp", after_stamp)):
+            self.logger.info(f"mark minus {label} cycle: { {names[op]: sorted(value) for op, value in table.items()} }")
         for op, seen in offsets.items():
             short = [gap for gap in range(1, 5) if gap not in seen]
             if short:
