@@ -806,7 +806,7 @@ interface.
    :widths: 8 42 50
 
    * - Case
-     - Case in short
+     - What it covers
      - Tests
    * - 13
      - A replay draining while events of its QP are appended
