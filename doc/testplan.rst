@@ -952,8 +952,8 @@ folder and every top-level test ran.
        ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``, ``RaceReplayAppend``,
        ``RaceMissHitVictim``, ``RaceCommandThenMarks`` (added this round, run alone)
      - Pass. No refused receive cycle with cuts 32 cycles apart over 4 and 4,096 QPs. Below the
-       condition none at 16 cycles, and 1,939 and 1,778 refused cycles in 1,500 with pairs of CNPs
-       of one QP at ``HOLDOFF`` 0. The cut rate is usable at the ports at most 14 cycles after a
+       condition none at 16 cycles, and at ``HOLDOFF`` 0 with pairs of CNPs of one QP 1,939 and
+       1,778 refused cycles while 1,500 receive events were taken. The cut rate is usable at the ports at most 14 cycles after a
        CNP behind a completion, 13 behind a visit and 13 behind a queued completion
    * - ``MixManyQpsCnpBehind`` (added this round)
      - Fails. ``o_rx_ready`` is low in 201 cycles in 119 runs over 64 QPs with CNPs one to four
