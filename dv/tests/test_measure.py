@@ -6,8 +6,8 @@ import pyuvm
 
 from gv_env import GvTest
 from gv_measure import (GrantSlots, check_grant_slots, create_many, create_paced, drain_paced,
-                        line_bytes_per_cycle, pacing_accuracy, rate_for_interval, rx_cut_throughput,
-                        watch_grant_slots)
+                        line_bytes_per_cycle, one_slot_grants, pacing_accuracy, rate_for_interval,
+                        rx_cut_throughput, watch_grant_slots)
 
 PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
@@ -80,6 +80,15 @@ class MeasureGrantRateManyQps(GvTest):
             env.engine.stop(qpn)
         await drain_paced(env, 600000)
         await env.check_counters()
+
+
+@pyuvm.test()
+class MeasureGrantRateOneSlot(GvTest):
+    """Every node of the build falls due in one level-1 slot of the wheel: no lost grant slot while
+    they drain through the grant port."""
+
+    async def body(self):
+        await one_slot_grants(self, self.env.model.figures["nodes"], tb_shift=4)
 
 
 class MeasureRxCuts(GvTest):
