@@ -14,6 +14,7 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 ONLY ?=
 MODEL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 900
 VENV ?= $(CURDIR)/.venv
 PYTHON ?= python3
 
@@ -35,15 +36,15 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint/verilato
 # The BUILD parameter is an enum, and slang only takes its number with this option
 SLANG_LINT := $(SLANG) --quiet --relax-enum-conversions -Werror
 
-.PHONY: ci lint elab test model synth synth-timing mutants clean tools
+.PHONY: ci lint elab test formal model synth synth-timing mutants clean tools
 
-# Every check runs even after one fails, so a CI log shows them all. Lint and elaboration run
-# beside the tests, and their logs are printed when they end.
+# Every check runs even after one fails, so a CI log shows them all. Lint, elaboration and the
+# proofs run beside the tests, and their logs are printed when they end.
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci_*.status
 	@start=$$SECONDS; \
-	for target in lint elab; do \
+	for target in lint elab formal; do \
 	  ( begin=$$SECONDS; status=0; \
 	    $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/ci_$$target.log 2>&1 || status=$$?; \
 	    echo "$$status $$((SECONDS - begin))" > $(BUILD_DIR)/ci_$$target.status ) & \
@@ -55,7 +56,7 @@ ci:
 	  times="$$times $$target=$$((SECONDS - begin))"; \
 	done; \
 	wait; \
-	for target in lint elab; do \
+	for target in lint elab formal; do \
 	  cat $(BUILD_DIR)/ci_$$target.log; \
 	  read status seconds < $(BUILD_DIR)/ci_$$target.status || { status=1; seconds=0; }; \
 	  if [ "$$status" = 0 ]; then passed=$$((passed + 1)); else failed="$$failed $$target"; fi; \
@@ -99,6 +100,10 @@ elab: tools
 test: tools
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tb/test_gv_model.py
 	@$(PYTHON) dv/run_tests.py --seed $(SEED) --jobs $(JOBS) --build-dir $(BUILD_DIR) $(ONLY)
+
+# Every task of every dv/formal/*/*.sby, each in its own folder; anything but a pass fails
+formal:
+	@$(PYTHON) dv/formal/run.py --build-dir $(BUILD_DIR)/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # Murphi models, outside CI
 model:
