@@ -1,10 +1,8 @@
 // Traffic-class arbiter. One output register holds either a CNP request or a data grant until it
-// is taken, so at most one transfer leaves per cycle. CNP requests go first unless their class is
-// paused. Data grants share by deficit round robin with byte quanta: a grant charges its
-// allowance, the completion returns allowance - bytes, and when no eligible class has credit left,
-// every eligible class earns its quantum. Every possible next deficit is added up beside the
-// decision, which only selects one at the end. Tombstoned heads are discarded in any class. After
-// a fatal error nothing new is loaded, and a transfer already presented waits to be taken.
+// is taken. CNP requests go first unless their class is paused, and the classes share data grants
+// by deficit round robin with byte quanta, deciding on two flags per class from flops. A grant's
+// allowance is added to its class's debt in the next cycle, where carry trees give that class's
+// flags in time for the decision, so each class only subtracts its own quantum.
 module gv_tc_arb
   import gv_pkg::*;
 #(
@@ -64,68 +62,108 @@ module gv_tc_arb
     output logic o_cnt_cnp_sent
 );
 
-  // We keep the debt, the negated deficit, so that "deficit positive" is its sign bit
-  localparam int DEBT_W = 26;
+  // We keep the debt, the negated deficit, so that "deficit positive" is its sign bit. Deficits
+  // saturate at eight of the largest quanta either way.
+  localparam int DEBT_W = ALLOW_W + 4;
   localparam int SUM_W = DEBT_W + 2;
   localparam int HIGH_W = SUM_W - ALLOW_W;
-  localparam int BLOCK_W = 14;
 
+  typedef logic [DEBT_W-1:0] debt_t;
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [HIGH_W-1:0] high_t;
+  typedef logic [ALLOW_W+1:0] low_t;
 
-  localparam logic [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
-  localparam logic [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
+  localparam debt_t DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
+  localparam debt_t DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
 
-  // First set bit at or after a start position, rotating
-  function automatic logic [TC_W:0] first_from(logic [TC_COUNT-1:0] bits, tc_t start);
-    logic [TC_W:0] found;
-    found = '0;
-    for (int step = TC_COUNT - 1; step >= 0; step--) begin
-      tc_t tc;
-      tc = start + tc_t'(step);
-      if (bits[tc]) found = {1'b1, tc};
-    end
-    return found;
+  function automatic logic [TC_COUNT-1:0] lowest(logic [TC_COUNT-1:0] bits);
+    logic [TC_COUNT-1:0] below;
+    below = '0;
+    for (int tc = 1; tc < TC_COUNT; tc++) below[tc] = below[tc-1] | bits[tc-1];
+    return bits & ~below;
   endfunction
 
-  function automatic logic [DEBT_W-1:0] saturate(sum_t value);
+  function automatic tc_t encode(logic [TC_COUNT-1:0] one_hot);
+    tc_t index;
+    index = '0;
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      if (one_hot[tc]) index = index | tc_t'(tc);
+    end
+    return index;
+  endfunction
+
+  // The picked class and every class above it
+  function automatic logic [TC_COUNT-1:0] up_from(logic [TC_COUNT-1:0] one_hot);
+    logic [TC_COUNT-1:0] mask;
+    mask[0] = one_hot[0];
+    for (int tc = 1; tc < TC_COUNT; tc++) mask[tc] = mask[tc-1] | one_hot[tc];
+    return mask;
+  endfunction
+
+  // First set bit at or after the turn, else the first at all, one-hot. Two plain picks side by
+  // side keep the rotation off a chain of eight steps.
+  function automatic logic [TC_COUNT-1:0] first_from(logic [TC_COUNT-1:0] bits,
+                                                     logic [TC_COUNT-1:0] from_turn);
+    if ((bits & from_turn) != '0) return lowest(bits & from_turn);
+    return lowest(bits);
+  endfunction
+
+  function automatic debt_t saturate(sum_t value);
     if (!value[SUM_W-1] && (value[SUM_W-2:DEBT_W-1] != '0)) return DEBT_MAX;
     if (value[SUM_W-1] && (value[SUM_W-2:DEBT_W-1] != '1)) return DEBT_MIN;
     return value[DEBT_W-1:0];
   endfunction
 
-  function automatic sum_t widen(logic [DEBT_W-1:0] debt);
+  function automatic sum_t widen(debt_t debt);
     return {{(SUM_W - DEBT_W) {debt[DEBT_W-1]}}, debt};
   endfunction
 
-  // Carry-select add in blocks of BLOCK_W bits, so a late operand sees one block of ripple
-  function automatic sum_t add_fast(sum_t left, sum_t right, logic carry_in);
-    sum_t result;
-    logic carry;
-    carry = carry_in;
-    for (int base = 0; base < SUM_W; base += BLOCK_W) begin
-      logic [  BLOCK_W:0] with_carry;
-      logic [  BLOCK_W:0] without_carry;
-      logic [BLOCK_W-1:0] left_block;
-      logic [BLOCK_W-1:0] right_block;
-      left_block  = '0;
-      right_block = '0;
-      for (int bit_index = 0; bit_index < BLOCK_W; bit_index++) begin
-        if (base + bit_index < SUM_W) begin
-          left_block[bit_index]  = left[base+bit_index];
-          right_block[bit_index] = right[base+bit_index];
-        end
+  // High bits after a low part that carried -1, 0 or +1 (its two bits above the low bits)
+  function automatic high_t step_high(high_t high, logic [1:0] carry);
+    case (carry)
+      2'b01:   return high + 1'b1;
+      2'b11:   return high - 1'b1;
+      default: return high;
+    endcase
+  endfunction
+
+  // Carry out of a low-part add, as a tree
+  function automatic logic carry_out(allow_t left, allow_t right);
+    allow_t generate_bits;
+    allow_t propagate_bits;
+    generate_bits  = left & right;
+    propagate_bits = left | right;
+    for (int span = 1; span < ALLOW_W; span *= 2) begin
+      for (int index = 0; index + span < ALLOW_W; index += 2 * span) begin
+        generate_bits[index] = generate_bits[index+span] |
+            (propagate_bits[index+span] & generate_bits[index]);
+        propagate_bits[index] = propagate_bits[index+span] & propagate_bits[index];
       end
-      without_carry = {1'b0, left_block} + {1'b0, right_block};
-      with_carry = {1'b0, left_block} + {1'b0, right_block} + 1'b1;
-      for (int bit_index = 0; bit_index < BLOCK_W; bit_index++) begin
-        if (base + bit_index < SUM_W) begin
-          result[base+bit_index] = carry ? with_carry[bit_index] : without_carry[bit_index];
-        end
-      end
-      carry = carry ? with_carry[BLOCK_W] : without_carry[BLOCK_W];
     end
-    return result;
+    return generate_bits[0];
+  endfunction
+
+  // Parallel-prefix add (Sklansky), so that a correction takes a few gate levels before the sums
+  function automatic sum_t add_prefix(sum_t left, sum_t right, logic carry_in);
+    sum_t generate_bits;
+    sum_t propagate_bits;
+    sum_t group_generate;
+    sum_t group_propagate;
+    generate_bits = left & right;
+    propagate_bits = left ^ right;
+    group_generate = {generate_bits[SUM_W-1:1], generate_bits[0] | (propagate_bits[0] & carry_in)};
+    group_propagate = propagate_bits;
+    for (int level = 0; (1 << level) < SUM_W; level++) begin
+      for (int index = SUM_W - 1; index >= 0; index--) begin
+        if (((index >> level) & 1) == 1) begin
+          group_generate[index] = group_generate[index] |
+              (group_propagate[index] & group_generate[((index>>level)<<level)-1]);
+          group_propagate[index] = group_propagate[index] &
+              group_propagate[((index>>level)<<level)-1];
+        end
+      end
+    end
+    return propagate_bits ^ {group_generate[SUM_W-2:0], carry_in};
   endfunction
 
   // Carry-save step: the carry word's free bit 0 takes a +1
@@ -150,6 +188,10 @@ module gv_tc_arb
   allow_t out_allowance_r;
   logic taken;
   logic load_free;
+  qpn_t grant_qpn;
+  logic [NODE_BITS-1:0] grant_tag;
+  logic grant_incarnation;
+  allow_t grant_allowance;
 
   // Nothing is loaded or popped in reset or in the cycle it ends
   logic ready_r;
@@ -164,7 +206,7 @@ module gv_tc_arb
 
   // Quanta and the CNP class are static, so we take them from registers to keep the register
   // file out of the decision and the sums
-  logic [TC_COUNT-1:0][ALLOW_W-1:0] quantum_r;
+  allow_t [TC_COUNT-1:0] quantum_r;
   logic [TC_COUNT-1:0] cnp_class_r;
 
   always_ff @(posedge i_clk) begin
@@ -175,18 +217,17 @@ module gv_tc_arb
   assign taken = out_valid_r && (out_cnp_r ? i_cnp_ready : i_gnt_ready);
   assign load_free = ready_r && !i_fatal && (!out_valid_r || taken);
 
-  // Debts with the flags for this cycle's decision
-  logic [TC_COUNT-1:0][DEBT_W-1:0] debt_r;
-  logic [TC_COUNT-1:0] positive_r;
-  logic [TC_COUNT-1:0] positive_after_round_r;
-  tc_t turn_r;
+  // Flags of this cycle, and the classes from the turn on
+  logic [TC_COUNT-1:0] positive;
+  logic [TC_COUNT-1:0] positive_after_round;
+  logic [TC_COUNT-1:0] from_turn_r;
 
   // Eligible classes and the decision
   logic [TC_COUNT-1:0] eligible;
   logic [TC_COUNT-1:0] dead;
-  logic [TC_W:0] dead_pick;
-  logic [TC_W:0] credit_pick;
-  logic [TC_W:0] round_pick;
+  logic [TC_COUNT-1:0] credit_pick;
+  logic [TC_COUNT-1:0] round_pick;
+  logic [TC_COUNT-1:0] grant_pick;
   logic send_cnp;
   logic round;
   logic grant;
@@ -194,22 +235,22 @@ module gv_tc_arb
 
   assign eligible = i_head_valid & ~i_xoff & ~i_head_dead;
   assign dead = i_head_valid & i_head_dead;
-  assign dead_pick = first_from(dead, '0);
-  assign credit_pick = first_from(eligible & positive_r, turn_r);
-  assign round_pick = first_from(eligible & positive_after_round_r, turn_r);
+  assign credit_pick = first_from(eligible & positive, from_turn_r);
+  assign round_pick = first_from(eligible & positive_after_round, from_turn_r);
 
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
-  assign round = load_free && !send_cnp && (eligible != '0) && !credit_pick[TC_W];
-  assign grant = load_free && !send_cnp && (credit_pick[TC_W] || round_pick[TC_W]);
-  assign grant_tc = credit_pick[TC_W] ? credit_pick[TC_W-1:0] : round_pick[TC_W-1:0];
+  assign round = load_free && !send_cnp && (eligible != '0) && (credit_pick == '0);
+  assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
+  assign grant = load_free && !send_cnp && (grant_pick != '0);
+  assign grant_tc = encode(grant_pick);
 
   assign o_cnp_req_ready = send_cnp;
   assign o_grant_pop = grant;
   assign o_grant_tc = grant_tc;
 
-  // Discard: any class, paused or not
-  assign o_discard_pop = ready_r && dead_pick[TC_W] && i_discard_ready;
-  assign o_discard_tc = dead_pick[TC_W-1:0];
+  // Discard: any class, paused or not, the lowest first
+  assign o_discard_pop = ready_r && (dead != '0) && i_discard_ready;
+  assign o_discard_tc = encode(lowest(dead));
   assign o_tomb_clr_valid = o_discard_pop;
   assign o_tomb_clr_qpn = i_head_qpn[o_discard_tc];
   assign o_tomb_clr_incarnation = i_head_incarnation[o_discard_tc];
@@ -218,7 +259,7 @@ module gv_tc_arb
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
       out_cnp_r <= 1'b0;
-      turn_r <= '0;
+      from_turn_r <= '1;
     end else begin
       if (send_cnp || grant) begin
         out_valid_r <= 1'b1;
@@ -227,7 +268,23 @@ module gv_tc_arb
         out_valid_r <= 1'b0;
       end
       if (grant) begin
-        turn_r <= grant_tc;
+        from_turn_r <= up_from(grant_pick);
+      end
+    end
+  end
+
+  // Payload by the one-hot pick, so that the port's class number drives nothing else
+  always_comb begin
+    grant_qpn = '0;
+    grant_tag = '0;
+    grant_incarnation = 1'b0;
+    grant_allowance = '0;
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      if (grant_pick[tc]) begin
+        grant_qpn = grant_qpn | i_head_qpn[tc];
+        grant_tag = grant_tag | i_head_tag[tc];
+        grant_incarnation = grant_incarnation | i_head_incarnation[tc];
+        grant_allowance = grant_allowance | i_head_allowance[tc];
       end
     end
   end
@@ -236,18 +293,46 @@ module gv_tc_arb
     if (send_cnp) begin
       out_qpn_r <= i_cnp_req_qpn;
     end else if (grant) begin
-      out_qpn_r <= i_head_qpn[grant_tc];
-      out_tag_r <= i_head_tag[grant_tc];
-      out_incarnation_r <= i_head_incarnation[grant_tc];
+      out_qpn_r <= grant_qpn;
+      out_tag_r <= grant_tag;
+      out_incarnation_r <= grant_incarnation;
       out_tc_r <= grant_tc;
-      out_allowance_r <= i_head_allowance[grant_tc];
+      out_allowance_r <= grant_allowance;
     end
   end
 
-  // Completion corrections wait one cycle in a register, as if the completion came a cycle later
+  // A grant's allowance reaches its class's debt one cycle late, read back from the output
+  // register, which holds the grant in that cycle
+  logic [TC_COUNT-1:0] charged_r;
+  logic charge_earned_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      charged_r <= '0;
+      charge_earned_r <= 1'b0;
+    end else begin
+      charged_r <= grant ? grant_pick : '0;
+      charge_earned_r <= round;
+    end
+  end
+
+  // Completion corrections wait one cycle in a register, as if the completion came a cycle later.
+  // A correction beyond twice the debt range saturates the debt either way, so it is clamped there
+  // to fit the sums.
   logic corr_valid_r;
   tc_t corr_tc_r;
-  logic signed [BYTES_W:0] corr_delta_r;
+  sum_t corr_delta_r;
+  sum_t corr_delta;
+
+  always_comb begin
+    if (!i_corr_delta[BYTES_W] && (i_corr_delta[BYTES_W-1:DEBT_W] != '0)) begin
+      corr_delta = sum_t'(1) << DEBT_W;
+    end else if (i_corr_delta[BYTES_W] && (i_corr_delta[BYTES_W-1:DEBT_W] != '1)) begin
+      corr_delta = -(sum_t'(1) << DEBT_W);
+    end else begin
+      corr_delta = sum_t'(i_corr_delta);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,102 +344,141 @@ module gv_tc_arb
 
   always_ff @(posedge i_clk) begin
     corr_tc_r <= i_corr_tc;
-    corr_delta_r <= i_corr_delta;
+    corr_delta_r <= corr_delta;
   end
 
-  // Own sums of each class: earn (-quantum), charge (+allowance) and both. The terms are 16 bits,
-  // so only the low bits ripple and the high part picks the debt's high bits minus one, as is
-  // or plus one.
-  sum_t [TC_COUNT-1:0] earn_sum;
-  sum_t [TC_COUNT-1:0] charge_sum;
-  sum_t [TC_COUNT-1:0] both_sum;
+  debt_t [TC_COUNT-1:0] debt_r;
+  logic [TC_COUNT-1:0] positive_r;
+  logic [TC_COUNT-1:0] positive_after_round_r;
+
+  // Own value less a quantum, for an earn and for the flag of a round
+  sum_t [TC_COUNT-1:0] own_less;
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
       high_t high;
-      logic [ALLOW_W-1:0] low;
-      logic [ALLOW_W+1:0] earn_low;
-      logic [ALLOW_W+1:0] charge_low;
-      logic [ALLOW_W+1:0] both_low;
+      allow_t low;
+      logic [ALLOW_W:0] less_low;
       {high, low} = widen(debt_r[tc]);
-      earn_low = {2'b0, low} - {2'b0, quantum_r[tc]};
-      charge_low = {2'b0, low} + {2'b0, i_head_allowance[tc]};
-      // The allowance comes late, so it is added last, to the sum already earned
-      both_low = earn_low + {2'b0, i_head_allowance[tc]};
-      earn_sum[tc] = {earn_low[ALLOW_W] ? high - 1'b1 : high, earn_low[ALLOW_W-1:0]};
-      charge_sum[tc] = {charge_low[ALLOW_W] ? high + 1'b1 : high, charge_low[ALLOW_W-1:0]};
-      case (both_low[ALLOW_W+1:ALLOW_W])
-        2'b01:   both_sum[tc] = {high + 1'b1, both_low[ALLOW_W-1:0]};
-        2'b11:   both_sum[tc] = {high - 1'b1, both_low[ALLOW_W-1:0]};
-        default: both_sum[tc] = {high, both_low[ALLOW_W-1:0]};
-      endcase
+      less_low = {1'b0, low} - {1'b0, quantum_r[tc]};
+      own_less[tc] = {less_low[ALLOW_W] ? high - 1'b1 : high, less_low[ALLOW_W-1:0]};
     end
   end
 
-  // Sums of the corrected class, which is known from a register at the start of the cycle
-  sum_t fix_debt;
-  sum_t fix_delta;
-  sum_t fix_quantum;
-  sum_t fix_allowance;
-  sum_t fix_sum;
-  sum_t fix_earn_sum;
-  sum_t fix_charge_sum;
-  sum_t fix_both_sum;
+  // Charged class: its value with the allowance and the same less a quantum. Its two flags come
+  // from carry trees, because the decision needs them by the time the inputs arrive. A correction
+  // in the last cycle can have left its debt near the top, so the sum saturates.
+  allow_t charge_quantum;
+  sum_t charge_sum;
+  sum_t charge_less;
+  logic charge_positive;
+  logic charge_round;
+
+  // The charged class's debt and quantum, picked by the one-hot register
+  debt_t charge_debt;
 
   always_comb begin
-    sum_t [1:0] earn_words;
-    sum_t [1:0] charge_words;
-    sum_t [1:0] both_words;
-    fix_debt = widen(debt_r[corr_tc_r]);
-    fix_delta = ~sum_t'(corr_delta_r);
-    fix_quantum = ~sum_t'(quantum_r[corr_tc_r]);
-    fix_allowance = sum_t'(i_head_allowance[corr_tc_r]);
-    fix_sum = add_fast(fix_debt, fix_delta, 1'b1);
-    earn_words = compress(fix_debt, fix_delta, fix_quantum, 1'b1);
-    fix_earn_sum = add_fast(earn_words[0], earn_words[1], 1'b1);
-    charge_words = compress(fix_debt, fix_delta, fix_allowance, 1'b1);
-    fix_charge_sum = add_fast(charge_words[0], charge_words[1], 1'b0);
-    both_words = compress(earn_words[0], earn_words[1], fix_allowance, 1'b1);
-    fix_both_sum = add_fast(both_words[0], both_words[1], 1'b0);
+    charge_debt = '0;
+    charge_quantum = '0;
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      if (charged_r[tc]) begin
+        charge_debt = charge_debt | debt_r[tc];
+        charge_quantum = charge_quantum | quantum_r[tc];
+      end
+    end
   end
 
-  // The decision selects among the sums. After a round the flag for a second round is taken as
-  // the deficit's own sign, which can only delay a grant of a class whose debt exceeds its
-  // quantum.
-  logic [TC_COUNT-1:0] earned;
-  logic [TC_COUNT-1:0] charged;
-  logic fix_earned;
+  always_comb begin
+    high_t high;
+    allow_t low;
+    low_t plus_low;
+    low_t less_low;
+    allow_t spread;
+    logic [ALLOW_W:0] carries;
+    logic [1:0] top;
+    {high, low} = widen(charge_debt);
+
+    plus_low = {2'b0, low} + {2'b0, out_allowance_r};
+    less_low = {2'b0, low} + {2'b0, out_allowance_r} - {2'b0, charge_quantum};
+    charge_sum = {step_high(high, {1'b0, plus_low[ALLOW_W]}), plus_low[ALLOW_W-1:0]};
+    charge_less = {step_high(high, less_low[ALLOW_W+1:ALLOW_W]), less_low[ALLOW_W-1:0]};
+
+    // Sign with the allowance: the high bits plus the low carry
+    charge_positive = high[HIGH_W-1] && !(carry_out(low, out_allowance_r) && (high == '1));
+
+    // Sign less a quantum: low + allowance + ~quantum + 1 is 1 to 3 times 2^16, so its top two
+    // bits less one are the carry into the high bits
+    spread = low ^ out_allowance_r ^ ~charge_quantum;
+    carries = {(low & out_allowance_r) | (low & ~charge_quantum) |
+               (out_allowance_r & ~charge_quantum), 1'b1};
+    top = 2'(carries[ALLOW_W]) + 2'(carry_out(spread, carries[ALLOW_W-1:0]));
+    case (top)
+      2'd2:    charge_round = high[HIGH_W-1] && (high != '1);
+      2'd1:    charge_round = high[HIGH_W-1];
+      default: charge_round = high[HIGH_W-1] || (high == '0);
+    endcase
+  end
+
+  // Corrected class: less the correction, plus the allowance if it is also the charged class
   logic fix_charged;
-  sum_t fix_next;
-  logic fix_next_round;
+  sum_t fix_sum;
+  sum_t fix_less;
+
+  assign fix_charged = charged_r[corr_tc_r];
+
+  always_comb begin
+    sum_t [1:0] words;
+    high_t high;
+    allow_t low;
+    logic [ALLOW_W:0] less_low;
+    // The two's complement's +1 of the correction sits in the carry word
+    words = compress(widen(debt_r[corr_tc_r]), ~corr_delta_r,
+                     fix_charged ? sum_t'(out_allowance_r) : '0, 1'b1);
+    fix_sum = add_prefix(words[0], words[1], 1'b0);
+    {high, low} = fix_sum;
+    less_low = {1'b0, low} - {1'b0, quantum_r[corr_tc_r]};
+    fix_less = {less_low[ALLOW_W] ? high - 1'b1 : high, less_low[ALLOW_W-1:0]};
+  end
+
+  // Flags of the decision: from flops, and for the class charged in the last cycle from the carry
+  // trees. After a round the flag for a second round is the deficit's own sign, which can only
+  // delay a grant of a class whose debt exceeds its quantum.
+  always_comb begin
+    positive = positive_r;
+    positive_after_round = positive_after_round_r;
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      if (charged_r[tc]) begin
+        positive[tc] = charge_positive;
+        positive_after_round[tc] = charge_earned_r ? charge_positive : charge_round;
+      end
+    end
+  end
+
+  // Next values: the class's value as it stands or less a quantum, picked by the decision. The
+  // charged and the corrected class pick theirs once, before the class select.
+  logic [TC_COUNT-1:0] earned;
+  debt_t charge_next;
+  debt_t fix_next;
+  debt_t [TC_COUNT-1:0] next;
+  logic [TC_COUNT-1:0] less_negative;
+
+  assign charge_next = saturate(((earned & charged_r) != '0) ? charge_less : charge_sum);
+  assign fix_next = saturate(earned[corr_tc_r] ? fix_less : fix_sum);
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      earned[tc]  = round && eligible[tc];
-      charged[tc] = grant && (grant_tc == tc_t'(tc));
+      earned[tc] = round && eligible[tc];
+      if (corr_valid_r && (corr_tc_r == tc_t'(tc))) begin
+        next[tc] = fix_next;
+        less_negative[tc] = fix_less[SUM_W-1];
+      end else if (charged_r[tc]) begin
+        next[tc] = charge_next;
+        less_negative[tc] = charge_less[SUM_W-1];
+      end else begin
+        next[tc] = earned[tc] ? debt_t'(own_less[tc]) : debt_r[tc];
+        less_negative[tc] = own_less[tc][SUM_W-1];
+      end
     end
-    fix_earned  = earned[corr_tc_r];
-    fix_charged = charged[corr_tc_r];
-    case ({
-      fix_earned, fix_charged
-    })
-      2'b00: begin
-        fix_next = fix_sum;
-        fix_next_round = fix_earn_sum[SUM_W-1];
-      end
-      2'b01: begin
-        fix_next = fix_charge_sum;
-        fix_next_round = fix_both_sum[SUM_W-1];
-      end
-      2'b10: begin
-        fix_next = fix_earn_sum;
-        fix_next_round = fix_earn_sum[SUM_W-1];
-      end
-      default: begin
-        fix_next = fix_both_sum;
-        fix_next_round = fix_both_sum[SUM_W-1];
-      end
-    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -364,42 +488,15 @@ module gv_tc_arb
       positive_after_round_r <= '1;
     end else begin
       for (int tc = 0; tc < TC_COUNT; tc++) begin
-        sum_t next;
-        logic next_round;
-        if (corr_valid_r && (corr_tc_r == tc_t'(tc))) begin
-          next = fix_next;
-          next_round = fix_next_round;
-        end else begin
-          case ({
-            earned[tc], charged[tc]
-          })
-            2'b00: begin
-              next = widen(debt_r[tc]);
-              next_round = earn_sum[tc][SUM_W-1];
-            end
-            2'b01: begin
-              next = charge_sum[tc];
-              next_round = both_sum[tc][SUM_W-1];
-            end
-            2'b10: begin
-              next = earn_sum[tc];
-              next_round = earn_sum[tc][SUM_W-1];
-            end
-            default: begin
-              next = both_sum[tc];
-              next_round = both_sum[tc][SUM_W-1];
-            end
-          endcase
-        end
         if (!i_class_backlog[tc]) begin
           // An empty class holds no credit
           debt_r[tc] <= '0;
           positive_r[tc] <= 1'b0;
           positive_after_round_r[tc] <= (quantum_r[tc] != '0);
         end else begin
-          debt_r[tc] <= saturate(next);
-          positive_r[tc] <= next[SUM_W-1];
-          positive_after_round_r[tc] <= next_round;
+          debt_r[tc] <= next[tc];
+          positive_r[tc] <= next[tc][DEBT_W-1];
+          positive_after_round_r[tc] <= earned[tc] ? next[tc][DEBT_W-1] : less_negative[tc];
         end
       end
     end
@@ -444,23 +541,41 @@ module gv_tc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant_pop |-> i_head_valid[o_grant_tc] && !i_xoff[o_grant_tc] && !i_head_dead[o_grant_tc]);
 
-  // The flags agree with the debts they were computed with
+  // The flags agree with the debts and an empty class has none
   for (genvar tc = 0; tc < TC_COUNT; tc++) begin : g_flags
     a_positive_sign :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) positive_r[tc] == debt_r[tc][DEBT_W-1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !charged_r[tc] |-> positive[tc] == debt_r[tc][DEBT_W-1]);
 
     a_empty_no_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
         i_rst_n && !i_class_backlog[tc]
     ) |-> (debt_r[tc] == '0) && !positive_r[tc]);
+
+    // A class earns only without credit, so its own sum needs no saturation
+    a_earn_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        earned[tc] |-> saturate(own_less[tc]) == debt_t'(own_less[tc]));
   end
 
+  // The charged class's flags agree with its value
+  a_charge_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (charged_r != '0) |-> charge_positive == charge_sum[SUM_W-1]);
+
+  a_charge_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (charged_r != '0) |-> charge_round == charge_less[SUM_W-1]);
+
+  a_charge_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charged_r));
+
   a_round_only_without_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(eligible & positive_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(eligible & positive)));
 
   a_grant_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> (positive_r[grant_tc] || (round && positive_after_round_r[grant_tc])));
+      grant |-> (positive[grant_tc] || (round && positive_after_round[grant_tc])));
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

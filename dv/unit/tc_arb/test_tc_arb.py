@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 TC_COUNT = 8
 QPN_BITS = 18
 TAG_BITS = 12
-DEBT_BITS = 26
+DEBT_BITS = 20
 CORR_BITS = 25
 DEFICIT_MAX = 1 << (DEBT_BITS - 1)
 DEFICIT_MIN = -((1 << (DEBT_BITS - 1)) - 1)
@@ -58,8 +58,10 @@ class Model:
     A grant goes to the first eligible class with credit, searching from the class granted
     last. Without one, every eligible class earns its quantum and the grant goes to the first
     eligible class with credit after the round. The flag for a second round in a row is the
-    deficit's own sign after a class earned. A correction counts one cycle after its input.
-    After a fatal error nothing is loaded, and a transfer already presented waits to be taken.
+    deficit's own sign after a class earned. A grant's allowance counts in the flags of the next
+    cycle and enters the stored deficit in that cycle's update. A correction counts one cycle
+    after its input. After a fatal error nothing is loaded, and a transfer already presented waits
+    to be taken.
     """
 
     def __init__(self, quantum, cnp_tc):
@@ -68,10 +70,23 @@ class Model:
         self.deficit = [0] * TC_COUNT
         self.positive = [False] * TC_COUNT
         self.after_round = [q != 0 for q in quantum]
+        self.charge = None
         self.turn = 0
         self.out = None
         self.ready = False
         self.correction = None
+
+    def flags(self):
+        """Flags of this cycle. The class charged in the last cycle has them from its deficit less
+        the allowance, the others from the last update."""
+        positive = list(self.positive)
+        after_round = list(self.after_round)
+        if self.charge is not None:
+            tc, allowance, earned = self.charge
+            value = self.deficit[tc] - allowance
+            positive[tc] = value > 0
+            after_round[tc] = value > 0 if earned else value + self.quantum[tc] > 0
+        return positive, after_round
 
     def step(self, inputs):
         """Decisions of this cycle from the inputs, then the state for the next cycle."""
@@ -84,8 +99,9 @@ class Model:
             inputs["cnp_ready"] if self.out[0] == "cnp" else inputs["gnt_ready"])
         load_free = self.ready and not inputs["fatal"] and (self.out is None or out_taken)
         send_cnp = load_free and inputs["cnp_req"] is not None and not (xoff >> self.cnp_tc & 1)
-        positive = sum(1 << tc for tc in range(TC_COUNT) if self.positive[tc])
-        after_round = sum(1 << tc for tc in range(TC_COUNT) if self.after_round[tc])
+        flags = self.flags()
+        positive = sum(1 << tc for tc in range(TC_COUNT) if flags[0][tc])
+        after_round = sum(1 << tc for tc in range(TC_COUNT) if flags[1][tc])
         credit = first_from(eligible & positive, self.turn)
         round_pick = first_from(eligible & after_round, self.turn)
         round_ = load_free and not send_cnp and eligible != 0 and credit is None
@@ -108,17 +124,18 @@ class Model:
         if grant:
             self.turn = grant_tc
 
-        # Deficits
+        # Deficits: last cycle's charge, this cycle's earn and the registered correction
         correction = self.correction
         self.correction = inputs["corr"]
+        charge = self.charge
+        self.charge = (grant_tc, heads[grant_tc]["allowance"], round_) if grant else None
         for tc in range(TC_COUNT):
             earned = round_ and bool(eligible >> tc & 1)
-            charged = grant and grant_tc == tc
             value = self.deficit[tc]
             if earned:
                 value += self.quantum[tc]
-            if charged:
-                value -= heads[tc]["allowance"]
+            if charge is not None and charge[0] == tc:
+                value -= charge[1]
             if correction is not None and correction[0] == tc:
                 value += correction[1]
             if not inputs["backlog"] >> tc & 1:
