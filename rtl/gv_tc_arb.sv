@@ -230,6 +230,7 @@ module gv_tc_arb
   logic [TC_COUNT-1:0] grant_pick;
   logic send_cnp;
   logic round;
+  logic data_free;
   logic grant;
   tc_t grant_tc;
 
@@ -241,7 +242,8 @@ module gv_tc_arb
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
   assign round = load_free && !send_cnp && (eligible != '0) && (credit_pick == '0);
   assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
-  assign grant = load_free && !send_cnp && (grant_pick != '0);
+  assign data_free = load_free && !send_cnp;
+  assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
   assign grant_tc = encode(grant_pick);
 
   assign o_cnp_req_ready = send_cnp;
@@ -273,26 +275,26 @@ module gv_tc_arb
     end
   end
 
-  // Payload by the one-hot pick, so that the port's class number drives nothing else
+  // Payload by the one-hot pick, so that the port's class number drives nothing else. The payload
+  // and the charge capture load whenever the register is free for a grant, which keeps the grant
+  // itself off their enables.
   always_comb begin
     grant_qpn = '0;
     grant_tag = '0;
     grant_incarnation = 1'b0;
     grant_allowance = '0;
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      if (grant_pick[tc]) begin
-        grant_qpn = grant_qpn | i_head_qpn[tc];
-        grant_tag = grant_tag | i_head_tag[tc];
-        grant_incarnation = grant_incarnation | i_head_incarnation[tc];
-        grant_allowance = grant_allowance | i_head_allowance[tc];
-      end
+      grant_qpn = grant_qpn | (i_head_qpn[tc] & {QPN_W{grant_pick[tc]}});
+      grant_tag = grant_tag | (i_head_tag[tc] & {NODE_BITS{grant_pick[tc]}});
+      grant_incarnation = grant_incarnation | (i_head_incarnation[tc] & grant_pick[tc]);
+      grant_allowance = grant_allowance | (i_head_allowance[tc] & {ALLOW_W{grant_pick[tc]}});
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (send_cnp) begin
       out_qpn_r <= i_cnp_req_qpn;
-    end else if (grant) begin
+    end else if (data_free) begin
       out_qpn_r <= grant_qpn;
       out_tag_r <= grant_tag;
       out_incarnation_r <= grant_incarnation;
@@ -311,7 +313,7 @@ module gv_tc_arb
       charged_r <= '0;
       charge_earned_r <= 1'b0;
     end else begin
-      charged_r <= grant ? grant_pick : '0;
+      charged_r <= data_free ? grant_pick : '0;
       charge_earned_r <= round;
     end
   end
@@ -374,19 +376,30 @@ module gv_tc_arb
   logic charge_positive;
   logic charge_round;
 
-  // The charged class's debt and quantum, picked by the one-hot register
-  debt_t charge_debt;
+  // The charged class's debt and quantum are captured with the grant, so the carry trees start
+  // from flops rather than from a select of eight debts
+  debt_t charge_debt_r;
+  allow_t charge_quantum_r;
+  debt_t [TC_COUNT-1:0] stored;
+
+  debt_t grant_debt;
+  allow_t grant_quantum;
 
   always_comb begin
-    charge_debt = '0;
-    charge_quantum = '0;
+    grant_debt = '0;
+    grant_quantum = '0;
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      if (charged_r[tc]) begin
-        charge_debt = charge_debt | debt_r[tc];
-        charge_quantum = charge_quantum | quantum_r[tc];
-      end
+      grant_debt = grant_debt | (stored[tc] & {DEBT_W{grant_pick[tc]}});
+      grant_quantum = grant_quantum | (quantum_r[tc] & {ALLOW_W{grant_pick[tc]}});
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    charge_debt_r <= grant_debt;
+    charge_quantum_r <= grant_quantum;
+  end
+
+  assign charge_quantum = charge_quantum_r;
 
   always_comb begin
     high_t high;
@@ -396,7 +409,7 @@ module gv_tc_arb
     allow_t spread;
     logic [ALLOW_W:0] carries;
     logic [1:0] top;
-    {high, low} = widen(charge_debt);
+    {high, low} = widen(charge_debt_r);
 
     plus_low = {2'b0, low} + {2'b0, out_allowance_r};
     less_low = {2'b0, low} + {2'b0, out_allowance_r} - {2'b0, charge_quantum};
@@ -481,20 +494,25 @@ module gv_tc_arb
     end
   end
 
+  // An empty class holds no credit
+  always_comb begin
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      stored[tc] = i_class_backlog[tc] ? next[tc] : '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       debt_r <= '0;
       positive_r <= '0;
       positive_after_round_r <= '1;
     end else begin
+      debt_r <= stored;
       for (int tc = 0; tc < TC_COUNT; tc++) begin
         if (!i_class_backlog[tc]) begin
-          // An empty class holds no credit
-          debt_r[tc] <= '0;
           positive_r[tc] <= 1'b0;
           positive_after_round_r[tc] <= (quantum_r[tc] != '0);
         end else begin
-          debt_r[tc] <= next[tc];
           positive_r[tc] <= next[tc][DEBT_W-1];
           positive_after_round_r[tc] <= earned[tc] ? next[tc][DEBT_W-1] : less_negative[tc];
         end
@@ -566,6 +584,11 @@ module gv_tc_arb
   a_charge_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (charged_r != '0) |-> charge_round == charge_less[SUM_W-1]);
+
+  a_charge_captured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (charged_r != '0) |-> (charge_debt_r == debt_r[encode(charged_r)]) &&
+      (charge_quantum_r == quantum_r[encode(charged_r)]));
 
   a_charge_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charged_r));
