@@ -43,12 +43,12 @@ run on. A row that survives is either equivalent, with the reason in
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | f97ad3f |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
-| M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | f97ad3f |
-| M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | killed by test_tc_arb.test_dead_heads_together | f97ad3f |
 | M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 261 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | not run | |
+| M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 138 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | not run | |
 
 ## Results
 
