@@ -385,22 +385,62 @@ tombstoned. Each class has a signed deficit.
   later, as if the completion had come a cycle later.
 * A class with no node in its ready list or buffer has its deficit held at zero, so it neither keeps
   credit nor debt. A paused class earns nothing in a round.
-* Deficits saturate at -(2^25 - 1) and 2^25.
+* Deficits saturate at -(2^19 - 1) and 2^19, eight of the largest quanta either way.
 
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
-sign bit of the stored value. Every next value a class can take is added up beside the decision,
-which only selects one at the end: unchanged, quantum earned, allowance charged, or both. The sum
-with both adds the allowance, which arrives late, to the sum already earned. Quantum
-and allowance are 16 bits, so only the low 17 bits of these sums ripple, and the high bits are picked
-from the stored high bits minus one, as they are or plus one. The corrected class is known from the
-register at the start of the cycle, so one shared set of carry-select adders adds the correction to
-that class's four sums. The flags for the next cycle are the signs of the chosen sum and of the same
-sum less a quantum. The arbiter keeps its own copies of the quanta and of the CNP class,
-loaded in every cycle, so a register write reaches it one cycle later.
+sign bit of the stored value. Each flag vector goes through two one-hot picks side by side, one over
+the classes from the turn on and one over all of them, so the inputs reach ``o_grant_pop`` and
+``o_grant_tc`` through a handful of gate levels and no adder sits between them.
+
+In the cycle of the decision a class can only earn, so each class adds up its debt less its quantum
+beside the decision, which picks that or the debt as it stands. The allowance of a grant is charged
+in the next cycle. The grant copies its class's new debt and quantum into two charge registers, and
+in the next cycle a shared adder adds the allowance, which is still in the output register, with and
+without a quantum. Two carry trees over the same flops give the charged class's flags before the
+inputs arrive, and they replace that class's registered flags for the cycle. The corrected class is
+known from the register at the start of the cycle, so a second shared adder takes its debt less the
+correction, plus the allowance if it is also the charged class. Only these two sums can leave the
+debt range, so only they saturate. A correction beyond 2^20 is clamped to 2^20 in its register,
+which saturates the debt the same way. The arbiter keeps its own copies of the quanta and of the CNP
+class, loaded in every cycle, so a register write reaches it one cycle later.
+
+For example, a class with a deficit of 200 is granted a head with an allowance of 9,000 in cycle
+``t``. In cycle ``t+1`` its stored deficit is still 200 and the carry trees see -8,800, so the class
+has lost the turn, and at the end of ``t+1`` its stored deficit becomes -8,800. A correction of -300
+that counts for the same class in ``t+1`` would leave -9,100.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``debt_r``
+     - 8 x 20
+     - Debt of each class, without the allowance of a grant in the last cycle
+   * - ``positive_r``, ``positive_after_round_r``
+     - 8 + 8
+     - Flags from the last update
+   * - ``from_turn_r``
+     - 8
+     - The class granted last and every class above it
+   * - ``charged_r``, ``charge_earned_r``
+     - 8 + 1
+     - One-hot class granted in the last cycle, and whether it earned in that cycle
+   * - ``charge_debt_r``, ``charge_quantum_r``
+     - 20 + 16
+     - Debt and quantum of the class granted in the last cycle
+   * - ``corr_valid_r``, ``corr_tc_r``, ``corr_delta_r``
+     - 1 + 3 + 22
+     - Correction of the last cycle, clamped
+   * - ``quantum_r``, ``cnp_class_r``
+     - 128 + 8
+     - Copies of the quanta and of the one-hot CNP class
 
 After a class has earned its quantum, its flag for a round in the next cycle is its own sign rather
-than the sign after a second quantum. This saves two adders per class. It only matters in a round
+than the sign after a second quantum. This saves an adder per class. It only matters in a round
 that directly follows a round, which needs an eligible class whose debt is larger than its quantum,
 and it can then put off that class's grant by a cycle. For example, with a quantum of 1,000 and a
 deficit of -1,500, a round leaves -500, the next cycle has a second round with no grant for that

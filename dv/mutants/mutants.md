@@ -47,8 +47,8 @@ run on. A row that survives is either equivalent, with the reason in
 | M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
-| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 261 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | not run | |
-| M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 138 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | not run | |
+| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 261 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | d1e53db |
+| M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 138 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | d1e53db |
 
 ## Results
 
@@ -113,6 +113,12 @@ survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
 rules of the cache unit page, and it kills all three.
 
+The class arbiter was rebuilt after that. The lines of M048 and M049 are gone, so both rows left the
+table, and `draw.py --count 2 --units gv_tc_arb`, seed 1, appended M054 (the reset of the output
+register's valid and the turn, control) and M055 (an OR of the carry tree that gives the charged class's flags,
+data). `run.py --all M054 M055` killed both in `test_tc_arb.test_model_random`, M054 by a grant
+that the model expected at the port and M055 by the assertion `a_charge_positive`.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -139,5 +145,5 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
-| gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
+| gv_tc_arb | M054, M055 | unit/tc_arb | 1.8 to 1.9 min | no, time |
 | gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
