@@ -149,9 +149,9 @@ module gv_tc_arb
     sum_t propagate_bits;
     sum_t group_generate;
     sum_t group_propagate;
-    generate_bits = left & right;
-    propagate_bits = left ^ right;
-    group_generate = {generate_bits[SUM_W-1:1], generate_bits[0] | (propagate_bits[0] & carry_in)};
+    generate_bits   = left & right;
+    propagate_bits  = left ^ right;
+    group_generate  = {generate_bits[SUM_W-1:1], generate_bits[0] | (propagate_bits[0] & carry_in)};
     group_propagate = propagate_bits;
     for (int level = 0; (1 << level) < SUM_W; level++) begin
       for (int index = SUM_W - 1; index >= 0; index--) begin
@@ -207,7 +207,7 @@ module gv_tc_arb
   // Quanta and the CNP class are static, so we take them from registers to keep the register
   // file out of the decision and the sums
   allow_t [TC_COUNT-1:0] quantum_r;
-  logic [TC_COUNT-1:0] cnp_class_r;
+  logic   [TC_COUNT-1:0] cnp_class_r;
 
   always_ff @(posedge i_clk) begin
     quantum_r   <= i_cfg.quantum;
@@ -260,7 +260,7 @@ module gv_tc_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      out_cnp_r <= 1'b0;
+      out_cnp_r   <= 1'b0;
       from_turn_r <= '1;
     end else begin
       if (send_cnp || grant) begin
@@ -319,18 +319,21 @@ module gv_tc_arb
   end
 
   // Completion corrections wait one cycle in a register, as if the completion came a cycle later.
-  // A correction beyond twice the debt range saturates the debt either way, so it is clamped there
-  // to fit the sums.
+  // Past 2^20 + 2^17 a correction saturates the debt whatever the debt and the other terms, so it
+  // is clamped there to fit the sums.
+  localparam logic signed [BYTES_W:0] CORR_LIMIT =
+      (BYTES_W + 1)'((1 << DEBT_W) + (1 << (ALLOW_W + 1)));
+
   logic corr_valid_r;
-  tc_t corr_tc_r;
+  tc_t  corr_tc_r;
   sum_t corr_delta_r;
   sum_t corr_delta;
 
   always_comb begin
-    if (!i_corr_delta[BYTES_W] && (i_corr_delta[BYTES_W-1:DEBT_W] != '0)) begin
-      corr_delta = sum_t'(1) << DEBT_W;
-    end else if (i_corr_delta[BYTES_W] && (i_corr_delta[BYTES_W-1:DEBT_W] != '1)) begin
-      corr_delta = -(sum_t'(1) << DEBT_W);
+    if (i_corr_delta > CORR_LIMIT) begin
+      corr_delta = sum_t'(CORR_LIMIT);
+    end else if (i_corr_delta < -CORR_LIMIT) begin
+      corr_delta = -sum_t'(CORR_LIMIT);
     end else begin
       corr_delta = sum_t'(i_corr_delta);
     end
@@ -350,11 +353,11 @@ module gv_tc_arb
   end
 
   debt_t [TC_COUNT-1:0] debt_r;
-  logic [TC_COUNT-1:0] positive_r;
-  logic [TC_COUNT-1:0] positive_after_round_r;
+  logic  [TC_COUNT-1:0] positive_r;
+  logic  [TC_COUNT-1:0] positive_after_round_r;
 
   // Own value less a quantum, for an earn and for the flag of a round
-  sum_t [TC_COUNT-1:0] own_less;
+  sum_t  [TC_COUNT-1:0] own_less;
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
@@ -422,8 +425,9 @@ module gv_tc_arb
     // Sign less a quantum: low + allowance + ~quantum + 1 is 1 to 3 times 2^16, so its top two
     // bits less one are the carry into the high bits
     spread = low ^ out_allowance_r ^ ~charge_quantum;
-    carries = {(low & out_allowance_r) | (low & ~charge_quantum) |
-               (out_allowance_r & ~charge_quantum), 1'b1};
+    carries = {
+      (low & out_allowance_r) | (low & ~charge_quantum) | (out_allowance_r & ~charge_quantum), 1'b1
+    };
     top = 2'(carries[ALLOW_W]) + 2'(carry_out(spread, carries[ALLOW_W-1:0]));
     case (top)
       2'd2:    charge_round = high[HIGH_W-1] && (high != '1);
@@ -572,8 +576,9 @@ module gv_tc_arb
 
     // A class earns only without credit, so its own sum needs no saturation
     a_earn_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        earned[tc] |-> saturate(own_less[tc]) == debt_t'(own_less[tc]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) earned[tc] |-> saturate(
+        own_less[tc]
+    ) == debt_t'(own_less[tc]));
   end
 
   // The charged class's flags agree with its value
@@ -587,8 +592,11 @@ module gv_tc_arb
 
   a_charge_captured :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (charged_r != '0) |-> (charge_debt_r == debt_r[encode(charged_r)]) &&
-      (charge_quantum_r == quantum_r[encode(charged_r)]));
+      (charged_r != '0) |-> (charge_debt_r == debt_r[encode(
+      charged_r
+  )]) && (charge_quantum_r == quantum_r[encode(
+      charged_r
+  )]));
 
   a_charge_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charged_r));

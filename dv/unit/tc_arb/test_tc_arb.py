@@ -171,6 +171,7 @@ class Bench:
         self.presented = None
         self.outstanding = deque()
         self.lowest = 0
+        self.highest = 0
         self.fatal = False
         self.fatal_before = False
         self.free_before = True
@@ -206,6 +207,9 @@ class Bench:
         if not self.outstanding or self.rng.random() < 0.3:
             return None
         tc, allowance = self.outstanding.popleft()
+        if self.big and self.rng.random() < 0.15:
+            # Past what a transmit engine returns, to reach the top of the deficit range
+            return (tc, self.rng.randrange(0, 1 << (CORR_BITS - 1)))
         if self.big and self.rng.random() < 0.3:
             sent = self.rng.randrange(0, 1 << (CORR_BITS - 1))
         else:
@@ -331,6 +335,7 @@ class Bench:
                 raw = debts >> (DEBT_BITS * tc) & ((1 << DEBT_BITS) - 1)
                 debt = raw - (1 << DEBT_BITS) if raw >> (DEBT_BITS - 1) else raw
                 self.lowest = min(self.lowest, -debt)
+                self.highest = max(self.highest, -debt)
                 assert -debt == self.model.deficit[tc], (
                     f"cycle {cycle}: class {tc} deficit {-debt} != {self.model.deficit[tc]}")
 
@@ -347,11 +352,12 @@ async def test_model_random(dut):
 
 @cocotb.test()
 async def test_model_saturation(dut):
-    """Corrections of up to 2^24 bytes drive deficits into saturation and back."""
+    """Corrections of up to 2^24 bytes either way drive deficits into saturation and back."""
     bench = Bench(dut, 12, [65535] * 4 + [3000] * 4, big_corrections=True)
     await bench.start()
     await bench.run(5000, [0.4] * TC_COUNT)
     assert bench.lowest == DEFICIT_MIN, bench.lowest
+    assert bench.highest == DEFICIT_MAX, bench.highest
 
 
 @cocotb.test()
