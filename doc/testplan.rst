@@ -779,6 +779,59 @@ set through the fold of the QPN described in the cache design, and they check th
 misses, fills and write-backs happened at the AXI port, so a changed fold fails them rather than
 letting them pass without reaching their case.
 
+Bounded proofs
+--------------
+
+``make formal`` runs every task of every ``dv/formal/*/*.sby`` in its own folder under
+``build/formal``, ``JOBS`` at a time, and prints each task's result, depth and seconds. Only a pass
+counts. A failed or unknown result, an error, a missing status file or a task still running after
+``FORMAL_TIMEOUT`` seconds (900 by default) fails the target, and so does a tree without a ``.sby``
+file. The files are found by name, so a new proof joins by adding its folder. CI runs the target
+beside lint and elaboration, and ``.ci/run`` stops before the checks if ``sby`` or a solver that an
+``[engines]`` line names is not on ``PATH``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 10 46
+
+   * - Proof
+     - Task
+     - Depth
+     - Seconds
+     - The same properties in Verilator
+   * - ``dv/formal/order_queue``
+     - ``bmc``
+     - 14
+     - 64
+     - Partly, see below
+   * - ``dv/formal/order_queue``
+     - ``cover``
+     - 14
+     - 24
+     - Cover points only
+   * - ``dv/formal/wheel``
+     - ``nodes2``
+     - 22
+     - 679
+     - All five, in the ``sva`` variant of ``dv/unit/wheel``
+   * - ``dv/formal/wheel``
+     - ``nodes4``
+     - 17
+     - 602
+     - All five, as above
+
+The seconds were measured with ``JOBS=2`` on an 8-core machine that other runs kept at a load of
+about 30, so they are upper bounds. The wheel depths were cut from 24 and 19 to keep CI near its
+aim. Under a lighter load step 23 of ``nodes2`` alone took about 19 minutes and step 18 of
+``nodes4`` more than 20.
+
+Six properties of the ordering-queue proof have no concurrent assertion that a unit testbench runs:
+a replay leaves on its own lane, its list number is in range, no list replays more than was
+appended to it, a done list has its fill in, a drained list has replayed everything, and done equals
+drained without an append in the same cycle. The others are checked in ``dv/unit/order_queue`` by
+``a_replay_in_order``, ``a_replay_after_go``, ``a_one_list_per_stream``, ``a_done_all_replayed``,
+``a_reserve_kept`` and ``a_empty_nothing_parked`` of ``gv_order_queue``.
+
 Cover points
 ------------
 

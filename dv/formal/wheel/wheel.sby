@@ -4,8 +4,9 @@ nodes4
 
 [options]
 mode bmc
-nodes2: depth 24
-nodes4: depth 19
+# Cut for CI time: step 23 of nodes2 alone took about 19 minutes and step 18 of nodes4 over 20
+nodes2: depth 22
+nodes4: depth 17
 
 [engines]
 smtbmc yices

@@ -43,11 +43,12 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 
 | Command | What it does |
 |---|---|
-| `make ci` | The CI checks: `lint`, `test`, `elab` and `mutants` (this is the test command `.ci/run` calls) |
+| `make ci` | The CI checks: `lint`, `test`, `elab`, `formal` and `mutants` (this is the test command `.ci/run` calls) |
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint/verilator.vlt` |
 | `make test` | Every unit testbench under `dv/unit` and the top-level suite under `dv/tests`, seed 1, assertions on |
 | `make elab` | Yosys (`read_slang`) on both builds: latches, loops, undriven and multiply driven nets |
 | `make mutants` | The planted faults of `dv/mutants/mutants.md` for the units in `dv/mutants/enabled.txt` |
+| `make formal` | Every task of every `dv/formal/*/*.sby`, each in its own folder under `build/formal`, `JOBS` at a time. Prints each task's result, depth and seconds, and fails unless every task passes |
 | `make model` | The Murphi protocol models in `dv/model` (needs the `rumur` package, not in CI) |
 | `make synth` | ORFS synthesis of the large build on ASAP7, then slow-corner timing and a table of cells and slack per unit (needs `FLOW_HOME`, not in CI) |
 | `make synth SYNTH_TOP=gv_order_queue` | The same for one module alone, with its default parameters (the large build's) |
