@@ -401,9 +401,10 @@ without a quantum. Two carry trees over the same flops give the charged class's 
 inputs arrive, and they replace that class's registered flags for the cycle. The corrected class is
 known from the register at the start of the cycle, so a second shared adder takes its debt less the
 correction, plus the allowance if it is also the charged class. Only these two sums can leave the
-debt range, so only they saturate. A correction beyond 2^20 is clamped to 2^20 in its register,
-which saturates the debt the same way. The arbiter keeps its own copies of the quanta and of the CNP
-class, loaded in every cycle, so a register write reaches it one cycle later.
+debt range, so only they saturate. A correction beyond 2^20 + 2^17 bytes either way saturates
+the debt whatever else is added, so it is clamped there in its register to keep the sums at 22
+bits. The arbiter keeps its own copies of the quanta and of the CNP class, loaded in every cycle, so
+a register write reaches it one cycle later.
 
 For example, a class with a deficit of 200 is granted a head with an allowance of 9,000 in cycle
 ``t``. In cycle ``t+1`` its stored deficit is still 200 and the carry trees see -8,800, so the class
@@ -434,7 +435,7 @@ that counts for the same class in ``t+1`` would leave -9,100.
      - Debt and quantum of the class granted in the last cycle
    * - ``corr_valid_r``, ``corr_tc_r``, ``corr_delta_r``
      - 1 + 3 + 22
-     - Correction of the last cycle, clamped
+     - Correction of the last cycle, clamped to 2^20 + 2^17 either way
    * - ``quantum_r``, ``cnp_class_r``
      - 128 + 8
      - Copies of the quanta and of the one-hot CNP class
