@@ -134,12 +134,17 @@ def main():
                         help="only check that sby and the named solvers are on PATH")
     args = parser.parse_args()
 
-    if not check_tools():
+    try:
+        if not check_tools():
+            return 1
+        if args.check_tools:
+            return 0
+        jobs = [(sby, task) for sby in sby_files() for task in tasks_of(sby)]
+    except subprocess.CalledProcessError as error:
+        # A .sby file that sby cannot read
+        print(f"formal: {' '.join(error.cmd)} failed: {error.stderr.strip()}", file=sys.stderr)
         return 1
-    if args.check_tools:
-        return 0
 
-    jobs = [(sby, task) for sby in sby_files() for task in tasks_of(sby)]
     if not jobs:
         print("formal: no .sby file under dv/formal", file=sys.stderr)
         return 1
