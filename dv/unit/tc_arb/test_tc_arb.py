@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 TC_COUNT = 8
 QPN_BITS = 18
 TAG_BITS = 12
-DEBT_BITS = 26
+DEBT_BITS = 20
 CORR_BITS = 25
 DEFICIT_MAX = 1 << (DEBT_BITS - 1)
 DEFICIT_MIN = -((1 << (DEBT_BITS - 1)) - 1)
@@ -58,8 +58,10 @@ class Model:
     A grant goes to the first eligible class with credit, searching from the class granted
     last. Without one, every eligible class earns its quantum and the grant goes to the first
     eligible class with credit after the round. The flag for a second round in a row is the
-    deficit's own sign after a class earned. A correction counts one cycle after its input.
-    After a fatal error nothing is loaded, and a transfer already presented waits to be taken.
+    deficit's own sign after a class earned. A grant's allowance counts in the flags of the next
+    cycle and enters the stored deficit in that cycle's update. A correction counts one cycle
+    after its input. After a fatal error nothing is loaded, and a transfer already presented waits
+    to be taken.
     """
 
     def __init__(self, quantum, cnp_tc):
@@ -68,10 +70,23 @@ class Model:
         self.deficit = [0] * TC_COUNT
         self.positive = [False] * TC_COUNT
         self.after_round = [q != 0 for q in quantum]
+        self.charge = None
         self.turn = 0
         self.out = None
         self.ready = False
         self.correction = None
+
+    def flags(self):
+        """Flags of this cycle. The class charged in the last cycle has them from its deficit less
+        the allowance, the others from the last update."""
+        positive = list(self.positive)
+        after_round = list(self.after_round)
+        if self.charge is not None:
+            tc, allowance, earned = self.charge
+            value = self.deficit[tc] - allowance
+            positive[tc] = value > 0
+            after_round[tc] = value > 0 if earned else value + self.quantum[tc] > 0
+        return positive, after_round
 
     def step(self, inputs):
         """Decisions of this cycle from the inputs, then the state for the next cycle."""
@@ -84,8 +99,9 @@ class Model:
             inputs["cnp_ready"] if self.out[0] == "cnp" else inputs["gnt_ready"])
         load_free = self.ready and not inputs["fatal"] and (self.out is None or out_taken)
         send_cnp = load_free and inputs["cnp_req"] is not None and not (xoff >> self.cnp_tc & 1)
-        positive = sum(1 << tc for tc in range(TC_COUNT) if self.positive[tc])
-        after_round = sum(1 << tc for tc in range(TC_COUNT) if self.after_round[tc])
+        flags = self.flags()
+        positive = sum(1 << tc for tc in range(TC_COUNT) if flags[0][tc])
+        after_round = sum(1 << tc for tc in range(TC_COUNT) if flags[1][tc])
         credit = first_from(eligible & positive, self.turn)
         round_pick = first_from(eligible & after_round, self.turn)
         round_ = load_free and not send_cnp and eligible != 0 and credit is None
@@ -108,17 +124,18 @@ class Model:
         if grant:
             self.turn = grant_tc
 
-        # Deficits
+        # Deficits: last cycle's charge, this cycle's earn and the registered correction
         correction = self.correction
         self.correction = inputs["corr"]
+        charge = self.charge
+        self.charge = (grant_tc, heads[grant_tc]["allowance"], round_) if grant else None
         for tc in range(TC_COUNT):
             earned = round_ and bool(eligible >> tc & 1)
-            charged = grant and grant_tc == tc
             value = self.deficit[tc]
             if earned:
                 value += self.quantum[tc]
-            if charged:
-                value -= heads[tc]["allowance"]
+            if charge is not None and charge[0] == tc:
+                value -= charge[1]
             if correction is not None and correction[0] == tc:
                 value += correction[1]
             if not inputs["backlog"] >> tc & 1:
@@ -154,6 +171,7 @@ class Bench:
         self.presented = None
         self.outstanding = deque()
         self.lowest = 0
+        self.highest = 0
         self.fatal = False
         self.fatal_before = False
         self.free_before = True
@@ -189,6 +207,9 @@ class Bench:
         if not self.outstanding or self.rng.random() < 0.3:
             return None
         tc, allowance = self.outstanding.popleft()
+        if self.big and self.rng.random() < 0.15:
+            # Past what a transmit engine returns, to reach the top of the deficit range
+            return (tc, self.rng.randrange(0, 1 << (CORR_BITS - 1)))
         if self.big and self.rng.random() < 0.3:
             sent = self.rng.randrange(0, 1 << (CORR_BITS - 1))
         else:
@@ -314,6 +335,7 @@ class Bench:
                 raw = debts >> (DEBT_BITS * tc) & ((1 << DEBT_BITS) - 1)
                 debt = raw - (1 << DEBT_BITS) if raw >> (DEBT_BITS - 1) else raw
                 self.lowest = min(self.lowest, -debt)
+                self.highest = max(self.highest, -debt)
                 assert -debt == self.model.deficit[tc], (
                     f"cycle {cycle}: class {tc} deficit {-debt} != {self.model.deficit[tc]}")
 
@@ -330,11 +352,12 @@ async def test_model_random(dut):
 
 @cocotb.test()
 async def test_model_saturation(dut):
-    """Corrections of up to 2^24 bytes drive deficits into saturation and back."""
+    """Corrections of up to 2^24 bytes either way drive deficits into saturation and back."""
     bench = Bench(dut, 12, [65535] * 4 + [3000] * 4, big_corrections=True)
     await bench.start()
     await bench.run(5000, [0.4] * TC_COUNT)
     assert bench.lowest == DEFICIT_MIN, bench.lowest
+    assert bench.highest == DEFICIT_MAX, bench.highest
 
 
 @cocotb.test()
