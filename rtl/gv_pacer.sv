@@ -1,8 +1,8 @@
-// Pacing plug-in for lane T. Each op returns t_next = max(t_next, now - SLACK) + interval with
-// interval = bytes * TPB * 2^12 / rc in 16.16 ticks, and the grant allowance for rc. We normalize
-// the three operands, take 1/rc from a 128-entry seed and one Newton step, and form the product
-// from 16-bit partial products, so the interval never exceeds the exact value and falls short of
-// it by less than 2^-14 relative plus one LSB.
+// Pacing plug-in for lane T. Each op returns t_next = max(t_next, now - SLACK) + interval, with
+// interval = bytes * TPB * 2^12 / rc in 16.16 ticks, and the grant allowance for rc. We take
+// 14-bit mantissas of bytes and TPB, a 14-bit 1/rc from a 64-entry seed and one Newton step, and
+// truncate every step, so the interval never exceeds the exact value and falls short of it by less
+// than 2^-10 relative plus one LSB. The fraction of t_next carries what the truncation leaves.
 module gv_pacer
   import gv_pkg::*;
 #(
@@ -25,23 +25,28 @@ module gv_pacer
     output logic   [TAG_W-1:0] o_tag
 );
 
-  localparam int SEED_INDEX_W = 7;
-  localparam int SEED_W = 12;
+  localparam int MANT_W = 14;
+  localparam int SEED_INDEX_W = 6;
+  localparam int SEED_W = 9;
   localparam int SEED_ENTRIES = 1 << SEED_INDEX_W;
+  localparam int PRODUCT_W = 2 * MANT_W;
+  localparam int NEWTON_W = MANT_W + SEED_W;
+  localparam int CORRECTION_W = MANT_W + 1;
   localparam int TPB_W = 32;
   localparam int SHIFT_W = 5;
-  localparam int EXP_W = 8;
+  localparam int EXP_W = 7;
+  localparam int SCALED_W = 33;
   localparam int ALLOW_DELAY = PACER_LAT - 1 - ALLOW_LAT;
   localparam logic [31:0] INTERVAL_MAX = 32'h7FFF_FFFF;
 
+  typedef logic [MANT_W-1:0] mant_t;
   typedef logic [SEED_W-1:0] seed_t;
+  typedef logic signed [EXP_W-1:0] exp_t;
 
-  // Reciprocal seeds: entry i covers rc mantissas [1 + i/128, 1 + (i+1)/128) and holds
-  // round(2^12 / midpoint). The table is built at elaboration.
+  // Entry i covers rate mantissas [1 + i/64, 1 + (i+1)/64) and holds 2^9 over the mean of the
+  // two ends, rounded. Every entry lies in [257, 508]. The table is built at elaboration.
   function automatic seed_t seed_value(int index);
-    int denominator;
-    denominator = 2 * SEED_ENTRIES + 1 + 2 * index;
-    return seed_t'(((1 << 21) / denominator + 1) / 2);
+    return seed_t'(((1 << 17) / (2 * SEED_ENTRIES + 1 + 2 * index) + 1) / 2);
   endfunction
 
   function automatic seed_t seed_lookup(logic [SEED_INDEX_W-1:0] index);
@@ -79,193 +84,193 @@ module gv_pacer
     return count;
   endfunction
 
-  // Modular stamp order: a is before b
-  function automatic logic stamp_before(stamp_t a, stamp_t b);
-    logic [31:0] difference;
-    difference = b - a;
-    return !difference[31] && (difference != '0);
-  endfunction
-
-  // TPB normalized in the background
-  logic [TPB_W-1:0] tpb_mant_r;
+  // TPB mantissa, kept in the background
+  logic [SHIFT_W-1:0] tpb_shift;
+  logic [TPB_W-1:0] tpb_normal;
+  mant_t tpb_mant_r;
   logic [SHIFT_W-1:0] tpb_shift_r;
   logic tpb_zero_r;
-  logic [SHIFT_W-1:0] tpb_shift_nxt;
 
-  assign tpb_shift_nxt = leading_zeros_32(i_cfg.tpb);
+  assign tpb_shift  = leading_zeros_32(i_cfg.tpb);
+  assign tpb_normal = i_cfg.tpb << tpb_shift;
 
   always_ff @(posedge i_clk) begin
-    tpb_mant_r  <= i_cfg.tpb << tpb_shift_nxt;
-    tpb_shift_r <= tpb_shift_nxt;
+    tpb_mant_r  <= tpb_normal[TPB_W-1-:MANT_W];
+    tpb_shift_r <= tpb_shift;
     tpb_zero_r  <= (i_cfg.tpb == '0);
   end
 
   // Stage 1: normalize rate and bytes, slack floor
   rate_t rate_nonzero;
-  logic [SHIFT_W-1:0] rate_shift_nxt;
-  logic [SHIFT_W-1:0] bytes_shift_nxt;
+  logic [SHIFT_W-1:0] rate_shift;
+  logic [SHIFT_W-1:0] bytes_shift;
+  rate_t rate_normal;
+  bytes_t bytes_normal;
 
   logic s1_valid_r;
   logic [TAG_W-1:0] s1_tag_r;
-  rate_t s1_rate_mant_r;
+  logic [RATE_W-2:RATE_W-MANT_W] s1_rate_mant_r;
   logic [SHIFT_W-1:0] s1_rate_shift_r;
-  bytes_t s1_bytes_mant_r;
+  mant_t s1_bytes_mant_r;
   logic [SHIFT_W-1:0] s1_bytes_shift_r;
-  logic [TPB_W-1:0] s1_tpb_mant_r;
-  logic [SHIFT_W-1:0] s1_tpb_shift_r;
-  logic s1_zero_r;
+  logic s1_bytes_zero_r;
   rate_t s1_rate_r;
   stamp_t s1_t_next_r;
   stamp_t s1_floor_r;
 
   assign rate_nonzero = (i_rc == '0) ? rate_t'(1) : i_rc;
-  assign rate_shift_nxt = leading_zeros_20(rate_nonzero);
-  assign bytes_shift_nxt = leading_zeros_24(i_bytes);
+  assign rate_shift = leading_zeros_20(rate_nonzero);
+  assign bytes_shift = leading_zeros_24(i_bytes);
+  assign rate_normal = rate_nonzero << rate_shift;
+  assign bytes_normal = i_bytes << bytes_shift;
 
   always_ff @(posedge i_clk) begin
     s1_tag_r <= i_tag;
-    s1_rate_mant_r <= rate_nonzero << rate_shift_nxt;
-    s1_rate_shift_r <= rate_shift_nxt;
-    s1_bytes_mant_r <= i_bytes << bytes_shift_nxt;
-    s1_bytes_shift_r <= bytes_shift_nxt;
-    s1_tpb_mant_r <= tpb_mant_r;
-    s1_tpb_shift_r <= tpb_shift_r;
-    s1_zero_r <= (i_bytes == '0) || tpb_zero_r;
+    s1_rate_mant_r <= rate_normal[RATE_W-2:RATE_W-MANT_W];
+    s1_rate_shift_r <= rate_shift;
+    s1_bytes_mant_r <= bytes_normal[BYTES_W-1-:MANT_W];
+    s1_bytes_shift_r <= bytes_shift;
+    s1_bytes_zero_r <= (i_bytes == '0);
     s1_rate_r <= rate_nonzero;
     s1_t_next_r <= i_t_next;
     s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};
   end
 
-  // Stage 2: seed, partial products of bytes * TPB, base
+  // Stage 2: seed, bytes * TPB, base
+  logic [31:0] floor_ahead;
+
   logic s2_valid_r;
   logic [TAG_W-1:0] s2_tag_r;
-  rate_t s2_rate_mant_r;
+  mant_t s2_rate_mant_r;
   seed_t s2_seed_r;
-  logic [31:0] s2_product_high_r;
-  logic [23:0] s2_product_lh_r;
-  logic signed [EXP_W-1:0] s2_exponent_r;
+  logic [PRODUCT_W-1:0] s2_product_r;
+  exp_t s2_exponent_r;
   logic s2_zero_r;
   stamp_t s2_base_r;
 
+  // A floor ahead of t_next by less than half the wrap wins, and an equal one gives the same base
+  assign floor_ahead = s1_floor_r - s1_t_next_r;
+
   always_ff @(posedge i_clk) begin
     s2_tag_r <= s1_tag_r;
-    s2_rate_mant_r <= s1_rate_mant_r;
+    s2_rate_mant_r <= {1'b1, s1_rate_mant_r};
     s2_seed_r <= seed_lookup(s1_rate_mant_r[RATE_W-2-:SEED_INDEX_W]);
-    s2_product_high_r <= 32'((48'(s1_bytes_mant_r[23:8]) * 48'(s1_tpb_mant_r)) >> 16);
-    s2_product_lh_r <= s1_bytes_mant_r[7:0] * s1_tpb_mant_r[31:16];
-    s2_exponent_r <= EXP_W'(17) + EXP_W'(s1_rate_shift_r) - EXP_W'(s1_bytes_shift_r)
-        - EXP_W'(s1_tpb_shift_r);
-    s2_zero_r <= s1_zero_r;
-    s2_base_r <= stamp_before(s1_t_next_r, s1_floor_r) ? s1_floor_r : s1_t_next_r;
+    s2_product_r <= s1_bytes_mant_r * tpb_mant_r;
+    s2_exponent_r <= exp_t'(16) + exp_t'(s1_rate_shift_r) - exp_t'(s1_bytes_shift_r)
+        - exp_t'(tpb_shift_r);
+    s2_zero_r <= s1_bytes_zero_r || tpb_zero_r;
+    s2_base_r <= floor_ahead[31] ? s1_t_next_r : s1_floor_r;
   end
 
-  // Stage 3: first Newton product, bytes * TPB top word
+  // Stage 3: Newton product, product mantissa. The rate mantissa is rounded up by one LSB so
+  // that the product is never below rc * seed, which keeps the reciprocal under 1/rc.
+  logic [NEWTON_W-1:0] newton_product;
+  logic product_top;
+
   logic s3_valid_r;
   logic [TAG_W-1:0] s3_tag_r;
   seed_t s3_seed_r;
-  logic [31:0] s3_estimate_r;
-  logic [31:0] s3_product_r;
-  logic signed [EXP_W-1:0] s3_exponent_r;
+  logic [NEWTON_W-1:0] s3_newton_r;
+  mant_t s3_product_r;
+  exp_t s3_exponent_r;
   logic s3_zero_r;
   stamp_t s3_base_r;
+
+  assign newton_product = s2_rate_mant_r * s2_seed_r + NEWTON_W'(s2_seed_r);
+  assign product_top = s2_product_r[PRODUCT_W-1];
 
   always_ff @(posedge i_clk) begin
     s3_tag_r <= s2_tag_r;
     s3_seed_r <= s2_seed_r;
-    s3_estimate_r <= s2_rate_mant_r * s2_seed_r;
-    s3_product_r <= s2_product_high_r + 32'(s2_product_lh_r >> 8);
-    s3_exponent_r <= s2_exponent_r;
+    s3_newton_r <= newton_product;
+    s3_product_r <= product_top ? s2_product_r[PRODUCT_W-1-:MANT_W]
+        : s2_product_r[PRODUCT_W-2-:MANT_W];
+    s3_exponent_r <= s2_exponent_r + exp_t'(product_top);
     s3_zero_r <= s2_zero_r;
     s3_base_r <= s2_base_r;
   end
 
-  // Stage 4: Newton correction. The one's complement stands in for 2 - d and keeps
-  // the reciprocal below 1/rc.
-  logic [19:0] correction_top;
-  logic [31:0] reciprocal_wide;
+  // Stage 4: Newton correction. The one's complement stands in for 2 - d.
+  logic [CORRECTION_W-1:0] correction;
+  logic [SEED_W+CORRECTION_W-1:0] reciprocal_wide;
 
   logic s4_valid_r;
   logic [TAG_W-1:0] s4_tag_r;
-  logic [19:0] s4_reciprocal_r;
-  logic [31:0] s4_product_r;
-  logic signed [EXP_W-1:0] s4_exponent_r;
+  mant_t s4_reciprocal_r;
+  mant_t s4_product_r;
+  exp_t s4_exponent_r;
   logic s4_zero_r;
   stamp_t s4_base_r;
 
-  assign correction_top  = ~s3_estimate_r[31:12];
-  assign reciprocal_wide = s3_seed_r * correction_top;
+  assign correction = ~s3_newton_r[NEWTON_W-1-:CORRECTION_W];
+  assign reciprocal_wide = s3_seed_r * correction;
 
   always_ff @(posedge i_clk) begin
     s4_tag_r <= s3_tag_r;
-    s4_reciprocal_r <= reciprocal_wide[30:11];
-    s4_product_r <= s3_product_r[31] ? s3_product_r : (s3_product_r << 1);
-    s4_exponent_r <= s3_product_r[31] ? s3_exponent_r : (s3_exponent_r - EXP_W'(1));
+    s4_reciprocal_r <= reciprocal_wide[SEED_W+CORRECTION_W-2-:MANT_W];
+    s4_product_r <= s3_product_r;
+    s4_exponent_r <= s3_exponent_r;
     s4_zero_r <= s3_zero_r;
     s4_base_r <= s3_base_r;
   end
 
-  // Stage 5: partial products of the quotient
+  // Stage 5: quotient
   logic s5_valid_r;
   logic [TAG_W-1:0] s5_tag_r;
-  logic [31:0] s5_quotient_high_r;
-  logic [31:0] s5_quotient_lh_r;
-  logic signed [EXP_W-1:0] s5_exponent_r;
+  logic [PRODUCT_W-1:0] s5_quotient_r;
+  exp_t s5_exponent_r;
   logic s5_zero_r;
   stamp_t s5_base_r;
 
   always_ff @(posedge i_clk) begin
     s5_tag_r <= s4_tag_r;
-    s5_quotient_high_r <= 32'((36'(s4_product_r[31:16]) * 36'(s4_reciprocal_r)) >> 4);
-    s5_quotient_lh_r <= s4_product_r[15:0] * s4_reciprocal_r[19:4];
+    s5_quotient_r <= s4_product_r * s4_reciprocal_r;
     s5_exponent_r <= s4_exponent_r;
     s5_zero_r <= s4_zero_r;
     s5_base_r <= s4_base_r;
   end
 
-  // Stage 6: quotient sum
-  logic s6_valid_r;
-  logic [TAG_W-1:0] s6_tag_r;
-  logic [31:0] s6_quotient_r;
-  logic signed [EXP_W-1:0] s6_exponent_r;
-  logic s6_zero_r;
-  stamp_t s6_base_r;
-
-  always_ff @(posedge i_clk) begin
-    s6_tag_r <= s5_tag_r;
-    s6_quotient_r <= s5_quotient_high_r + (s5_quotient_lh_r >> 16);
-    s6_exponent_r <= s5_exponent_r;
-    s6_zero_r <= s5_zero_r;
-    s6_base_r <= s5_base_r;
-  end
-
-  // Stage 7: scale, saturate and add. The interval is quotient * 2^exponent, and the
-  // quotient is at least 2^30, so any positive exponent saturates.
+  // Stage 6: scale and saturate. The interval is quotient * 2^(exponent + 4) and the quotient
+  // is at least 2^26 - 2^13, so an exponent of 2 or more always saturates. A shift of 33 or
+  // more clears every bit.
   logic [EXP_W-1:0] right_shift;
-  logic saturate;
+  logic [SCALED_W-1:0] scaled;
   logic [31:0] interval;
 
-  logic s7_valid_r;
-  logic [TAG_W-1:0] s7_tag_r;
-  stamp_t s7_t_next_r;
+  logic s6_valid_r;
+  logic [TAG_W-1:0] s6_tag_r;
+  logic [31:0] s6_interval_r;
+  stamp_t s6_base_r;
 
-  assign right_shift = EXP_W'(-s6_exponent_r);
-  assign saturate = (s6_exponent_r > 0) || ((s6_exponent_r == 0) && s6_quotient_r[31]);
+  assign right_shift = EXP_W'(1) - s5_exponent_r;
+  assign scaled = {s5_quotient_r, 5'b0} >> right_shift;
 
   always_comb begin
-    if (s6_zero_r) begin
+    if (s5_zero_r) begin
       interval = '0;
-    end else if (saturate) begin
+    end else if (s5_exponent_r > exp_t'(1)) begin
       interval = INTERVAL_MAX;
-    end else if (right_shift >= EXP_W'(32)) begin
-      interval = '0;
+    end else if (scaled[SCALED_W-1:31] != '0) begin
+      interval = INTERVAL_MAX;
     end else begin
-      interval = s6_quotient_r >> right_shift[4:0];
+      interval = scaled[31:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
+    s6_tag_r <= s5_tag_r;
+    s6_interval_r <= interval;
+    s6_base_r <= s5_base_r;
+  end
+
+  // Stage 7: next eligible time
+  logic s7_valid_r;
+  logic [TAG_W-1:0] s7_tag_r;
+  stamp_t s7_t_next_r;
+
+  always_ff @(posedge i_clk) begin
     s7_tag_r <= s6_tag_r;
-    s7_t_next_r <= s6_base_r + interval;
+    s7_t_next_r <= s6_base_r + s6_interval_r;
   end
 
   // Valid chain
@@ -309,7 +314,17 @@ module gv_pacer
   end
 
   logic unused;
-  assign unused = ^{i_cfg, s3_estimate_r[11:0], reciprocal_wide[31], reciprocal_wide[10:0]};
+  assign unused = ^{
+    i_cfg,
+    rate_normal[RATE_W-1],
+    rate_normal[RATE_W-MANT_W-1:0],
+    bytes_normal[BYTES_W-MANT_W-1:0],
+    tpb_normal[TPB_W-MANT_W-1:0],
+    floor_ahead[30:0],
+    s3_newton_r[NEWTON_W-CORRECTION_W-1:0],
+    reciprocal_wide[SEED_W+CORRECTION_W-1],
+    reciprocal_wide[SEED_W-1:0]
+  };
 
   assign o_valid = s7_valid_r;
   assign o_t_next = s7_t_next_r;
@@ -317,14 +332,21 @@ module gv_pacer
   assign o_tag = s7_tag_r;
 
 `ifndef SYNTHESIS
-  // The Newton step lands in [2^18, 2^20)
+  // The seed is within 2^-6 of 1/rc, so the Newton product sits near 1.0
+  a_newton_near_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |-> (s3_newton_r >= NEWTON_W'(32'd4_128_768))
+      && (s3_newton_r <= NEWTON_W'(32'd4_259_840)));
+
+  // The reciprocal lands in [2^13 - 1, 2^14)
   a_reciprocal_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_valid_r |-> !reciprocal_wide[31] && (reciprocal_wide[30] || reciprocal_wide[29]));
+      s3_valid_r |-> !reciprocal_wide[SEED_W+CORRECTION_W-1]
+      && (reciprocal_wide[SEED_W+CORRECTION_W-2-:MANT_W] >= mant_t'(8191)));
 
   a_product_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && !s4_zero_r |-> s4_product_r[31]);
+      s3_valid_r && !s3_zero_r |-> s3_product_r[MANT_W-1]);
 
   a_output_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(

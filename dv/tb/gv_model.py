@@ -47,7 +47,7 @@ STATE_BUSY = 2
 STATE_BUSY_DB = 3
 
 # Pacer accuracy: relative error of one interval and its rounding step, in ticks
-PACE_REL_ERR = Fraction(1, 1 << 14)
+PACE_REL_ERR = Fraction(1, 1 << 10)
 PACE_ROUND = Fraction(1, 1 << 16)
 
 # Cycles after acceptance until a doorbell or completion has scheduled its node, and until a

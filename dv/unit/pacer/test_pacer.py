@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 LATENCY = 7
 RATE_ONE = 1 << 20
 INTERVAL_MAX = (1 << 31) - 1
-TOLERANCE = Fraction(1, 1 << 14)
+TOLERANCE = Fraction(1, 1 << 10)
 MASK32 = (1 << 32) - 1
 
 
@@ -131,8 +131,8 @@ async def test_rate_sweep(dut):
             ops.append(random_op(rc, nbytes))
     results, worst = await run_ops(dut, ops, tpb, 0, 4096, 64)
     assert len(results) == len(ops)
-    dut._log.info("%d ops, worst shortfall %.3g of 2^-14", len(results),
-                  float(worst * (1 << 14)))
+    dut._log.info("%d ops, worst shortfall %.3g of 2^-10", len(results),
+                  float(worst * (1 << 10)))
 
 
 @cocotb.test()
