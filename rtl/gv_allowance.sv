@@ -1,4 +1,4 @@
-// Grant allowance max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20), two cycles
+// Grant allowance max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20), two cycles after the rate
 module gv_allowance
   import gv_pkg::*;
 (
@@ -9,31 +9,53 @@ module gv_allowance
     output allow_t        o_allowance
 );
 
-  localparam int RATE_LOW_W = RATE_W - 16;
+  localparam int GRANT_W = 16;
+  localparam int MULTIPLE_W = GRANT_W + 2;
+  localparam int DIGITS = RATE_W / 2;
+  localparam int PRODUCT_W = RATE_W + GRANT_W;
 
-  // Partial products
-  logic [31:0] high_product_r;
-  logic [RATE_LOW_W+15:0] low_product_r;
+  typedef logic [MULTIPLE_W-1:0] multiple_t;
+
+  // One and three times GRANT_BYTES, kept in the background
+  multiple_t grant_single_r;
+  multiple_t grant_triple_r;
   allow_t allow_min_r;
 
   always_ff @(posedge i_clk) begin
-    high_product_r <= i_rc[RATE_W-1:RATE_LOW_W] * i_grant_bytes;
-    low_product_r <= i_rc[RATE_LOW_W-1:0] * i_grant_bytes;
+    grant_single_r <= MULTIPLE_W'(i_grant_bytes);
+    grant_triple_r <= MULTIPLE_W'(i_grant_bytes) + (MULTIPLE_W'(i_grant_bytes) << 1);
     allow_min_r <= i_allow_min;
   end
 
-  // Sum and floor. The sum is (rc * GRANT_BYTES) >> 4, so the allowance is its bits 31:16.
-  logic [31:0] scaled;
-  allow_t allowance_nxt;
+  // Radix-4 rows: each pair of rate bits picks 0, 1, 2 or 3 times GRANT_BYTES
+  function automatic multiple_t pick(logic [1:0] digit, multiple_t single, multiple_t triple);
+    case (digit)
+      2'd0: return '0;
+      2'd1: return single;
+      2'd2: return single << 1;
+      default: return triple;
+    endcase
+  endfunction
+
+  logic [PRODUCT_W-1:0] product;
+
+  always_comb begin
+    product = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);
+    end
+  end
+
+  // Scale and floor
+  allow_t scaled_r;
   allow_t allowance_r;
   logic unused;
 
-  assign scaled = high_product_r + 32'(low_product_r >> RATE_LOW_W);
-  assign allowance_nxt = (scaled[31:16] < allow_min_r) ? allow_min_r : scaled[31:16];
-  assign unused = ^scaled[15:0];
+  assign unused = ^product[PRODUCT_W-ALLOW_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    allowance_r <= allowance_nxt;
+    scaled_r <= product[PRODUCT_W-1-:ALLOW_W];
+    allowance_r <= (scaled_r < allow_min_r) ? allow_min_r : scaled_r;
   end
 
   assign o_allowance = allowance_r;

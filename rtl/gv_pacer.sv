@@ -2,7 +2,7 @@
 // interval = bytes * TPB * 2^12 / rc in 16.16 ticks, and the grant allowance for rc. We take
 // 14-bit mantissas of bytes and TPB, a 14-bit 1/rc from a 64-entry seed and one Newton step, and
 // truncate every step, so the interval never exceeds the exact value and falls short of it by less
-// than 2^-10 relative plus one LSB. The fraction of t_next carries what the truncation leaves.
+// than 2^-10 relative plus one LSB. The fraction of t_next carries the rest forward.
 module gv_pacer
   import gv_pkg::*;
 #(
@@ -32,6 +32,9 @@ module gv_pacer
   localparam int PRODUCT_W = 2 * MANT_W;
   localparam int NEWTON_W = MANT_W + SEED_W;
   localparam int CORRECTION_W = MANT_W + 1;
+  localparam int DELTA_W = 9;
+  localparam int RECIP_WIDE_W = SEED_W + CORRECTION_W;
+  localparam int DROP_COLUMNS = 9;
   localparam int TPB_W = 32;
   localparam int SHIFT_W = 5;
   localparam int EXP_W = 7;
@@ -40,7 +43,9 @@ module gv_pacer
   localparam logic [31:0] INTERVAL_MAX = 32'h7FFF_FFFF;
 
   typedef logic [MANT_W-1:0] mant_t;
+  typedef logic [MANT_W+1:0] multiple_t;
   typedef logic [SEED_W-1:0] seed_t;
+  typedef logic [SEED_W+1:0] seed_multiple_t;
   typedef logic signed [EXP_W-1:0] exp_t;
 
   // Entry i covers rate mantissas [1 + i/64, 1 + (i+1)/64) and holds 2^9 over the mean of the
@@ -55,6 +60,65 @@ module gv_pacer
       table_value[entry] = seed_value(entry);
     end
     return table_value[index];
+  endfunction
+
+  // Mantissa product from radix-4 rows of the multiplicand and its triple. The bits of the
+  // lowest DROP_COLUMNS columns are left out. They add up to less than 7 * 2^9, so the product
+  // falls short by less than 2^-14 of itself.
+  function automatic logic [PRODUCT_W-1:0] truncated_product_radix4(mant_t a, multiple_t single,
+                                                                    multiple_t triple);
+    logic [PRODUCT_W-1:0] sum;
+    multiple_t row;
+    sum = '0;
+    for (int digit = 0; digit < MANT_W / 2; digit++) begin
+      case (a[2*digit+:2])
+        2'd0: row = '0;
+        2'd1: row = single;
+        2'd2: row = single << 1;
+        default: row = triple;
+      endcase
+      sum += (PRODUCT_W'(row) << (2 * digit)) & ~PRODUCT_W'((1 << DROP_COLUMNS) - 1);
+    end
+    return sum;
+  endfunction
+
+  // Newton product (rate + 1) * seed, exact, with radix-4 rows of the seed
+  function automatic logic [NEWTON_W-1:0] newton_product_radix4(mant_t rate, seed_multiple_t single,
+                                                                seed_multiple_t triple);
+    logic [NEWTON_W-1:0] sum;
+    seed_multiple_t row;
+    sum = NEWTON_W'(single);
+    for (int digit = 0; digit < MANT_W / 2; digit++) begin
+      case (rate[2*digit+:2])
+        2'd0: row = '0;
+        2'd1: row = single;
+        2'd2: row = single << 1;
+        default: row = triple;
+      endcase
+      sum += NEWTON_W'(row) << (2 * digit);
+    end
+    return sum;
+  endfunction
+
+  // Seed times the correction 16128 + offset, exact, with radix-4 rows for the offset
+  function automatic logic [RECIP_WIDE_W-1:0] corrected_seed(seed_multiple_t single,
+                                                         seed_multiple_t triple,
+                                                         logic [DELTA_W-1:0] offset);
+    logic [RECIP_WIDE_W-1:0] sum;
+    logic [DELTA_W:0] offset_even;
+    seed_multiple_t row;
+    offset_even = {1'b0, offset};
+    sum = ((RECIP_WIDE_W'(single) << 6) - RECIP_WIDE_W'(single)) << 8;
+    for (int digit = 0; digit < (DELTA_W + 1) / 2; digit++) begin
+      case (offset_even[2*digit+:2])
+        2'd0: row = '0;
+        2'd1: row = single;
+        2'd2: row = single << 1;
+        default: row = triple;
+      endcase
+      sum += RECIP_WIDE_W'(row) << (2 * digit);
+    end
+    return sum;
   endfunction
 
   function automatic logic [SHIFT_W-1:0] leading_zeros_20(logic [19:0] value);
@@ -84,10 +148,14 @@ module gv_pacer
     return count;
   endfunction
 
-  // TPB mantissa, kept in the background
+  // TPB mantissa and its triple, kept in the background
   logic [SHIFT_W-1:0] tpb_shift;
   logic [TPB_W-1:0] tpb_normal;
   mant_t tpb_mant_r;
+  logic [SHIFT_W-1:0] tpb_shift_early_r;
+  logic tpb_zero_early_r;
+  multiple_t tpb_single_r;
+  multiple_t tpb_triple_r;
   logic [SHIFT_W-1:0] tpb_shift_r;
   logic tpb_zero_r;
 
@@ -95,9 +163,13 @@ module gv_pacer
   assign tpb_normal = i_cfg.tpb << tpb_shift;
 
   always_ff @(posedge i_clk) begin
-    tpb_mant_r  <= tpb_normal[TPB_W-1-:MANT_W];
-    tpb_shift_r <= tpb_shift;
-    tpb_zero_r  <= (i_cfg.tpb == '0);
+    tpb_mant_r <= tpb_normal[TPB_W-1-:MANT_W];
+    tpb_shift_early_r <= tpb_shift;
+    tpb_zero_early_r <= (i_cfg.tpb == '0);
+    tpb_single_r <= multiple_t'(tpb_mant_r);
+    tpb_triple_r <= multiple_t'(tpb_mant_r) + (multiple_t'(tpb_mant_r) << 1);
+    tpb_shift_r <= tpb_shift_early_r;
+    tpb_zero_r <= tpb_zero_early_r;
   end
 
   // Stage 1: normalize rate and bytes, slack floor
@@ -137,78 +209,91 @@ module gv_pacer
   end
 
   // Stage 2: seed, bytes * TPB, base
+  seed_t seed;
   logic [31:0] floor_ahead;
+  logic [PRODUCT_W-1:0] product;
 
   logic s2_valid_r;
   logic [TAG_W-1:0] s2_tag_r;
   mant_t s2_rate_mant_r;
   seed_t s2_seed_r;
-  logic [PRODUCT_W-1:0] s2_product_r;
+  seed_multiple_t s2_seed_triple_r;
+  mant_t s2_product_r;
+  logic s2_product_top_r;
   exp_t s2_exponent_r;
   logic s2_zero_r;
   stamp_t s2_base_r;
 
   // A floor ahead of t_next by less than half the wrap wins, and an equal one gives the same base
+  assign seed = seed_lookup(s1_rate_mant_r[RATE_W-2-:SEED_INDEX_W]);
   assign floor_ahead = s1_floor_r - s1_t_next_r;
+  assign product = truncated_product_radix4(s1_bytes_mant_r, tpb_single_r, tpb_triple_r);
 
   always_ff @(posedge i_clk) begin
     s2_tag_r <= s1_tag_r;
     s2_rate_mant_r <= {1'b1, s1_rate_mant_r};
-    s2_seed_r <= seed_lookup(s1_rate_mant_r[RATE_W-2-:SEED_INDEX_W]);
-    s2_product_r <= s1_bytes_mant_r * tpb_mant_r;
+    s2_seed_r <= seed;
+    s2_seed_triple_r <= seed_multiple_t'(seed) + (seed_multiple_t'(seed) << 1);
+    s2_product_r <= product[PRODUCT_W-1] ? product[PRODUCT_W-1-:MANT_W] : product[PRODUCT_W-2-:MANT_W];
+    s2_product_top_r <= product[PRODUCT_W-1];
     s2_exponent_r <= exp_t'(16) + exp_t'(s1_rate_shift_r) - exp_t'(s1_bytes_shift_r)
         - exp_t'(tpb_shift_r);
     s2_zero_r <= s1_bytes_zero_r || tpb_zero_r;
     s2_base_r <= floor_ahead[31] ? s1_t_next_r : s1_floor_r;
   end
 
-  // Stage 3: Newton product, product mantissa. The rate mantissa is rounded up by one LSB so
-  // that the product is never below rc * seed, which keeps the reciprocal under 1/rc.
+  // Stage 3: Newton product. The rate mantissa is rounded up by one LSB so that the product is
+  // never below rc * seed, which keeps the reciprocal under 1/rc.
   logic [NEWTON_W-1:0] newton_product;
-  logic product_top;
 
   logic s3_valid_r;
   logic [TAG_W-1:0] s3_tag_r;
   seed_t s3_seed_r;
+  seed_multiple_t s3_seed_triple_r;
   logic [NEWTON_W-1:0] s3_newton_r;
   mant_t s3_product_r;
   exp_t s3_exponent_r;
   logic s3_zero_r;
   stamp_t s3_base_r;
 
-  assign newton_product = s2_rate_mant_r * s2_seed_r + NEWTON_W'(s2_seed_r);
-  assign product_top = s2_product_r[PRODUCT_W-1];
+  assign newton_product = newton_product_radix4(s2_rate_mant_r, seed_multiple_t'(s2_seed_r),
+                                                s2_seed_triple_r);
 
   always_ff @(posedge i_clk) begin
     s3_tag_r <= s2_tag_r;
     s3_seed_r <= s2_seed_r;
+    s3_seed_triple_r <= s2_seed_triple_r;
     s3_newton_r <= newton_product;
-    s3_product_r <= product_top ? s2_product_r[PRODUCT_W-1-:MANT_W]
-        : s2_product_r[PRODUCT_W-2-:MANT_W];
-    s3_exponent_r <= s2_exponent_r + exp_t'(product_top);
+    s3_product_r <= s2_product_r;
+    s3_exponent_r <= s2_exponent_r + exp_t'(s2_product_top_r);
     s3_zero_r <= s2_zero_r;
     s3_base_r <= s2_base_r;
   end
 
-  // Stage 4: Newton correction. The one's complement stands in for 2 - d.
+  // Stage 4: Newton correction. The one's complement stands in for 2 - d. As d is within 2^-6
+  // of one, the correction lies in [16128, 16640) and only its offset from 16128 needs rows.
   logic [CORRECTION_W-1:0] correction;
-  logic [SEED_W+CORRECTION_W-1:0] reciprocal_wide;
+  logic [DELTA_W-1:0] offset;
+  logic [RECIP_WIDE_W-1:0] reciprocal_wide;
 
   logic s4_valid_r;
   logic [TAG_W-1:0] s4_tag_r;
   mant_t s4_reciprocal_r;
   mant_t s4_product_r;
+  multiple_t s4_product_triple_r;
   exp_t s4_exponent_r;
   logic s4_zero_r;
   stamp_t s4_base_r;
 
   assign correction = ~s3_newton_r[NEWTON_W-1-:CORRECTION_W];
-  assign reciprocal_wide = s3_seed_r * correction;
+  assign offset = {~correction[DELTA_W-1], correction[DELTA_W-2:0]};
+  assign reciprocal_wide = corrected_seed(seed_multiple_t'(s3_seed_r), s3_seed_triple_r, offset);
 
   always_ff @(posedge i_clk) begin
     s4_tag_r <= s3_tag_r;
-    s4_reciprocal_r <= reciprocal_wide[SEED_W+CORRECTION_W-2-:MANT_W];
+    s4_reciprocal_r <= reciprocal_wide[RECIP_WIDE_W-2-:MANT_W];
     s4_product_r <= s3_product_r;
+    s4_product_triple_r <= multiple_t'(s3_product_r) + (multiple_t'(s3_product_r) << 1);
     s4_exponent_r <= s3_exponent_r;
     s4_zero_r <= s3_zero_r;
     s4_base_r <= s3_base_r;
@@ -224,14 +309,15 @@ module gv_pacer
 
   always_ff @(posedge i_clk) begin
     s5_tag_r <= s4_tag_r;
-    s5_quotient_r <= s4_product_r * s4_reciprocal_r;
+    s5_quotient_r <= truncated_product_radix4(s4_reciprocal_r, multiple_t'(s4_product_r),
+                                              s4_product_triple_r);
     s5_exponent_r <= s4_exponent_r;
     s5_zero_r <= s4_zero_r;
     s5_base_r <= s4_base_r;
   end
 
   // Stage 6: scale and saturate. The interval is quotient * 2^(exponent + 4) and the quotient
-  // is at least 2^26 - 2^13, so an exponent of 2 or more always saturates. A shift of 33 or
+  // is just under 2^26 at least, so an exponent of 2 or more always saturates. A shift of 33 or
   // more clears every bit.
   logic [EXP_W-1:0] right_shift;
   logic [SCALED_W-1:0] scaled;
@@ -322,7 +408,8 @@ module gv_pacer
     tpb_normal[TPB_W-MANT_W-1:0],
     floor_ahead[30:0],
     s3_newton_r[NEWTON_W-CORRECTION_W-1:0],
-    reciprocal_wide[SEED_W+CORRECTION_W-1],
+    correction[CORRECTION_W-1:DELTA_W],
+    reciprocal_wide[RECIP_WIDE_W-1],
     reciprocal_wide[SEED_W-1:0]
   };
 
@@ -338,11 +425,14 @@ module gv_pacer
       s3_valid_r |-> (s3_newton_r >= NEWTON_W'(32'd4_128_768))
       && (s3_newton_r <= NEWTON_W'(32'd4_259_840)));
 
-  // The reciprocal lands in [2^13 - 1, 2^14)
+  // The correction fits the signed part and the reciprocal lands in [2^13 - 1, 2^14)
+  a_delta_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |-> (correction >= CORRECTION_W'(16_128)) && (correction <= CORRECTION_W'(16_639)));
+
   a_reciprocal_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_valid_r |-> !reciprocal_wide[SEED_W+CORRECTION_W-1]
-      && (reciprocal_wide[SEED_W+CORRECTION_W-2-:MANT_W] >= mant_t'(8191)));
+      s4_valid_r |-> s4_reciprocal_r >= mant_t'(8191));
 
   a_product_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
