@@ -1,8 +1,8 @@
 // Reciprocal of TIMER for the catch-up divide, recomputed when TIMER is written.
-// With l = ceil(log2 TIMER) and m = ceil(2^(16+l) / TIMER), every age below
-// 2^16 gives floor(age / TIMER) = (age * m) >> (16 + l) exactly. The quotient
-// m is found by restoring division, one bit per cycle, and rounded up at the
-// end. A new computation starts after reset and on every i_start.
+// With l = ceil(log2 TIMER) and m = ceil(2^(16+l) / TIMER), every age below 2^16 gives
+// floor(age / TIMER) = (age * m) >> (16 + l) exactly. We find m by restoring division, one bit
+// per cycle, and round it up in the last cycle. A new computation starts after reset and on
+// every i_start, and o_recip holds the result only while o_busy is low.
 module gv_timer_recip
   import gv_pkg::*;
 (
@@ -18,66 +18,65 @@ module gv_timer_recip
   localparam int MUL_W = TICK_W + 1;
   localparam int SHIFT_W = 5;
   localparam int REM_W = TICK_W + 1;
-  localparam int COUNT_W = 5;
 
-  logic                pending_r;
-  logic                busy_r;
-  logic                busy_nxt;
-  logic  [COUNT_W-1:0] count_r;
-  logic  [COUNT_W-1:0] count_nxt;
-  tick_t               divisor_r;
-  logic  [SHIFT_W-1:0] shift_r;
-  logic  [  REM_W-1:0] rem_r;
-  logic  [  REM_W-1:0] rem_nxt;
-  logic  [  MUL_W-1:0] quot_r;
-  logic  [  MUL_W-1:0] quot_nxt;
-  logic  [       31:0] recip_r;
-  logic  [       31:0] recip_nxt;
+  logic               pending_r;
+  logic               busy_r;
+  logic               busy_nxt;
+  logic [  REM_W-1:0] rem_r;
+  logic [  REM_W-1:0] rem_nxt;
+  logic [  MUL_W-1:0] quot_r;
+  logic [  MUL_W-1:0] quot_nxt;
 
-  logic                load;
-  tick_t               timer_less;
-  logic  [SHIFT_W-1:0] load_shift;
-  logic  [  REM_W-1:0] load_rem;
-  logic  [  REM_W-1:0] doubled;
-  logic                fits;
-  logic  [  MUL_W-1:0] rounded;
+  logic               load;
+  tick_t              timer_less;
+  tick_t              timer_mask;
+  tick_t              load_rem;
+  logic [SHIFT_W-1:0] shift;
+  logic [  REM_W-1:0] doubled;
+  logic [    REM_W:0] difference;
+  logic               fits;
 
-  // Shift is the bit length of TIMER - 1
+  // The shift is the bit length of TIMER - 1, and the mask covers those bits
   assign load = i_start || pending_r;
   assign timer_less = i_timer - 1'b1;
+
   always_comb begin
-    load_shift = '0;
+    shift = '0;
+    timer_mask = '0;
     for (int bit_index = 0; bit_index < TICK_W; bit_index++) begin
-      if (timer_less[bit_index]) load_shift = SHIFT_W'(bit_index + 1);
+      if (timer_less[bit_index]) shift = SHIFT_W'(bit_index + 1);
+    end
+    timer_mask[TICK_W-1] = timer_less[TICK_W-1];
+    for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin
+      timer_mask[bit_index] = timer_mask[bit_index+1] || timer_less[bit_index];
     end
   end
 
-  // First quotient bit is always one because TIMER <= 2^l
-  assign load_rem = (REM_W'(1) << load_shift) - REM_W'(i_timer);
+  assign load_rem = timer_mask & ~timer_less;
 
-  // Restoring division step
+  // Restoring division step. TIMER must stay put until o_busy falls, which the register file
+  // ensures because every write of TIMER restarts the division.
   assign doubled = {rem_r[REM_W-2:0], 1'b0};
-  assign fits = (doubled >= REM_W'(divisor_r));
-  assign rounded = quot_r + MUL_W'(rem_r != '0);
+  assign difference = {1'b0, doubled} - (REM_W + 1)'(i_timer);
+  assign fits = !difference[REM_W];
 
+  // The first quotient bit is always one because TIMER <= 2^l, which leaves 2^l - TIMER, the
+  // complement of TIMER - 1 within the mask. The quotient starts as that one bit and the
+  // division ends when it has reached the top.
   always_comb begin
-    busy_nxt  = busy_r;
-    count_nxt = count_r;
-    rem_nxt   = rem_r;
-    quot_nxt  = quot_r;
-    recip_nxt = recip_r;
+    busy_nxt = busy_r;
+    rem_nxt  = rem_r;
+    quot_nxt = quot_r;
     if (load) begin
-      busy_nxt  = 1'b1;
-      count_nxt = COUNT_W'(TICK_W);
-      rem_nxt   = load_rem;
-      quot_nxt  = MUL_W'(1);
-    end else if (busy_r && (count_r != '0)) begin
-      count_nxt = count_r - 1'b1;
-      rem_nxt   = fits ? (doubled - REM_W'(divisor_r)) : doubled;
-      quot_nxt  = {quot_r[MUL_W-2:0], fits};
+      busy_nxt = 1'b1;
+      rem_nxt  = REM_W'(load_rem);
+      quot_nxt = MUL_W'(1);
+    end else if (busy_r && !quot_r[MUL_W-1]) begin
+      rem_nxt  = fits ? difference[REM_W-1:0] : doubled;
+      quot_nxt = {quot_r[MUL_W-2:0], fits};
     end else if (busy_r) begin
-      busy_nxt  = 1'b0;
-      recip_nxt = 32'({shift_r, rounded});
+      busy_nxt = 1'b0;
+      quot_nxt = quot_r + MUL_W'(rem_r != '0);
     end
   end
 
@@ -85,36 +84,31 @@ module gv_timer_recip
     if (!i_rst_n) begin
       pending_r <= 1'b1;
       busy_r    <= 1'b0;
-      count_r   <= '0;
-      recip_r   <= '0;
     end else begin
       pending_r <= 1'b0;
       busy_r    <= busy_nxt;
-      count_r   <= count_nxt;
-      recip_r   <= recip_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      divisor_r <= i_timer;
-      shift_r   <= load_shift;
-    end
     rem_r  <= rem_nxt;
     quot_r <= quot_nxt;
   end
 
-  assign o_recip = recip_r;
+  assign o_recip = 32'({shift, quot_r});
   assign o_busy  = busy_r || pending_r;
 
 `ifndef SYNTHESIS
   a_timer_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> (i_timer != '0));
 
+  a_timer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !load |-> $stable(i_timer));
+
   // Remainder stays below the divisor, so the quotient fits 17 bits
   a_rem_below :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   busy_r && !load && (divisor_r != '0) |-> (rem_r < REM_W'(divisor_r)));
+                   busy_r && !load |-> (rem_r < REM_W'(i_timer)));
 
   // A finished multiplier has its top bit set and the shift is at most 16
   a_result_form :

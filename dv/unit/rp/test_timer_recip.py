@@ -81,3 +81,12 @@ async def test_restart(dut):
     await ClockCycles(dut.i_clk, 7)
     await compute(dut, 777)
     assert int(dut.o_recip.value) == timer_recip(777)
+
+
+@cocotb.test()
+async def test_every_timer(dut):
+    """Every TIMER from 1 to 65535, each started while the previous result is shown."""
+    await reset(dut, 1)
+    await wait_idle(dut)
+    for timer in range(1, 1 << 16):
+        await compute(dut, timer)
