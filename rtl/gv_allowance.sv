@@ -49,7 +49,7 @@ module gv_allowance
   // Scale and floor
   allow_t scaled_r;
   allow_t allowance_r;
-  logic unused;
+  logic   unused;
 
   assign unused = ^product[PRODUCT_W-ALLOW_W-1:0];
 

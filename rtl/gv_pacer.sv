@@ -32,7 +32,7 @@ module gv_pacer
   localparam int PRODUCT_W = 2 * MANT_W;
   localparam int NEWTON_W = MANT_W + SEED_W;
   localparam int CORRECTION_W = MANT_W + 1;
-  localparam int DELTA_W = 9;
+  localparam int OFFSET_W = 9;
   localparam int RECIP_WIDE_W = SEED_W + CORRECTION_W;
   localparam int DROP_COLUMNS = 9;
   localparam int TPB_W = 32;
@@ -101,15 +101,14 @@ module gv_pacer
   endfunction
 
   // Seed times the correction 16128 + offset, exact, with radix-4 rows for the offset
-  function automatic logic [RECIP_WIDE_W-1:0] corrected_seed(seed_multiple_t single,
-                                                         seed_multiple_t triple,
-                                                         logic [DELTA_W-1:0] offset);
+  function automatic logic [RECIP_WIDE_W-1:0] corrected_seed(
+      seed_multiple_t single, seed_multiple_t triple, logic [OFFSET_W-1:0] offset);
     logic [RECIP_WIDE_W-1:0] sum;
-    logic [DELTA_W:0] offset_even;
+    logic [OFFSET_W:0] offset_even;
     seed_multiple_t row;
     offset_even = {1'b0, offset};
     sum = ((RECIP_WIDE_W'(single) << 6) - RECIP_WIDE_W'(single)) << 8;
-    for (int digit = 0; digit < (DELTA_W + 1) / 2; digit++) begin
+    for (int digit = 0; digit < (OFFSET_W + 1) / 2; digit++) begin
       case (offset_even[2*digit+:2])
         2'd0: row = '0;
         2'd1: row = single;
@@ -191,9 +190,9 @@ module gv_pacer
   stamp_t s1_floor_r;
 
   assign rate_nonzero = (i_rc == '0) ? rate_t'(1) : i_rc;
-  assign rate_shift = leading_zeros_20(rate_nonzero);
-  assign bytes_shift = leading_zeros_24(i_bytes);
-  assign rate_normal = rate_nonzero << rate_shift;
+  assign rate_shift   = leading_zeros_20(rate_nonzero);
+  assign bytes_shift  = leading_zeros_24(i_bytes);
+  assign rate_normal  = rate_nonzero << rate_shift;
   assign bytes_normal = i_bytes << bytes_shift;
 
   always_ff @(posedge i_clk) begin
@@ -256,8 +255,9 @@ module gv_pacer
   logic s3_zero_r;
   stamp_t s3_base_r;
 
-  assign newton_product = newton_product_radix4(s2_rate_mant_r, seed_multiple_t'(s2_seed_r),
-                                                s2_seed_triple_r);
+  assign newton_product = newton_product_radix4(
+      s2_rate_mant_r, seed_multiple_t'(s2_seed_r), s2_seed_triple_r
+  );
 
   always_ff @(posedge i_clk) begin
     s3_tag_r <= s2_tag_r;
@@ -273,7 +273,7 @@ module gv_pacer
   // Stage 4: Newton correction. The one's complement stands in for 2 - d. As d is within 2^-6
   // of one, the correction lies in [16128, 16640) and only its offset from 16128 needs rows.
   logic [CORRECTION_W-1:0] correction;
-  logic [DELTA_W-1:0] offset;
+  logic [OFFSET_W-1:0] offset;
   logic [RECIP_WIDE_W-1:0] reciprocal_wide;
 
   logic s4_valid_r;
@@ -286,7 +286,7 @@ module gv_pacer
   stamp_t s4_base_r;
 
   assign correction = ~s3_newton_r[NEWTON_W-1-:CORRECTION_W];
-  assign offset = {~correction[DELTA_W-1], correction[DELTA_W-2:0]};
+  assign offset = {~correction[OFFSET_W-1], correction[OFFSET_W-2:0]};
   assign reciprocal_wide = corrected_seed(seed_multiple_t'(s3_seed_r), s3_seed_triple_r, offset);
 
   always_ff @(posedge i_clk) begin
@@ -309,8 +309,9 @@ module gv_pacer
 
   always_ff @(posedge i_clk) begin
     s5_tag_r <= s4_tag_r;
-    s5_quotient_r <= truncated_product_radix4(s4_reciprocal_r, multiple_t'(s4_product_r),
-                                              s4_product_triple_r);
+    s5_quotient_r <= truncated_product_radix4(
+        s4_reciprocal_r, multiple_t'(s4_product_r), s4_product_triple_r
+    );
     s5_exponent_r <= s4_exponent_r;
     s5_zero_r <= s4_zero_r;
     s5_base_r <= s4_base_r;
@@ -408,7 +409,7 @@ module gv_pacer
     tpb_normal[TPB_W-MANT_W-1:0],
     floor_ahead[30:0],
     s3_newton_r[NEWTON_W-CORRECTION_W-1:0],
-    correction[CORRECTION_W-1:DELTA_W],
+    correction[CORRECTION_W-1:OFFSET_W],
     reciprocal_wide[RECIP_WIDE_W-1],
     reciprocal_wide[SEED_W-1:0]
   };

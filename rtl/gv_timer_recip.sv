@@ -19,22 +19,22 @@ module gv_timer_recip
   localparam int SHIFT_W = 5;
   localparam int REM_W = TICK_W + 1;
 
-  logic               pending_r;
-  logic               busy_r;
-  logic               busy_nxt;
-  logic [  REM_W-1:0] rem_r;
-  logic [  REM_W-1:0] rem_nxt;
-  logic [  MUL_W-1:0] quot_r;
-  logic [  MUL_W-1:0] quot_nxt;
+  logic                pending_r;
+  logic                busy_r;
+  logic                busy_nxt;
+  logic  [  REM_W-1:0] rem_r;
+  logic  [  REM_W-1:0] rem_nxt;
+  logic  [  MUL_W-1:0] quot_r;
+  logic  [  MUL_W-1:0] quot_nxt;
 
-  logic               load;
-  tick_t              timer_less;
-  tick_t              timer_mask;
-  tick_t              load_rem;
-  logic [SHIFT_W-1:0] shift;
-  logic [  REM_W-1:0] doubled;
-  logic [    REM_W:0] difference;
-  logic               fits;
+  logic                load;
+  tick_t               timer_less;
+  tick_t               timer_mask;
+  tick_t               load_rem;
+  logic  [SHIFT_W-1:0] shift;
+  logic  [  REM_W-1:0] doubled;
+  logic  [    REM_W:0] difference;
+  logic                fits;
 
   // The shift is the bit length of TIMER - 1, and the mask covers those bits
   assign load = i_start || pending_r;
