@@ -1,8 +1,8 @@
 // Reciprocal of TIMER for the catch-up divide, recomputed when TIMER is written.
 // With l = ceil(log2 TIMER) and m = ceil(2^(16+l) / TIMER), every age below 2^16 gives
 // floor(age / TIMER) = (age * m) >> (16 + l) exactly. We find m by restoring division, one bit
-// per cycle, and round it up in the last cycle. A new computation starts after reset and on
-// every i_start, and o_recip holds the result only while o_busy is low.
+// per cycle, and round it up in the last cycle. A new computation starts in reset and on every
+// i_start, and o_recip holds the result only while o_busy is low.
 module gv_timer_recip
   import gv_pkg::*;
 (
@@ -19,13 +19,13 @@ module gv_timer_recip
   localparam int SHIFT_W = 5;
   localparam int REM_W = TICK_W + 1;
 
-  logic                pending_r;
   logic                busy_r;
   logic                busy_nxt;
   logic  [  REM_W-1:0] rem_r;
   logic  [  REM_W-1:0] rem_nxt;
   logic  [  MUL_W-1:0] quot_r;
   logic  [  MUL_W-1:0] quot_nxt;
+  logic  [SHIFT_W-1:0] shift_r;
 
   logic                load;
   tick_t               timer_less;
@@ -36,13 +36,14 @@ module gv_timer_recip
   logic  [    REM_W:0] difference;
   logic                fits;
 
+  // Reset loads the division as well, so the reciprocal of the reset TIMER needs no start
+  assign load = i_start || !i_rst_n;
+
   // The shift is the bit length of TIMER - 1, and the mask covers those bits
-  assign load = i_start || pending_r;
   assign timer_less = i_timer - 1'b1;
 
   always_comb begin
     shift = '0;
-    timer_mask = '0;
     for (int bit_index = 0; bit_index < TICK_W; bit_index++) begin
       if (timer_less[bit_index]) shift = SHIFT_W'(bit_index + 1);
     end
@@ -82,21 +83,22 @@ module gv_timer_recip
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r <= 1'b1;
-      busy_r    <= 1'b0;
+      busy_r <= 1'b1;
     end else begin
-      pending_r <= 1'b0;
-      busy_r    <= busy_nxt;
+      busy_r <= busy_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (load) begin
+      shift_r <= shift;
+    end
     rem_r  <= rem_nxt;
     quot_r <= quot_nxt;
   end
 
-  assign o_recip = 32'({shift, quot_r});
-  assign o_busy  = busy_r || pending_r;
+  assign o_recip = 32'({shift_r, quot_r});
+  assign o_busy  = busy_r;
 
 `ifndef SYNTHESIS
   a_timer_nonzero :

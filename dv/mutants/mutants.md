@@ -141,3 +141,9 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
 | gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
+| M054 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | not run | |
+| M055 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | not run | |
+| M056 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | not run | |
+| M057 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | not run | |
+| M059 | gv_timer_recip | rtl/gv_timer_recip.sv | 49 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | not run | |
+| M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 86 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | not run | |
