@@ -430,10 +430,10 @@ Completion
 
    The interval is in ticks with 16 fraction bits. ``TPB`` is the number of ticks per byte at the
    line rate, in Q8.24. The block computes the interval with a reciprocal and rounds it down to
-   2^-16 tick. The result is never above the exact quotient and at most 2^-14 of it, relative, plus
+   2^-16 tick. The result is never above the exact quotient and at most 2^-10 of it, relative, plus
    one 2^-16 tick below it. Zero bytes or a zero ``TPB`` give a zero interval, and the interval
-   saturates at ``0x7FFF_FFFF`` (just under 2^15 ticks). The fraction of
-   ``t_next`` carries the remainder forward, so rounding errors do not add up over many packets. If
+   saturates at ``0x7FFF_FFFF`` (just under 2^15 ticks). The fraction of ``t_next`` carries the
+   remainder forward, so the rounding to 2^-16 tick does not add up over many packets. If
    ``i_cpl_more`` is set or the state was BUSY_DB, the QP stays BUSY and its node is scheduled again,
    due at the new ``t_next``, with a new allowance. Otherwise the QP becomes IDLE, the node is freed,
    and ``t_next`` is kept as debt for the next doorbell. Every accepted completion is counted in

@@ -65,9 +65,17 @@ For example ``TIMER = 10`` gives ``l = 4`` and ``m = 104858`` (register value 0x
 of 67 ticks gives ``(67 * 104858) >> 20 = 6`` firings.
 
 ``gv_timer_recip`` does restoring division one quotient bit per cycle. The first bit is always one
-because ``TIMER <= 2^l``, the next 16 take 16 cycles, and a final cycle rounds up if the remainder is
-not zero. It starts by itself after reset and again on every ``i_start``, and ``o_busy`` covers the
-whole computation.
+because ``TIMER <= 2^l``, so the division is loaded with the quotient 1 and the remainder
+``2^l - TIMER``, which is the complement of ``TIMER - 1`` under a mask of its bit length and needs no
+subtractor. The next 16 bits take 16 cycles, and the quotient's first bit reaching bit 16 ends the
+division, so no cycle counter is kept. A final cycle rounds up if the remainder is not zero and
+writes the result back into the quotient register, which drives ``o_recip`` directly.
+
+The division is loaded while reset is held and again on every ``i_start``, and ``o_busy`` covers the
+whole computation. ``o_recip`` is only valid while ``o_busy`` is low, and the divider reads
+``i_timer`` in every step, so ``TIMER`` must not change while it runs. The register file starts the
+unit on every write of ``TIMER``, and lane activity waits for ``o_busy`` through the block's init
+busy, so both hold in place. An assertion checks the first.
 
 The firings in closed form
 --------------------------
@@ -354,7 +362,8 @@ Assertions
      - Every node joins exactly one path, ladder and jump writes stay inside their tables, the
        ladders fill exactly ``2 * (decay(1023) + 1)`` entries, and no query arrives while busy.
    * - ``gv_timer_recip``
-     - The remainder stays below ``TIMER``, and every result has bit 16 set and a shift of at most 16.
+     - ``TIMER`` is nonzero at a load and stable during a division, the remainder stays below
+       ``TIMER``, and every result has bit 16 set and a shift of at most 16.
 
 Verification
 ------------
@@ -378,8 +387,8 @@ closed form above. ``make regress`` in that folder runs everything below.
      - SystemVerilog bench on ``gv_alpha_decay``, every gain, alpha and ``t_stage`` (11,534,336
        queries) against repeated ``alpha_decay_step``
    * - ``test_timer_recip``
-     - Powers of two and neighbours plus 3,000 random ``TIMER`` values, the start after reset, and a
-       restart while busy
+     - Powers of two and neighbours plus 3,000 random ``TIMER`` values, the start after reset, a
+       restart while busy, and every ``TIMER`` from 1 to 65,535 in turn
    * - ``test_catchup``
      - Lane T instance, 40 random configurations and about 5,400 ops, then long gaps in every phase
    * - ``test_rp_cut``

@@ -29,12 +29,11 @@ stall. It computes
 ``t_next = max(t_next, now - SLACK) + interval``, with ``interval = floor(bytes * TPB * 2^12 / rc)``
 
 in units of 2^-16 tick. This is the interface formula ``bytes * TPB * 2^20 / rc`` with ``TPB`` read as
-Q8.24 and ``rc`` as a fraction of 2^20. The maximum uses the modular stamp order. We normalize the
-three operands so that each has its leading one at the top, look up a 12-bit reciprocal seed of ``rc``
-from a 128-entry table, refine it with one Newton step and multiply everything together from two
-partial products per step (16 by 32 and 8 by 16 for ``bytes * TPB``, 16 by 20 and 16 by 16 for the
-quotient, and 20 by 12 for each Newton product). The exponent is tracked
-beside the mantissas and applied by a shifter in the last stage.
+Q8.24 and ``rc`` as a fraction of 2^20. The maximum uses the modular stamp order. We carry each
+operand as a mantissa with its leading one at the top and an exponent. ``bytes`` and ``TPB`` keep 14
+bits of mantissa, and ``1/rc`` comes from a 64-entry seed table and one Newton step as a 14-bit
+mantissa. The interval is then two 14 by 14 products and a shift by the summed exponent. The
+fraction of ``t_next`` carries whatever the truncations leave below 2^-16 tick into the next interval.
 
 .. list-table:: Pacer stages
    :header-rows: 1
@@ -43,33 +42,52 @@ beside the mantissas and applied by a shifter in the last stage.
    * - Stage
      - Work
    * - 1
-     - Leading-one detection and shift of ``rc`` and ``bytes``, ``now - SLACK``. ``TPB`` is normalized
-       in a register in the background.
+     - Leading-one detection and shift of ``rc`` and ``bytes``, ``now - SLACK``. The ``TPB`` mantissa
+       and its triple are kept in registers in the background.
    * - 2
-     - Seed lookup, the two partial products of ``bytes * TPB``, base selection
+     - Seed lookup and its triple, ``bytes * TPB`` (radix-4 rows, top 14 bits kept), base selection
    * - 3
-     - ``d = rc * seed`` (20 by 12), sum of the ``bytes * TPB`` partial products
+     - Newton product ``d = (m + 2^-13) * seed``, exact
    * - 4
      - ``y = seed * (2 - d)``, where the one's complement of ``d`` stands in for ``2 - d``
    * - 5
-     - Two partial products of the quotient
+     - Quotient ``(bytes * TPB) * y`` (radix-4 rows)
    * - 6
-     - Quotient sum
+     - Shift by the exponent and saturate
    * - 7
-     - Shift by the exponent, saturate, add to the base
+     - Add to the base
 
-Every truncation rounds down and the Newton step approaches ``1/rc`` from below, so the interval is
-never above the exact value. It is at most 2^-14 relative plus one LSB below it (in the unit test
-the largest shortfall beyond the LSB is 0.28 of 2^-14). An interval of 2^31 or more saturates at
-``0x7FFF_FFFF``, just under 2^15 ticks, to keep ``t_next`` within half the stamp wrap. A zero byte
-count or zero ``TPB`` gives a zero interval, and ``rc = 0`` is taken as 1. ``TPB`` passes through a
-register, so an operation uses the ``TPB`` of the cycle before it was issued.
+Here ``m`` is the mantissa of ``rc`` in [1, 2). Seed entry ``i`` covers ``m`` in
+``[1 + i/64, 1 + (i+1)/64)`` and holds ``round(2^9 / (1 + (2i + 1)/128))``, the reciprocal of the
+midpoint with 9 bits (257 to 508). The seed is therefore within 2^-7 of ``1/m`` relative, plus 2^-9
+for its rounding, and one Newton step squares that to below 2^-13.3. The step works on 14 bits of
+``m`` raised by one LSB, so ``d`` never falls below ``m * seed`` and the reciprocal stays below ``1/m``.
+Because ``d`` is within 2^-6 of one, ``2 - d`` lies in [16128, 16640) in units of 2^-14 and only its
+offset from 16128 needs partial products. We checked the reciprocal for all 2^19 mantissas: it is
+never above ``1/m`` and at most 3.03e-4 (2^-11.7) below it.
+
+The products use radix-4 rows, one row per two multiplier bits picking 0, 1, 2 or 3 times the
+multiplicand. Each has a multiplicand whose triple is at hand: ``TPB`` in the background, the seed
+beside the table, and the ``bytes * TPB`` mantissa one stage before the quotient. The two mantissa
+products leave out the bits of their 9 lowest columns, less than 7 * 2^9 against products of at
+least 2^26.
+
+Every step rounds down, so the interval is never above the exact value. Its shortfall is below the
+sum of the relative errors, which are less than 2^-13 for each of the ``bytes``, ``TPB`` and product
+mantissas, 2^-14 for each of the two truncated products and 3.03e-4 for the reciprocal, in all at
+most 7.9e-4. The interface promises 2^-10 (9.8e-4) plus one LSB, and the unit test checks that
+bound. For example, 1,024 bytes at 1% of the 400 Gb/s line give an interval of 76.8 ticks, and the
+shortfall is at most 0.06 ticks, or 0.08% of the rate, against the 1% requirement. An interval of
+2^31 or more saturates at ``0x7FFF_FFFF``, just under 2^15 ticks, to keep ``t_next`` within half the
+stamp wrap. A zero byte count or zero ``TPB`` gives a zero interval, and ``rc = 0`` is taken as 1.
+``TPB`` passes through two registers, so an operation uses the ``TPB`` of two cycles before it was
+issued.
 
 The allowance ``max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20)`` comes from ``gv_allowance``, a two-cycle
-pipeline without handshake that lane T's light slot can also use for doorbells. The product is split
-into a 16 by 16 and a 4 by 16 partial product, and the comparison with ``ALLOW_MIN`` follows the
-final add. The pacer feeds it ``rc`` from its first stage register and delays the result by four
-more cycles, so no input reaches a multiplier in the cycle it arrives.
+pipeline without handshake. It is exact, with ten radix-4 rows of ``GRANT_BYTES`` and its triple,
+which are registered in the background with ``ALLOW_MIN``. The comparison with ``ALLOW_MIN`` takes
+the second cycle. The pacer feeds it ``rc`` from its first stage register and delays the result by
+four more cycles.
 
 .. list-table:: gv_pacer ports (plus ``i_clk``, ``i_rst_n``, ``i_cfg``)
    :header-rows: 1
@@ -608,11 +626,13 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Test
      - Result
    * - Pacer rate sweep, 1% to 100% in 1% steps, 9 byte counts
-     - All within tolerance, worst shortfall 0.28 of 2^-14
+     - All within tolerance, worst shortfall 0.30 of 2^-10
    * - Pacer random operands, 9,000 ops over 6 configurations
      - All within tolerance, allowance exact
    * - Pacer chained completions at 6 rates
-     - Summed intervals within 2^-14 of the exact sum
+     - Summed intervals within 2^-10 of the exact sum
+   * - Pacer, every 14-bit mantissa of ``rc`` (8,192 rates) with exact ``bytes`` and ``TPB``
+     - All within tolerance, worst shortfall 0.27 of 2^-10
    * - Alone latency, 14 due offsets
      - 8 cycles from the due cycle, 13 from a late insertion
    * - 4,096 QPs, intervals 3,000 to 4,500 cycles
@@ -730,26 +750,12 @@ cost more cells than the flat bitmaps they replace, while the cursor's search ov
      - 16,736
      - 153
 
-The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
-gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
-They show where the logic goes rather than the final cell count.
-
-.. list-table:: Generic gates, large build
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Unit
-     - Gates
-     - Largest parts
-   * - ``gv_pacer``
-     - 14,700
-     - Ten partial-product multipliers
-
 With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles, most of them 128 x 64 bits,
 because a 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused.
 
-The arbiter, the ready lists, the tombstones and the sweeper were each synthesized alone with the
-ASAP7 flow (``make synth SYNTH_TOP=...``, large-build parameters) and timed at the slow corner. Cells
+The pacer, the arbiter, the ready lists, the tombstones and the sweeper were each synthesized alone
+with the ASAP7 flow (``make synth SYNTH_TOP=...``, large-build parameters) and timed at the slow
+corner. The pacer's figure includes ``gv_allowance``. Cells
 exclude macros, and the ready lists' figure includes the read multiplexers of their two RAM
 wrappers (about 2,700 cells), whose 64 register-file tiles are not counted. A unit alone gets an
 input delay of 30% of the period on every port, which is far more than the heads, the ready and
@@ -764,6 +770,11 @@ the configuration take in the block, so paths from inputs show less slack here t
      - Flops
      - Worst slack (ps)
      - Worst path
+   * - ``gv_pacer``
+     - 6,403
+     - 741
+     - 228
+     - ``bytes * TPB`` mantissa product into its stage register
    * - ``gv_tc_arb``
      - 9,860
      - 445

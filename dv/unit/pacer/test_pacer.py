@@ -184,3 +184,18 @@ async def test_remainder_carry(dut):
             t_next = new_t_next
         assert exact_total * (1 - TOLERANCE) <= achieved <= exact_total, (
             percent, float(achieved / exact_total))
+
+
+@cocotb.test()
+async def test_every_rate_mantissa(dut):
+    """Every 14-bit mantissa of rc, the part the reciprocal reads, with exact bytes and TPB."""
+    tpb = 0x0001_0000
+    await start(dut, tpb, 0, 4096, 64)
+    ops = []
+    for mantissa in range(1 << 13):
+        rc = (1 << 19) | (mantissa << 6) | random.getrandbits(6)
+        ops.append(random_op(rc, 1024))
+    results, worst = await run_ops(dut, ops, tpb, 0, 4096, 64)
+    assert len(results) == len(ops)
+    dut._log.info("%d rates, worst shortfall %.3g of 2^-10", len(results),
+                  float(worst * (1 << 10)))
