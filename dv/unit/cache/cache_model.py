@@ -308,7 +308,7 @@ class Model:
         base = floor_stamp if stamp_before(ctx.t_next, floor_stamp) else ctx.t_next
         step = interval(args["bytes"], ctx.rc, cfg)
         ctx.t_next = (base + step) & MASK32
-        ctx.slop += (step >> 14) + 2
+        ctx.slop += (step >> 10) + 2
         if args["more"] or ctx.state == BUSY_DB:
             ctx.state = BUSY
             out.append(("insert", args["tag"], ctx.tc, ctx.incarnation, allowance(ctx.rc, cfg),
