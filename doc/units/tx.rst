@@ -26,7 +26,7 @@ Pacer
 ``gv_pacer`` takes one operation per cycle and returns it ``PACER_LAT`` (7) cycles later, with no
 stall. It computes
 
-``t_next = max(t_next, now - SLACK) + interval``, with ``interval = floor(bytes * TPB * 2^12 / rc)``
+``t_next = max(t_next, now - SLACK) + interval``, with ``interval`` at most ``bytes * TPB * 2^12 / rc``
 
 in units of 2^-16 tick. This is the interface formula ``bytes * TPB * 2^20 / rc`` with ``TPB`` read as
 Q8.24 and ``rc`` as a fraction of 2^20. The maximum uses the modular stamp order. We carry each
@@ -63,8 +63,9 @@ midpoint with 9 bits (257 to 508). The seed is therefore within 2^-7 of ``1/m`` 
 for its rounding, and one Newton step squares that to below 2^-13.3. The step works on 14 bits of
 ``m`` raised by one LSB, so ``d`` never falls below ``m * seed`` and the reciprocal stays below ``1/m``.
 Because ``d`` is within 2^-6 of one, ``2 - d`` lies in [16128, 16640) in units of 2^-14 and only its
-offset from 16128 needs partial products. We checked the reciprocal for all 2^19 mantissas: it is
-never above ``1/m`` and at most 3.03e-4 (2^-11.7) below it.
+offset from 16128 needs partial products. The unit test runs every 14-bit mantissa of ``rc``, which
+is all the reciprocal reads, with ``bytes * TPB`` at 2^26 so that no other step truncates. The
+reciprocal is never above ``1/m`` and at most 3.0e-4 (0.31 of 2^-10) below it.
 
 The products use radix-4 rows, one row per two multiplier bits picking 0, 1, 2 or 3 times the
 multiplicand. Each has a multiplicand whose triple is at hand: ``TPB`` in the background, the seed
@@ -74,7 +75,7 @@ least 2^26.
 
 Every step rounds down, so the interval is never above the exact value. Its shortfall is below the
 sum of the relative errors, which are less than 2^-13 for each of the ``bytes``, ``TPB`` and product
-mantissas, 2^-14 for each of the two truncated products and 3.03e-4 for the reciprocal, in all at
+mantissas, 2^-14 for each of the two truncated products and 3.0e-4 for the reciprocal, in all at
 most 7.9e-4. The interface promises 2^-10 (9.8e-4) plus one LSB, and the unit test checks that
 bound. For example, 1,024 bytes at 1% of the 400 Gb/s line give an interval of 76.8 ticks, and the
 shortfall is at most 0.06 ticks, or 0.08% of the rate, against the 1% requirement. An interval of
@@ -631,8 +632,9 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - All within tolerance, allowance exact
    * - Pacer chained completions at 6 rates
      - Summed intervals within 2^-10 of the exact sum
-   * - Pacer, every 14-bit mantissa of ``rc`` (8,192 rates) with exact ``bytes`` and ``TPB``
-     - All within tolerance, worst shortfall 0.27 of 2^-10
+   * - Pacer, every 14-bit mantissa of ``rc`` with its low bits clear and set (16,384 rates), exact
+       ``bytes`` and ``TPB``
+     - All within tolerance, worst shortfall 0.31 of 2^-10
    * - Alone latency, 14 due offsets
      - 8 cycles from the due cycle, 13 from a late insertion
    * - 4,096 QPs, intervals 3,000 to 4,500 cycles

@@ -188,13 +188,16 @@ async def test_remainder_carry(dut):
 
 @cocotb.test()
 async def test_every_rate_mantissa(dut):
-    """Every 14-bit mantissa of rc, the part the reciprocal reads, with exact bytes and TPB."""
+    """Every 14-bit mantissa of rc, the part the reciprocal reads, with exact bytes and TPB.
+
+    The low bits of rc at zero give the largest shortfall and at all ones the nearest approach
+    from below."""
     tpb = 0x0001_0000
     await start(dut, tpb, 0, 4096, 64)
     ops = []
     for mantissa in range(1 << 13):
-        rc = (1 << 19) | (mantissa << 6) | random.getrandbits(6)
-        ops.append(random_op(rc, 1024))
+        for low in (0, 0x3F):
+            ops.append(random_op((1 << 19) | (mantissa << 6) | low, 1024))
     results, worst = await run_ops(dut, ops, tpb, 0, 4096, 64)
     assert len(results) == len(ops)
     dut._log.info("%d rates, worst shortfall %.3g of 2^-10", len(results),
