@@ -49,6 +49,12 @@ run on. A row that survives is either equivalent, with the reason in
 | M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M054 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M055 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M056 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M057 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
+| M059 | gv_timer_recip | rtl/gv_timer_recip.sv | 49 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
+| M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 86 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | killed by test_timer_recip.test_after_reset | e043ad5 |
 
 ## Results
 
@@ -113,6 +119,12 @@ survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
 rules of the cache unit page, and it kills all three.
 
+The pacer, allowance and timer-reciprocal rows M054 to M060 were drawn on the smaller units and
+all are killed by the units' own tests. The first two rows drawn for `gv_timer_recip` hit a default
+assignment of the mask that the loop below it overwrote, and the reset value of `busy_r`, which the
+pending flag masked. Both were dead, so that RTL was simplified before the rows were kept, and
+their draws were never committed. M058 was the second and is not used again.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -141,9 +153,6 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
 | gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
-| M054 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | not run | |
-| M055 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | not run | |
-| M056 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | not run | |
-| M057 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | not run | |
-| M059 | gv_timer_recip | rtl/gv_timer_recip.sv | 49 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | not run | |
-| M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 86 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | not run | |
+| gv_pacer | M055, M056, M057 | unit/pacer | 1.6 to 1.9 min | no, time |
+| gv_allowance | M054 | unit/pacer | 1.9 min | no, time |
+| gv_timer_recip | M059, M060 | unit/rp | 4.0 to 4.2 min | no, time |
