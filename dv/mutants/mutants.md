@@ -120,10 +120,11 @@ checks every grant of `gv_bank_sched` against a cycle model of the precedence, c
 rules of the cache unit page, and it kills all three.
 
 The pacer, allowance and timer-reciprocal rows M054 to M060 were drawn on the smaller units and
-all are killed by the units' own tests. The first two rows drawn for `gv_timer_recip` hit a default
-assignment of the mask that the loop below it overwrote, and the reset value of `busy_r`, which the
-pending flag masked. Both were dead, so that RTL was simplified before the rows were kept, and
-their draws were never committed. M058 was the second and is not used again.
+all are killed by the units' own tests. The rows first drawn for `gv_timer_recip`, M058 on the reset
+value of `busy_r` and M059 on a default assignment of the mask, hit dead logic: a pending flag hid
+that reset value, and the loop below overwrote the default. The RTL was simplified and those draws
+were never committed. M059 was then drawn again on the new file, M060 was added, and M058 is not
+used again.
 
 ## Units in CI
 
