@@ -60,4 +60,11 @@ module gv_allowance
 
   assign o_allowance = allowance_r;
 
+`ifndef SYNTHESIS
+  // The rows add up to the plain product once the triple has been loaded
+  a_product_exact :
+  assert property (@(posedge i_clk) (grant_triple_r == MULTIPLE_W'(3) * grant_single_r) |->
+      (product == PRODUCT_W'(i_rc) * PRODUCT_W'(grant_single_r)));
+`endif
+
 endmodule

@@ -420,14 +420,24 @@ module gv_pacer
   assign o_tag = s7_tag_r;
 
 `ifndef SYNTHESIS
+  // The radix-4 rows against plain products
+  a_product_truncation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> (product <= PRODUCT_W'(s1_bytes_mant_r) * PRODUCT_W'(tpb_single_r))
+      && (product + PRODUCT_W'(7 * 512) > PRODUCT_W'(s1_bytes_mant_r) * PRODUCT_W'(tpb_single_r)));
+
+  a_newton_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> newton_product == (NEWTON_W'(s2_rate_mant_r) + 1) * NEWTON_W'(s2_seed_r));
+
   // The seed is within 2^-6 of 1/rc, so the Newton product sits near 1.0
   a_newton_near_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r |-> (s3_newton_r >= NEWTON_W'(32'd4_128_768))
       && (s3_newton_r <= NEWTON_W'(32'd4_259_840)));
 
-  // The correction fits the signed part and the reciprocal lands in [2^13 - 1, 2^14)
-  a_delta_range :
+  // The correction stays within the offset's range and the reciprocal in [2^13 - 1, 2^14)
+  a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r |-> (correction >= CORRECTION_W'(16_128)) && (correction <= CORRECTION_W'(16_639)));
 
