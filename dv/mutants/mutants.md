@@ -53,7 +53,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M055 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M056 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M057 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
-| M059 | gv_timer_recip | rtl/gv_timer_recip.sv | 49 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
+| M059 | gv_timer_recip | rtl/gv_timer_recip.sv | 51 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
 | M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 86 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | killed by test_timer_recip.test_after_reset | e043ad5 |
 
 ## Results
