@@ -98,7 +98,7 @@ least 2,000 packets (`make -C dv/tests measure`):
 
 | `rc` | 64 B packets | 1 KB packets |
 |---|---|---|
-| 1% (`0x028F6`) | 1.00014 over 2,014 packets | ONE1KLINE, and 1.00014 over 2,014 with `TPB` / 16 |
+| 1% (`0x028F6`) | 1.00014 over 2,014 packets | 1.00014 over 2,008 packets, and 1.00014 over 2,014 with `TPB` / 16 |
 | 10% (`0x1999A`) | 1.00020 over 2,065 packets | 1.00020 over 2,012 packets |
 | 50% (`0x80000`) | 0.99999 over 2,304 packets | 1.00019 over 2,026 packets |
 | 100% (`0xFFFFF`) | 1.00012 over 2,624 packets | 1.00011 over 2,044 packets |
