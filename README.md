@@ -104,7 +104,7 @@ least 2,000 packets (`make -C dv/tests measure`):
 | 100% (`0xFFFFF`) | 1.00012 over 2,624 packets | 1.00011 over 2,044 packets |
 
 The 1% point with 1 KB packets takes 2.5 million cycles at the build's `TPB` (`MeasurePacingOne1KLine`,
-57 minutes), so it also runs with `TPB` divided by 16, which paces the same `rc` against a faster
+45 minutes), so it also runs with `TPB` divided by 16, which paces the same `rc` against a faster
 line.
 
 The closed loop follows the reference documents' case of two senders at the line rate into one
