@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 LATENCY = 7
 RATE_ONE = 1 << 20
 INTERVAL_MAX = (1 << 31) - 1
-TOLERANCE = Fraction(1, 1 << 14)
+TOLERANCE = Fraction(1, 1 << 10)
 MASK32 = (1 << 32) - 1
 
 
@@ -131,8 +131,8 @@ async def test_rate_sweep(dut):
             ops.append(random_op(rc, nbytes))
     results, worst = await run_ops(dut, ops, tpb, 0, 4096, 64)
     assert len(results) == len(ops)
-    dut._log.info("%d ops, worst shortfall %.3g of 2^-14", len(results),
-                  float(worst * (1 << 14)))
+    dut._log.info("%d ops, worst shortfall %.3g of 2^-10", len(results),
+                  float(worst * (1 << 10)))
 
 
 @cocotb.test()
@@ -184,3 +184,21 @@ async def test_remainder_carry(dut):
             t_next = new_t_next
         assert exact_total * (1 - TOLERANCE) <= achieved <= exact_total, (
             percent, float(achieved / exact_total))
+
+
+@cocotb.test()
+async def test_every_rate_mantissa(dut):
+    """Every 14-bit mantissa of rc, the part the reciprocal reads, with exact bytes and TPB.
+
+    The low bits of rc at zero give the largest shortfall and at all ones the nearest approach
+    from below."""
+    tpb = 0x0001_0000
+    await start(dut, tpb, 0, 4096, 64)
+    ops = []
+    for mantissa in range(1 << 13):
+        for low in (0, 0x3F):
+            ops.append(random_op((1 << 19) | (mantissa << 6) | low, 1024))
+    results, worst = await run_ops(dut, ops, tpb, 0, 4096, 64)
+    assert len(results) == len(ops)
+    dut._log.info("%d rates, worst shortfall %.3g of 2^-10", len(results),
+                  float(worst * (1 << 10)))

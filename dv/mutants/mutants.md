@@ -49,6 +49,12 @@ run on. A row that survives is either equivalent, with the reason in
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 261 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 1f049c5 |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 138 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 1f049c5 |
+| M056 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M057 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M058 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M059 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
+| M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 51 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
+| M061 | gv_timer_recip | rtl/gv_timer_recip.sv | 86 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | killed by test_timer_recip.test_after_reset | e043ad5 |
 
 ## Results
 
@@ -119,6 +125,11 @@ register's valid and the turn, control) and M055 (an OR of the carry tree that g
 data). `run.py --all M054 M055` killed both in `test_tc_arb.test_model_random`, M054 by a grant
 that the model expected at the port and M055 by the assertion `a_charge_positive`.
 
+The pacer, allowance and timer-reciprocal rows M056 to M061 were drawn on the smaller units, and
+all are killed by the units' own tests. Two earlier draws on `gv_timer_recip` hit dead logic (a
+reset value of `busy_r` hidden by a pending flag, and a mask default that the loop below
+overwrote). That logic was removed before any row was committed, and the unit was drawn again.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -147,3 +158,6 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M054, M055 | unit/tc_arb | 1.8 to 1.9 min | no, time |
 | gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
+| gv_pacer | M055, M056, M057 | unit/pacer | 1.6 to 1.9 min | no, time |
+| gv_allowance | M054 | unit/pacer | 1.9 min | no, time |
+| gv_timer_recip | M059, M060 | unit/rp | 4.0 to 4.2 min | no, time |
