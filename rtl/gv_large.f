@@ -39,6 +39,7 @@ gv_node_pool.sv
 gv_slot_lists.sv
 gv_ready_lists.sv
 gv_wheel_cursor.sv
+gv_wheel_cascade.sv
 gv_tombstones.sv
 gv_wheel.sv
 gv_tc_arb.sv

@@ -10,7 +10,7 @@ module gv_ready_lists
   import gv_pkg::*;
 #(
     parameter  int NODES      = 4096,
-    parameter  int HEAD_DEPTH = 4,
+    parameter  int HEAD_DEPTH = 2,
     localparam int NODE_BITS  = $clog2(NODES)
 ) (
     input logic                i_clk,
@@ -134,10 +134,10 @@ module gv_ready_lists
   tag_t walk_next;
   logic walk_has_next;
 
-  // Refill choice: a class whose buffer is nearly empty first, then any class with room. The
-  // class the walker is on is not refilled. The walker takes the read port ahead of a refill when
-  // every class that wants one has three entries buffered or on the way, which costs no grant, or
-  // after it was refused WALK_WAIT cycles in a row while a tombstone waits.
+  // Refill choice: a class whose buffer is at most half full first, then any class with room.
+  // The class the walker is on is not refilled. The walker takes the read port ahead of a refill
+  // when every class that wants one has all but one entry buffered or on the way, or after it was
+  // refused WALK_WAIT cycles in a row while a tombstone waits.
   logic [TC_COUNT-1:0] needy;
   logic [TC_COUNT-1:0] urgent;
   logic [TC_COUNT-1:0] tight;
@@ -156,8 +156,8 @@ module gv_ready_lists
           (DEPTH_W + 1)'(refill_valid_r && (refill_tc_r == tc_t'(tc)));
       needy[tc] = (list_count_r[tc] != '0) && (filled < (DEPTH_W + 1)'(HEAD_DEPTH)) &&
           !((walk_state_r != WALK_IDLE) && (walk_tc_r == tc_t'(tc)));
-      urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(2));
-      tight[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(3));
+      urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(HEAD_DEPTH / 2));
+      tight[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(HEAD_DEPTH - 1));
     end
   end
 

@@ -1,222 +1,277 @@
-// Per-slot node lists for one wheel level. A push appends a node to its slot's list. A take
-// detaches a slot's whole list as a chain {head, tail} and empties the slot, and the caller then
-// walks the chain through the link port. Occupancy is kept in 32-slot words with one summary bit
-// per word, so a search reads the summary and one word, and an update touches one word.
+// Per-slot node stacks for one wheel level, with every slot's state in RAM. A push puts a node
+// on top of its slot's stack and hands back the node's link (the old top, or the bottom mark).
+// A take detaches a slot's whole stack as a chain, which the caller walks through its link array.
+// A slot is empty when the toggle in its head entry, written by pushes, equals the toggle of the
+// slot's last take, written by takes, so a take never writes the head arrays.
 module gv_slot_lists #(
-    parameter  int NODES        = 4096,
-    parameter  int SLOTS        = 1024,
-    parameter  int WORD_W       = 5,
-    localparam int NODE_BITS    = $clog2(NODES),
-    localparam int SLOT_W       = $clog2(SLOTS),
-    localparam int WORD_SIZE    = 1 << WORD_W,
-    localparam int WORDS        = SLOTS / WORD_SIZE,
-    localparam int WORD_INDEX_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int NODES      = 4096,
+    parameter  int SLOTS      = 1024,
+    localparam int NODE_BITS  = $clog2(NODES),
+    localparam int SLOT_W     = $clog2(SLOTS),
+    localparam int BANK_DEPTH = (SLOTS < 128) ? SLOTS : 128,
+    localparam int BANKS      = SLOTS / BANK_DEPTH,
+    localparam int INDEX_W    = $clog2(BANK_DEPTH),
+    localparam int BANK_W     = (BANKS > 1) ? $clog2(BANKS) : 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_ready,
 
-    // Append
-    input logic                 i_push_valid,
-    input logic [   SLOT_W-1:0] i_push_slot,
-    input logic [NODE_BITS-1:0] i_push_node,
+    // Push: read in the first cycle, head write and link in the second
+    input  logic                 i_push_valid,
+    input  logic [   SLOT_W-1:0] i_push_slot,
+    input  logic [NODE_BITS-1:0] i_push_node,
+    output logic                 o_link_valid,
+    output logic [NODE_BITS-1:0] o_link_node,
+    output logic [NODE_BITS-1:0] o_link_next,
+    output logic                 o_link_last,
 
-    // Detach a slot's list, chain returned the next cycle. The slot lies in the word read below.
+    // Take: chain head in the second cycle
     input  logic                 i_take_valid,
     input  logic [   SLOT_W-1:0] i_take_slot,
     output logic                 o_chain_valid,
-    output logic [NODE_BITS-1:0] o_chain_head,
-    output logic [NODE_BITS-1:0] o_chain_tail,
-
-    // Chain walk, next pointer returned the next cycle
-    input  logic                 i_link_read,
-    input  logic [NODE_BITS-1:0] i_link_node,
-    output logic [NODE_BITS-1:0] o_link_next,
-
-    // Occupancy: one word read by index, and the summary of non-empty words
-    input  logic [WORD_INDEX_W-1:0] i_word_index,
-    output logic [   WORD_SIZE-1:0] o_word,
-    output logic [       WORDS-1:0] o_summary
+    output logic [NODE_BITS-1:0] o_chain_head
 );
 
-  typedef logic [WORD_SIZE-1:0] word_t;
+  typedef struct packed {
+    logic                 toggle;
+    logic [NODE_BITS-1:0] node;
+  } head_t;
 
-  word_t [WORDS-1:0] words_r;
-  word_t [WORDS-1:0] words_nxt;
-  logic [WORDS-1:0] summary_r;
-  logic [WORDS-1:0] summary_nxt;
+  localparam int HEAD_W = $bits(head_t);
 
-  // Slot addresses split into word and bit
-  logic [WORD_INDEX_W-1:0] push_word;
-  logic [WORD_INDEX_W-1:0] take_word;
-  logic [WORD_W-1:0] push_bit;
-  logic [WORD_W-1:0] take_bit;
+  function automatic logic [BANK_W-1:0] bank_of(logic [SLOT_W-1:0] slot);
+    if (BANKS > 1) begin
+      return BANK_W'(slot >> INDEX_W);
+    end else begin
+      return '0;
+    end
+  endfunction
 
-  if (WORDS > 1) begin : g_words
-    assign push_word = i_push_slot[SLOT_W-1:WORD_W];
-    assign take_word = i_take_slot[SLOT_W-1:WORD_W];
-  end else begin : g_one_word
-    assign push_word = '0;
-    assign take_word = '0;
+  function automatic logic [INDEX_W-1:0] index_of(logic [SLOT_W-1:0] slot);
+    return INDEX_W'(slot);
+  endfunction
+
+  // Clear after reset: every bank writes one index a cycle
+  logic clearing_r;
+  logic [INDEX_W-1:0] clear_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r <= 1'b1;
+      clear_index_r <= '0;
+    end else if (clearing_r) begin
+      clear_index_r <= clear_index_r + 1'b1;
+      if (clear_index_r == INDEX_W'(BANK_DEPTH - 1)) begin
+        clearing_r <= 1'b0;
+      end
+    end
   end
 
-  assign push_bit = i_push_slot[WORD_W-1:0];
-  assign take_bit = i_take_slot[WORD_W-1:0];
+  assign o_ready = !clearing_r;
 
-  // Word read port
-  assign o_word = words_r[i_word_index];
-  assign o_summary = summary_r;
+  // Second stages
+  logic push_r;
+  logic [SLOT_W-1:0] push_slot_r;
+  logic [NODE_BITS-1:0] push_node_r;
+  logic take_r;
+  logic [SLOT_W-1:0] take_slot_r;
 
-  // A push in the cycle of a take on its slot starts a new list
-  logic take_same_slot;
-  logic push_occupied;
-  logic push_to_list;
-  logic push_first;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_r <= 1'b0;
+      take_r <= 1'b0;
+    end else begin
+      push_r <= i_push_valid;
+      take_r <= i_take_valid;
+    end
+  end
 
-  assign take_same_slot = i_take_valid && (i_take_slot == i_push_slot);
-  assign push_occupied = words_r[push_word][push_bit];
-  assign push_to_list = i_push_valid && push_occupied && !take_same_slot;
-  assign push_first = i_push_valid && !push_to_list;
+  always_ff @(posedge i_clk) begin
+    push_slot_r <= i_push_slot;
+    push_node_r <= i_push_node;
+    take_slot_r <= i_take_slot;
+  end
 
-  // Occupancy update. Only a take clears bits, and the take's word is the one on the read port,
-  // so a single reduction tells whether the word empties.
-  word_t take_mask;
-  word_t push_mask;
-  logic take_leaves_bits;
+  // Writes of the second stages
+  logic head_write;
+  logic [SLOT_W-1:0] head_write_slot;
+  head_t head_write_data;
+  logic toggle_write;
+  logic [SLOT_W-1:0] toggle_write_slot;
+  logic toggle_write_data;
 
-  assign take_mask = i_take_valid ? (word_t'(1) << take_bit) : '0;
-  assign push_mask = i_push_valid ? (word_t'(1) << push_bit) : '0;
-  assign take_leaves_bits = |(o_word & ~take_mask);
+  // Banks
+  head_t [BANKS-1:0] push_head_bank;
+  head_t [BANKS-1:0] take_head_bank;
+  logic [BANKS-1:0] push_toggle_bank;
+  logic [BANKS-1:0] take_toggle_bank;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic head_we;
+    logic toggle_we;
+    logic [INDEX_W-1:0] head_waddr;
+    logic [INDEX_W-1:0] toggle_waddr;
+    head_t head_wdata;
+    logic toggle_wdata;
+    logic push_re;
+    logic take_re;
+
+    assign head_we = clearing_r || (head_write && (bank_of(head_write_slot) == BANK_W'(bank)));
+    assign head_waddr = clearing_r ? clear_index_r : index_of(head_write_slot);
+    assign head_wdata = clearing_r ? '0 : head_write_data;
+    assign toggle_we = clearing_r ||
+        (toggle_write && (bank_of(toggle_write_slot) == BANK_W'(bank)));
+    assign toggle_waddr = clearing_r ? clear_index_r : index_of(toggle_write_slot);
+    assign toggle_wdata = clearing_r ? 1'b0 : toggle_write_data;
+    assign push_re = i_push_valid && (bank_of(i_push_slot) == BANK_W'(bank));
+    assign take_re = i_take_valid && (bank_of(i_take_slot) == BANK_W'(bank));
+
+    // Head copy read by pushes
+    gv_ram_1r1w #(
+        .WIDTH(HEAD_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_push_head (
+        .i_clk  (i_clk),
+        .i_we   (head_we),
+        .i_waddr(head_waddr),
+        .i_wdata(head_wdata),
+        .i_re   (push_re),
+        .i_raddr(index_of(i_push_slot)),
+        .o_rdata(push_head_bank[bank])
+    );
+
+    // Head copy read by takes
+    gv_ram_1r1w #(
+        .WIDTH(HEAD_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_take_head (
+        .i_clk  (i_clk),
+        .i_we   (head_we),
+        .i_waddr(head_waddr),
+        .i_wdata(head_wdata),
+        .i_re   (take_re),
+        .i_raddr(index_of(i_take_slot)),
+        .o_rdata(take_head_bank[bank])
+    );
+
+    // Take toggles, one copy per reader
+    gv_ram_1r1w #(
+        .WIDTH(1),
+        .DEPTH(BANK_DEPTH)
+    ) u_push_toggle (
+        .i_clk  (i_clk),
+        .i_we   (toggle_we),
+        .i_waddr(toggle_waddr),
+        .i_wdata(toggle_wdata),
+        .i_re   (push_re),
+        .i_raddr(index_of(i_push_slot)),
+        .o_rdata(push_toggle_bank[bank])
+    );
+
+    gv_ram_1r1w #(
+        .WIDTH(1),
+        .DEPTH(BANK_DEPTH)
+    ) u_take_toggle (
+        .i_clk  (i_clk),
+        .i_we   (toggle_we),
+        .i_waddr(toggle_waddr),
+        .i_wdata(toggle_wdata),
+        .i_re   (take_re),
+        .i_raddr(index_of(i_take_slot)),
+        .o_rdata(take_toggle_bank[bank])
+    );
+  end
+
+  // Writes of the cycle before, for the reads that could not see them
+  logic last_head_r;
+  logic [SLOT_W-1:0] last_head_slot_r;
+  head_t last_head_data_r;
+  logic last_toggle_r;
+  logic [SLOT_W-1:0] last_toggle_slot_r;
+  logic last_toggle_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_head_r   <= 1'b0;
+      last_toggle_r <= 1'b0;
+    end else begin
+      last_head_r   <= head_write;
+      last_toggle_r <= toggle_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_head_slot_r <= head_write_slot;
+    last_head_data_r <= head_write_data;
+    last_toggle_slot_r <= toggle_write_slot;
+    last_toggle_data_r <= toggle_write_data;
+  end
+
+  // Take, second cycle: empty when the toggles agree. The take toggle follows the head toggle.
+  head_t take_head;
+  logic take_toggle;
+  logic take_full;
 
   always_comb begin
-    for (int word = 0; word < WORDS; word++) begin
-      logic push_here;
-      logic take_here;
-      push_here = (push_word == WORD_INDEX_W'(word));
-      take_here = (take_word == WORD_INDEX_W'(word));
-      words_nxt[word] = words_r[word];
-      summary_nxt[word] = summary_r[word];
-      if (take_here) begin
-        words_nxt[word] = words_nxt[word] & ~take_mask;
-        summary_nxt[word] = summary_r[word] && !(i_take_valid && !take_leaves_bits);
-      end
-      if (push_here) begin
-        words_nxt[word] = words_nxt[word] | push_mask;
-        summary_nxt[word] = summary_nxt[word] || i_push_valid;
-      end
+    take_head = take_head_bank[bank_of(take_slot_r)];
+    take_toggle = take_toggle_bank[bank_of(take_slot_r)];
+    if (last_head_r && (last_head_slot_r == take_slot_r)) begin
+      take_head = last_head_data_r;
+    end
+    if (last_toggle_r && (last_toggle_slot_r == take_slot_r)) begin
+      take_toggle = last_toggle_data_r;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      words_r   <= '0;
-      summary_r <= '0;
-    end else begin
-      words_r   <= words_nxt;
-      summary_r <= summary_nxt;
+  assign take_full = (take_head.toggle != take_toggle);
+  assign toggle_write = take_r;
+  assign toggle_write_slot = take_slot_r;
+  assign toggle_write_data = take_head.toggle;
+  assign o_chain_valid = take_r && take_full;
+  assign o_chain_head = take_head.node;
+
+  // Push, second cycle. A take of the same slot in this cycle detaches the old stack, so the
+  // node starts a new one.
+  head_t push_head;
+  logic push_toggle;
+  logic push_empty;
+  logic take_here;
+
+  always_comb begin
+    push_head = push_head_bank[bank_of(push_slot_r)];
+    push_toggle = push_toggle_bank[bank_of(push_slot_r)];
+    if (last_head_r && (last_head_slot_r == push_slot_r)) begin
+      push_head = last_head_data_r;
+    end
+    if (last_toggle_r && (last_toggle_slot_r == push_slot_r)) begin
+      push_toggle = last_toggle_data_r;
     end
   end
 
-  // Head, written only by a push into an empty slot
-  gv_ram_1r1w #(
-      .WIDTH(NODE_BITS),
-      .DEPTH(SLOTS)
-  ) u_head (
-      .i_clk  (i_clk),
-      .i_we   (push_first),
-      .i_waddr(i_push_slot),
-      .i_wdata(i_push_node),
-      .i_re   (i_take_valid),
-      .i_raddr(i_take_slot),
-      .o_rdata(o_chain_head)
-  );
+  assign take_here = take_r && (take_slot_r == push_slot_r);
+  assign push_empty = take_here || (push_head.toggle == push_toggle);
 
-  // Tail copy for appends: read and written in the same cycle, the read returns the old tail
-  logic [NODE_BITS-1:0] old_tail;
+  assign head_write = push_r;
+  assign head_write_slot = push_slot_r;
+  assign head_write_data = '{toggle: push_head.toggle ^ push_empty, node: push_node_r};
 
-  gv_ram_1r1w #(
-      .WIDTH(NODE_BITS),
-      .DEPTH(SLOTS)
-  ) u_tail_push (
-      .i_clk  (i_clk),
-      .i_we   (i_push_valid),
-      .i_waddr(i_push_slot),
-      .i_wdata(i_push_node),
-      .i_re   (push_to_list),
-      .i_raddr(i_push_slot),
-      .o_rdata(old_tail)
-  );
-
-  // Tail copy for takes
-  gv_ram_1r1w #(
-      .WIDTH(NODE_BITS),
-      .DEPTH(SLOTS)
-  ) u_tail_take (
-      .i_clk  (i_clk),
-      .i_we   (i_push_valid),
-      .i_waddr(i_push_slot),
-      .i_wdata(i_push_node),
-      .i_re   (i_take_valid),
-      .i_raddr(i_take_slot),
-      .o_rdata(o_chain_tail)
-  );
-
-  // Link of the old tail, written the cycle after the append
-  logic link_write_r;
-  logic [NODE_BITS-1:0] link_node_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      link_write_r <= 1'b0;
-    end else begin
-      link_write_r <= push_to_list;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push_to_list) begin
-      link_node_r <= i_push_node;
-    end
-  end
-
-  gv_ram_1r1w #(
-      .WIDTH(NODE_BITS),
-      .DEPTH(NODES)
-  ) u_link (
-      .i_clk  (i_clk),
-      .i_we   (link_write_r),
-      .i_waddr(old_tail),
-      .i_wdata(link_node_r),
-      .i_re   (i_link_read),
-      .i_raddr(i_link_node),
-      .o_rdata(o_link_next)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_chain_valid <= 1'b0;
-    end else begin
-      o_chain_valid <= i_take_valid;
-    end
-  end
+  assign o_link_valid = push_r;
+  assign o_link_node = push_node_r;
+  assign o_link_next = push_head.node;
+  assign o_link_last = push_empty;
 
 `ifndef SYNTHESIS
-  a_take_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> words_r[take_word][take_bit])
-  else $error("take of an empty slot");
+  a_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> o_ready)
+  else $error("push while clearing");
 
-  a_take_in_read_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_take_valid |-> (take_word == i_word_index));
-
-  // A summary bit is set exactly when its word has an occupied slot
-  for (genvar word = 0; word < WORDS; word++) begin : g_summary_check
-    a_summary_exact :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) summary_r[word] == (words_r[word] != '0));
-  end
+  a_take_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> o_ready);
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_push_valid, i_take_valid, i_link_read}
+      {i_push_valid, i_take_valid}
   ));
 `endif
 

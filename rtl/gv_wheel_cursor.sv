@@ -1,241 +1,243 @@
-// Level-0 cursor of the timing wheel. The cursor walks wheel time up to the current cycle and
-// takes every occupied level-0 slot it stands on. Empty stretches are skipped in one cycle: to
-// the next occupied slot in the cursor's 32-slot word, else to the start of the next occupied
-// word, the current cycle, or the period end. The search reads only registered state (the word
-// under the cursor and the summary of its page). A node pushed into the cursor's page in this
-// cycle is a stop like an occupied slot, and a push into the cursor's own slot holds it. It enters
-// the next period only once level 1 has cascaded that period into level 0.
+// Level-0 cursor and expiry walk. The cursor follows wheel time exactly, one level-0 slot a
+// cycle, and takes the slot in both level-0 stack sets. The chains of a slot wait as one record,
+// and the expiry walk follows the records in order, one node a cycle, into the ready lists. The
+// level-0 links are kept in two banks by the node's low bit, one bank for each pushing set.
 module gv_wheel_cursor #(
+    parameter  int NODES        = 4096,
     parameter  int SLOT_BITS    = 10,
     parameter  int PERIOD_BITS  = 16,
-    parameter  int STOPS        = 2,
-    localparam int SLOTS        = 1 << SLOT_BITS,
+    parameter  int RECORD_DEPTH = 4096,
+    localparam int NODE_BITS    = $clog2(NODES),
     localparam int RING_W       = SLOT_BITS + 1,
-    localparam int TIME_W       = PERIOD_BITS + SLOT_BITS,
-    localparam int WORD_W       = (SLOT_BITS < 5) ? SLOT_BITS : 5,
-    localparam int WORD_SIZE    = 1 << WORD_W,
-    localparam int WORDS        = SLOTS / WORD_SIZE,
-    localparam int WORD_INDEX_W = $clog2(2 * WORDS)
+    localparam int TIME_W       = PERIOD_BITS + SLOT_BITS
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_ready,
 
-    // Level-0 occupancy: summary of both pages and the word under the cursor
-    input  logic [     2*WORDS-1:0] i_summary,
-    input  logic [   WORD_SIZE-1:0] i_word,
-    output logic [WORD_INDEX_W-1:0] o_word_index,
+    // Wheel time
+    output logic [     TIME_W-1:0] o_now,
+    output logic [PERIOD_BITS-1:0] o_next_period,
+    output logic                   o_period_step,
 
-    // Pushes into the cursor's page: stops ahead, and a hold for the cursor's slot
-    input logic [STOPS-1:0]                i_stop_valid,
-    input logic [STOPS-1:0][SLOT_BITS-1:0] i_stop_offset,
-    input logic                            i_hold,
+    // Takes of both level-0 sets, chains the next cycle
+    output logic                      o_take_valid,
+    output logic [        RING_W-1:0] o_take_slot,
+    input  logic [               1:0] i_chain_valid,
+    input  logic [1:0][NODE_BITS-1:0] i_chain_head,
 
-    input logic i_chain_room,
-    input logic i_cascade_done,
+    // Links of both sets
+    input logic [               1:0] i_link_valid,
+    input logic [1:0][NODE_BITS-1:0] i_link_node,
+    input logic [1:0][NODE_BITS-1:0] i_link_next,
+    input logic [               1:0] i_link_last,
 
-    // Take of the cursor slot
-    output logic              o_take_valid,
-    output logic [RING_W-1:0] o_take_slot,
+    // Class copy, written as the node is accepted
+    input logic                       i_class_write,
+    input logic       [NODE_BITS-1:0] i_class_node,
+    input gv_pkg::tc_t                i_class_tc,
 
-    // Cursor and current wheel time
-    output logic [PERIOD_BITS-1:0] o_period,
-    output logic [  SLOT_BITS-1:0] o_offset,
-    output logic                   o_cross,
-    output logic [     TIME_W-1:0] o_now
+    // Release into the ready lists
+    output logic                       o_push_valid,
+    output logic       [NODE_BITS-1:0] o_push_node,
+    output gv_pkg::tc_t                o_push_tc,
+    input  logic                       i_push_ready
 );
 
-  localparam int PAGE_WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  typedef logic [NODE_BITS-1:0] tag_t;
 
-  typedef logic [SLOT_BITS-1:0] offset_t;
-  typedef logic [WORD_SIZE-1:0] word_t;
-  typedef logic [WORDS-1:0] summary_t;
+  typedef struct packed {
+    logic next_last;
+    tag_t next;
+  } link_t;
 
-  logic [PERIOD_BITS-1:0] period_r;
-  offset_t offset_r;
+  typedef struct packed {
+    logic insert_valid;
+    tag_t insert_head;
+    logic cascade_valid;
+    tag_t cascade_head;
+  } record_t;
+
+  // Wheel time, kept one cycle ahead as well
   logic [TIME_W-1:0] now_r;
-
-  function automatic logic [WORD_W-1:0] lowest_bit(word_t bits);
-    logic [WORD_W-1:0] index;
-    index = '0;
-    for (int bit_index = WORD_SIZE - 1; bit_index >= 0; bit_index--) begin
-      if (bits[bit_index]) index = WORD_W'(bit_index);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [PAGE_WORD_W-1:0] lowest_word(summary_t bits);
-    logic [PAGE_WORD_W-1:0] index;
-    index = '0;
-    for (int word_index = WORDS - 1; word_index >= 0; word_index--) begin
-      if (bits[word_index]) index = PAGE_WORD_W'(word_index);
-    end
-    return index;
-  endfunction
-
-  // Cursor slot
-  logic [RING_W-1:0] slot;
-  logic [WORD_W-1:0] bit_offset;
-  logic [PAGE_WORD_W-1:0] word_offset;
-  logic here;
-  logic take;
-  logic stay;
-
-  assign slot = {period_r[0], offset_r};
-  assign bit_offset = offset_r[WORD_W-1:0];
-  assign here = i_word[bit_offset];
-  assign take = here && i_chain_room;
-  assign stay = (here && !take) || i_hold;
-
-  // Current cycle in this period, as word and bit limits
-  logic now_here;
-  logic [WORD_W-1:0] now_bit;
-  logic [PAGE_WORD_W-1:0] now_word;
-  word_t bit_limit;
-
-  assign now_here = (now_r[TIME_W-1:SLOT_BITS] == period_r);
-  assign now_bit  = now_r[WORD_W-1:0];
-
-  // Stops of this cycle's pushes
-  word_t stop_bits;
-  summary_t stop_words;
-
-  always_comb begin
-    stop_bits  = '0;
-    stop_words = '0;
-    for (int port = 0; port < STOPS; port++) begin
-      int stop_word;
-      logic [WORD_W-1:0] stop_bit;
-      stop_word = 32'(i_stop_offset[port]) >> WORD_W;
-      stop_bit  = i_stop_offset[port][WORD_W-1:0];
-      if (i_stop_valid[port]) begin
-        if (stop_word == (32'(offset_r) >> WORD_W)) begin
-          stop_bits[stop_bit] = 1'b1;
-        end
-        stop_words[stop_word] = 1'b1;
-      end
-    end
-  end
-
-  // Next occupied slot after the cursor, not beyond the current cycle
-  summary_t page_summary;
-  word_t word_above;
-  summary_t words_above;
-  logic found_valid;
-  offset_t found;
-
-  assign page_summary = period_r[0] ? i_summary[2*WORDS-1:WORDS] : i_summary[WORDS-1:0];
-
-  if (WORDS > 1) begin : g_words
-    summary_t word_limit;
-
-    assign word_offset = offset_r[SLOT_BITS-1:WORD_W];
-    assign now_word = now_r[SLOT_BITS-1:WORD_W];
-    assign word_limit = now_here ? ((summary_t'(2) << now_word) - 1'b1) : '1;
-    assign words_above = (page_summary | stop_words) & ~((summary_t'(2) << word_offset) - 1'b1) &
-        word_limit;
-    assign o_word_index = {period_r[0], word_offset};
-  end else begin : g_one_word
-    assign word_offset = '0;
-    assign now_word = '0;
-    assign words_above = '0;
-
-    logic stop_words_unused;
-    assign stop_words_unused = ^stop_words;
-    assign o_word_index = period_r[0];
-  end
-
-  assign bit_limit = (now_here && (now_word == word_offset)) ? ((word_t'(2) << now_bit) - 1'b1)
-                                                              : '1;
-  assign word_above = (i_word | stop_bits) & ~((word_t'(2) << bit_offset) - 1'b1) & bit_limit;
-
-  always_comb begin
-    found_valid = 1'b1;
-    found = '0;
-    if (word_above != '0) begin
-      found = offset_t'({word_offset, lowest_bit(word_above)});
-    end else if (words_above != '0) begin
-      found = offset_t'({lowest_word(words_above), WORD_W'(0)});
-    end else begin
-      found_valid = 1'b0;
-    end
-  end
-
-  // Stops: occupied slot, else the current cycle, else the period end
-  offset_t target;
-  logic target_valid;
-
-  assign target_valid = found_valid || now_here;
-  assign target = found_valid ? found : now_here ? now_r[SLOT_BITS-1:0] : {SLOT_BITS{1'b1}};
-
-  assign o_cross = !stay && !target_valid && i_cascade_done;
+  logic [TIME_W-1:0] now_next_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      period_r <= '0;
-      offset_r <= '0;
       now_r <= '0;
+      now_next_r <= TIME_W'(1);
     end else begin
-      now_r <= now_r + 1'b1;
-      if (o_cross) begin
-        period_r <= period_r + 1'b1;
-        offset_r <= '0;
-      end else if (!stay) begin
-        // Without a stop in this period, wait on its last slot for the cascade
-        offset_r <= target;
+      now_r <= now_next_r;
+      now_next_r <= now_next_r + 1'b1;
+    end
+  end
+
+  assign o_now = now_r;
+  assign o_next_period = now_next_r[TIME_W-1:SLOT_BITS];
+  assign o_period_step = (now_r[SLOT_BITS-1:0] == '1);
+
+  assign o_take_valid = i_ready;
+  assign o_take_slot = now_r[RING_W-1:0];
+
+  // Records of taken slots
+  record_t record_in;
+  record_t record;
+  logic record_empty;
+  logic record_full;
+  logic record_pop;
+  logic [$clog2(RECORD_DEPTH+1)-1:0] record_count;
+
+  assign record_in = '{
+          insert_valid: i_chain_valid[0],
+          insert_head: i_chain_head[0],
+          cascade_valid: i_chain_valid[1],
+          cascade_head: i_chain_head[1]
+      };
+
+  gv_fifo #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_chain_valid != '0),
+      .i_wdata(record_in),
+      .o_full (record_full),
+      .i_pop  (record_pop),
+      .o_rdata(record),
+      .o_empty(record_empty),
+      .o_count(record_count)
+  );
+
+  // Link banks. The wheel never lets both sets write one bank in the same cycle.
+  logic [1:0] bank_write;
+  tag_t [1:0] bank_waddr;
+  link_t [1:0] bank_wdata;
+  link_t [1:0] bank_rdata;
+  logic [1:0] bank_read;
+  tag_t read_node;
+  logic read_bank_r;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_write[bank] = 1'b0;
+      bank_waddr[bank] = i_link_node[0];
+      bank_wdata[bank] = '{next_last: i_link_last[0], next: i_link_next[0]};
+      for (int set = 0; set < 2; set++) begin
+        if (i_link_valid[set] && (i_link_node[set][0] == 1'(bank))) begin
+          bank_write[bank] = 1'b1;
+          bank_waddr[bank] = i_link_node[set];
+          bank_wdata[bank] = '{next_last: i_link_last[set], next: i_link_next[set]};
+        end
       end
     end
   end
 
-  assign o_take_valid = take;
-  assign o_take_slot = slot;
-  assign o_period = period_r;
-  assign o_offset = offset_r;
-  assign o_now = now_r;
-
-`ifndef SYNTHESIS
-  logic [TIME_W-1:0] lead;
-  assign lead = now_r - {period_r, offset_r};
-
-  // The cursor never passes the current cycle
-  a_behind_now :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lead[TIME_W-1]);
-
-  a_moves_forward :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !stay && !o_cross && target_valid |-> target >= offset_r);
-
-  // The search never skips an occupied slot: nothing in the cursor's word between the cursor
-  // and the target, no occupied word in between, and a target inside a word only when it is the
-  // word's first slot or the word holds nothing
-  logic [PAGE_WORD_W-1:0] target_word;
-  word_t between_bits;
-  summary_t between_words;
-  logic target_word_clear;
-
-  if (WORDS > 1) begin : g_target_word
-    assign target_word = target[SLOT_BITS-1:WORD_W];
-  end else begin : g_target_one_word
-    assign target_word = '0;
+  for (genvar bank = 0; bank < 2; bank++) begin : g_link
+    gv_ram_1r1w #(
+        .WIDTH($bits(link_t)),
+        .DEPTH(NODES / 2)
+    ) u_link (
+        .i_clk  (i_clk),
+        .i_we   (bank_write[bank]),
+        .i_waddr(bank_waddr[bank][NODE_BITS-1:1]),
+        .i_wdata(bank_wdata[bank]),
+        .i_re   (bank_read[bank]),
+        .i_raddr(read_node[NODE_BITS-1:1]),
+        .o_rdata(bank_rdata[bank])
+    );
   end
+
+  // Expiry walk. The node in hand has its link and class on the read ports; a held walk issues
+  // no read, so they stay.
+  logic walk_r;
+  tag_t walk_node_r;
+  logic pending_r;
+  tag_t pending_head_r;
+  link_t link;
+  gv_pkg::tc_t walk_tc;
+  logic advance;
+  logic issue;
+  logic from_record;
+
+  assign link = bank_rdata[read_bank_r];
+  assign advance = walk_r && i_push_ready;
 
   always_comb begin
-    for (int index = 0; index < WORD_SIZE; index++) begin
-      between_bits[index] = (WORD_W'(index) > bit_offset) &&
-          ((target_word != word_offset) || (WORD_W'(index) < target[WORD_W-1:0]));
-    end
-    for (int index = 0; index < WORDS; index++) begin
-      between_words[index] = (PAGE_WORD_W'(index) > word_offset) &&
-          (PAGE_WORD_W'(index) < target_word);
+    from_record = 1'b0;
+    issue = 1'b0;
+    read_node = link.next;
+    if (advance && !link.next_last) begin
+      issue = 1'b1;
+    end else if ((advance || !walk_r) && pending_r) begin
+      issue = 1'b1;
+      read_node = pending_head_r;
+    end else if ((advance || !walk_r) && !record_empty) begin
+      issue = 1'b1;
+      from_record = 1'b1;
+      read_node = record.insert_valid ? record.insert_head : record.cascade_head;
     end
   end
 
-  assign target_word_clear = (target_word == word_offset) || (target[WORD_W-1:0] == '0) ||
-      !page_summary[target_word];
+  assign record_pop = from_record;
+  assign bank_read = {issue && read_node[0], issue && !read_node[0]};
 
-  a_no_skip :
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r <= 1'b0;
+      pending_r <= 1'b0;
+    end else begin
+      if (issue) begin
+        walk_r <= 1'b1;
+      end else if (advance) begin
+        walk_r <= 1'b0;
+      end
+      if (from_record) begin
+        pending_r <= record.insert_valid && record.cascade_valid;
+      end else if (issue && !(advance && !link.next_last)) begin
+        pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      walk_node_r <= read_node;
+      read_bank_r <= read_node[0];
+    end
+    if (from_record) begin
+      pending_head_r <= record.cascade_head;
+    end
+  end
+
+  gv_ram_1r1w #(
+      .WIDTH(gv_pkg::TC_W),
+      .DEPTH(NODES)
+  ) u_class_copy (
+      .i_clk  (i_clk),
+      .i_we   (i_class_write),
+      .i_waddr(i_class_node),
+      .i_wdata(i_class_tc),
+      .i_re   (issue),
+      .i_raddr(read_node),
+      .o_rdata(walk_tc)
+  );
+
+  assign o_push_valid = advance;
+  assign o_push_node = walk_node_r;
+  assign o_push_tc = walk_tc;
+
+  logic unused;
+  assign unused = ^{record_count, now_next_r[SLOT_BITS-1:0]};
+
+`ifndef SYNTHESIS
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_chain_valid != '0) |-> !record_full)
+  else $error("expiry record queue overflow");
+
+  a_link_banks_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !stay && !o_cross && target_valid |-> ((i_word & between_bits) == '0) &&
-      ((page_summary & between_words) == '0) && target_word_clear);
+      (i_link_valid == 2'b11) |-> (i_link_node[0][0] != i_link_node[1][0]));
 `endif
 
 endmodule

@@ -1,4 +1,6 @@
-// Wheel proof harness: numbered nodes with ghost state, checked at the ready heads
+// Wheel proof harness: numbered nodes with ghost state, checked at the ready heads. A cascade
+// move that reaches level 0 after its due cycle counts as due in the slot it is placed in, and a
+// node still in level 1 is not yet due for the order check.
 module gv_wheel_formal
   import gv_pkg::*;
 #(
@@ -56,6 +58,8 @@ module gv_wheel_formal
   time_t [NODES-1:0] due_r;
   time_t [NODES-1:0] accepted_r;
   logic [NODES-1:0] class_r;
+  time_t [NODES-1:0] effective_r;
+  logic [NODES-1:0] level1_r;
 
   // Configuration: TB_SHIFT 10, so a stamp is the cycle count times 64
   cfg_t cfg;
@@ -178,11 +182,22 @@ module gv_wheel_formal
           state_r[i_ins_tag[port]] <= QUEUED;
           // Eligible in the first cycle whose stamp is not before the due stamp
           due_r[i_ins_tag[port]] <= ins_due[port] + time_t'(i_ins_fraction[port] != '0);
+          effective_r[i_ins_tag[port]] <= ins_due[port] + time_t'(i_ins_fraction[port] != '0);
+          level1_r[i_ins_tag[port]] <= 1'b0;
           accepted_r[i_ins_tag[port]] <= now_r;
         end
       end
       if (i_free_valid) begin
         state_r[i_free_tag] <= FREE;
+      end
+      if (u_wheel.insert_level1) begin
+        level1_r[u_wheel.x_tag_r] <= 1'b1;
+      end
+      if (u_wheel.move_level0) begin
+        level1_r[u_wheel.move_node] <= 1'b0;
+        if (u_wheel.move_place.late) begin
+          effective_r[u_wheel.move_node] <= now_r + 1'b1;
+        end
       end
       if (grant_pop) begin
         state_r[head_tag[grant_tc]] <= HELD;
@@ -198,9 +213,9 @@ module gv_wheel_formal
     logic found;
     found = 1'b0;
     for (int other = 0; other < NODES; other++) begin
-      if ((other != int'(tag)) && (state_r[other] == QUEUED) &&
+      if ((other != int'(tag)) && (state_r[other] == QUEUED) && !level1_r[other] &&
           (class_r[other] == class_r[tag]) && later(
-              due_r[tag], due_r[other], 0
+              effective_r[tag], effective_r[other], 0
           ) && later(
               accepted_r[tag], accepted_r[other], SKEW
           )) begin
@@ -215,7 +230,7 @@ module gv_wheel_formal
     found = 1'b0;
     for (int tag = 0; tag < NODES; tag++) begin
       if ((state_r[tag] == QUEUED) && later(
-              now_r, due_r[tag], PROGRESS
+              now_r, effective_r[tag], PROGRESS
           ) && later(
               now_r, accepted_r[tag], PROGRESS
           )) begin

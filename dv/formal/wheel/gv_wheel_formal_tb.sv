@@ -5,7 +5,7 @@ module gv_wheel_formal_tb #(
     parameter int PROGRESS    = 40
 );
 
-  localparam int NODES = 4;
+  localparam int NODES = 8;
   localparam int NODE_BITS = $clog2(NODES);
   localparam int CYCLES = 200000;
 
@@ -56,9 +56,7 @@ module gv_wheel_formal_tb #(
   always @(posedge clk) begin
     if (rst_n) begin
       pops <= pops + int'(u_harness.grant_pop) + int'(u_harness.discard_pop);
-      if (u_harness.u_wheel.insert_go && !u_harness.u_wheel.insert_place.to_level0 &&
-          (u_harness.u_wheel.x_ahead_r > (1 << SLOT_BITS) +
-           u_harness.u_wheel.x_distance_r.lag)) begin
+      if (u_harness.u_wheel.insert_level1 && u_harness.u_wheel.insert_place.beyond) begin
         parked <= parked + 1;
       end
     end

@@ -1,18 +1,15 @@
 [tasks]
-nodes2
-nodes4
+nodes8
 
 [options]
 mode bmc
-nodes2: depth 24
-nodes4: depth 19
+depth 40
 
 [engines]
 smtbmc yices
 
 [script]
-nodes2: read_slang -D SYNTHESIS -D FORMAL gv_pkg.sv gv_ram_1r1w.sv gv_fifo.sv gv_slot_lists.sv gv_ready_lists.sv gv_node_pool.sv gv_wheel_cursor.sv gv_wheel.sv gv_wheel_formal.sv -G NODES=2 -G SLOT_BITS=2 -G PERIOD_BITS=5 -G AHEAD_MAX=20 -G BEHIND_MAX=4 -G PROGRESS=20 --top gv_wheel_formal
-nodes4: read_slang -D SYNTHESIS -D FORMAL gv_pkg.sv gv_ram_1r1w.sv gv_fifo.sv gv_slot_lists.sv gv_ready_lists.sv gv_node_pool.sv gv_wheel_cursor.sv gv_wheel.sv gv_wheel_formal.sv -G NODES=4 -G SLOT_BITS=2 -G PERIOD_BITS=5 -G AHEAD_MAX=20 -G BEHIND_MAX=4 -G PROGRESS=20 --top gv_wheel_formal
+read_slang -D SYNTHESIS -D FORMAL gv_pkg.sv gv_ram_1r1w.sv gv_fifo.sv gv_slot_lists.sv gv_ready_lists.sv gv_node_pool.sv gv_wheel_cursor.sv gv_wheel_cascade.sv gv_wheel.sv gv_wheel_formal.sv -G NODES=8 -G SLOT_BITS=3 -G PERIOD_BITS=5 -G AHEAD_MAX=70 -G BEHIND_MAX=4 -G PROGRESS=16 --top gv_wheel_formal
 prep -top gv_wheel_formal
 memory_map
 opt -fast
@@ -25,5 +22,6 @@ opt -fast
 ../../../rtl/gv_ready_lists.sv
 ../../../rtl/gv_node_pool.sv
 ../../../rtl/gv_wheel_cursor.sv
+../../../rtl/gv_wheel_cascade.sv
 ../../../rtl/gv_wheel.sv
 gv_wheel_formal.sv

@@ -61,7 +61,14 @@ module gv_tx_harness
     output logic o_cnt_cnp_sent,
     output logic o_discard,
     output qpn_t o_discard_qpn,
-    output logic o_discard_incarnation
+    output logic o_discard_incarnation,
+
+    // Pushes into level 1, and cascade moves into level 0 (late when after the due cycle)
+    output logic                 o_level1_valid,
+    output logic [NODE_BITS-1:0] o_level1_tag,
+    output logic                 o_move_valid,
+    output logic [NODE_BITS-1:0] o_move_tag,
+    output logic                 o_move_late
 );
 
   seq_t seq;
@@ -204,6 +211,11 @@ module gv_tx_harness
   );
 
   assign o_discard = discard_pop;
+  assign o_level1_valid = u_wheel.insert_level1;
+  assign o_level1_tag = u_wheel.x_tag_r;
+  assign o_move_valid = u_wheel.move_level0;
+  assign o_move_tag = u_wheel.move_node;
+  assign o_move_late = u_wheel.move_place.late;
   assign o_discard_qpn = clr_qpn;
   assign o_discard_incarnation = clr_incarnation;
 

@@ -435,3 +435,72 @@ async def test_insert_during_large_cascade(dut):
     for qp in fast:
         qp.work = qp.grants + 1
     await drain(bench, 20000)
+
+
+def lost_slots(bench, dues, start, end, threshold=16):
+    """Idle grant cycles in [start, end) while a node has been due for threshold cycles or more."""
+    granted = {}
+    for cycle, qpn, _, _ in bench.grant_log:
+        granted.setdefault(qpn, cycle)
+    busy = set(bench.grant_cycles)
+    waiting = [0] * (end - start + 1)
+    for qpn, due in dues.items():
+        first = max(due + threshold, start)
+        last = min(granted.get(qpn, end), end)
+        if first < last:
+            waiting[first - start] += 1
+            waiting[last - start] -= 1
+    lost = 0
+    level = 0
+    for cycle in range(start, end):
+        level += waiting[cycle - start]
+        if level > 0 and cycle not in busy:
+            lost += 1
+    return lost
+
+
+@cocotb.test()
+async def test_every_node_one_level1_slot(dut):
+    """Every node of the pool due within one level-1 slot: the cascade keeps the grant port busy
+    while they fall due, in order within each class."""
+    bench = Bench(dut, tb_shift=4, seed=35, cpl_latency=3)
+    await bench.start()
+    rng = random.Random(36)
+    nodes = bench.nodes
+    base = (nodes // 1024 + 3) * 1024
+    dues = {}
+    for qpn in range(nodes):
+        due = base + rng.randrange(1024)
+        dues[qpn] = due
+        tc = qpn * TC_COUNT // nodes
+        bench.doorbell(bench.add_qp(Qp(qpn, tc, 0, allowance=64, work=1)), due_cycle=due)
+    assert await bench.wait_until(lambda: bench.outstanding_count() == nodes, base - 1100), \
+        "not every node was inserted a period ahead"
+    await drain(bench, base + 2 * nodes)
+    end = max(cycle for cycle, _, _, _ in bench.grant_log) + 1
+    lost = lost_slots(bench, dues, base, end)
+    dut._log.info("%d nodes due in cycles %d to %d, granted by cycle %d, %d late moves, "
+                  "%d lost grant slots", nodes, base, base + 1023, end, bench.late_moves, lost)
+    assert all(qp.grants == 1 for qp in bench.qps.values())
+    assert lost == 0, f"{lost} lost grant slots"
+
+
+@cocotb.test()
+async def test_every_node_one_cycle(dut):
+    """Every node of the pool due in the same cycle of one level-1 slot."""
+    bench = Bench(dut, tb_shift=4, seed=37, cpl_latency=3)
+    await bench.start()
+    nodes = bench.nodes
+    base = (nodes // 1024 + 3) * 1024 + 517
+    dues = {}
+    for qpn in range(nodes):
+        dues[qpn] = base
+        tc = qpn * TC_COUNT // nodes
+        bench.doorbell(bench.add_qp(Qp(qpn, tc, 0, allowance=64, work=1)), due_cycle=base)
+    assert await bench.wait_until(lambda: bench.outstanding_count() == nodes, base - 1100)
+    await drain(bench, base + 2 * nodes)
+    end = max(cycle for cycle, _, _, _ in bench.grant_log) + 1
+    lost = lost_slots(bench, dues, base, end)
+    dut._log.info("granted from cycle %d to %d, %d late moves, %d lost grant slots",
+                  min(bench.grant_cycles), end, bench.late_moves, lost)
+    assert lost == 0, f"{lost} lost grant slots"

@@ -27,10 +27,10 @@ CFG_LAYOUT = [
 GRANT_LATENCY_BOUND = 16
 # Acceptance at the insert ports to placement, both FIFOs and the pipeline
 INSERT_SKEW = 16
-# Fixed path from the cursor reaching a slot to a grant on o_gnt: take, chain queue, expiry walk,
-# ready list, head buffer and output register. A node placed well ahead of its due cycle can
-# never be presented sooner, so a shorter gap means it was released early.
-RELEASE_LATENCY = 8
+# Fixed path from the cursor reaching a slot to a grant on o_gnt: take, record queue, expiry
+# walk, ready list, head buffer and output register. A node placed well ahead of its due cycle
+# can never be presented sooner, so a shorter gap means it was released early.
+RELEASE_LATENCY = 7
 
 
 def pack_cfg(fields):
@@ -109,6 +109,11 @@ class Bench:
         self.release_quota = deque()
         self.returned = 0
         self.stopped = False
+        # Nodes in level 1, and cascade moves placed after their due cycle, which count as due
+        # in the slot they are placed in, the cycle after the move
+        self.level1 = set()
+        self.placed_late = {}
+        self.late_moves = 0
 
     # Setup
     def cfg(self):
@@ -182,6 +187,16 @@ class Bench:
         # Stamp agrees with the bench cycle count
         if int(dut.o_stamp.value) != self.stamp_of(now):
             self._error("timebase and bench disagree")
+
+        # Level 1 and the cascade
+        if int(dut.o_level1_valid.value):
+            self.level1.add(int(dut.o_level1_tag.value))
+        if int(dut.o_move_valid.value):
+            tag = int(dut.o_move_tag.value)
+            self.level1.discard(tag)
+            if int(dut.o_move_late.value):
+                self.placed_late[tag] = now + 1
+                self.late_moves += 1
 
         # Grant port
         if int(dut.o_gnt_valid.value):
@@ -339,6 +354,7 @@ class Bench:
             self._error(f"grant for qpn {qpn} not in the wheel")
             return
         due_cycle, accepted, _, _ = record
+        effective = max(due_cycle, self.placed_late.get(tag, due_cycle))
         # Never before the due cycle
         if now < due_cycle:
             self._error(f"qpn {qpn} granted at {now}, due {due_cycle}")
@@ -352,13 +368,17 @@ class Bench:
         while heap and self.outstanding[tc].get(heap[0][3]) is not heap[0]:
             heapq.heappop(heap)
         for other in heapq.nsmallest(8, heap):
-            if other[0] >= due_cycle:
+            if other[0] >= effective:
                 break
+            other_effective = max(other[0], self.placed_late.get(other[3], other[0]))
+            if other_effective >= effective or other[3] in self.level1:
+                continue
             if self.outstanding[tc].get(other[3]) is other and other[1] + INSERT_SKEW < accepted:
                 self._error(f"qpn {qpn} (due {due_cycle}) overtook qpn {other[2]} "
                             f"(due {other[0]})")
                 break
-        self.late.append(now - max(due_cycle, accepted))
+        self.late.append(now - max(effective, accepted))
+        self.placed_late.pop(tag, None)
         del self.outstanding[tc][tag]
 
     def _accept_grant(self, now, grant):
