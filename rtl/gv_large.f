@@ -41,6 +41,7 @@ gv_ready_lists.sv
 gv_wheel_cursor.sv
 gv_wheel_cascade.sv
 gv_tombstones.sv
+gv_wheel_levels.sv
 gv_wheel.sv
 gv_tc_arb.sv
 gv_sweeper.sv

@@ -10,7 +10,7 @@ module gv_ready_lists
   import gv_pkg::*;
 #(
     parameter  int NODES      = 4096,
-    parameter  int HEAD_DEPTH = 2,
+    parameter  int HEAD_DEPTH = 3,
     localparam int NODE_BITS  = $clog2(NODES)
 ) (
     input logic                i_clk,
@@ -60,11 +60,19 @@ module gv_ready_lists
   localparam int WALK_WAIT = 30;
   localparam int WAIT_W = $clog2(WALK_WAIT + 1);
 
-  if (HEAD_DEPTH != (1 << SLOT_W)) begin : g_depth_check
-    $error("HEAD_DEPTH must be a power of two");
-  end
 
   typedef logic [NODE_BITS-1:0] tag_t;
+
+  // Buffer slots wrap at HEAD_DEPTH, which need not be a power of two
+  function automatic logic [SLOT_W-1:0] slot_after(logic [SLOT_W-1:0] slot,
+                                                   logic [DEPTH_W-1:0] steps);
+    logic [SLOT_W:0] sum;
+    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(steps);
+    if (sum >= (SLOT_W + 1)'(HEAD_DEPTH)) begin
+      sum = sum - (SLOT_W + 1)'(HEAD_DEPTH);
+    end
+    return SLOT_W'(sum);
+  endfunction
 
   typedef struct packed {
     qpn_t   qpn;
@@ -156,7 +164,7 @@ module gv_ready_lists
           (DEPTH_W + 1)'(refill_valid_r && (refill_tc_r == tc_t'(tc)));
       needy[tc] = (list_count_r[tc] != '0) && (filled < (DEPTH_W + 1)'(HEAD_DEPTH)) &&
           !((walk_state_r != WALK_IDLE) && (walk_tc_r == tc_t'(tc)));
-      urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(HEAD_DEPTH / 2));
+      urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'((HEAD_DEPTH + 1) / 2));
       tight[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(HEAD_DEPTH - 1));
     end
   end
@@ -325,9 +333,9 @@ module gv_ready_lists
         logic fill;
         logic [SLOT_W-1:0] write_slot;
         fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
-        write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
+        write_slot = slot_after(read_slot_r[tc], buffer_count_r[tc]);
         buffer_count_r[tc] <= buffer_count_r[tc] + DEPTH_W'(fill) - DEPTH_W'(pop[tc]);
-        read_slot_r[tc] <= read_slot_r[tc] + SLOT_W'(pop[tc]);
+        read_slot_r[tc] <= slot_after(read_slot_r[tc], DEPTH_W'(pop[tc]));
         if (fill) begin
           spent_r[tc][write_slot] <= 1'b0;
         end
@@ -355,7 +363,7 @@ module gv_ready_lists
       logic fill;
       logic [SLOT_W-1:0] write_slot;
       fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
-      write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
+      write_slot = slot_after(read_slot_r[tc], buffer_count_r[tc]);
       for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
         if (fill && (write_slot == SLOT_W'(entry))) begin
           buffer_r[tc][entry].dead <= read_dead;
@@ -413,7 +421,7 @@ module gv_ready_lists
     buffer_victim_slot = '0;
     for (int position = HEAD_DEPTH - 1; position >= 1; position--) begin
       logic [SLOT_W-1:0] slot;
-      slot = walk_read_slot + SLOT_W'(position);
+      slot = slot_after(walk_read_slot, DEPTH_W'(position));
       behind_dead[position] = (DEPTH_W'(position) < walk_buffer_count) &&
           buffer_r[walk_tc_r][slot].dead && !spent_r[walk_tc_r][slot];
       if (behind_dead[position]) begin

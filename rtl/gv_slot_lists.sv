@@ -48,10 +48,6 @@ module gv_slot_lists #(
     end
   endfunction
 
-  function automatic logic [INDEX_W-1:0] index_of(logic [SLOT_W-1:0] slot);
-    return INDEX_W'(slot);
-  endfunction
-
   // Clear after reset: every bank writes one index a cycle
   logic clearing_r;
   logic [INDEX_W-1:0] clear_index_r;
@@ -102,6 +98,16 @@ module gv_slot_lists #(
   logic toggle_write_data;
 
   // Banks
+  logic [INDEX_W-1:0] push_index;
+  logic [INDEX_W-1:0] take_index;
+  logic [INDEX_W-1:0] head_index;
+  logic [INDEX_W-1:0] toggle_index;
+
+  assign push_index = i_push_slot[INDEX_W-1:0];
+  assign take_index = i_take_slot[INDEX_W-1:0];
+  assign head_index = head_write_slot[INDEX_W-1:0];
+  assign toggle_index = toggle_write_slot[INDEX_W-1:0];
+
   head_t [BANKS-1:0] push_head_bank;
   head_t [BANKS-1:0] take_head_bank;
   logic [BANKS-1:0] push_toggle_bank;
@@ -118,11 +124,11 @@ module gv_slot_lists #(
     logic take_re;
 
     assign head_we = clearing_r || (head_write && (bank_of(head_write_slot) == BANK_W'(bank)));
-    assign head_waddr = clearing_r ? clear_index_r : index_of(head_write_slot);
+    assign head_waddr = clearing_r ? clear_index_r : head_index;
     assign head_wdata = clearing_r ? '0 : head_write_data;
     assign toggle_we = clearing_r ||
         (toggle_write && (bank_of(toggle_write_slot) == BANK_W'(bank)));
-    assign toggle_waddr = clearing_r ? clear_index_r : index_of(toggle_write_slot);
+    assign toggle_waddr = clearing_r ? clear_index_r : toggle_index;
     assign toggle_wdata = clearing_r ? 1'b0 : toggle_write_data;
     assign push_re = i_push_valid && (bank_of(i_push_slot) == BANK_W'(bank));
     assign take_re = i_take_valid && (bank_of(i_take_slot) == BANK_W'(bank));
@@ -137,7 +143,7 @@ module gv_slot_lists #(
         .i_waddr(head_waddr),
         .i_wdata(head_wdata),
         .i_re   (push_re),
-        .i_raddr(index_of(i_push_slot)),
+        .i_raddr(push_index),
         .o_rdata(push_head_bank[bank])
     );
 
@@ -151,7 +157,7 @@ module gv_slot_lists #(
         .i_waddr(head_waddr),
         .i_wdata(head_wdata),
         .i_re   (take_re),
-        .i_raddr(index_of(i_take_slot)),
+        .i_raddr(take_index),
         .o_rdata(take_head_bank[bank])
     );
 
@@ -165,7 +171,7 @@ module gv_slot_lists #(
         .i_waddr(toggle_waddr),
         .i_wdata(toggle_wdata),
         .i_re   (push_re),
-        .i_raddr(index_of(i_push_slot)),
+        .i_raddr(push_index),
         .o_rdata(push_toggle_bank[bank])
     );
 
@@ -178,7 +184,7 @@ module gv_slot_lists #(
         .i_waddr(toggle_waddr),
         .i_wdata(toggle_wdata),
         .i_re   (take_re),
-        .i_raddr(index_of(i_take_slot)),
+        .i_raddr(take_index),
         .o_rdata(take_toggle_bank[bank])
     );
   end

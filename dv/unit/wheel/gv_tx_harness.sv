@@ -211,11 +211,11 @@ module gv_tx_harness
   );
 
   assign o_discard = discard_pop;
-  assign o_level1_valid = u_wheel.insert_level1;
-  assign o_level1_tag = u_wheel.x_tag_r;
-  assign o_move_valid = u_wheel.move_level0;
-  assign o_move_tag = u_wheel.move_node;
-  assign o_move_late = u_wheel.move_place.late;
+  assign o_level1_valid = u_wheel.u_levels.insert_level1;
+  assign o_level1_tag = u_wheel.u_levels.x_tag_r;
+  assign o_move_valid = u_wheel.u_levels.move_level0;
+  assign o_move_tag = u_wheel.u_levels.move_node;
+  assign o_move_late = u_wheel.u_levels.move_place.late;
   assign o_discard_qpn = clr_qpn;
   assign o_discard_incarnation = clr_incarnation;
 

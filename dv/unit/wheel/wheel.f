@@ -8,6 +8,7 @@
 ../../../rtl/gv_node_pool.sv
 ../../../rtl/gv_wheel_cursor.sv
 ../../../rtl/gv_wheel_cascade.sv
+../../../rtl/gv_wheel_levels.sv
 ../../../rtl/gv_wheel.sv
 ../../../rtl/gv_tombstones.sv
 ../../../rtl/gv_tc_arb.sv
