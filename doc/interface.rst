@@ -473,11 +473,11 @@ quantum within one quantum plus one allowance per class.
 
 Within a class, QPs are granted in the order in which their nodes became eligible, that is in the
 order of their due cycles, where a node inserted after its due time counts as due in the cycle it is
-placed in the wheel. Nodes that become eligible in the same cycle are granted in the order in which
-the wheel placed them in that cycle's slot. A node due within the current or the next 1,024-cycle
-period is placed when it is inserted, and a node due later is placed when its coarse slot is moved
-down during the period before its due period, so it can follow a node with the same due cycle that
-was inserted after it. Removing a destroyed QP's node changes the order of none of the others.
+placed in the wheel. The order of nodes that become eligible in the same cycle is free. A node due
+within the current or the next 1,024-cycle period is placed when it is inserted, and a node due later
+is placed when its coarse slot is moved down, one node per cycle from the start of the period before
+its due period. A node moved down after its due cycle counts as due in the cycle after the move.
+Removing a destroyed QP's node changes the order of none of the others.
 
 A class whose ``i_xoff`` bit is set keeps its ready list, is skipped, and earns no quantum while
 paused. No node is dropped by a pause. A class with an empty ready list has its deficit reset. A

@@ -6,9 +6,9 @@
 module gv_slot_lists #(
     parameter  int NODES      = 4096,
     parameter  int SLOTS      = 1024,
+    parameter  int BANK_DEPTH = (SLOTS < 128) ? SLOTS : 128,
     localparam int NODE_BITS  = $clog2(NODES),
     localparam int SLOT_W     = $clog2(SLOTS),
-    localparam int BANK_DEPTH = (SLOTS < 128) ? SLOTS : 128,
     localparam int BANKS      = SLOTS / BANK_DEPTH,
     localparam int INDEX_W    = $clog2(BANK_DEPTH),
     localparam int BANK_W     = (BANKS > 1) ? $clog2(BANKS) : 1

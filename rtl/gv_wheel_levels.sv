@@ -9,6 +9,7 @@ module gv_wheel_levels
     parameter  int NODES       = 4096,
     parameter  int SLOT_BITS   = 10,
     parameter  int PERIOD_BITS = 16,
+    parameter  int BANK_DEPTH  = 128,
     localparam int NODE_BITS   = $clog2(NODES)
 ) (
     input  logic i_clk,
@@ -216,8 +217,9 @@ module gv_wheel_levels
   logic level1_link_last;
 
   gv_slot_lists #(
-      .NODES(NODES),
-      .SLOTS(SLOTS)
+      .NODES     (NODES),
+      .SLOTS     (SLOTS),
+      .BANK_DEPTH((SLOTS < BANK_DEPTH) ? SLOTS : BANK_DEPTH)
   ) u_level1 (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -283,8 +285,9 @@ module gv_wheel_levels
 
   for (genvar set = 0; set < 2; set++) begin : g_level0
     gv_slot_lists #(
-        .NODES(NODES),
-        .SLOTS(2 * SLOTS)
+        .NODES     (NODES),
+        .SLOTS     (2 * SLOTS),
+        .BANK_DEPTH((2 * SLOTS < BANK_DEPTH) ? 2 * SLOTS : BANK_DEPTH)
     ) u_level0 (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),

@@ -10,10 +10,11 @@ request queue and the ready-list heads, ``gv_tombstones`` marks the nodes of des
 
 .. code-block:: text
 
-    lane T --alloc/insert/free--> gv_wheel: insert FIFOs -> placement -> level 1 --cascade--+
-                                            |                                            |
-                                            +-------------> level 0 <--------------------+
-                                                             | cursor, expiry walk
+    lane T --alloc/insert/free--> gv_wheel: insert skids -> placement -> level 1 --cascade--+
+                                            |                 ^                          |
+                                            |                 +---- repark queue <-------+
+                                            +--> level 0, insertion set   cascade set <--+
+                                                             | cursor, records, expiry walk
                                                              v
                                       ready lists -> head buffers --> gv_tc_arb --> o_gnt_*
                                                                         ^   ^  |
@@ -95,8 +96,8 @@ Nodes and the pool
 ------------------
 
 A node is identified by its tag. Its payload (QPN, class, incarnation, allowance and due stamp) is
-written when the node is inserted, into one copy per reader, so no array is read by two units. The
-pool hands out tags 0 to N-1 in order after reset and then reuses tags from a free FIFO.
+written when the node leaves its insert skid, into one copy per reader, so no array is read by two
+units. The pool hands out tags 0 to N-1 in order after reset and then reuses tags from a free FIFO.
 ``o_alloc_ok`` is combinational on ``i_alloc_tc``: a node is available when the pool has one and the
 class holds fewer than ``NODE_QUOTA[tc]`` nodes. The class charged for a node is recorded at
 allocation and credited back when the node returns, so a class change of the QP in between cannot
@@ -113,11 +114,14 @@ turned into a wheel cycle: the stamp difference ``due - now`` is shifted right b
 ``16 - TB_SHIFT`` and rounded up, then added to the current cycle. The node is therefore eligible in
 the first cycle whose stamp is not before its due stamp.
 
-Level 0 has 2,048 slots of one cycle each, two pages of one 1,024-cycle period, so that it can hold
-the cursor's period and the next one. Level 1 has 1,024 slots of one period (1,024 cycles) each. Every
-slot holds a FIFO list of nodes. The cursor walks level 0 and the cascade moves the next period's
-level-1 slot into level 0 before the cursor gets there. A node is placed by the distance ``e`` of its
-due period from the cursor's period:
+Each insert port has a one-entry skid, and the skids are drained one per cycle, in turn when both
+hold a node. The insert pipeline has no stall, so an accepted node is placed four cycles after it
+leaves its skid, and a port is refused at most for the one cycle in which the other port's skid
+goes first.
+
+Level 0 has 2,048 slots of one cycle each, which hold the cursor's period and the next one. Level 1
+has 1,024 slots of one period (1,024 cycles) each. A node is placed by the distance ``e`` of its due
+period from the current period:
 
 .. list-table:: Placement
    :header-rows: 1
@@ -125,198 +129,195 @@ due period from the cursor's period:
 
    * - Due time
      - Destination
-   * - Before the cursor
-     - The cursor's own slot (released right after the nodes already there)
+   * - The current cycle or earlier
+     - Level-0 slot of the next cycle
    * - ``e`` = 0 or 1
      - Level-0 slot ``due mod 2048``
-   * - ``2 <= e <= 1024``
+   * - ``2 <= e <= 1023``
      - Level-1 slot ``(due >> 10) mod 1024``
-   * - ``e > 1024``
-     - Level-1 slot of period ``cursor + 1024``, the slot cascaded last. When it is cascaded, the node
-       is placed again by the same rule.
+   * - ``e > 1023``
+     - Level-1 slot of period ``current + 1023``. When it is cascaded, the node is placed again by the
+       same rule.
 
-For example, with the cursor at cycle 5,000 (period 4), a node due at cycle 9,300 has ``e = 5`` and goes
-to level-1 slot 9. When the cursor enters period 8 the cascade moves it to level-0 slot
-9,300 mod 2,048 = 1,108 (page 1, offset 84), and the cursor releases it in cycle 9,300.
+For example, at cycle 5,000 (period 4) a node due at cycle 9,300 has ``e = 5`` and goes to level-1
+slot 9. At the start of period 8 the cascade moves it to level-0 slot 9,300 mod 2,048 = 1,108, and
+the cursor takes that slot in cycle 9,300.
 
-A slot list is appended at its tail. The cursor and the cascade take a slot's whole list at once (a
-take), which empties the slot, and then walk the detached chain one node per cycle. A push into a slot
-in the cycle of its take starts a new list, so a chain never changes once it is taken.
+Slot stacks
+-----------
 
-Occupancy
----------
+Every slot holds a stack of nodes rather than a list, because the nodes of one slot are due in the
+same cycle (level 0) or are placed again one by one (level 1), so their order within the slot does
+not matter. A push reads the slot's head entry, writes the node as the new head, and writes the
+node's link: the old head, or a bottom mark when the slot was empty. A take reads the head entry and
+hands the whole stack over as a chain, which the taker walks through the link array until the bottom
+mark. Both are two-stage operations, a read in the first cycle and the writes in the second.
 
-Each level keeps one occupancy bit per slot in 32-slot words, and one summary bit per word that is set
-exactly when its word is non-zero. Level 0 has 64 words (32 per page) and level 1 has 32. The words and
-summaries are flops. A push sets one bit, and a take clears one bit of the word that the level also
-reads for its searcher (the cursor's word in level 0, the cascade slot's word in level 1). Because only
-a take clears bits, the new summary bit of that word comes from that one read word, and the other
-summary bits only ever get set by pushes.
+The slot state lives in RAM only, with no occupancy flops. A head entry holds the node and a toggle
+written by pushes, and a second array holds a toggle written by takes. A slot is empty when the two
+toggles agree. A push into an empty slot writes the inverse of the take toggle, and a take writes the
+head toggle it read into the take toggle, so a take never writes the head arrays and each array has
+one writer. The head and the take toggle have one copy for pushes and one for takes, which gives
+every copy one read and one write port. Writes of the cycle before are forwarded to both readers,
+and a push that meets a take of its slot in the same cycle starts a new stack. Any order of pushes
+and takes on one slot therefore keeps every node.
 
-Cursor
-------
+The arrays are split into banks of 128 slots, and after reset every bank writes one empty slot per
+cycle. The wheel keeps its insert ports and its cursor idle for those 128 cycles.
 
-The cursor stands on one level-0 slot. In every cycle it takes that slot if it is occupied and the
-chain queue has room, and then moves to the nearest of these stops: the next occupied slot in its
-32-slot word, the first slot of the next occupied word in its page (from the summary), or the current
-cycle. It never passes the current cycle. At the end of a period it waits until the cascade of the next
-period is done and then enters it.
+Level 0 has two stack sets with the same slots, one pushed by insertions and one by the cascade, so
+the two never wait for each other. Their links go to a link array of two banks by the node's low tag
+bit. A cascade move into level 0 waits a cycle when an insertion pushes a node of the same bank into
+level 0 in the same cycle. Level 1 has one stack set, pushed by the placement stage, which takes
+insertions and, in cycles without one, nodes that the cascade places back into level 1.
 
-The search reads only registered state, the word under the cursor and the summary of its page, so a
-push shows in it from the next cycle. The insertion and the cascade move of the current cycle are
-added to the search as extra stops when they go to the cursor's page. A stop is placed in the word and
-summary vectors before the priority encoders, so no comparison follows the search. When one of these
-pushes is at or behind the cursor's slot (a late insertion goes to the cursor's own slot), the cursor
-holds for that cycle and takes the slot in the next one.
+Cursor and expiry walk
+----------------------
 
-For example, with the cursor on slot 40 of its page and the current cycle at slot 300, an insertion due
-in slot 100 is pushed in cycle ``t``. The cursor moves to slot 100 or before in cycle ``t``, and from
-cycle ``t + 1`` the occupancy word shows the node.
+The cursor is the wheel's cycle count: in every cycle it takes the level-0 slot of the current cycle
+in both sets. There is no search and no stop, so the cursor never falls behind. The two chains of a
+slot are queued together as one record in a FIFO of 4,096 entries, the number of nodes, because
+each pending record holds a node of its own.
 
-Taken chains wait in a 4-entry queue in slot order. The expiry walk reads one node per cycle from the
-level-0 link array and the class copy and appends it to its class's ready list. Nodes therefore leave
-level 0 in due order, and nodes due in the same cycle leave in the order they were placed.
+The expiry walk takes the records in order and follows the insertion chain and then the cascade
+chain, one node per cycle, reading the level-0 link and the class copy, and appends each node to its
+class's ready list. It holds while the ready lists use their link write port to unlink a dead node.
+Nodes therefore leave level 0 in due order, and a node due in a cycle without other nodes is
+presented seven cycles after its due cycle.
 
 Cascade
 -------
 
-While the cursor is in period ``p``, the cascade works on the level-1 slot of period ``p + 1``. It
-takes the slot when it is occupied, walks the chain one node per cycle through the level-1 link array
-and the due copy, and places each node again: into level 0 (page of ``p + 1``) or, for a parked
-node, back into level 1. The cascade has priority on both push ports, except that an insertion which
-waited one cycle at placement goes first in the next cycle while the cascade holds its walk and push
-stages for that cycle. An insertion therefore never waits more than one cycle at placement, the
-insert pipeline advances at least every other cycle, and an accepted insertion is placed at most 24
-cycles later (eight FIFO pops, three pipeline steps and the placement, each at most two cycles). A
-level-1 slot of a few thousand nodes thus slows the cascade to half rate while insertions compete
-for its port, but never holds lane T. The slot of ``p + 1`` never receives pushes while the cursor is
-in ``p``, so one take per period empties it.
+At the start of period ``p`` the cascade takes the level-1 slot of period ``p + 1``
+and walks its chain one node per cycle through the level-1 link array and the due copy. Each node is
+placed again by the rule above: into level 0 through the cascade's own set, or, when it belongs to a
+later period, through a 2-entry repark queue back into level 1. The repark queue enters the
+placement stage in a cycle without an insertion. A node that is already due when it is moved goes to
+the level-0 slot of the next cycle and counts as due in that cycle, like a late insertion. The
+distance of a moved node from the current period is computed as it is read and follows the period
+while the move waits.
 
-The take and the first chain read cost two cycles before the first node moves, and the cursor may
-enter the period while the last node is still being pushed, because that push is a stop of the
-cursor. A period whose level-1 slot holds ``n`` nodes is therefore cascaded in about ``n + 2`` cycles.
-At 1,024 cycles per period this is hidden unless a single period holds more than about 1,020 level-1
-nodes.
-
-The distance of a node's due period from the cursor's period is computed one stage before it is used,
-together with a bit that records whether the cursor entered the next period in that cycle. The
-placement decodes the distance and that bit, so the subtraction never waits for the cursor.
+A level-1 slot of ``n`` nodes is cascaded in about ``n + 3`` cycles, so up to about 1,020 nodes per
+slot are in level 0 before their period starts. A larger slot keeps the cascade busy into its own
+period, and the next slot is taken when the walk ends. For example, when all 4,096 nodes of the large
+build fall due within one period, about 1,000 of them are in level 0 when the period starts and the
+rest arrive at one per cycle, most of them after their due cycle. The grant port takes one node per
+cycle, so the ready lists never run dry while nodes are due (``test_every_node_one_level1_slot``).
 
 Reads and writes per cycle
 --------------------------
 
-All arrays are ``gv_ram_1r1w`` wrappers with one read and one write port. The table lists which
-operation uses which port. In the steady state of a loaded wheel every node is inserted into level 1,
-cascaded, expired and popped, and the four operations of one cycle use different ports.
+The table lists every array of the wheel and which operation uses which port. All of them are
+``gv_ram_1r1w`` wrappers. An insertion, a cascade move, an expiry step and a grant pop of the same
+cycle never share a port, so the wheel sustains one of each per cycle. The only wait is a cascade
+move into level 0 behind an insertion of a node of the same link bank, which costs the cascade one
+cycle.
 
-.. list-table:: Array ports per operation (R read, W write)
+.. list-table:: Array ports per operation (R read, W write), large build
    :header-rows: 1
-   :widths: 22 13 15 15 15 20
+   :widths: 30 12 14 14 12 18
 
-   * - Array (entries x bits, large build)
+   * - Array (entries x bits, RAM)
      - Insertion
      - Cascade move
      - Expiry step
      - Grant pop
      - Per cycle
-   * - Level-1 head (1,024 x 12)
-     - W (empty slot)
+   * - Level-1 head, push copy (1,024 x 13, 1r1w)
+     - R, W
+     - (repark R, W)
+     -
+     -
+     - 1 R, 1 W
+   * - Level-1 head, take copy (1,024 x 13, 1r1w)
+     - W
      - R (take)
      -
      -
      - 1 R, 1 W
-   * - Level-1 tail, push copy (1,024 x 12)
+   * - Level-1 take toggles, two copies (1,024 x 1, 1r1w)
+     - R
+     - R, W (take)
+     -
+     -
+     - 1 R, 1 W each
+   * - Level-1 link (4,096 x 13, 1r1w)
+     - W
+     - R (walk)
+     -
+     -
+     - 1 R, 1 W
+   * - Due copy (4,096 x 26, 1r1w)
+     - W
+     - R (walk)
+     -
+     -
+     - 1 R, 1 W
+   * - Level-0 heads and toggles, insertion set (2,048 slots, as level 1)
      - R, W
      -
+     - R, W (take)
      -
-     -
-     - 1 R, 1 W
-   * - Level-1 tail, take copy (1,024 x 12)
-     - W
-     - R (take)
-     -
-     -
-     - 1 R, 1 W
-   * - Level-1 link (4,096 x 12)
-     - W (next cycle)
-     - R (walk)
-     -
-     -
-     - 1 R, 1 W
-   * - Due copy (4,096 x 26)
-     - W
-     - R (walk)
-     -
-     -
-     - 1 R, 1 W
-   * - Level-0 head (2,048 x 12)
-     -
-     - W (empty slot)
-     - R (take)
-     -
-     - 1 R, 1 W
-   * - Level-0 tail, push copy (2,048 x 12)
+     - 1 R, 1 W per copy
+   * - Level-0 heads and toggles, cascade set (2,048 slots, as level 1)
      -
      - R, W
+     - R, W (take)
      -
-     -
-     - 1 R, 1 W
-   * - Level-0 tail, take copy (2,048 x 12)
-     -
+     - 1 R, 1 W per copy
+   * - Level-0 link, two banks (2 x 2,048 x 13, 1r1w)
      - W
-     - R (take)
+     - W (other bank)
+     - R (walk)
+     -
+     - 1 R, 1 W per bank
+   * - Expiry records (4,096 x 26, 1r1w)
+     -
+     -
+     - W (take), R
      -
      - 1 R, 1 W
-   * - Level-0 link (4,096 x 12)
+   * - Class copy (4,096 x 3, 1r1w)
+     - W
      -
-     - W (next cycle)
      - R (walk)
      -
      - 1 R, 1 W
-   * - Class copy (4,096 x 3)
-     - W
-     -
-     - R (walk)
-     -
-     - 1 R, 1 W
-   * - Ready link (4,096 x 12)
+   * - Ready link (4,096 x 12, 1r1w)
      -
      -
      - W (append)
      - R (refill)
      - 1 R, 1 W
-   * - Arbiter payload (4,096 x 35)
+   * - Arbiter payload (4,096 x 35, 1r1w)
      - W
      -
      -
      - R (refill)
      - 1 R, 1 W
-   * - Allowance copy (4,096 x 16)
+   * - Allowance copy (4,096 x 16, 1r1w)
      - W
      -
      -
      -
      - completion R
 
-The level-0 arrays also take insertions whose due time is within the cursor's period or the next. An
-insertion and a cascade move then compete for the level-0 push port, and the insertion waits. Their
-sum is bounded by the expiry rate, so this costs no throughput in the steady state, but an insertion
-can be delayed while a large level-1 slot is cascaded. The node class array (written at allocation,
-read at return) and the free FIFO sit in ``gv_node_pool``. The walker of paused classes (see below)
-reads the ready link and arbiter payload arrays in cycles without a refill, and writes the ready link
-array in a cycle in which the expiry step holds.
+The node class array (written at allocation, read at return) and the free FIFO sit in
+``gv_node_pool``. The walker of paused classes (see below) reads the ready link and the arbiter
+payload in cycles without a refill, and writes the ready link in a cycle in which the expiry walk
+holds.
 
 Ready lists
 -----------
 
-Each class has a FIFO list in the ready link array (head, tail and count in flops) and a 4-entry
+Each class has a FIFO list in the ready link array (head, tail and count in flops) and a 3-entry
 circular head buffer of flops that holds the arbiter payload of its first nodes. One refill per
 cycle moves a list head into its buffer, reading the link and the arbiter payload, and writes it
 behind the last buffered entry. A pop only moves the buffer's read pointer, so the arbiter's pop
-reaches no payload flop. A class whose buffer is nearly empty is refilled first, then the others in
-turn. A class popped in every cycle keeps two or more entries buffered, so the arbiter can pop one
-node per cycle from one class. The arbiter can also pop a grant and a discard from two different
-classes in the same cycle.
+reaches no payload flop. A class whose buffer holds at most one entry is refilled first, then the
+others in turn. A refill lands two cycles after it is chosen, so three entries let the arbiter pop
+one node per cycle from one class. The arbiter can also pop a grant and a discard from two
+different classes in the same cycle.
 
 Nodes of destroyed QPs in paused classes
 ----------------------------------------
@@ -486,7 +487,8 @@ Ports
    * - ``i_ins_valid[2]``, ``i_ins_node[2]``, ``i_ins_tag[2]``, ``o_ins_ready[2]``
      - in/out
      - Insertion, port 0 for lane T's main slot and port 1 for its light slot. Each port has a
-       4-entry FIFO. Ready is low in reset and while the FIFO is full.
+       one-entry skid. Ready is low in reset, while the slot arrays clear, and for one cycle when
+       both skids hold a node and the other port goes first.
    * - ``i_free_valid``, ``i_free_tag``
      - in
      - Node returned to the pool, always accepted
@@ -573,9 +575,9 @@ Ports
 
 The allocation, discard and arbiter outputs stay low in reset and in the cycle in which it ends.
 
-Insertion to placement takes six cycles. A node due in the future is presented eight cycles after
-its due cycle when nothing competes, and a node inserted after its due time is presented 13 cycles
-after it was accepted at its insert port.
+Insertion to placement takes five cycles, one in the skid and four in the pipeline. A node due in
+the future is presented seven cycles after its due cycle when nothing competes. After reset the
+insert ports stay low for the 128 cycles in which the slot arrays are cleared.
 
 Verification
 ------------
@@ -585,6 +587,9 @@ pacer alone (``dv/unit/pacer``). The bench plays lane T and the transmit engine 
 grant against the rules: no grant before the due cycle, the payload of the node, no node overtaken in
 its class by one inserted at least 16 cycles later with a later due cycle, no grant from a paused
 class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares come from the quanta.
+The harness also shows the bench the pushes into level 1 and the cascade moves into level 0, so a
+node moved after its due cycle counts as due in the slot it is placed in, and a node still in level 1
+is not yet due for the order check.
 
 ``test_walk`` in ``dv/unit/wheel`` fills a paused class with one node per QP in a known order,
 destroys some of them and checks that every destroyed QP's node is discarded and its tombstone
@@ -614,9 +619,9 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Pacer chained completions at 6 rates
      - Summed intervals within 2^-14 of the exact sum
    * - Alone latency, 14 due offsets
-     - 8 cycles from the due cycle, 13 from a late insertion
+     - 7 cycles from the due cycle, 13 from a late insertion
    * - 4,096 QPs, intervals 3,000 to 4,500 cycles
-     - 1.000 grants per cycle
+     - 0.9999 grants per cycle
    * - DWRR shares, quanta 2:4:8:6, engine ready half the time
      - Within 0.001 of the quantum shares
    * - DWRR with completion bytes from 512 to 5,596
@@ -629,30 +634,35 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - Two heads of a paused class discarded, a node destroyed in level 1 discarded behind the live
        nodes of its paused class, a stray completion clears its tombstone
    * - Paused class of 40 nodes, 11 of them destroyed in the buffer and along the list
-     - All freed while paused, within 85 cycles of the last destroy, and the 29 live nodes granted in
+     - All freed while paused, within 93 cycles of the last destroy, and the 29 live nodes granted in
        order after the resume
    * - Paused class of 300 nodes, destroys during the walk behind, at and ahead of the walker
-     - All freed while paused, within 419 cycles of the last destroy, order kept
+     - All freed while paused, within 459 cycles of the last destroy, order kept
    * - Resume during a walk over 200 nodes, then a second pause
      - Nothing dead granted, all dead nodes freed, live order kept
    * - 240 nodes arriving in a paused class, 51 of them destroyed on the way or after arrival
      - All freed while paused, live order kept
    * - Two paused classes of 80 nodes walked while two other classes are granted (engine ready 90%)
-     - Dead nodes freed within 1,560 cycles, 0.905 grants per cycle
+     - Dead nodes freed within 1,580 cycles, 0.905 grants per cycle
    * - Paused class of 80 nodes walked while two other classes take a grant in every cycle
-     - Dead nodes freed within 2,437 cycles (bound 5,456), 0.969 grants per cycle during the walk
+     - Dead nodes freed within 2,469 cycles (bound 5,456), 0.969 grants per cycle during the walk
    * - Reset in mid-traffic, then traffic from the first cycle
      - Clean restart, first allocation refused in that cycle
-   * - Level-0 word, page and ring boundaries, one node at a time and 54 together
-     - 8 cycles from the due cycle alone, at most 12 together
+   * - Level-0 page and ring boundaries, one node at a time and 54 together
+     - 7 cycles from the due cycle alone, at most 11 together
    * - Every level-0 slot of both pages full, three rounds
-     - 0.996 grants per cycle, at most 13 cycles from the due cycle
+     - 0.996 grants per cycle, at most 10 cycles from the due cycle
    * - A level-1 slot of 3,000 nodes cascaded while four fast QPs insert into level 0
-     - The main insert port never refuses an insertion
+     - The main insert port never refuses an insertion, 26 grants of each fast QP meanwhile
+   * - All 4,096 nodes due at random in one period, inserted through one level-1 slot
+     - No lost grant slot, 2,576 nodes moved after their due cycle, all granted by 3,080 cycles
+       after the period ends
+   * - All 4,096 nodes due in the same cycle of one level-1 slot
+     - No lost grant slot, 2,558 nodes moved after their due cycle
    * - Small wheel (32 slots a level): due times up to 30 horizons ahead, stamp wrap
      - All on time
    * - Small wheel, all 256 nodes through level 1
-     - 0.999 grants per cycle
+     - 0.9998 grants per cycle
    * - Arbiter against its model, 6,000 cycles of random traffic with pauses, tombstones and CNPs
      - Every pop, transfer and deficit as modelled
    * - Arbiter with corrections up to 2^24 bytes
@@ -672,63 +682,69 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Sweeper enable and late flag
      - All as specified
 
-The proof harness ``dv/formal/wheel`` tracks four nodes of two classes with ghost state and checks
-at the ready heads: every head is a queued node of its class (nothing invented or duplicated), no
-head is early, no head has overtaken a node of its class that was inserted more than 10 cycles
-earlier with an earlier due cycle, the pool hands out free nodes only, and every queued node
-reaches a head within ``PROGRESS`` cycles of its due cycle or its insertion, whichever is later
-(nothing lost), while the arbiter pops eagerly. SymbiYosys runs it as a bounded model check
-(``wheel.sby``) with 4 slots a level, due times from 4 cycles behind to 20 ahead (all four
-placements, parking included) and ``PROGRESS`` 20. It passes to depth 24 with two nodes and to depth
-19 with four nodes (yices, about 20 and 45 minutes on a loaded machine). Those runs predate the
-occupancy words. With them, the two-node task was rerun with a ten-minute limit and passed to depth
-20, and the four-node task was not rerun. After the walker was added, the two-node task passed
-steps 0 to 21 within ten minutes (step 22 after 10 minutes 39 seconds). The harness ties the pause
-input low and inserts no tombstones, so the walker stays idle in the proofs and in the SVA runs, and
-only the cocotb tests exercise it. At these depths the
-progress property only reaches the first nodes inserted after reset, and a parked node does not
-come back within the trace, so the simulation below carries most of the weight. The same properties run as concurrent SVA in
-Verilator (``make -C dv/unit/wheel VARIANT=sva sva``) under random legal stimulus for 200,000
-cycles, at 4 slots a level with ``PROGRESS`` 20 and at 8 slots a level with ``PROGRESS`` 40, with due
-times up to 120 cycles ahead (several horizons).
+The proof harness ``dv/formal/wheel`` wraps ``gv_wheel_levels`` (insert pipeline, placement, both
+levels, cascade, cursor and expiry walk) with eight numbered nodes of two classes and ghost state,
+and checks at the release port into the ready lists: every release is a queued node of its class
+(nothing invented or duplicated), no release is early, no release overtakes a node of its class
+that was inserted more than 6 cycles earlier with an earlier due cycle, and every queued node is
+released within ``PROGRESS`` cycles of its due cycle or its insertion, whichever is later (nothing
+lost). A node moved after its due cycle counts as due in the slot it is placed in, and a node still
+in level 1 is left out of the order check. The environment inserts free tags while the wheel is
+ready and holds the release for at most one cycle in a row, as an unlink does. The ready lists,
+the pool and the skids are outside the proof and are covered by the unit tests.
+
+SymbiYosys runs two bounded model checks with bitwuzla (``wheel.sby``). Task ``slots4`` has 4
+slots a level, due times from 4 cycles behind to 40 ahead (every placement, parking beyond the
+horizon included) and ``PROGRESS`` 12. Task ``slots8`` has 8 slots a level, due times up to 80
+ahead and ``PROGRESS`` 16. The proofs are bounded by their depth, which is given with the results
+below. The slot arrays clear for 8 (``slots4``) or 16 (``slots8``) cycles after reset, so only the
+first nodes of a trace reach the progress bound, and the simulation below carries more weight. The
+same properties run as concurrent SVA in Verilator (``make -C dv/unit/wheel VARIANT=sva sva``)
+under random legal stimulus for 200,000 cycles, at 4 slots a level with ``PROGRESS`` 20 and at 8
+slots a level with ``PROGRESS`` 40, with due times up to 120 cycles ahead (several horizons).
 
 Size
 ----
 
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
-flow. The table gives the standard cells of each instance before buffering, with the RAM wrappers
-inside it but without the wheel's own due, class and allowance copies, and the worst slow-corner
-slack at 600 MHz after ``repair_design -pre_placement``. The whole wheel has 61,682 cells and 360
-register-file macros and meets timing with 13 ps to spare. Its worst path runs from the cursor offset
-through the placement to a level-0 tail RAM, the same path as before the walker was added, with
-86 ps of slack then. The walker added about 2,200 cells to the ready lists. The occupancy words
-cost more cells than the flat bitmaps they replace, while the cursor's search over 1,024 bits is gone.
+flow. The table gives the standard cells of each instance before buffering, with the RAM wrappers'
+glue inside it, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``.
+The whole wheel has 31,427 cells (2,967 of them flops) and 480 register-file macros and meets timing
+with 124 ps to spare and no violating endpoint. The same run on the design with occupancy words and
+one push port per level gave 61,682 cells and 13 ps.
 
 .. list-table:: gv_wheel, large build, ASAP7 synthesis
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 50 20 30
 
    * - Instance
      - Cells
      - Worst slack (ps)
-   * - ``gv_wheel`` (insert pipeline, cascade, push ports)
-     - 7,394
-     - 144
-   * - Level 0 (``gv_slot_lists``, 64 words)
-     - 19,540
-     - 13
-   * - Level 1 (``gv_slot_lists``, 32 words)
-     - 10,480
-     - 82
-   * - ``gv_wheel_cursor``
-     - 1,264
-     - 370
+   * - ``gv_wheel`` (insert skids, completion correction)
+     - 1,127
+     - 124
+   * - Allowance copy (4,096 x 16)
+     - 1,001
+     - 914
+   * - ``gv_wheel_levels`` (pipeline, placement, level 1, both level-0 sets, cascade, cursor)
+     - 12,195
+     - 434
    * - ``gv_node_pool``
-     - 3,426
-     - 321
+     - 3,296
+     - 290
    * - ``gv_ready_lists``
-     - 16,736
-     - 153
+     - 13,808
+     - 169
+
+Most of the cells are the read multiplexers of the node-indexed RAM wrappers. A 1r1w array of 4,096
+entries is built from 32 register-file tiles of 128 entries, and its read multiplexer costs about
+60 cells per bit of width: the due copy (26 bits) and the expiry records (26 bits) about 1,500 each,
+the arbiter payload (35 bits) 1,973, and each 12 to 16-bit array 760 to 1,000. Inside
+``gv_wheel_levels`` the two level-0 sets take about 1,380 cells each and the logic of the pipeline,
+placement, cascade and cursor 3,398. The ready lists' own logic is 11,010 cells, most of them the 24
+head-buffer entries of 48 bits and their tombstone compares. With four entries per buffer the ready
+lists had 16,577 cells. ``gv_tombstones`` alone has 2,839 cells with 307 ps of slack, so the scheduler of the budget
+(wheel, pool, ready lists and tombstones) comes to 34,266 cells.
 
 The other figures below come from a plain Yosys synthesis to its generic gate library (2-input
 gates, muxes and flip-flops), not from the ASAP7 flow, and the RAM wrapper's arrays are left out.
@@ -745,13 +761,13 @@ They show where the logic goes rather than the final cell count.
      - 14,700
      - Ten partial-product multipliers
 
-With ``GV_ASAP7_MACROS`` the wheel's arrays take 360 register-file tiles, most of them 128 x 64 bits,
-because a 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused.
+With ``GV_ASAP7_MACROS`` the wheel's arrays take 480 register-file tiles, most of them 128 x 64 bits.
+A 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused, and every bank of
+128 slots of a slot array is one tile.
 
-The arbiter, the ready lists, the tombstones and the sweeper were each synthesized alone with the
-ASAP7 flow (``make synth SYNTH_TOP=...``, large-build parameters) and timed at the slow corner. Cells
-exclude macros, and the ready lists' figure includes the read multiplexers of their two RAM
-wrappers (about 2,700 cells), whose 64 register-file tiles are not counted. A unit alone gets an
+The arbiter, the tombstones and the sweeper were each synthesized alone with the ASAP7 flow
+(``make synth SYNTH_TOP=...``, large-build parameters) and timed at the slow corner. Cells exclude
+macros. A unit alone gets an
 input delay of 30% of the period on every port, which is far more than the heads, the ready and
 the configuration take in the block, so paths from inputs show less slack here than in place.
 
@@ -769,11 +785,6 @@ the configuration take in the block, so paths from inputs show less slack here t
      - 445
      - -70 (67 endpoints)
      - Head allowance input through a charge sum into a debt register
-   * - ``gv_ready_lists``
-     - 16,677
-     - 2,023
-     - 160
-     - Walked class register to the head tag output
    * - ``gv_tombstones``
      - 2,839
      - 321
@@ -785,19 +796,25 @@ the configuration take in the block, so paths from inputs show less slack here t
      - 524
      -
 
-Most of the ready lists' cells are the 32 head-buffer entries of 48 bits and their tombstone
-compares. Before the walker was added, three entries per buffer instead of four saved about 3,000
-cells, but the 4,096-QP throughput test then dropped from 1.0000 to 0.9999 grants per cycle, so the
-depth stays at four.
+The head buffers have three entries since the wheel was rebuilt around slot stacks. Four entries
+cost about 2,800 more cells, and the 4,096-QP throughput test gives 0.9999 grants per cycle with
+three against 1.0000 with four. Two entries lose grants whenever one class is popped in every cycle.
 
 Limitations
 -----------
 
-* A period whose level-1 slot holds more than about 1,020 nodes takes longer to cascade than the
-  cursor takes to cross the period before it, so releases fall behind by the excess. The grant rate
-  only suffers when the ready lists run dry meanwhile.
-* Insertion and the cascade share the level-0 and level-1 push ports. While a large slot is cascaded
-  and insertions compete for its port, both run at half rate.
+* The wheel, pool, ready lists and tombstones take 34,266 cells against 22,000. The
+  node-indexed arrays cost about 60 cells per bit of width in read multiplexers, because the only
+  one-read one-write macros are 128 entries deep, and the ready lists' head buffers cost about
+  11,000. One-port banks of the deeper macros were tried for the arbiter payload and the due copy,
+  with writes deferred past reads, and cost more than the arrays they replaced, because the
+  one-port wrapper picks 256-entry tiles for them.
+* A level-1 slot of more than about 1,020 nodes keeps the cascade busy into its own period. Its later
+  nodes reach level 0 after their due cycle and count as due when placed, so nodes of one class can
+  leave in a different order than their due cycles, and the next level-1 slot is taken late.
+* The expiry records FIFO has 4,096 entries, one per node, because a pending record always holds a
+  node of its own. A smaller bound has not been shown.
+* After reset the insert ports stay low for 128 cycles while the slot arrays clear.
 * A discarded node returns to the pool only in a cycle without ``i_free_valid``.
 * While other classes are refilled in every cycle, the walker of paused classes takes one read in
   31 cycles after a destroy, which can cost a grant each time, and makes no progress at all in laps
@@ -805,8 +822,7 @@ Limitations
   every push into a paused class that is not being walked costs a whole lap of reads.
 * Alone, ``gv_tc_arb`` misses 600 MHz by 70 ps on paths from the head allowance, with an input
   delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
-  a 4:1 multiplexer.
-* The wheel's longest paths run from the placement decision through the level-0 occupancy lookup
-  to the head and tail RAM enables, and through the pointer chases, where a link RAM's read data is
-  the next read address. Both meet 600 MHz after synthesis with little margin, and neither has been
-  through placement.
+  a 3:1 multiplexer.
+* The wheel's longest paths run through the pointer chases, where a link RAM's read data is the next
+  read address, and through the ready lists' refill choice. They meet 600 MHz after synthesis with
+  124 ps of margin and have not been through placement.

@@ -11,6 +11,7 @@ module gv_wheel_formal
     parameter  int BEHIND_MAX  = 4,
     parameter  int PROGRESS    = 12,
     parameter  int TIME_W      = 26,
+    parameter  int BANK_DEPTH  = 128,
     localparam int NODE_BITS   = $clog2(NODES)
 ) (
     input logic i_clk,
@@ -80,7 +81,8 @@ module gv_wheel_formal
   gv_wheel_levels #(
       .NODES      (NODES),
       .SLOT_BITS  (SLOT_BITS),
-      .PERIOD_BITS(PERIOD_BITS)
+      .PERIOD_BITS(PERIOD_BITS),
+      .BANK_DEPTH (BANK_DEPTH)
   ) u_levels (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
