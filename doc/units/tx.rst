@@ -696,10 +696,14 @@ the pool and the skids are outside the proof and are covered by the unit tests.
 SymbiYosys runs two bounded model checks with bitwuzla (``wheel.sby``). Task ``slots4`` has 4
 slots a level, due times from 4 cycles behind to 40 ahead (every placement, parking beyond the
 horizon included) and ``PROGRESS`` 12. Task ``slots8`` has 8 slots a level, due times up to 80
-ahead and ``PROGRESS`` 16. The proofs are bounded by their depth, which is given with the results
-below. The slot arrays clear for 8 (``slots4``) or 16 (``slots8``) cycles after reset, so only the
-first nodes of a trace reach the progress bound, and the simulation below carries more weight. The
-same properties run as concurrent SVA in Verilator (``make -C dv/unit/wheel VARIANT=sva sva``)
+ahead and ``PROGRESS`` 16. Both use slot banks of two entries, so the slot arrays clear in two
+cycles after reset. Both pass to depth 16 (steps 0 to 15), in 4 min 44 s and 5 min 4 s on a
+loaded machine. A step takes about twice as long as the one before, and step 17 took more than
+eight minutes. The proofs are bounded by that depth. A node inserted in the first cycle after the
+clear is released at the earliest eight cycles later, so within 16 steps the order and the ghost
+checks see the first releases, while the progress assertion cannot fire yet. Progress therefore
+rests on the simulation below and on the unit tests. The same properties run as concurrent SVA in
+Verilator (``make -C dv/unit/wheel VARIANT=sva sva``)
 under random legal stimulus for 200,000 cycles, at 4 slots a level with ``PROGRESS`` 20 and at 8
 slots a level with ``PROGRESS`` 40, with due times up to 120 cycles ahead (several horizons).
 

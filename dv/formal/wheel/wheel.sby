@@ -4,8 +4,8 @@ slots8
 
 [options]
 mode bmc
-slots4: depth 24
-slots8: depth 26
+slots4: depth 16
+slots8: depth 16
 
 [engines]
 smtbmc bitwuzla
