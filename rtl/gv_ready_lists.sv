@@ -398,7 +398,7 @@ module gv_ready_lists
   logic [SLOT_W-1:0] walk_read_slot;
 
   assign walk_wanted = paused_r & unclean_r;
-  assign walk_start = (walk_state_r == WALK_IDLE) && (walk_wanted != '0);
+  assign walk_start  = (walk_state_r == WALK_IDLE) && (walk_wanted != '0);
 
   always_comb begin
     walk_pick = '0;

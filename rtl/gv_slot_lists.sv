@@ -103,15 +103,15 @@ module gv_slot_lists #(
   logic [INDEX_W-1:0] head_index;
   logic [INDEX_W-1:0] toggle_index;
 
-  assign push_index = i_push_slot[INDEX_W-1:0];
-  assign take_index = i_take_slot[INDEX_W-1:0];
-  assign head_index = head_write_slot[INDEX_W-1:0];
+  assign push_index   = i_push_slot[INDEX_W-1:0];
+  assign take_index   = i_take_slot[INDEX_W-1:0];
+  assign head_index   = head_write_slot[INDEX_W-1:0];
   assign toggle_index = toggle_write_slot[INDEX_W-1:0];
 
   head_t [BANKS-1:0] push_head_bank;
   head_t [BANKS-1:0] take_head_bank;
-  logic [BANKS-1:0] push_toggle_bank;
-  logic [BANKS-1:0] take_toggle_bank;
+  logic  [BANKS-1:0] push_toggle_bank;
+  logic  [BANKS-1:0] take_toggle_bank;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic head_we;
@@ -126,8 +126,9 @@ module gv_slot_lists #(
     assign head_we = clearing_r || (head_write && (bank_of(head_write_slot) == BANK_W'(bank)));
     assign head_waddr = clearing_r ? clear_index_r : head_index;
     assign head_wdata = clearing_r ? '0 : head_write_data;
-    assign toggle_we = clearing_r ||
-        (toggle_write && (bank_of(toggle_write_slot) == BANK_W'(bank)));
+    assign toggle_we = clearing_r || (toggle_write && (bank_of(
+        toggle_write_slot
+    ) == BANK_W'(bank)));
     assign toggle_waddr = clearing_r ? clear_index_r : toggle_index;
     assign toggle_wdata = clearing_r ? 1'b0 : toggle_write_data;
     assign push_re = i_push_valid && (bank_of(i_push_slot) == BANK_W'(bank));
@@ -208,19 +209,19 @@ module gv_slot_lists #(
   end
 
   always_ff @(posedge i_clk) begin
-    last_head_slot_r <= head_write_slot;
-    last_head_data_r <= head_write_data;
+    last_head_slot_r   <= head_write_slot;
+    last_head_data_r   <= head_write_data;
     last_toggle_slot_r <= toggle_write_slot;
     last_toggle_data_r <= toggle_write_data;
   end
 
   // Take, second cycle: empty when the toggles agree. The take toggle follows the head toggle.
   head_t take_head;
-  logic take_toggle;
-  logic take_full;
+  logic  take_toggle;
+  logic  take_full;
 
   always_comb begin
-    take_head = take_head_bank[bank_of(take_slot_r)];
+    take_head   = take_head_bank[bank_of(take_slot_r)];
     take_toggle = take_toggle_bank[bank_of(take_slot_r)];
     if (last_head_r && (last_head_slot_r == take_slot_r)) begin
       take_head = last_head_data_r;
@@ -240,12 +241,12 @@ module gv_slot_lists #(
   // Push, second cycle. A take of the same slot in this cycle detaches the old stack, so the
   // node starts a new one.
   head_t push_head;
-  logic push_toggle;
-  logic push_empty;
-  logic take_here;
+  logic  push_toggle;
+  logic  push_empty;
+  logic  take_here;
 
   always_comb begin
-    push_head = push_head_bank[bank_of(push_slot_r)];
+    push_head   = push_head_bank[bank_of(push_slot_r)];
     push_toggle = push_toggle_bank[bank_of(push_slot_r)];
     if (last_head_r && (last_head_slot_r == push_slot_r)) begin
       push_head = last_head_data_r;

@@ -11,11 +11,11 @@ module gv_wheel
     parameter int PERIOD_BITS = 16,
     localparam int NODE_BITS = ceil_log2(NODES)
 ) (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input cfg_t                i_cfg,
-    input stamp_t              i_now,
-    input logic [TC_COUNT-1:0] i_xoff,
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input cfg_t                  i_cfg,
+    input stamp_t                i_now,
+    input logic   [TC_COUNT-1:0] i_xoff,
 
     // Node allocation
     input  logic                 i_alloc_valid,
@@ -119,7 +119,7 @@ module gv_wheel
   // Levels, cursor and cascade
   logic release_valid;
   tag_t release_node;
-  tc_t release_tc;
+  tc_t  release_tc;
   logic release_ready;
 
   gv_wheel_levels #(

@@ -37,8 +37,8 @@ module gv_wheel_cascade #(
 
     // Moved nodes
     output logic                          o_move_valid,
-    output logic        [NODE_BITS-1:0]   o_move_node,
-    output logic        [   TIME_W-1:0]   o_move_due,
+    output logic        [  NODE_BITS-1:0] o_move_node,
+    output logic        [     TIME_W-1:0] o_move_due,
     output logic signed [PERIOD_BITS-1:0] o_move_ahead,
     input  logic                          i_move_hold
 );
@@ -74,7 +74,7 @@ module gv_wheel_cascade #(
   end
 
   assign o_take_valid = take;
-  assign o_take_slot = take_period_r[SLOT_BITS-1:0];
+  assign o_take_slot  = take_period_r[SLOT_BITS-1:0];
 
   // Walk: the node in hand has its link and due cycle on the read ports
   link_t link;

@@ -21,27 +21,27 @@ module gv_wheel_cursor #(
     output logic                   o_period_step,
 
     // Takes of both level-0 sets, chains the next cycle
-    output logic                      o_take_valid,
-    output logic [        RING_W-1:0] o_take_slot,
-    input  logic [               1:0] i_chain_valid,
-    input  logic [1:0][NODE_BITS-1:0] i_chain_head,
+    output logic                             o_take_valid,
+    output logic [RING_W-1:0]                o_take_slot,
+    input  logic [       1:0]                i_chain_valid,
+    input  logic [       1:0][NODE_BITS-1:0] i_chain_head,
 
     // Links of both sets
-    input logic [               1:0] i_link_valid,
+    input logic [1:0]                i_link_valid,
     input logic [1:0][NODE_BITS-1:0] i_link_node,
     input logic [1:0][NODE_BITS-1:0] i_link_next,
-    input logic [               1:0] i_link_last,
+    input logic [1:0]                i_link_last,
 
     // Class copy, written as the node is accepted
-    input logic                       i_class_write,
-    input logic       [NODE_BITS-1:0] i_class_node,
-    input gv_pkg::tc_t                i_class_tc,
+    input logic                        i_class_write,
+    input logic        [NODE_BITS-1:0] i_class_node,
+    input gv_pkg::tc_t                 i_class_tc,
 
     // Release into the ready lists
-    output logic                       o_push_valid,
-    output logic       [NODE_BITS-1:0] o_push_node,
-    output gv_pkg::tc_t                o_push_tc,
-    input  logic                       i_push_ready
+    output logic                        o_push_valid,
+    output logic        [NODE_BITS-1:0] o_push_node,
+    output gv_pkg::tc_t                 o_push_tc,
+    input  logic                        i_push_ready
 );
 
   typedef logic [NODE_BITS-1:0] tag_t;
@@ -180,7 +180,7 @@ module gv_wheel_cursor #(
   end
 
   assign record_pop = from_record;
-  assign bank_read = {issue && read_node[0], issue && !read_node[0]};
+  assign bank_read  = {issue && read_node[0], issue && !read_node[0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -12,17 +12,17 @@ module gv_wheel_levels
     parameter  int BANK_DEPTH  = 128,
     localparam int NODE_BITS   = $clog2(NODES)
 ) (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  cfg_t i_cfg,
+    input  logic   i_clk,
+    input  logic   i_rst_n,
+    input  cfg_t   i_cfg,
     input  stamp_t i_now,
-    output logic o_ready,
+    output logic   o_ready,
 
     // Node taken from an insert skid
-    input logic                 i_insert_valid,
-    input logic [NODE_BITS-1:0] i_insert_tag,
-    input tc_t                  i_insert_tc,
-    input stamp_t               i_insert_due,
+    input logic                   i_insert_valid,
+    input logic   [NODE_BITS-1:0] i_insert_tag,
+    input tc_t                    i_insert_tc,
+    input stamp_t                 i_insert_due,
 
     // Release into the ready lists
     output logic                 o_release_valid,
@@ -121,7 +121,7 @@ module gv_wheel_levels
   // A node is due in the first cycle whose stamp is not before its due stamp, so the
   // difference in cycles is rounded up
   assign shifted_delta = STAMP_W'($signed(a_delta_r) >>> cycle_shift);
-  assign below_cycle = |(a_delta_r & ((STAMP_W'(1) << cycle_shift) - 1'b1));
+  assign below_cycle   = |(a_delta_r & ((STAMP_W'(1) << cycle_shift) - 1'b1));
 
   // Reparked nodes enter placement in a cycle without an insertion
   repark_t repark_in;
@@ -134,7 +134,7 @@ module gv_wheel_levels
   wheel_time_t x_due_in;
 
   assign repark_go = !c_valid_r && !repark_empty;
-  assign x_due_in = c_valid_r ? c_due_r : repark.due;
+  assign x_due_in  = c_valid_r ? c_due_r : repark.due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -25,9 +25,9 @@ run on. A row that survives is either equivalent, with the reason in
 | M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 44 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
-| M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | 2878241 |
-| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 273 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
-| M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | 2878241 |
+| M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
+| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
+| M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
@@ -45,10 +45,15 @@ run on. A row that survives is either equivalent, with the reason in
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
 | M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | f97ad3f |
 | M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | killed by test_tc_arb.test_dead_heads_together | f97ad3f |
-| M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
-| M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
-| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
-| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 567 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_tombstones | c12def7 |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 340 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M054 | gv_wheel_levels | rtl/gv_wheel_levels.sv | 136 | `assign repark_go = !c_valid_r && !repark_empty;` | `assign repark_go = !c_valid_r \|\| !repark_empty;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M055 | gv_wheel_levels | rtl/gv_wheel_levels.sv | 165 | `x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] - next_period);` | `x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] + next_period);` | data | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M056 | gv_slot_lists | rtl/gv_slot_lists.sv | 135 | `assign take_re = i_take_valid && (bank_of(i_take_slot) == BANK_W'(bank));` | `assign take_re = i_take_valid && (bank_of(i_take_slot) != BANK_W'(bank));` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M057 | gv_slot_lists | rtl/gv_slot_lists.sv | 79 | `take_r <= 1'b0;` | `take_r <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_dwrr_shares | c12def7 |
+| M058 | gv_wheel_cascade | rtl/gv_wheel_cascade.sv | 140 | `o_move_valid <= 1'b0;` | `o_move_valid <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M059 | gv_wheel_cursor | rtl/gv_wheel_cursor.sv | 197 | `end else if (issue && !(advance && !link.next_last)) begin` | `end else if (issue && !(advance && link.next_last)) begin` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M060 | gv_wheel | rtl/gv_wheel.sv | 100 | `skid_valid_r[port] <= 1'b1;` | `skid_valid_r[port] <= 1'b0;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
 
 ## Results
 
@@ -113,6 +118,15 @@ survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
 rules of the cache unit page, and it kills all three.
 
+The wheel was rebuilt next around slot stacks in RAM, a cursor that follows wheel time, and a
+cascade with its own level-0 set. The lines of M050 and M051 are gone, so both rows left the
+table, and M051 left `waived.txt`. `draw.py` then appended one or two rows for each new or
+rewritten wheel file (M054 to M060, `--test <unit>=unit/wheel`, seed 1). The rows of the wheel's
+units, M024, M028, M030 and M052 to M060, were run on c12def7 with `run.py --all --jobs 2`, seed 1,
+before the files were formatted with Verible, which moved M054 to M056 by one line. All of them are
+killed, by the same tests as before where the row is older, except M028, which survived again as
+equivalent. Its reason in `waived.txt` still holds with three-entry head buffers.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -127,8 +141,8 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_catchup | M005, M007 | unit/rp | 4.5 to 4.8 min | yes |
 | gv_alpha_decay | M006 | unit/rp | 1.5 min | yes |
 | gv_ctx_wb | M010 | unit/ctx_miss | 3.6 min | yes |
-| gv_tombstones | M024 | unit/wheel | 4.6 min | yes |
-| gv_node_pool | M030 | unit/wheel | 3.8 min | yes |
+| gv_tombstones | M024 | unit/wheel | 4.0 min | yes |
+| gv_node_pool | M030 | unit/wheel | 3.7 min | yes |
 | gv_bank_sched | M020, M032, M040 | unit/bank_sched | 1.4 to 1.8 min | yes |
 | gv_ctx_miss | M031, M037 (M045 equivalent) | unit/ctx_miss | 2.7 min | no, time |
 | gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
@@ -137,7 +151,11 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
 | gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
-| gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
+| gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 3.6 to 4.2 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
-| gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
+| gv_wheel | M060 | unit/wheel | 4.0 min | no, time |
+| gv_wheel_levels | M054, M055 | unit/wheel | 2.2 to 3.4 min | no, time |
+| gv_slot_lists | M056, M057 | unit/wheel | 2.2 to 3.5 min | no, time |
+| gv_wheel_cascade | M058 | unit/wheel | 2.4 min | no, time |
+| gv_wheel_cursor | M059 | unit/wheel | 2.9 min | no, time |
