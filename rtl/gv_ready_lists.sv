@@ -10,7 +10,7 @@ module gv_ready_lists
   import gv_pkg::*;
 #(
     parameter  int NODES      = 4096,
-    parameter  int HEAD_DEPTH = 4,
+    parameter  int HEAD_DEPTH = 3,
     localparam int NODE_BITS  = $clog2(NODES)
 ) (
     input logic                i_clk,
@@ -60,11 +60,19 @@ module gv_ready_lists
   localparam int WALK_WAIT = 30;
   localparam int WAIT_W = $clog2(WALK_WAIT + 1);
 
-  if (HEAD_DEPTH != (1 << SLOT_W)) begin : g_depth_check
-    $error("HEAD_DEPTH must be a power of two");
-  end
 
   typedef logic [NODE_BITS-1:0] tag_t;
+
+  // Buffer slots wrap at HEAD_DEPTH, which need not be a power of two
+  function automatic logic [SLOT_W-1:0] slot_after(logic [SLOT_W-1:0] slot,
+                                                   logic [DEPTH_W-1:0] steps);
+    logic [SLOT_W:0] sum;
+    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(steps);
+    if (sum >= (SLOT_W + 1)'(HEAD_DEPTH)) begin
+      sum = sum - (SLOT_W + 1)'(HEAD_DEPTH);
+    end
+    return SLOT_W'(sum);
+  endfunction
 
   typedef struct packed {
     qpn_t   qpn;
@@ -134,10 +142,10 @@ module gv_ready_lists
   tag_t walk_next;
   logic walk_has_next;
 
-  // Refill choice: a class whose buffer is nearly empty first, then any class with room. The
-  // class the walker is on is not refilled. The walker takes the read port ahead of a refill when
-  // every class that wants one has three entries buffered or on the way, which costs no grant, or
-  // after it was refused WALK_WAIT cycles in a row while a tombstone waits.
+  // Refill choice: a class whose buffer is at most half full first, then any class with room.
+  // The class the walker is on is not refilled. The walker takes the read port ahead of a refill
+  // when every class that wants one has all but one entry buffered or on the way, or after it was
+  // refused WALK_WAIT cycles in a row while a tombstone waits.
   logic [TC_COUNT-1:0] needy;
   logic [TC_COUNT-1:0] urgent;
   logic [TC_COUNT-1:0] tight;
@@ -156,8 +164,8 @@ module gv_ready_lists
           (DEPTH_W + 1)'(refill_valid_r && (refill_tc_r == tc_t'(tc)));
       needy[tc] = (list_count_r[tc] != '0) && (filled < (DEPTH_W + 1)'(HEAD_DEPTH)) &&
           !((walk_state_r != WALK_IDLE) && (walk_tc_r == tc_t'(tc)));
-      urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(2));
-      tight[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(3));
+      urgent[tc] = needy[tc] && (filled < (DEPTH_W + 1)'((HEAD_DEPTH + 1) / 2));
+      tight[tc] = needy[tc] && (filled < (DEPTH_W + 1)'(HEAD_DEPTH - 1));
     end
   end
 
@@ -325,9 +333,9 @@ module gv_ready_lists
         logic fill;
         logic [SLOT_W-1:0] write_slot;
         fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
-        write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
+        write_slot = slot_after(read_slot_r[tc], buffer_count_r[tc]);
         buffer_count_r[tc] <= buffer_count_r[tc] + DEPTH_W'(fill) - DEPTH_W'(pop[tc]);
-        read_slot_r[tc] <= read_slot_r[tc] + SLOT_W'(pop[tc]);
+        read_slot_r[tc] <= slot_after(read_slot_r[tc], DEPTH_W'(pop[tc]));
         if (fill) begin
           spent_r[tc][write_slot] <= 1'b0;
         end
@@ -355,7 +363,7 @@ module gv_ready_lists
       logic fill;
       logic [SLOT_W-1:0] write_slot;
       fill = refill_valid_r && (refill_tc_r == tc_t'(tc));
-      write_slot = read_slot_r[tc] + SLOT_W'(buffer_count_r[tc]);
+      write_slot = slot_after(read_slot_r[tc], buffer_count_r[tc]);
       for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
         if (fill && (write_slot == SLOT_W'(entry))) begin
           buffer_r[tc][entry].dead <= read_dead;
@@ -390,7 +398,7 @@ module gv_ready_lists
   logic [SLOT_W-1:0] walk_read_slot;
 
   assign walk_wanted = paused_r & unclean_r;
-  assign walk_start = (walk_state_r == WALK_IDLE) && (walk_wanted != '0);
+  assign walk_start  = (walk_state_r == WALK_IDLE) && (walk_wanted != '0);
 
   always_comb begin
     walk_pick = '0;
@@ -413,7 +421,7 @@ module gv_ready_lists
     buffer_victim_slot = '0;
     for (int position = HEAD_DEPTH - 1; position >= 1; position--) begin
       logic [SLOT_W-1:0] slot;
-      slot = walk_read_slot + SLOT_W'(position);
+      slot = slot_after(walk_read_slot, DEPTH_W'(position));
       behind_dead[position] = (DEPTH_W'(position) < walk_buffer_count) &&
           buffer_r[walk_tc_r][slot].dead && !spent_r[walk_tc_r][slot];
       if (behind_dead[position]) begin
