@@ -1,8 +1,9 @@
 // Lazy application of k recovery-timer firings, equal bit for bit to k single steps.
-// The firings form at most two segments (either side of t_stage passing F), each
-// raising rt by a fixed step until it reaches RMAX, and the gap rt - rc after them
-// is a nested ceiling of halvings that we evaluate with shifts. Where rt reaches
-// RMAX only matters within the last 19 firings, which a bank of 19 comparators finds.
+// The firings form at most two segments, split where t_stage passes F, and each raises rt
+// by a fixed step until it reaches RMAX. The reciprocal multiply gives the length of the
+// second segment directly, one more multiply gives rt at the end, and the cap is located
+// among the last 19 firings by a two-level search. The gap rt - rc then follows from
+// nested ceilings of halvings, which we evaluate with shifts.
 module gv_catchup
   import gv_pkg::*;
 #(
@@ -28,55 +29,115 @@ module gv_catchup
   // Reciprocal format from gv_timer_recip
   localparam int MUL_W = TICK_W + 1;
   localparam int RSHIFT_W = 5;
-  localparam int AGE_PROD_W = TICK_W + MUL_W;
 
   // Datapath widths
-  localparam int GAP_W = 24;
-  localparam int WIDE_W = 38;
-  localparam int THR_W = TSTAGE_W;
+  localparam int COUNT_W = TICK_W + 1;
+  localparam int QUOT_W = 2 * TICK_W + RATE_W / 2 + 1;
+  localparam int HIGH_W = QUOT_W - TICK_W;
   localparam int SMALL_K_W = 4;
-  localparam int LANE_W = 26;
-  localparam int NEAR_W = 25;
+  localparam int FIRST_W = RATE_W + 5;
+  localparam int DIST_W = RATE_W + 7;
+  localparam int EXCESS_W = RATE_W + 1;
+  localparam int INNER_W = RATE_W + 2;
+  localparam int SUM_W = RATE_W + 3;
+  localparam int RESID_W = RATE_W + 2;
+  localparam int TRIPLE_W = RATE_W + 2;
   localparam int CLAMP_W = 6;
   localparam int CLAMP_MAX = 63;
-  localparam int SHIFT_MAX = 23;
   localparam int SHIFT_W = 5;
-  localparam int Z_W = 5;
+  localparam int LEAD_W = 5;
+  localparam int INNER_LIMIT = RATE_W + 1;
 
-  // Cap search: z reaches 19 at saturation
+  // Partial products of the rate multiply at or above this column are dropped (see rate_product)
+  localparam int DROP_COLUMN = 25;
+
+  // Cap search: z = 19 means saturation
   localparam int SAT_LANE = 19;
-  localparam int BIG_BIT = 25;
   localparam int COARSE_STEP = 4;
   localparam int COARSE_LANES = 4;
   localparam int COARSE_W = 3;
   localparam int FINE_LANES = 3;
   localparam int FINE_W = 2;
-  localparam int BANK_A3_W = RATE_W + 2;
-  localparam int BANK_A5_W = RATE_W + 3;
 
-  typedef logic signed [GAP_W-1:0] gap_t;
-  typedef logic signed [WIDE_W-1:0] wide_t;
-  typedef logic signed [NEAR_W-1:0] near_t;
+  typedef logic signed [COUNT_W-1:0] count_t;
+  typedef logic signed [DIST_W-1:0] dist_t;
+  typedef logic signed [INNER_W-1:0] inner_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
   // Ceiling of a signed value over 2^shift, as floor plus a sticky carry
-  function automatic gap_t ceil_shift(gap_t value, logic [SHIFT_W-1:0] shift);
-    gap_t mask;
-    mask = ~(gap_t'(-1) <<< shift);
-    return (value >>> shift) + gap_t'((value & mask) != '0);
+  function automatic inner_t ceil_shift(inner_t value, logic [SHIFT_W-1:0] shift);
+    inner_t mask;
+    mask = ~(inner_t'(-1) <<< shift);
+    return (value >>> shift) + inner_t'((value & mask) != '0);
   endfunction
 
-  function automatic logic [CLAMP_W-1:0] clamp_small(logic [TICK_W:0] value);
-    return (value > (TICK_W + 1)'(CLAMP_MAX)) ? CLAMP_W'(CLAMP_MAX) : value[CLAMP_W-1:0];
+  function automatic logic [CLAMP_W-1:0] clamp_count(logic [TICK_W-1:0] value);
+    return (value > TICK_W'(CLAMP_MAX)) ? CLAMP_W'(CLAMP_MAX) : value[CLAMP_W-1:0];
   endfunction
 
-  // Static configuration views
-  logic [MUL_W-1:0] recip_mul;
-  logic [RSHIFT_W-1:0] recip_shift;
-  logic never_past;
+  // Shifts of the inner term stop at INNER_LIMIT, past which ceil(y / 2^w) no longer changes
+  function automatic logic [SHIFT_W-1:0] clamp_shift(logic signed [CLAMP_W:0] value);
+    if (value < 0) return '0;
+    return (value > (CLAMP_W + 1)'(INNER_LIMIT)) ? SHIFT_W'(INNER_LIMIT) : value[SHIFT_W-1:0];
+  endfunction
 
-  assign recip_mul   = i_cfg.timer_recip[MUL_W-1:0];
-  assign recip_shift = i_cfg.timer_recip[MUL_W+:RSHIFT_W];
-  assign never_past  = (i_cfg.stage_f == tstage_t'(TSTAGE_MAX));
+  // Position of the leading one, zero for zero
+  function automatic logic [LEAD_W-1:0] lead_one(logic [RATE_W-1:0] value);
+    logic [LEAD_W-1:0] position;
+    position = '0;
+    for (int bit_index = 1; bit_index < RATE_W; bit_index++) begin
+      if (value[bit_index]) position = LEAD_W'(bit_index);
+    end
+    return position;
+  endfunction
+
+  // count * step mod 2^DIST_W without the partial products of column DROP_COLUMN and up. They
+  // are all zero unless the leading ones of count and step add up to DROP_COLUMN or more, and
+  // that case is flagged as too far past the cap (see big_nxt).
+  function automatic dist_t rate_product(dist_t base, logic [TICK_W-1:0] count, rate_t step);
+    dist_t sum;
+    rate_t keep;
+    rate_t term;
+    sum = base;
+    for (int row = 0; row < TICK_W; row++) begin
+      keep = (row + RATE_W <= DROP_COLUMN) ? '1 : rate_t'((1 << (DROP_COLUMN - row)) - 1);
+      term = count[row] ? (step & keep) : '0;
+      sum = sum + (dist_t'(term) << row);
+    end
+    return sum;
+  endfunction
+
+  // age - k * TIMER mod 2^16, with only the partial products where 2 * row + column < 16. Since
+  // k < 2^(17 - l) and TIMER <= 2^l, every product bit below bit l comes from those alone.
+  function automatic tick_t span_rest(tick_t age, tick_t count, tick_t timer);
+    tick_t sum;
+    tick_t keep;
+    sum = age;
+    for (int row = 0; 2 * row < TICK_W; row++) begin
+      keep = tick_t'((1 << (TICK_W - 2 * row)) - 1);
+      sum = sum - ((count[row] ? (timer & keep) : '0) << row);
+    end
+    return sum;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Static configuration, one cycle behind i_cfg
+
+  logic [TICK_W-1:0] recip_mul_r;
+  logic [RSHIFT_W-1:0] recip_shift_r;
+  rate_t rate_ai_r;
+  rate_t rate_hai_r;
+  tick_t timer_r;
+  logic never_past_r;
+
+  always_ff @(posedge i_clk) begin
+    recip_mul_r <= i_cfg.timer_recip[TICK_W-1:0];
+    recip_shift_r <= i_cfg.timer_recip[MUL_W+:RSHIFT_W];
+    rate_ai_r <= i_cfg.rate_ai;
+    rate_hai_r <= i_cfg.rate_hai;
+    timer_r <= i_cfg.timer;
+    never_past_r <= (i_cfg.stage_f == tstage_t'(TSTAGE_MAX));
+  end
 
   // Fields that ride along unchanged
   typedef struct packed {
@@ -89,25 +150,25 @@ module gv_catchup
   logic [CATCHUP_LAT-1:0] valid_r;
 
   // ---------------------------------------------------------------------------
-  // Stage 1: age, thresholds and segment selects
+  // Stage 1: age, gaps, thresholds and phase
 
   logic b_past;
   logic below_max;
+  logic t_past;
 
   assign b_past = (tstage_t'(i_rp.b_stage) > i_cfg.stage_f);
   assign below_max = (i_rp.rt < i_cfg.rate_max);
+  assign t_past = (i_rp.t_stage > i_cfg.stage_f);
 
   carry_t s1_carry_r;
   tick_t s1_age_r;
-  rate_t s1_a1_r;
-  rate_t s1_a2_r;
-  logic [MUL_W-1:0] s1_recip_mul_r;
-  logic [RSHIFT_W-1:0] s1_recip_shift_r;
-  logic [THR_W-1:0] s1_thr_r;
-  tstage_t s1_t_stage_r;
-  tick_t s1_t_ref_r;
-  gap_t s1_gap_r;
-  gap_t s1_to_max_r;
+  tick_t s1_now_r;
+  tstage_t s1_thr_r;
+  tstage_t s1_stage_base_r;
+  logic s1_hyper_r;
+  logic s1_additive_r;
+  rate_t s1_gap_r;
+  logic signed [EXCESS_W-1:0] s1_to_max_r;
 
   always_ff @(posedge i_clk) begin
     s1_carry_r <= '{
@@ -117,251 +178,193 @@ module gv_catchup
         tag: i_tag
     };
     s1_age_r <= i_now - i_rp.t_ref;
-    // Segment steps and the reciprocal go down the pipe with the op, so that no
-    // later stage starts from the configuration
-    s1_a1_r <= (b_past && below_max) ? i_cfg.rate_ai : '0;
-    s1_a2_r <= !below_max ? '0 : (b_past ? i_cfg.rate_hai : i_cfg.rate_ai);
-    s1_recip_mul_r <= recip_mul;
-    s1_recip_shift_r <= recip_shift;
-    // Firings before t_stage passes F
-    s1_thr_r <= (i_rp.t_stage > i_cfg.stage_f) ? '0 : (i_cfg.stage_f - i_rp.t_stage);
-    s1_t_stage_r <= i_rp.t_stage;
-    s1_t_ref_r <= i_rp.t_ref;
-    s1_gap_r <= gap_t'({1'b0, i_rp.rt}) - gap_t'({1'b0, i_rp.rc});
-    s1_to_max_r <= gap_t'({1'b0, i_rp.rt}) - gap_t'({1'b0, i_cfg.rate_max});
+    s1_now_r <= i_now;
+    // Firings before t_stage passes F, and max(t_stage, F)
+    s1_thr_r <= t_past ? '0 : (i_cfg.stage_f - i_rp.t_stage);
+    s1_stage_base_r <= t_past ? i_rp.t_stage : i_cfg.stage_f;
+    // Second-segment step: RATE_HAI with b_stage past F, else RATE_AI. The first segment
+    // steps RATE_AI with b_stage past F, else not at all. Both are zero at RMAX.
+    s1_hyper_r <= below_max && b_past;
+    s1_additive_r <= below_max && !b_past;
+    s1_gap_r <= i_rp.rt - i_rp.rc;
+    s1_to_max_r <= EXCESS_W'(i_rp.rt) - EXCESS_W'(i_cfg.rate_max);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: firing count k and first-segment terms
+  // Stage 2: length of the second segment and L(n1) - RMAX
 
-  logic [AGE_PROD_W-1:0] age_prod;
-  logic [MUL_W-1:0] k_wide;
-  rate_t s2_a1;
-  rate_t s2_a2;
-  logic [RATE_W+SMALL_K_W-1:0] first_grow;
+  rate_t s2_first_step;
+  logic [SMALL_K_W-1:0] s2_first_count;
+  logic [HIGH_W-1:0] thr_scaled;
+  logic signed [QUOT_W-1:0] quotient_wide;
+  logic signed [HIGH_W-1:0] quotient_high;
 
-  // k = (age * m) >> (16 + l) with a static shift
-  assign age_prod = AGE_PROD_W'(s1_age_r) * AGE_PROD_W'(s1_recip_mul_r);
-  assign k_wide = age_prod[TICK_W+:MUL_W] >> s1_recip_shift_r;
-  assign s2_a1 = s1_a1_r;
-  assign s2_a2 = s1_a2_r;
+  assign s2_first_step = s1_hyper_r ? rate_ai_r : '0;
 
-  // A nonzero first step needs b_stage > F, so thr < 16 wherever it counts
-  assign first_grow = s1_thr_r[SMALL_K_W-1:0] * s2_a1;
+  // A nonzero first step needs b_stage > F, so thr < 15 wherever it counts
+  assign s2_first_count = s1_hyper_r ? s1_thr_r[SMALL_K_W-1:0] : '0;
+
+  // n2 = k - thr = (age * m - thr * 2^(16 + l)) >> (16 + l), one multiply with an addend
+  assign thr_scaled = HIGH_W'(s1_thr_r) << recip_shift_r;
+  assign quotient_wide = QUOT_W'(s1_age_r) * QUOT_W'({1'b1, recip_mul_r}) -
+      {thr_scaled, TICK_W'(0)};
+  assign quotient_high = quotient_wide[QUOT_W-1:TICK_W];
 
   carry_t s2_carry_r;
-  tick_t s2_k_r;
-  tstage_t s2_k_low_not_r;
-  logic s2_k_over_r;
-  rate_t s2_a1_r;
-  rate_t s2_a2_r;
-  logic [THR_W-1:0] s2_thr_r;
-  logic [CLAMP_W-1:0] s2_thr_less_r;
-  tstage_t s2_t_stage_r;
-  tick_t s2_t_ref_r;
-  gap_t s2_excess_r;
-  gap_t s2_to_max_r;
-  near_t s2_cut1_r;
-  logic [THR_W+RATE_W-1:0] s2_thr_a2_r;
+  count_t s2_count_r;
+  logic signed [FIRST_W-1:0] s2_first_r;
+  logic signed [EXCESS_W-1:0] s2_to_max_r;
+  logic signed [EXCESS_W-1:0] s2_excess_r;
+  tstage_t s2_thr_r;
+  tstage_t s2_stage_base_r;
+  logic s2_hyper_r;
+  logic s2_additive_r;
+  tick_t s2_age_r;
+  tick_t s2_now_r;
 
   always_ff @(posedge i_clk) begin
     s2_carry_r <= s1_carry_r;
-    s2_k_r <= k_wide[TICK_W-1:0];
-    // Own copy of k for o_stage_early, away from the stage-3 multipliers. It is stored
-    // inverted so that synthesis does not merge it back into s2_k_r.
-    s2_k_low_not_r <= ~k_wide[TSTAGE_W-1:0];
-    s2_k_over_r <= |k_wide[TICK_W-1:TSTAGE_W];
-    s2_a1_r <= s2_a1;
-    s2_a2_r <= s2_a2;
-    s2_thr_r <= s1_thr_r;
-    s2_thr_less_r <= clamp_small((TICK_W + 1)'(s1_thr_r) - 1'b1);
-    s2_t_stage_r <= s1_t_stage_r;
-    s2_t_ref_r <= s1_t_ref_r;
-    // Gap beyond the first step
-    s2_excess_r <= s1_gap_r - gap_t'({1'b0, s2_a1});
-    s2_to_max_r <= s1_to_max_r;
+    s2_count_r <= count_t'(quotient_high >>> recip_shift_r);
     // L(n1) - RMAX
-    s2_cut1_r <= near_t'(s1_to_max_r) + near_t'(first_grow);
-    // thr*a2, which stage 3 takes from L(n1) - RMAX before adding k*a2
-    s2_thr_a2_r <= s1_thr_r * s2_a2;
+    s2_first_r <= FIRST_W'(s1_to_max_r) + FIRST_W'(s2_first_count) * FIRST_W'(s2_first_step);
+    s2_to_max_r <= s1_to_max_r;
+    // Gap less the first step
+    s2_excess_r <= EXCESS_W'(s1_gap_r) - EXCESS_W'(s2_first_step);
+    s2_thr_r <= s1_thr_r;
+    s2_stage_base_r <= s1_stage_base_r;
+    s2_hyper_r <= s1_hyper_r;
+    s2_additive_r <= s1_additive_r;
+    s2_age_r <= s1_age_r;
+    s2_now_r <= s1_now_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: segment split and the k products
-
-  localparam int HALF_W = 16;
+  // Stage 3: segment split, rt at the end of the segment that holds the cap, and the gap
+  // after the first segment
 
   rate_t s3_a1;
   rate_t s3_a2;
-  logic s3_single_nxt;
-  logic s3_case1_nxt;
-  rate_t s3_bank_a;
-  logic [SHIFT_W-1:0] thr_shift;
-  tstage_t stage_k_low;
-  logic [TSTAGE_W:0] stage_sum;
+  logic single;
+  logic case1;
+  logic a1_nonzero;
+  logic [SMALL_K_W-1:0] single_count;
+  logic [TICK_W-1:0] rate_count;
+  rate_t rate_step;
+  rate_t search_step;
+  dist_t rate_base;
+  logic big_nxt;
+  logic [TICK_W-1:0] k_count;
+  logic signed [COUNT_W:0] stage_sum;
   tstage_t stage_new;
-  logic [TICK_W:0] after_less;
-  logic [TICK_W:0] after_count;
-  logic [TICK_W:0] k_less;
+  logic [SHIFT_W-1:0] thr_shift;
+  inner_t inner_two;
+  logic [TICK_W-1:0] segment;
 
-  assign s3_a1 = s2_a1_r;
-  assign s3_a2 = s2_a2_r;
-  assign s3_single_nxt = never_past || ({1'b0, s2_k_r} <= (TICK_W + 1)'(s2_thr_r));
+  assign s3_a1 = s2_hyper_r ? rate_ai_r : '0;
+  assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);
+  assign a1_nonzero = s2_hyper_r && (rate_ai_r != '0);
 
-  // Cap inside the first of two segments, and the step of the capped segment
-  assign s3_case1_nxt = !s3_single_nxt && (s3_a1 != '0) && !s2_cut1_r[NEAR_W-1];
-  assign s3_bank_a = (s3_case1_nxt || s3_single_nxt) ? s3_a1 : s3_a2;
-  assign thr_shift = (s2_thr_r > THR_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : s2_thr_r[SHIFT_W-1:0];
-  assign stage_k_low = ~s2_k_low_not_r;
-  assign stage_sum = (TSTAGE_W + 1)'(s2_t_stage_r) + (TSTAGE_W + 1)'(stage_k_low);
-  assign stage_new = (s2_k_over_r || stage_sum[TSTAGE_W]) ? tstage_t'(TSTAGE_MAX) :
+  // One segment when k <= thr. When F is 1,023 t_stage never passes it.
+  assign single = never_past_r || s2_count_r[COUNT_W-1] || (s2_count_r == '0);
+
+  // The cap falls inside the first of two segments
+  assign case1 = !single && a1_nonzero && !s2_first_r[FIRST_W-1];
+
+  // One segment: L(k) - RMAX with k <= thr < 15 wherever a1 is nonzero. Two segments:
+  // L(n1) + n2 * a2 - RMAX, or L(n1) - RMAX when the cap is in the first.
+  assign single_count = s2_count_r[SMALL_K_W-1:0] + s2_thr_r[SMALL_K_W-1:0];
+  assign rate_count = single ? TICK_W'(single_count) : s2_count_r[TICK_W-1:0];
+  assign rate_step = single ? s3_a1 : (case1 ? '0 : s3_a2);
+  assign rate_base = single ? dist_t'(s2_to_max_r) : dist_t'(s2_first_r);
+  assign search_step = (single || case1) ? s3_a1 : s3_a2;
+
+  // n2 * a2 >= 2^25 puts the cap more than 19 firings back
+  assign big_nxt = !single && !case1 &&
+      ((LEAD_W + 1)'(lead_one(RATE_W'(s2_count_r[TICK_W-1:0]))) + (LEAD_W + 1)'(lead_one(s3_a2))
+       >= (LEAD_W + 1)'(DROP_COLUMN));
+
+  assign k_count = TICK_W'(s2_count_r) + TICK_W'(s2_thr_r);
+
+  // t_stage + k = max(t_stage, F) + n2, saturated
+  assign stage_sum = (COUNT_W + 1)'(s2_stage_base_r) + (COUNT_W + 1)'(s2_count_r);
+  assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
       stage_sum[TSTAGE_W-1:0];
-  assign after_count = (TICK_W + 1)'(s2_k_r) - (TICK_W + 1)'(s2_thr_r);
-  assign after_less = (TICK_W + 1)'(s2_k_r) + ~(TICK_W + 1)'(s2_thr_r);
-  assign k_less = (TICK_W + 1)'(s2_k_r) - 1'b1;
+
+  // Gap after the first segment less a2
+  assign thr_shift = (s2_thr_r > tstage_t'(RATE_W)) ? SHIFT_W'(RATE_W) : s2_thr_r[SHIFT_W-1:0];
+  assign inner_two = INNER_W'(s3_a1) - INNER_W'(s3_a2) +
+      ceil_shift(inner_t'(s2_excess_r), thr_shift);
+
+  // Length of the segment that holds the cap
+  always_comb begin
+    if (single) segment = k_count;
+    else if (case1) segment = TICK_W'(s2_thr_r);
+    else segment = s2_count_r[TICK_W-1:0];
+  end
 
   carry_t s3_carry_r;
-  logic s3_single_r;
+  dist_t s3_dist_r;
+  rate_t s3_step_r;
+  logic [TRIPLE_W-1:0] s3_step3_r;
+  logic s3_step_nonzero_r;
+  logic s3_big_r;
   logic s3_case1_r;
-  logic s3_bank_far_r;
-  logic s3_bank_multi_r;
-  rate_t s3_bank_a_r;
-  logic [BANK_A3_W-1:0] s3_bank_a3_r;
-  logic s3_a1_pos_r;
-  logic s3_a2_pos_r;
-  tstage_t s3_t_stage_r;
-  tick_t s3_t_ref_r;
-  tick_t s3_span_r;
-  logic [CLAMP_W-1:0] s3_thr_less_r;
-  logic [CLAMP_W-1:0] s3_seg2_r;
-  logic [CLAMP_W-1:0] s3_seg2_less_r;
+  logic [CLAMP_W-1:0] s3_segment_r;
   logic [CLAMP_W-1:0] s3_after_r;
-  gap_t s3_excess_r;
-  gap_t s3_gap_far_r;
-  rate_t s3_a1_r;
-  rate_t s3_a2_r;
-  near_t s3_cut1_r;
-  near_t s3_single_d_r;
-  wide_t s3_upper_r;
-  logic [2*HALF_W-1:0] s3_lower_r;
+  inner_t s3_inner_r;
+  tick_t s3_k_r;
+  tstage_t s3_t_stage_r;
+  tick_t s3_age_r;
+  tick_t s3_now_r;
 
   always_ff @(posedge i_clk) begin
     s3_carry_r <= s2_carry_r;
-    s3_single_r <= s3_single_nxt;
-    s3_case1_r <= s3_case1_nxt;
-    // Own selects for the distance mux, encoded apart from case1 and single so that
-    // synthesis keeps them as separate low-fanout registers
-    s3_bank_far_r <= !s3_case1_nxt && !s3_single_nxt;
-    s3_bank_multi_r <= !s3_single_nxt;
-    s3_bank_a_r <= s3_bank_a;
-    s3_bank_a3_r <= BANK_A3_W'(s3_bank_a) + (BANK_A3_W'(s3_bank_a) << 1);
-    s3_a1_pos_r <= (s3_a1 != '0);
-    s3_a2_pos_r <= (s3_a2 != '0);
+    s3_dist_r <= rate_product(rate_base, rate_count, rate_step);
+    s3_step_r <= search_step;
+    s3_step3_r <= TRIPLE_W'(search_step) + (TRIPLE_W'(search_step) << 1);
+    s3_step_nonzero_r <= (search_step != '0);
+    s3_big_r <= big_nxt;
+    s3_case1_r <= case1;
+    s3_segment_r <= clamp_count(segment);
+    s3_after_r <= clamp_count(s2_count_r[TICK_W-1:0]);
+    s3_inner_r <= (single || case1) ? inner_t'(s2_excess_r) : inner_two;
+    s3_k_r <= k_count;
     s3_t_stage_r <= stage_new;
-    s3_t_ref_r <= s2_t_ref_r;
-    s3_span_r <= s2_k_r * i_cfg.timer;
-    s3_thr_less_r <= s2_thr_less_r;
-    // Length of the last segment, clamped (the first segment is empty when single)
-    s3_seg2_r <= s3_single_nxt ? clamp_small({1'b0, s2_k_r}) : clamp_small(after_count);
-    s3_seg2_less_r <= s3_single_nxt ? clamp_small(k_less) : clamp_small(after_less);
-    s3_after_r <= clamp_small(after_count);
-    s3_excess_r <= s2_excess_r;
-    // Gap after the first segment less a2
-    s3_gap_far_r <= gap_t'({1'b0, s3_a1}) - gap_t'({1'b0, s3_a2}) + ceil_shift(
-        s2_excess_r, thr_shift
-    );
-    s3_a1_r <= s3_a1;
-    s3_a2_r <= s3_a2;
-    s3_cut1_r <= s2_cut1_r;
-    // Single segment: L(k) - RMAX, where k <= thr < 16 whenever a1 is nonzero
-    s3_single_d_r <= near_t'(s2_to_max_r) + near_t'(s2_k_r[SMALL_K_W-1:0]) * near_t'(s3_a1);
-    // Two segments: L(k) - RMAX = upper + lower, split to keep each product 16 bits wide
-    s3_upper_r <= wide_t'(s2_cut1_r) - wide_t'(s2_thr_a2_r) +
-        ((wide_t'(s2_k_r) * wide_t'(s3_a2[RATE_W-1:HALF_W])) <<< HALF_W);
-    s3_lower_r <= (2 * HALF_W)'(s2_k_r) * (2 * HALF_W)'(s3_a2[HALF_W-1:0]);
+    s3_age_r <= s2_age_r;
+    s3_now_r <= s2_now_r;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 4: locate the cap, coarse lanes then fine lanes
 
-  logic case1;
-  rate_t bank_a;
-  logic [LANE_W-1:0] bank_a1;
-  logic [LANE_W-1:0] bank_a2;
-  logic [LANE_W-1:0] bank_a3;
-  logic [LANE_W-1:0] bank_upper;
-  logic [LANE_W-1:0] bank_lower;
-  logic [LANE_W-1:0] bank_d;
-  wide_t seg_d;
-  logic seg_d_nonneg;
-  logic seg_a_pos;
-  logic case2;
   logic capped;
-  logic big;
-  logic [LANE_W-1:0] coarse_step[1:COARSE_LANES];
-  logic [LANE_W-1:0] coarse_sum[COARSE_LANES+1];
+  logic [DIST_W-1:0] coarse_sum[COARSE_LANES+1];
   logic [COARSE_LANES+1:0] coarse_ge;
   logic [COARSE_LANES:0] coarse_hit;
   logic [COARSE_W-1:0] coarse_count;
-  logic [LANE_W-1:0] residual;
-  logic [LANE_W-1:0] fine_step[1:FINE_LANES];
+  logic [DIST_W-1:0] residual;
+  logic [DIST_W-1:0] fine_step[1:FINE_LANES];
   logic [FINE_LANES+1:0] fine_ge;
-  logic [CLAMP_W-1:0] wa_base;
+  logic signed [CLAMP_W:0] wa_base;
   logic [SHIFT_W-1:0] wa_group[FINE_LANES+1];
-  rate_t seg_a;
+  tick_t span_low;
+  tick_t span_mask;
 
-  function automatic logic [SHIFT_W-1:0] clamp_shift(logic [CLAMP_W-1:0] value);
-    return (value > CLAMP_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : value[SHIFT_W-1:0];
-  endfunction
-
-  assign case1  = s3_case1_r;
-  assign bank_a = s3_bank_a_r;
-
-  // Distance D = L - RMAX at the end of the capped segment, as two terms
-  always_comb begin
-    if (s3_bank_far_r) begin
-      bank_upper = s3_upper_r[LANE_W-1:0];
-      bank_lower = s3_lower_r[LANE_W-1:0];
-    end else if (s3_bank_multi_r) begin
-      bank_upper = LANE_W'(s3_cut1_r);
-      bank_lower = '0;
-    end else begin
-      bank_upper = LANE_W'(s3_single_d_r);
-      bank_lower = '0;
-    end
-  end
-
-  assign bank_d = bank_upper + bank_lower;
-
-  assign seg_d = s3_single_r ? wide_t'(s3_single_d_r) : (s3_upper_r + wide_t'(s3_lower_r));
-  assign seg_d_nonneg = !seg_d[WIDE_W-1];
-  assign seg_a_pos = s3_single_r ? s3_a1_pos_r : s3_a2_pos_r;
-  assign seg_a = s3_single_r ? s3_a1_r : s3_a2_r;
-  assign case2 = !case1 && seg_a_pos && seg_d_nonneg;
-  assign capped = case1 || case2;
-
-  // Only two segments can reach 2^25 (the first step is below 2^20 times 15)
-  assign big = !case1 && !s3_single_r && (seg_d >= (wide_t'(1) <<< BIG_BIT));
+  // D = L - RMAX at the end of the segment. The cap lies z = floor(D / a) firings before it.
+  assign capped = s3_step_nonzero_r && (s3_big_r || !s3_dist_r[DIST_W-1]);
 
   // z = min(19, floor(D / a)) in two steps. Coarse lane m tests D >= 4m*a, and the fine lanes
-  // test the residual D - 4q*a against a, 2a and 3a. The sums use only the low bits, which is
-  // exact while 0 <= D < 2^25.
-  assign bank_a1 = LANE_W'(bank_a);
-  assign bank_a2 = LANE_W'(bank_a) << 1;
-  assign bank_a3 = LANE_W'(s3_bank_a3_r);
-
-  assign coarse_step[1] = bank_a1 << 2;
-  assign coarse_step[2] = bank_a2 << 2;
-  assign coarse_step[3] = bank_a3 << 2;
-  assign coarse_step[4] = bank_a1 << 4;
-
-  assign coarse_sum[0] = bank_d;
+  // test the residual D - 4q*a against a, 2a and 3a.
+  assign coarse_sum[0] = s3_dist_r;
   assign coarse_ge[0] = 1'b1;
   assign coarse_ge[COARSE_LANES+1] = 1'b0;
 
   for (genvar lane = 1; lane <= COARSE_LANES; lane++) begin : g_coarse
-    assign coarse_sum[lane] = bank_upper + bank_lower - coarse_step[lane];
-    assign coarse_ge[lane]  = !coarse_sum[lane][LANE_W-1];
+    logic [DIST_W-1:0] step;
+    assign step = (lane == 3) ? (DIST_W'(s3_step3_r) << 2) :
+        (DIST_W'(s3_step_r) << (2 + $clog2(lane)));
+    assign coarse_sum[lane] = s3_dist_r - step;
+    assign coarse_ge[lane] = !coarse_sum[lane][DIST_W-1];
   end
 
   // The lanes read as a thermometer, so the last one set picks the residual
@@ -371,37 +374,42 @@ module gv_catchup
     for (int lane = 0; lane <= COARSE_LANES; lane++) begin
       coarse_hit[lane] = coarse_ge[lane] && !coarse_ge[lane+1];
       if (coarse_hit[lane]) coarse_count = COARSE_W'(lane);
-      residual = residual | (coarse_sum[lane] & {LANE_W{coarse_hit[lane]}});
+      residual = residual | (coarse_sum[lane] & {DIST_W{coarse_hit[lane]}});
     end
   end
 
-  assign fine_step[1] = bank_a1;
-  assign fine_step[2] = bank_a2;
-  assign fine_step[3] = bank_a3;
+  assign fine_step[1] = DIST_W'(s3_step_r);
+  assign fine_step[2] = DIST_W'(s3_step_r) << 1;
+  assign fine_step[3] = DIST_W'(s3_step3_r);
 
   assign fine_ge[0] = 1'b1;
   assign fine_ge[FINE_LANES+1] = 1'b0;
 
   for (genvar lane = 1; lane <= FINE_LANES; lane++) begin : g_fine
-    logic [LANE_W-1:0] fine_sum;
-    assign fine_sum = residual - fine_step[lane];
-    assign fine_ge[lane] = !fine_sum[LANE_W-1];
+    assign fine_ge[lane] = (residual >= fine_step[lane]);
   end
 
-  // Shift before the cap for each z, grouped by the coarse count before the fine lanes settle.
-  // z = 19 means saturation, where the shift reads zero.
-  assign wa_base = case1 ? s3_thr_less_r : s3_seg2_less_r;
+  // Shift before the cap for each fine count, grouped by the coarse count. Uncapped, the whole
+  // segment halves the inner term.
+  assign wa_base = (CLAMP_W + 1)'(s3_segment_r) - (CLAMP_W + 1)'(1);
 
   always_comb begin
     for (int fine = 0; fine <= FINE_LANES; fine++) begin
-      wa_group[fine] = '0;
-      for (int lane = 0; lane <= COARSE_LANES; lane++) begin
-        if (coarse_hit[lane] && (COARSE_STEP * lane + fine < SAT_LANE)) begin
-          wa_group[fine] = clamp_shift(wa_base - CLAMP_W'(COARSE_STEP * lane + fine));
+      wa_group[fine] = clamp_shift((CLAMP_W + 1)'(s3_segment_r));
+      if (capped) begin
+        wa_group[fine] = '0;
+        for (int lane = 0; lane <= COARSE_LANES; lane++) begin
+          if (coarse_hit[lane] && (COARSE_STEP * lane + fine < SAT_LANE)) begin
+            wa_group[fine] = clamp_shift(wa_base - (CLAMP_W + 1)'(COARSE_STEP * lane + fine));
+          end
         end
       end
     end
   end
+
+  // k * TIMER below bit l, then t_ref + k * TIMER = now - (age - k * TIMER)
+  assign span_low = span_rest(s3_age_r, s3_k_r, timer_r);
+  assign span_mask = tick_t'((MUL_W'(1) << recip_shift_r) - 1'b1);
 
   carry_t s4_carry_r;
   logic s4_capped_r;
@@ -411,49 +419,46 @@ module gv_catchup
   logic [FINE_LANES:1] s4_fine_ge_r;
   logic [SHIFT_W-1:0] s4_wa_r[FINE_LANES+1];
   logic [CLAMP_W:0] s4_wb_base_r;
-  rate_t s4_mul_a_r;
-  logic [BANK_A3_W-1:0] s4_a3_r;
-  logic [BANK_A5_W-1:0] s4_a5_r;
-  gap_t s4_residual_r;
-  gap_t s4_y_r;
+  rate_t s4_step_r;
+  logic [RESID_W-1:0] s4_residual_r;
+  inner_t s4_inner_r;
   rate_t s4_rt_r;
   tstage_t s4_t_stage_r;
   tick_t s4_t_ref_r;
 
-  // The fine lanes end the stage at their sign bits. Stage 5 picks z, the shift and the
+  // The fine lanes end the stage at their compare bits. Stage 5 picks z, the shift and the
   // multiple of a from them.
   always_ff @(posedge i_clk) begin
     s4_carry_r <= s3_carry_r;
     s4_capped_r <= capped;
-    s4_sat_big_r <= capped && big;
+    s4_sat_big_r <= capped && s3_big_r;
     s4_sat_coarse_r <= capped && coarse_hit[COARSE_LANES];
     s4_coarse_r <= capped ? coarse_count : '0;
     s4_fine_ge_r <= fine_ge[FINE_LANES:1];
-    for (int fine = 0; fine <= FINE_LANES; fine++) begin
-      s4_wa_r[fine] <= capped ? wa_group[fine] : clamp_shift(s3_seg2_r);
-    end
-    s4_wb_base_r <= case1 ? ((CLAMP_W + 1)'(s3_after_r) + 1'b1) : (CLAMP_W + 1)'(case2);
-    // Capped: (f + 2)*a less the residual D - 4q*a, less one. Uncapped: a - 1.
-    s4_mul_a_r <= capped ? bank_a : seg_a;
-    s4_a3_r <= s3_bank_a3_r;
-    s4_a5_r <= BANK_A5_W'(bank_a) + (BANK_A5_W'(bank_a) << 2);
-    s4_residual_r <= capped ? residual[GAP_W-1:0] : gap_t'(seg_a);
-    s4_y_r <= (case1 || s3_single_r) ? s3_excess_r : s3_gap_far_r;
-    s4_rt_r <= capped ? i_cfg.rate_max : rate_t'(i_cfg.rate_max + rate_t'(seg_d));
+    s4_wa_r <= wa_group;
+    // Shift after the cap: z + 1, plus every second-segment firing when the cap is in the first
+    if (!capped) s4_wb_base_r <= '0;
+    else if (s3_case1_r) s4_wb_base_r <= (CLAMP_W + 1)'(s3_after_r) + 1'b1;
+    else s4_wb_base_r <= (CLAMP_W + 1)'(1);
+    s4_step_r <= s3_step_r;
+    // Capped: the residual D - 4q*a. Uncapped: a, so that stage 5 forms a - 1.
+    s4_residual_r <= capped ? residual[RESID_W-1:0] : RESID_W'(s3_step_r);
+    s4_inner_r <= s3_inner_r;
+    s4_rt_r <= capped ? i_cfg.rate_max : rate_t'(i_cfg.rate_max + rate_t'(s3_dist_r));
     s4_t_stage_r <= s3_t_stage_r;
-    s4_t_ref_r <= s3_t_ref_r + s3_span_r;
+    s4_t_ref_r <= s3_now_r - (span_low & span_mask);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: gap just before the cap (or final gap less one)
+  // Stage 5: gap just before the cap (or final gap), less one
 
   logic [FINE_LANES+1:0] fine_ge_r;
   logic [FINE_LANES:0] fine_hit;
   logic [FINE_W-1:0] fine_count;
   logic [FINE_W-1:0] fine_pick;
-  logic [Z_W-1:0] z_count;
   logic [SHIFT_W-1:0] wa_cap;
-  gap_t multiple_a;
+  sum_t multiple_even;
+  sum_t multiple_odd;
 
   assign fine_ge_r = {1'b0, s4_fine_ge_r, 1'b1};
 
@@ -465,24 +470,17 @@ module gv_catchup
     end
   end
 
-  // z firings after the cap. At saturation z is unused.
   assign fine_pick = s4_capped_r ? fine_count : '0;
-  assign z_count = {s4_coarse_r, fine_pick};
   assign wa_cap = s4_wa_r[fine_count];
 
-  always_comb begin
-    case (fine_pick)
-      FINE_W'(0): multiple_a = gap_t'(s4_mul_a_r) <<< 1;
-      FINE_W'(1): multiple_a = gap_t'(s4_a3_r);
-      FINE_W'(2): multiple_a = gap_t'(s4_mul_a_r) <<< 2;
-      default: multiple_a = gap_t'(s4_a5_r);
-    endcase
-  end
+  // (r + 2) * a as 2a or 4a, plus a for odd r
+  assign multiple_even = fine_pick[1] ? (sum_t'(s4_step_r) <<< 2) : (sum_t'(s4_step_r) <<< 1);
+  assign multiple_odd = fine_pick[0] ? sum_t'(s4_step_r) : '0;
 
   carry_t s5_carry_r;
   logic s5_sat_r;
   logic [CLAMP_W:0] s5_wb_r;
-  gap_t s5_sum_r;
+  sum_t s5_sum_r;
   rate_t s5_rt_r;
   tstage_t s5_t_stage_r;
   tick_t s5_t_ref_r;
@@ -490,8 +488,9 @@ module gv_catchup
   always_ff @(posedge i_clk) begin
     s5_carry_r <= s4_carry_r;
     s5_sat_r <= s4_sat_big_r || (s4_sat_coarse_r && s4_fine_ge_r[FINE_LANES]);
-    s5_wb_r <= s4_wb_base_r + (CLAMP_W + 1)'(z_count);
-    s5_sum_r <= multiple_a + ~s4_residual_r + ceil_shift(s4_y_r, wa_cap);
+    s5_wb_r <= s4_wb_base_r + (CLAMP_W + 1)'({s4_coarse_r, fine_pick});
+    s5_sum_r <= multiple_even + multiple_odd + ~sum_t'(s4_residual_r) +
+        sum_t'(ceil_shift(s4_inner_r, wa_cap));
     s5_rt_r <= s4_rt_r;
     s5_t_stage_r <= s4_t_stage_r;
     s5_t_ref_r <= s4_t_ref_r;
@@ -501,11 +500,11 @@ module gv_catchup
   // Stage 6: rc = rt - ceil((sum + 1) / 2^wb)
 
   logic [SHIFT_W-1:0] wb;
-  gap_t rc_wide;
+  sum_t rc_wide;
   rate_t rc_new;
 
-  assign wb = (s5_wb_r > (CLAMP_W + 1)'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : s5_wb_r[SHIFT_W-1:0];
-  assign rc_wide = gap_t'({1'b0, s5_rt_r}) + ~(s5_sum_r >>> wb);
+  assign wb = (s5_wb_r > (CLAMP_W + 1)'(SUM_W - 1)) ? SHIFT_W'(SUM_W - 1) : s5_wb_r[SHIFT_W-1:0];
+  assign rc_wide = sum_t'(s5_rt_r) + ~(s5_sum_r >>> wb);
   assign rc_new = s5_sat_r ? (i_cfg.rate_max - 1'b1) : rc_wide[RATE_W-1:0];
 
   rp_ctx_t out_rp_r;
@@ -538,9 +537,9 @@ module gv_catchup
   assign o_tag = out_tag_r;
   assign o_stage_early = stage_new;
 
-  // Bits below the quotient, the spare top bit of k (k < 2^16) and wrapped rc bits
+  // Bits below the quotient, the reciprocal's fixed top bit and wrapped rc bits
   logic unused;
-  assign unused = ^{age_prod[TICK_W-1:0], k_wide[MUL_W-1], i_cfg, rc_wide[GAP_W-1:RATE_W]};
+  assign unused = ^{quotient_wide[TICK_W-1:0], i_cfg, rc_wide[SUM_W-1:RATE_W]};
 
   // Stage widths are tied to the published latency
   if (CATCHUP_LAT != 6) begin : g_latency_check
@@ -575,7 +574,15 @@ module gv_catchup
   )));
 
   a_recip_loaded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> recip_mul[MUL_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_cfg.timer_recip[MUL_W-1]);
+
+  // The second segment is at least -thr firings long, so k never goes negative
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[1] |-> (COUNT_W + 1)'(s2_count_r) + $signed(
+      (COUNT_W + 1)'(s2_thr_r)
+  ) >= 0);
 
   // RMIN <= rc <= rt <= RMAX holds after catch-up when it held before
   a_rate_order :
@@ -592,16 +599,30 @@ module gv_catchup
                    (o_rp.rt >= in_rp_r[CATCHUP_LAT-1].rt) &&
                    (o_rp.t_stage >= in_rp_r[CATCHUP_LAT-1].t_stage));
 
-  // Both lane groups read as thermometers whenever the distance is in range
+  // Both lane groups read as thermometers whenever the cap is in range
   a_bank_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[2] && capped && !big |->
+                   valid_r[2] && capped && !s3_big_r |->
                    ((coarse_ge & ~(coarse_ge << 1)) >> 1) == '0 &&
                    ((fine_ge & ~(fine_ge << 1)) >> 1) == '0);
 
-  // A capped segment always has a nonzero step
-  a_bank_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] && capped |-> bank_a != '0);
+  // Without the big flag the rate product drops no partial product that is set, and the span
+  // keeps every product bit below bit l
+  logic signed [63:0] exact_dist_r;
+  tick_t exact_t_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    exact_dist_r <= 64'(rate_base) + 64'(rate_count) * 64'(rate_step);
+    exact_t_ref_r <= s3_now_r - s3_age_r + s3_k_r * timer_r;
+  end
+
+  a_product_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[2] && !s3_big_r |-> exact_dist_r == 64'(s3_dist_r));
+
+  a_span_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[3] |-> s4_t_ref_r == exact_t_ref_r);
 `endif
 
 endmodule
