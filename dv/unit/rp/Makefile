@@ -10,7 +10,8 @@ VERILOG_SOURCES = $(RTL_DIR)/gv_pkg.sv \
                   $(RTL_DIR)/gv_timer_recip.sv \
                   $(RTL_DIR)/gv_catchup.sv \
                   $(RTL_DIR)/gv_alpha_decay.sv \
-                  $(RTL_DIR)/gv_rp_cut.sv
+                  $(RTL_DIR)/gv_rp_cut.sv \
+                  $(RTL_DIR)/gv_byte_step.sv
 COCOTB_TOPLEVEL = $(TOP)
 COCOTB_TEST_MODULES = test_$(patsubst gv_%,%,$(TOP))
 COMPILE_ARGS += --assert -Wno-fatal
@@ -38,6 +39,7 @@ regress: recip_check alpha_exhaustive
 	$(MAKE) TOP=gv_timer_recip BUILD_DIR=$(BUILD_DIR) sim
 	$(MAKE) TOP=gv_catchup BUILD_DIR=$(BUILD_DIR) sim
 	$(MAKE) TOP=gv_rp_cut BUILD_DIR=$(BUILD_DIR) sim
+	$(MAKE) TOP=gv_byte_step BUILD_DIR=$(BUILD_DIR) sim
 
 recip_check: $(BUILD_DIR)/recip_check
 	$(BUILD_DIR)/recip_check

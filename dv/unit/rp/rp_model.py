@@ -34,6 +34,7 @@ class RpCfg:
     rate_hai: int
     rate_min: int
     rate_max: int
+    byte_thresh: int = 0x100000
 
 
 PHASES = ("fast", "additive", "hyper")
@@ -90,6 +91,24 @@ def apply_firings(rp, count, cfg, notes=None):
             remaining -= skip
         rp = stepped
     return rp
+
+
+def byte_step(rp, nbytes, completion, cfg, notes=None):
+    """A completion's byte count after its catch-up, with at most one byte firing."""
+    if not completion:
+        return rp
+    total = rp.byte_count + nbytes
+    if total < cfg.byte_thresh:
+        return replace(rp, byte_count=total)
+    stepped = recovery_apply(replace(rp, b_stage=min(BSTAGE_MAX, rp.b_stage + 1)), cfg)
+    if notes is not None:
+        notes.add(phase_of(stepped, cfg))
+        notes.add("byte_count_capped" if total - cfg.byte_thresh >= cfg.byte_thresh
+                  else "byte_count_left")
+        step = {"fast": 0, "additive": cfg.rate_ai, "hyper": cfg.rate_hai}[phase_of(stepped, cfg)]
+        if rp.rt + step > cfg.rate_max:
+            notes.add("byte_rt_capped")
+    return replace(stepped, byte_count=min(total - cfg.byte_thresh, cfg.byte_thresh - 1))
 
 
 def firing_count(rp, now, cfg):
