@@ -165,14 +165,17 @@ module gv_alpha_decay
   logic done_pow2;
   logic [LEVEL_W-1:0] done_level;
   logic jump_write;
+  logic [POS_W-1:0] node_pos;
 
   assign start = pending_r || i_rebuild;
 
   // Leaves are the values above decay(1023): nothing decays onto them
   assign last_leaf = alpha_decay_step(alpha_t'(ALPHA_MAX), gain_r) + 1'b1;
 
-  // Node j - 1 comes back from the node table in walk step j
+  // Node j - 1 comes back from the node table in walk step j, and its ladder entry is at
+  // base + j - 1
   assign done_step = step_r - 1'b1;
+  assign node_pos = POS_W'(base_r) + POS_W'(done_step);
   assign reached_root = (prev_r == '0) && !node_rdata.assigned;
   assign on_path = (step_r != '0) && !found_r && !node_rdata.assigned;
   assign found_now = found_r || ((step_r != '0) && (node_rdata.assigned || reached_root));
@@ -358,7 +361,8 @@ module gv_alpha_decay
 
   always_ff @(posedge i_clk) begin
     q4_alpha_r <= q3_alpha_r;
-    q4_rest_r  <= q3_dist_r - (DIST_W'(1) << q3_level);
+    // Clearing the leading one subtracts 2^l
+    q4_rest_r  <= q3_dist_r ^ (DIST_W'(1) << q3_level);
     q4_fresh_r <= q3_fresh_r;
     q4_zero_r  <= q3_above;
   end
@@ -397,8 +401,8 @@ module gv_alpha_decay
 
   always_ff @(posedge i_clk) begin
     jump_waddr_r   <= jump_addr(done_level, ~leaf_r, gain_r);
-    jump_wdata_r   <= node_rdata.assigned ? node_rdata.pos : (POS_W'(base_r) + POS_W'(done_step));
-    ladder_waddr_r <= POS_W'(base_r) + POS_W'(step_r) - POS_W'(2);
+    jump_wdata_r   <= node_rdata.assigned ? node_rdata.pos : node_pos;
+    ladder_waddr_r <= node_pos - 1'b1;
     ladder_wdata_r <= prev2_r;
   end
 
@@ -416,7 +420,7 @@ module gv_alpha_decay
     node_waddr = prev_r;
     node_wdata = '{
         assigned: 1'b1,
-        pos: POS_W'(base_r) + POS_W'(done_step),
+        pos: node_pos,
         leaf: ~leaf_r,
         height: alpha_t'(done_step)
     };

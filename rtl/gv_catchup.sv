@@ -48,9 +48,6 @@ module gv_catchup
   localparam int LEAD_W = 5;
   localparam int INNER_LIMIT = RATE_W + 1;
 
-  // Partial products of the rate multiply at or above this column are dropped (see rate_product)
-  localparam int DROP_COLUMN = 25;
-
   // Cap search: z = 19 means saturation
   localparam int SAT_LANE = 19;
   localparam int COARSE_STEP = 4;
@@ -91,20 +88,40 @@ module gv_catchup
     return position;
   endfunction
 
-  // count * step mod 2^DIST_W without the partial products of column DROP_COLUMN and up. They
-  // are all zero unless the leading ones of count and step add up to DROP_COLUMN or more, and
-  // that case is flagged as too far past the cap (see big_nxt).
+  // The rate product only matters below 2^20 + 19 * a. Past that the cap lies at least 19
+  // firings back, which saturates the result. Bit pair (i, j) of count and step therefore only
+  // counts while 2^(i + j) stays below that bound for a step whose leading one is bit j.
+  function automatic logic pair_counts(int row, int column);
+    return (64'(1) << (row + column)) < (64'(1) << RATE_W) + 64'(SAT_LANE) * ((64'(2) << column) - 1);
+  endfunction
+
+  // count * step + base mod 2^DIST_W, from the bit pairs that count
   function automatic dist_t rate_product(dist_t base, logic [TICK_W-1:0] count, rate_t step);
     dist_t sum;
     rate_t keep;
     rate_t term;
     sum = base;
     for (int row = 0; row < TICK_W; row++) begin
-      keep = (row + RATE_W <= DROP_COLUMN) ? '1 : rate_t'((1 << (DROP_COLUMN - row)) - 1);
+      for (int column = 0; column < RATE_W; column++) keep[column] = pair_counts(row, column);
       term = count[row] ? (step & keep) : '0;
       sum = sum + (dist_t'(term) << row);
     end
     return sum;
+  endfunction
+
+  // The leading ones of count and step alone show a product past the bound. For each leading
+  // one of the step this is a least leading one of the count, from a table of constants.
+  function automatic logic product_far(logic [LEAD_W-1:0] count_lead, logic [LEAD_W-1:0] step_lead);
+    logic [LEAD_W:0] least;
+    least = '1;
+    for (int column = 0; column < RATE_W; column++) begin
+      if (step_lead == LEAD_W'(column)) begin
+        for (int row = TICK_W - 1; row >= 0; row--) begin
+          if (!pair_counts(row, column)) least = (LEAD_W + 1)'(row);
+        end
+      end
+    end
+    return (LEAD_W + 1)'(count_lead) >= least;
   endfunction
 
   // age - k * TIMER mod 2^16, with only the partial products where 2 * row + column < 16. Since
@@ -155,10 +172,15 @@ module gv_catchup
   logic b_past;
   logic below_max;
   logic t_past;
+  logic signed [EXCESS_W-1:0] to_max;
+  logic signed [TSTAGE_W:0] to_f;
 
+  // The signs of rt - RMAX and F - t_stage give the compares
+  assign to_max = EXCESS_W'(i_rp.rt) - EXCESS_W'(i_cfg.rate_max);
+  assign to_f = (TSTAGE_W + 1)'(i_cfg.stage_f) - (TSTAGE_W + 1)'(i_rp.t_stage);
+  assign below_max = to_max[EXCESS_W-1];
+  assign t_past = to_f[TSTAGE_W];
   assign b_past = (tstage_t'(i_rp.b_stage) > i_cfg.stage_f);
-  assign below_max = (i_rp.rt < i_cfg.rate_max);
-  assign t_past = (i_rp.t_stage > i_cfg.stage_f);
 
   carry_t s1_carry_r;
   tick_t s1_age_r;
@@ -180,14 +202,14 @@ module gv_catchup
     s1_age_r <= i_now - i_rp.t_ref;
     s1_now_r <= i_now;
     // Firings before t_stage passes F, and max(t_stage, F)
-    s1_thr_r <= t_past ? '0 : (i_cfg.stage_f - i_rp.t_stage);
+    s1_thr_r <= t_past ? '0 : to_f[TSTAGE_W-1:0];
     s1_stage_base_r <= t_past ? i_rp.t_stage : i_cfg.stage_f;
     // Second-segment step: RATE_HAI with b_stage past F, else RATE_AI. The first segment
     // steps RATE_AI with b_stage past F, else not at all. Both are zero at RMAX.
     s1_hyper_r <= below_max && b_past;
     s1_additive_r <= below_max && !b_past;
     s1_gap_r <= i_rp.rt - i_rp.rc;
-    s1_to_max_r <= EXCESS_W'(i_rp.rt) - EXCESS_W'(i_cfg.rate_max);
+    s1_to_max_r <= to_max;
   end
 
   // ---------------------------------------------------------------------------
@@ -278,10 +300,9 @@ module gv_catchup
   assign rate_base = single ? dist_t'(s2_to_max_r) : dist_t'(s2_first_r);
   assign search_step = (single || case1) ? s3_a1 : s3_a2;
 
-  // n2 * a2 >= 2^25 puts the cap more than 19 firings back
+  // n2 * a2 past 2^20 + 19 * a2 puts the cap more than 19 firings back
   assign big_nxt = !single && !case1 &&
-      ((LEAD_W + 1)'(lead_one(RATE_W'(s2_count_r[TICK_W-1:0]))) + (LEAD_W + 1)'(lead_one(s3_a2))
-       >= (LEAD_W + 1)'(DROP_COLUMN));
+      product_far(lead_one(RATE_W'(s2_count_r[TICK_W-1:0])), lead_one(s3_a2));
 
   assign k_count = TICK_W'(s2_count_r) + TICK_W'(s2_thr_r);
 
