@@ -88,25 +88,41 @@ module gv_catchup
     return position;
   endfunction
 
-  // The rate product only matters below 2^20 + 19 * a. Past that the cap lies at least 19
-  // firings back, which saturates the result. Bit pair (i, j) of count and step therefore only
-  // counts while 2^(i + j) stays below that bound for a step whose leading one is bit j.
-  function automatic logic pair_counts(int row, int column);
-    return (64'(1) << (row + column)) < (64'(1) << RATE_W) + 64'(SAT_LANE) * ((64'(2) << column) - 1);
-  endfunction
-
-  // count * step + base mod 2^DIST_W, from the bit pairs that count
-  function automatic dist_t rate_product(dist_t base, logic [TICK_W-1:0] count, rate_t step);
-    dist_t sum;
-    rate_t keep;
-    rate_t term;
-    sum = base;
-    for (int row = 0; row < TICK_W; row++) begin
-      for (int column = 0; column < RATE_W; column++) keep[column] = pair_counts(row, column);
-      term = count[row] ? (step & keep) : '0;
-      sum = sum + (dist_t'(term) << row);
+  // Radix-4 Booth multiply and add, mod 2^QUOT_W. Each digit of the multiplier picks 0, a, 2a,
+  // -a or -2a. A negative row is the inverted multiple plus one at its low bit, and its sign
+  // extension is replaced by an inverted sign bit and one constant for all rows.
+  function automatic logic [QUOT_W-1:0] booth_sum(logic [TICK_W-1:0] multiplier,
+                                                  logic [RATE_W-1:0] multiplicand,
+                                                  logic [QUOT_W-1:0] addend,
+                                                  logic [QUOT_W-1:0] bias);
+    logic [TICK_W+2:0] digits;
+    logic [QUOT_W-1:0] sum;
+    logic [2:0] digit;
+    logic one;
+    logic two;
+    logic negative;
+    logic [RATE_W:0] multiple;
+    logic [RATE_W+1:0] row;
+    digits = {2'b00, multiplier, 1'b0};
+    sum = addend + bias;
+    for (int index = 0; index <= TICK_W / 2; index++) begin
+      digit = digits[2*index+:3];
+      one = digit[0] ^ digit[1];
+      two = (digit == 3'b011) || (digit == 3'b100);
+      negative = digit[2] && !(digit[1] && digit[0]);
+      multiple = two ? {multiplicand, 1'b0} : (one ? {1'b0, multiplicand} : '0);
+      row = {!negative, multiple ^ {(RATE_W + 1) {negative}}};
+      sum = sum + (QUOT_W'(row) << (2 * index)) + (QUOT_W'(negative) << (2 * index)) -
+          (QUOT_W'(1) << (RATE_W + 1 + 2 * index));
     end
     return sum;
+  endfunction
+
+  // The rate product only matters below 2^20 + 19 * a. Past that the cap lies at least 19
+  // firings back, which saturates the result. A product whose leading ones are bits i and j is
+  // at least 2^(i + j), so it is past the bound once 2^(i + j) is.
+  function automatic logic pair_counts(int row, int column);
+    return (64'(1) << (row + column)) < (64'(1) << RATE_W) + 64'(SAT_LANE) * ((64'(2) << column) - 1);
   endfunction
 
   // The leading ones of count and step alone show a product past the bound. For each leading
@@ -228,8 +244,9 @@ module gv_catchup
 
   // n2 = k - thr = (age * m - thr * 2^(16 + l)) >> (16 + l), one multiply with an addend
   assign thr_scaled = HIGH_W'(s1_thr_r) << recip_shift_r;
-  assign quotient_wide = QUOT_W'(s1_age_r) * QUOT_W'({1'b1, recip_mul_r}) -
-      {thr_scaled, TICK_W'(0)};
+  assign quotient_wide = booth_sum(
+      s1_age_r, RATE_W'({1'b1, recip_mul_r}), ~{thr_scaled, TICK_W'(0)}, QUOT_W'(1)
+  );
   assign quotient_high = quotient_wide[QUOT_W-1:TICK_W];
 
   carry_t s2_carry_r;
@@ -340,7 +357,7 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     s3_carry_r <= s2_carry_r;
-    s3_dist_r <= rate_product(rate_base, rate_count, rate_step);
+    s3_dist_r <= DIST_W'(booth_sum(rate_count, rate_step, QUOT_W'(rate_base), '0));
     s3_step_r <= search_step;
     s3_step3_r <= TRIPLE_W'(search_step) + (TRIPLE_W'(search_step) << 1);
     s3_step_nonzero_r <= (search_step != '0);
@@ -627,8 +644,8 @@ module gv_catchup
                    ((coarse_ge & ~(coarse_ge << 1)) >> 1) == '0 &&
                    ((fine_ge & ~(fine_ge << 1)) >> 1) == '0);
 
-  // Without the big flag the rate product drops no partial product that is set, and the span
-  // keeps every product bit below bit l
+  // Without the big flag the rate product fits its 27 bits, and the span keeps every product
+  // bit below bit l
   logic signed [63:0] exact_dist_r;
   tick_t exact_t_ref_r;
 

@@ -83,7 +83,9 @@ module gv_rp_cut
   rp_ctx_t mul_rp_r;
   ride_t mul_ride_r;
   alpha_t mul_alpha_r;
+  alpha_t mul_alpha_cut_r;
   logic [DROP_W-1:0] mul_drop_r;
+  rate_t mul_headroom_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,26 +99,27 @@ module gv_rp_cut
     mul_rp_r <= caught_rp;
     mul_ride_r <= caught_ride;
     mul_alpha_r <= alpha;
+    mul_alpha_cut_r <= alpha_cut_update(alpha, i_cfg.alpha_gain);
     // Bits below the shift only feed carries, so only the drop is kept
     mul_drop_r <= DROP_W'((PROD_W'(caught_rp.rc) * PROD_W'(alpha)) >> CUT_SHIFT);
+    mul_headroom_r <= caught_rp.rc - i_cfg.rate_min;
   end
 
-  // Cut stage. The drop is below rc / 2, so rc - drop never wraps.
+  // Cut stage. The clamp compares the drop with rc - RMIN, formed a stage early, so that
+  // RATE_MIN reaches the output through one select only.
   rate_t   drop;
-  rate_t   rc_less;
   rate_t   rc_cut;
   rp_ctx_t result;
 
-  assign drop = rate_t'(mul_drop_r);
-  assign rc_less = mul_rp_r.rc - drop;
-  assign rc_cut = (rc_less < i_cfg.rate_min) ? i_cfg.rate_min : rc_less;
+  assign drop   = rate_t'(mul_drop_r);
+  assign rc_cut = (drop > mul_headroom_r) ? i_cfg.rate_min : (mul_rp_r.rc - drop);
 
   always_comb begin
     result = mul_rp_r;
     if (mul_ride_r.op == RP_OP_CUT) begin
       result.rt = mul_rp_r.rc;
       result.rc = rc_cut;
-      result.alpha_cut = alpha_cut_update(mul_alpha_r, i_cfg.alpha_gain);
+      result.alpha_cut = mul_alpha_cut_r;
       result.t_stage = '0;
       result.b_stage = '0;
       result.byte_count = '0;
