@@ -88,14 +88,14 @@ module gv_catchup
     return position;
   endfunction
 
-  // Radix-4 Booth multiply and add, mod 2^QUOT_W. Each digit of the multiplier picks 0, a, 2a,
-  // -a or -2a. A negative row is the inverted multiple plus one at its low bit, and its sign
+  // Radix-4 Booth multiply and add, mod 2^QUOT_W, of a signed multiplier and an unsigned
+  // multiplicand. Each digit of the multiplier picks 0, a, 2a, -a or -2a. A negative row is the inverted multiple plus one at its low bit, and its sign
   // extension is replaced by an inverted sign bit and one constant for all rows.
-  function automatic logic [QUOT_W-1:0] booth_sum(logic [TICK_W-1:0] multiplier,
+  function automatic logic [QUOT_W-1:0] booth_sum(count_t multiplier,
                                                   logic [RATE_W-1:0] multiplicand,
                                                   logic [QUOT_W-1:0] addend,
                                                   logic [QUOT_W-1:0] bias);
-    logic [TICK_W+2:0] digits;
+    logic [COUNT_W+1:0] digits;
     logic [QUOT_W-1:0] sum;
     logic [2:0] digit;
     logic one;
@@ -103,9 +103,9 @@ module gv_catchup
     logic negative;
     logic [RATE_W:0] multiple;
     logic [RATE_W+1:0] row;
-    digits = {2'b00, multiplier, 1'b0};
+    digits = {multiplier[COUNT_W-1], multiplier, 1'b0};
     sum = addend + bias;
-    for (int index = 0; index <= TICK_W / 2; index++) begin
+    for (int index = 0; index <= COUNT_W / 2; index++) begin
       digit = digits[2*index+:3];
       one = digit[0] ^ digit[1];
       two = (digit == 3'b011) || (digit == 3'b100);
@@ -245,14 +245,13 @@ module gv_catchup
   // n2 = k - thr = (age * m - thr * 2^(16 + l)) >> (16 + l), one multiply with an addend
   assign thr_scaled = HIGH_W'(s1_thr_r) << recip_shift_r;
   assign quotient_wide = booth_sum(
-      s1_age_r, RATE_W'({1'b1, recip_mul_r}), ~{thr_scaled, TICK_W'(0)}, QUOT_W'(1)
+      {1'b0, s1_age_r}, RATE_W'({1'b1, recip_mul_r}), ~{thr_scaled, TICK_W'(0)}, QUOT_W'(1)
   );
   assign quotient_high = quotient_wide[QUOT_W-1:TICK_W];
 
   carry_t s2_carry_r;
   count_t s2_count_r;
   logic signed [FIRST_W-1:0] s2_first_r;
-  logic signed [EXCESS_W-1:0] s2_to_max_r;
   logic signed [EXCESS_W-1:0] s2_excess_r;
   tstage_t s2_thr_r;
   tstage_t s2_stage_base_r;
@@ -266,7 +265,6 @@ module gv_catchup
     s2_count_r <= count_t'(quotient_high >>> recip_shift_r);
     // L(n1) - RMAX
     s2_first_r <= FIRST_W'(s1_to_max_r) + FIRST_W'(s2_first_count) * FIRST_W'(s2_first_step);
-    s2_to_max_r <= s1_to_max_r;
     // Gap less the first step
     s2_excess_r <= EXCESS_W'(s1_gap_r) - EXCESS_W'(s2_first_step);
     s2_thr_r <= s1_thr_r;
@@ -286,11 +284,8 @@ module gv_catchup
   logic single;
   logic case1;
   logic a1_nonzero;
-  logic [SMALL_K_W-1:0] single_count;
-  logic [TICK_W-1:0] rate_count;
   rate_t rate_step;
   rate_t search_step;
-  dist_t rate_base;
   logic big_nxt;
   logic [TICK_W-1:0] k_count;
   logic signed [COUNT_W:0] stage_sum;
@@ -309,12 +304,11 @@ module gv_catchup
   // The cap falls inside the first of two segments
   assign case1 = !single && a1_nonzero && !s2_first_r[FIRST_W-1];
 
-  // One segment: L(k) - RMAX with k <= thr < 15 wherever a1 is nonzero. Two segments:
-  // L(n1) + n2 * a2 - RMAX, or L(n1) - RMAX when the cap is in the first.
-  assign single_count = s2_count_r[SMALL_K_W-1:0] + s2_thr_r[SMALL_K_W-1:0];
-  assign rate_count = single ? TICK_W'(single_count) : s2_count_r[TICK_W-1:0];
-  assign rate_step = single ? s3_a1 : (case1 ? '0 : s3_a2);
-  assign rate_base = single ? dist_t'(s2_to_max_r) : dist_t'(s2_first_r);
+  // D = D1 + n2 * a with a = a1 for one segment, since then D1 + n2 * a1 = L(k) - RMAX. With
+  // two segments a is a2, or 0 when the cap is in the first and D is D1 itself. The select looks
+  // at the sign of n2 only, because n2 = 0 leaves D1 either way.
+  assign rate_step = (never_past_r || s2_count_r[COUNT_W-1]) ? s3_a1 :
+      ((a1_nonzero && !s2_first_r[FIRST_W-1]) ? '0 : s3_a2);
   assign search_step = (single || case1) ? s3_a1 : s3_a2;
 
   // n2 * a2 past 2^20 + 19 * a2 puts the cap more than 19 firings back
@@ -357,7 +351,7 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     s3_carry_r <= s2_carry_r;
-    s3_dist_r <= DIST_W'(booth_sum(rate_count, rate_step, QUOT_W'(rate_base), '0));
+    s3_dist_r <= DIST_W'(booth_sum(s2_count_r, rate_step, QUOT_W'(s2_first_r), '0));
     s3_step_r <= search_step;
     s3_step3_r <= TRIPLE_W'(search_step) + (TRIPLE_W'(search_step) << 1);
     s3_step_nonzero_r <= (search_step != '0);
@@ -650,7 +644,7 @@ module gv_catchup
   tick_t exact_t_ref_r;
 
   always_ff @(posedge i_clk) begin
-    exact_dist_r <= 64'(rate_base) + 64'(rate_count) * 64'(rate_step);
+    exact_dist_r <= 64'(s2_first_r) + 64'(s2_count_r) * 64'(rate_step);
     exact_t_ref_r <= s3_now_r - s3_age_r + s3_k_r * timer_r;
   end
 

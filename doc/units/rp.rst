@@ -27,6 +27,9 @@ equal applying them one at a time, bit for bit. Four modules do this work.
    * - ``gv_timer_recip``
      - 18 cycles per result
      - Reciprocal of ``TIMER`` for the firing count, recomputed when ``TIMER`` is written.
+   * - ``gv_byte_step``
+     - 3
+     - The byte count of a completion and its byte firing, after lane T's catch-up.
 
 Both plug-ins take one op per cycle and never stall. ``i_tag`` comes back unchanged on ``o_tag``
 with the result. The stage constants live in ``gv_pkg``, and each module checks them at elaboration.
@@ -47,6 +50,14 @@ error term stays below ``1 / TIMER`` for any 16-bit age (the round-up method of 
 Montgomery, "Division by Invariant Integers using Multiplication", section 4). No correction step is
 needed. ``m`` always has bit 16 set and fits 17 bits, so the product is one 16 by 17 multiply, and
 the shift by ``l`` is static.
+
+The catch-up wants the length of the second segment (below) more than ``k`` itself. Because
+``thr * 2^(16+l)`` is a whole multiple of the divisor,
+
+    ``n2 = k - thr = (age * m - thr * 2^(16+l)) >> (16 + l)``
+
+and the subtraction joins the multiply as one more row of its carry-save tree. ``n2`` lies between
+``-thr`` and 65,535 and is kept as 17 signed bits. ``k`` follows one stage later as ``n2 + thr``.
 
 .. list-table:: ``cfg.timer_recip`` format
    :header-rows: 1
@@ -135,7 +146,33 @@ result is ``rc = RMAX - 1``. We only need to locate the cap exactly when it lies
 firings.
 
 With ``D = L(end of segment) - RMAX``, the cap lies ``z = floor(D / a)`` firings before the end of
-the segment and ``delta = (z + 1) * a - D``. Because only ``z < 19`` matters, we find
+the segment and ``delta = (z + 1) * a - D``. ``D`` comes from one multiply and add,
+``D = base + n * a``, with the operands of the segment that holds the cap.
+
+.. list-table:: Operands of the rate multiply
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Case
+     - ``base``
+     - ``n``
+     - ``a``
+   * - One segment (``n2 <= 0`` or ``F`` = 1,023)
+     - ``rt - RMAX``
+     - ``k``
+     - ``a1``
+   * - Two segments, cap in the first (``D1 >= 0``)
+     - ``D1``
+     - any
+     - 0
+   * - Two segments otherwise
+     - ``D1``
+     - ``n2``
+     - ``a2``
+
+Here ``D1 = L(n1) - RMAX = rt - RMAX + thr * a1``, a 4 by 20 product because a nonzero ``a1``
+needs ``F < 15``. In the one-segment case a nonzero ``a1`` likewise means ``k <= thr < 15``, so
+only the low four bits of ``k = n2 + thr`` are formed for the multiply. Because only ``z < 19`` matters, we find
 ``min(19, z)`` in two steps. Four coarse lanes test ``D >= 4m * a`` for ``m = 1 .. 4``, and the
 last lane set gives ``q`` and the residual ``D - 4q * a``. Three fine lanes then test the residual
 against ``a``, ``2a`` and ``3a`` and give ``r``, so ``z = 4q + r``, and ``z = 19`` means
@@ -143,11 +180,11 @@ saturation. Both lane groups read as thermometer codes. The multiple ``3a`` is f
 early, and ``12a`` is the same register shifted by two. Seven lanes replace the 19 a single bank
 would need, at the cost of one more carry chain in series.
 
-Stage 4 ends at the sign bits of the fine lanes, because two carry chains already fill it. The
+Stage 4 ends at the compare bits of the fine lanes, because two carry chains already fill it. The
 shift before the cap (``n2 - 1 - z``) is registered for each of the four values of ``r``, and
 stage 5 picks one. Stage 5 also needs ``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the
-residual less one, so a four-way select of ``2a``, ``3a``, ``4a`` and ``5a`` takes the place of a
-multiply. For example, with ``a = 1000`` and ``D = 6500`` the coarse lanes give ``q = 1`` and a
+residual less one. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which enter the
+stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse lanes give ``q = 1`` and a
 residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms ``4000 - 2500 - 1 = 1499``,
 which is ``(6 + 2) * 1000 - 6500 - 1``.
 
@@ -220,8 +257,8 @@ Catch-up pipeline
 ~~~~~~~~~~~~~~~~~
 
 No stage has more than one multiply or one add on its longest path, and no multiply is wider than
-16 by 17 bits. Products with a 20-bit rate and the 16-bit ``k`` are split into a 16-bit and a 4-bit
-part for that reason.
+16 by 20 bits, with its addend taken into the multiply's own tree. ``RATE_AI``, ``RATE_HAI``, ``TIMER`` and the reciprocal are static, so the unit keeps
+its own copy of them, one cycle behind ``i_cfg``, and an op carries only two phase bits.
 
 .. list-table:: ``gv_catchup`` stages
    :header-rows: 1
@@ -230,26 +267,81 @@ part for that reason.
    * - Stage
      - Work
    * - 1
-     - ``age``, ``rt - rc``, ``rt - RMAX``, ``F - t_stage`` and the segment selects. This is the
-       only logic on the inputs.
+     - ``age``, ``rt - rc``, ``rt - RMAX``, ``F - t_stage`` and the phase. The compares with
+       ``RMAX`` and ``F`` are the signs of these subtractions. This is the only logic on the
+       inputs.
    * - 2
-     - ``k = (age * m) >> (16 + l)``. ``D1 = L(n1) - RMAX`` and ``n1 * a2``. A nonzero ``a1``
-       needs ``b_stage > F``, so ``F < 15`` and ``n1 * a1`` is a 4 by 20 product.
+     - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend, and
+       ``D1 = rt - RMAX + thr * a1``.
    * - 3
-     - Segment split (``k <= n1``), which segment holds the cap if it lies in the first,
-       ``t_stage = min(1023, t_stage + k)``, ``k * TIMER``, ``D1 - n1 * a2 + k * a2`` with
-       ``k * a2`` in two parts, the step of the capped segment and three times it, and the inner
-       ceiling ``y``.
+     - Segment split (``n2 <= 0``) and whether the cap is in the first segment, ``D`` from the
+       rate multiply, the far flag, ``k = n2 + thr``, ``t_stage = min(1023, max(t_stage, F) + n2)``,
+       three times the step, and the inner term ``y`` for two segments.
    * - 4
-     - Coarse and fine lanes, the residual, five times the step, and the first shift amount for
-       every ``r``. ``t_ref + k * TIMER``.
+     - Coarse and fine lanes, the residual and the first shift amount for every ``r``.
+       ``t_ref + k * TIMER``, and ``rt`` at the end.
    * - 5
      - ``z``, and ``(r + 2) * a - (D - 4q * a) - 1 + ceil(y / 2^w)``.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
-The lanes only use the low 26 bits of ``D``, which is exact while ``0 <= D < 2^25``. A larger ``D``
-means the cap is at least 19 firings old, and the result is saturated.
+``o_stage_early`` is the new ``t_stage`` of stage 3, formed from stage 2's registers.
+
+.. list-table:: Datapath widths
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Value
+     - Bits
+     - Range
+   * - ``n2``
+     - 17, signed
+     - ``-thr`` to 65,535
+   * - ``D1``
+     - 25, signed
+     - above ``-2^20``, below ``15 * 2^20``
+   * - ``D``
+     - 27, signed
+     - above ``-2^20``, below ``2^26`` unless the far flag is set
+   * - ``g - a1``, inner term ``y``
+     - 21 and 22, signed
+     - magnitude below ``2^20`` and ``2^21``
+   * - stage 5 sum
+     - 23, signed
+     - above ``-2^21``, below ``2^22``
+
+The stage 5 sum may wrap on the way, because ``5a`` alone can pass ``2^22``, but its final value is
+in range. Shifts of the inner term stop at 21 and the outer shift at 22, where a further halving no
+longer changes a value of that width.
+
+Only the bits that can matter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both large multiplies are radix-4 Booth multiplies with their addend in the same carry-save tree.
+Each pair of multiplier bits picks 0, ``a``, ``2a``, ``-a`` or ``-2a``, so 16 multiplier bits give
+nine rows where an array multiply has sixteen, and the tree is shallower. A negative row is the
+inverted multiple plus one, and one constant replaces the sign extension of all rows.
+
+The rate multiply is kept to 27 bits. ``n * a`` only matters while it is below ``2^20 + 19a``.
+Above that ``D`` is at least ``19a``, so the cap is 19 or more firings back and the result
+saturates. A product whose leading ones are bits ``i`` of ``n`` and ``j`` of ``a`` is at least
+``2^(i+j)``, and ``a < 2^(j+1)``. So once ``2^(i+j) >= 2^20 + 19 * (2^(j+1) - 1)`` the product is
+past the bound, and stage 3 raises the far flag from the two leading-one positions alone, through
+a table of one threshold per ``j``. Without the flag ``i + j`` is at most 24, the product is below
+``2^26`` and the 27-bit result is exact. The flag is only raised with two segments, where
+``n = n2``. For example, with ``a = 0x400`` (leading one at bit 10) the product is far once ``n2``
+has a bit at 11 or above, since ``2^21`` already passes ``2^20 + 19 * 2047``.
+
+The span ``k * TIMER`` needs even less. A catch-up sets ``t_ref`` to ``now - rem`` with
+``rem = age mod TIMER < 2^l``, and ``rem = (age - k * TIMER) mod 2^l``. Only product bits below
+``l`` count, and a pair ``(i, j)`` of ``k`` and ``TIMER`` lands there only if ``i + j < l``.
+``k < 2^(17-l)`` gives ``i <= 16 - l``, so every such pair has ``2i + j <= 15``. These are 72
+pairs, and the mask by ``2^l - 1`` removes what the others add above bit ``l - 1``. Take
+``TIMER = 10`` (``l = 4``), ``age = 67``, so ``k = 6``. The pairs with ``2i + j <= 15`` give
+``6 * 10 = 60``, ``67 - 60 = 7``, ``7 mod 16 = 7``, and ``t_ref`` becomes ``now - 7``.
+
+The assertions ``a_product_exact`` and ``a_span_exact`` compare the rate product and the new
+``t_ref`` with full-width arithmetic on every op in simulation.
 
 Current alpha
 -------------
@@ -273,7 +365,8 @@ A query ``decay^t(a)`` then takes three reads.
 #. With ``d = t + h`` and ``i = floor(log2 d)``, the jump table gives the ladder position of the
    ``2^i``-th ancestor of ``x``. That ancestor has ``x`` at least ``2^i`` below it, so its ladder
    reaches ``d - 2^i`` further up.
-#. The ladder entry at that position plus ``d - 2^i`` is the answer.
+#. The ladder entry at that position plus ``d - 2^i`` is the answer. ``d - 2^i`` is ``d`` with its
+   leading one cleared.
 
 A jump past the root points at the root, whose ladder continues with zeros. When ``i`` exceeds the
 deepest level in the tree the answer is 0 without any read, and ``t = 0`` returns ``alpha_cut``.
@@ -321,9 +414,11 @@ The cut
 -------
 
 ``gv_rp_cut`` adds two stages after the catch-up. The first multiplies ``rc * alpha`` (20 by 10 bits)
-and computes ``alpha_cut_update(alpha, J)`` and ``rc - RMIN``. The second subtracts
-``(rc * alpha) >> 11`` and clamps at ``RMIN`` by comparing the drop with ``rc - RMIN``, and its
-result leaves the unit without a register, so the unit's latency is seven cycles. For a
+and keeps only the drop ``(rc * alpha) >> 11``, 19 bits, because the bits below the shift only feed
+carries. The second forms ``rc - drop``, clamps it at ``RMIN`` and computes
+``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
+is seven cycles. Since ``alpha <= 1023``, the drop is below ``rc / 2`` and ``rc - drop`` never
+wraps. For a
 ``CUT`` it then sets ``rt`` to the caught-up ``rc``, clears ``t_stage``, ``b_stage`` and
 ``byte_count``, and sets ``t_ref`` to the stamp. A ``CATCHUP`` op returns the caught-up context.
 Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with
@@ -332,6 +427,16 @@ Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut 
 
 From the receive handshake to the written-back rate a cut takes at most 14 cycles on an idle line
 and 20 on a busy one. The cut path section of :doc:`cache` breaks these figures down.
+
+The byte step
+-------------
+
+``gv_byte_step`` applies a completion's bytes in lane T after its catch-up, three stages with one add
+each. The first adds the bytes to ``byte_count`` (a sweeper visit adds none) and picks the phase of
+a byte firing from ``t_stage`` and the incremented ``b_stage``. The second fires when the sum
+reaches ``BYTE_THRESH``, raises ``rt`` by the phase's step capped at ``RMAX``, and leaves
+``min(sum - BYTE_THRESH, BYTE_THRESH - 1)``. The third moves ``rc`` halfway to ``rt``. ``alpha_cut``,
+``t_stage`` and ``t_ref`` ride apart from the fields a step changes.
 
 Assertions
 ----------
@@ -344,9 +449,10 @@ Assertions
      - Property
    * - ``gv_catchup``
      - ``o_valid`` follows ``i_valid`` by exactly six cycles. If ``RMIN <= rc <= rt <= RMAX`` held on
-       entry it holds on exit, and ``rc``, ``rt`` and ``t_stage`` never decrease. The coarse and
-       fine lanes are thermometer codes, and a capped segment has a nonzero step. Ops need a
-       loaded reciprocal.
+       entry it holds on exit, and ``rc``, ``rt`` and ``t_stage`` never decrease. ``k = n2 + thr``
+       is never negative. The coarse and fine lanes are thermometer codes. The rate product
+       without the far flag and the new ``t_ref`` equal full-width arithmetic. Ops need a loaded
+       reciprocal.
    * - ``gv_rp_cut``
      - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, and both copies of
        the new ``t_stage`` agree.
@@ -382,6 +488,9 @@ closed form above. ``make regress`` in that folder runs everything below.
        restart while busy
    * - ``test_catchup``
      - Lane T instance, 40 random configurations and about 5,400 ops, then long gaps in every phase
+   * - ``test_byte_step``
+     - 60 random configurations with 9,000 steps, then sums just below, at and above one and two
+       thresholds with ``b_stage`` at its limit, against the model's ``byte_step``
    * - ``test_rp_cut``
      - ``k = 0`` and 1 with the tick wrap, a context carried through all three phases with byte
        firings between catch-ups, the cap placed at random within the last 25 firings of either
@@ -392,8 +501,9 @@ closed form above. ``make regress`` in that folder runs everything below.
        build, reset with ops in flight, and 30 random configurations
 
 Each directed test also checks that the model saw the cases it targets (phases and their
-crossings, cap position, saturation, clamp and wrap), so a change to the stimulus cannot quietly
-drop them.
+crossings, cap position, saturation, clamp and wrap, a capped byte count and a byte firing at
+``RMAX``), so a change to the stimulus cannot quietly drop them. The model assumes the rate order
+``RMIN <= rc <= rt <= RMAX`` on entry, as the block keeps it, and so does the catch-up.
 
 Limitations
 -----------
