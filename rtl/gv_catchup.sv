@@ -162,6 +162,7 @@ module gv_catchup
   rate_t rate_hai_r;
   tick_t timer_r;
   logic never_past_r;
+  logic ai_nonzero_r;
 
   always_ff @(posedge i_clk) begin
     recip_mul_r <= i_cfg.timer_recip[TICK_W-1:0];
@@ -170,6 +171,7 @@ module gv_catchup
     rate_hai_r <= i_cfg.rate_hai;
     timer_r <= i_cfg.timer;
     never_past_r <= (i_cfg.stage_f == tstage_t'(TSTAGE_MAX));
+    ai_nonzero_r <= (i_cfg.rate_ai != '0);
   end
 
   // Fields that ride along unchanged
@@ -231,16 +233,22 @@ module gv_catchup
   // ---------------------------------------------------------------------------
   // Stage 2: length of the second segment and L(n1) - RMAX
 
-  rate_t s2_first_step;
   logic [SMALL_K_W-1:0] s2_first_count;
+  logic signed [FIRST_W-1:0] first_sum;
   logic [HIGH_W-1:0] thr_scaled;
   logic signed [QUOT_W-1:0] quotient_wide;
   logic signed [HIGH_W-1:0] quotient_high;
 
-  assign s2_first_step = s1_hyper_r ? rate_ai_r : '0;
-
   // A nonzero first step needs b_stage > F, so thr < 15 wherever it counts
   assign s2_first_count = s1_hyper_r ? s1_thr_r[SMALL_K_W-1:0] : '0;
+
+  // L(n1) - RMAX, four rows and the addend in one sum
+  always_comb begin
+    first_sum = FIRST_W'(s1_to_max_r);
+    for (int row = 0; row < SMALL_K_W; row++) begin
+      first_sum = first_sum + (s2_first_count[row] ? (FIRST_W'(rate_ai_r) << row) : '0);
+    end
+  end
 
   // n2 = k - thr = (age * m - thr * 2^(16 + l)) >> (16 + l), one multiply with an addend
   assign thr_scaled = HIGH_W'(s1_thr_r) << recip_shift_r;
@@ -264,9 +272,9 @@ module gv_catchup
     s2_carry_r <= s1_carry_r;
     s2_count_r <= count_t'(quotient_high >>> recip_shift_r);
     // L(n1) - RMAX
-    s2_first_r <= FIRST_W'(s1_to_max_r) + FIRST_W'(s2_first_count) * FIRST_W'(s2_first_step);
+    s2_first_r <= first_sum;
     // Gap less the first step
-    s2_excess_r <= EXCESS_W'(s1_gap_r) - EXCESS_W'(s2_first_step);
+    s2_excess_r <= EXCESS_W'(s1_gap_r) - EXCESS_W'(s1_hyper_r ? rate_ai_r : '0);
     s2_thr_r <= s1_thr_r;
     s2_stage_base_r <= s1_stage_base_r;
     s2_hyper_r <= s1_hyper_r;
@@ -296,7 +304,7 @@ module gv_catchup
 
   assign s3_a1 = s2_hyper_r ? rate_ai_r : '0;
   assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);
-  assign a1_nonzero = s2_hyper_r && (rate_ai_r != '0);
+  assign a1_nonzero = s2_hyper_r && ai_nonzero_r;
 
   // One segment when k <= thr. When F is 1,023 t_stage never passes it.
   assign single = never_past_r || s2_count_r[COUNT_W-1] || (s2_count_r == '0);
@@ -379,6 +387,10 @@ module gv_catchup
   logic [FINE_LANES+1:0] fine_ge;
   logic signed [CLAMP_W:0] wa_base;
   logic [SHIFT_W-1:0] wa_group[FINE_LANES+1];
+  logic [SHIFT_W-1:0] pre_group[COARSE_LANES+1];
+  logic [SHIFT_W-1:0] pre_shift;
+  logic [FINE_W-1:0] rest_group[FINE_LANES+1];
+  inner_t inner_mask;
   tick_t span_low;
   tick_t span_mask;
 
@@ -439,6 +451,26 @@ module gv_catchup
     end
   end
 
+  // The inner term is shifted here by the least of the four amounts, picked by the coarse
+  // lanes, so that stage 5 has at most three halvings left. The bits shifted out are kept as a
+  // sticky bit for the ceiling.
+  always_comb begin
+    for (int lane = 0; lane <= COARSE_LANES; lane++) begin
+      pre_group[lane] = capped ?
+          clamp_shift(wa_base - (CLAMP_W + 1)'(COARSE_STEP * lane + FINE_LANES)) :
+          clamp_shift((CLAMP_W + 1)'(s3_segment_r));
+    end
+    pre_shift = '0;
+    for (int lane = 0; lane <= COARSE_LANES; lane++) begin
+      pre_shift = pre_shift | (pre_group[lane] & {SHIFT_W{coarse_hit[lane]}});
+    end
+    for (int fine = 0; fine <= FINE_LANES; fine++) begin
+      rest_group[fine] = FINE_W'(wa_group[fine] - pre_shift);
+    end
+  end
+
+  assign inner_mask = ~(inner_t'(-1) <<< pre_shift);
+
   // k * TIMER below bit l, then t_ref + k * TIMER = now - (age - k * TIMER)
   assign span_low = span_rest(s3_age_r, s3_k_r, timer_r);
   assign span_mask = tick_t'((MUL_W'(1) << recip_shift_r) - 1'b1);
@@ -449,11 +481,12 @@ module gv_catchup
   logic s4_sat_coarse_r;
   logic [COARSE_W-1:0] s4_coarse_r;
   logic [FINE_LANES:1] s4_fine_ge_r;
-  logic [SHIFT_W-1:0] s4_wa_r[FINE_LANES+1];
+  logic [FINE_W-1:0] s4_rest_r[FINE_LANES+1];
   logic [CLAMP_W:0] s4_wb_base_r;
   rate_t s4_step_r;
   logic [RESID_W-1:0] s4_residual_r;
   inner_t s4_inner_r;
+  logic s4_sticky_r;
   rate_t s4_rt_r;
   tstage_t s4_t_stage_r;
   tick_t s4_t_ref_r;
@@ -467,7 +500,7 @@ module gv_catchup
     s4_sat_coarse_r <= capped && coarse_hit[COARSE_LANES];
     s4_coarse_r <= capped ? coarse_count : '0;
     s4_fine_ge_r <= fine_ge[FINE_LANES:1];
-    s4_wa_r <= wa_group;
+    s4_rest_r <= rest_group;
     // Shift after the cap: z + 1, plus every second-segment firing when the cap is in the first
     if (!capped) s4_wb_base_r <= '0;
     else if (s3_case1_r) s4_wb_base_r <= (CLAMP_W + 1)'(s3_after_r) + 1'b1;
@@ -475,7 +508,8 @@ module gv_catchup
     s4_step_r <= s3_step_r;
     // Capped: the residual D - 4q*a. Uncapped: a, so that stage 5 forms a - 1.
     s4_residual_r <= capped ? residual[RESID_W-1:0] : RESID_W'(s3_step_r);
-    s4_inner_r <= s3_inner_r;
+    s4_inner_r <= s3_inner_r >>> pre_shift;
+    s4_sticky_r <= ((s3_inner_r & inner_mask) != '0);
     s4_rt_r <= capped ? i_cfg.rate_max : rate_t'(i_cfg.rate_max + rate_t'(s3_dist_r));
     s4_t_stage_r <= s3_t_stage_r;
     s4_t_ref_r <= s3_now_r - (span_low & span_mask);
@@ -488,7 +522,9 @@ module gv_catchup
   logic [FINE_LANES:0] fine_hit;
   logic [FINE_W-1:0] fine_count;
   logic [FINE_W-1:0] fine_pick;
-  logic [SHIFT_W-1:0] wa_cap;
+  logic [FINE_W-1:0] rest_shift;
+  inner_t inner_shifted;
+  logic inner_sticky;
   sum_t multiple_even;
   sum_t multiple_odd;
 
@@ -503,7 +539,9 @@ module gv_catchup
   end
 
   assign fine_pick = s4_capped_r ? fine_count : '0;
-  assign wa_cap = s4_wa_r[fine_count];
+  assign rest_shift = s4_rest_r[fine_count];
+  assign inner_shifted = s4_inner_r >>> rest_shift;
+  assign inner_sticky = s4_sticky_r || ((s4_inner_r & ~(inner_t'(-1) <<< rest_shift)) != '0);
 
   // (r + 2) * a as 2a or 4a, plus a for odd r
   assign multiple_even = fine_pick[1] ? (sum_t'(s4_step_r) <<< 2) : (sum_t'(s4_step_r) <<< 1);
@@ -521,8 +559,8 @@ module gv_catchup
     s5_carry_r <= s4_carry_r;
     s5_sat_r <= s4_sat_big_r || (s4_sat_coarse_r && s4_fine_ge_r[FINE_LANES]);
     s5_wb_r <= s4_wb_base_r + (CLAMP_W + 1)'({s4_coarse_r, fine_pick});
-    s5_sum_r <= multiple_even + multiple_odd + ~sum_t'(s4_residual_r) +
-        sum_t'(ceil_shift(s4_inner_r, wa_cap));
+    s5_sum_r <= multiple_even + multiple_odd + ~sum_t'(s4_residual_r) + sum_t'(inner_shifted) +
+        sum_t'(inner_sticky);
     s5_rt_r <= s4_rt_r;
     s5_t_stage_r <= s4_t_stage_r;
     s5_t_ref_r <= s4_t_ref_r;

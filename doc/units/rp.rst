@@ -147,32 +147,31 @@ firings.
 
 With ``D = L(end of segment) - RMAX``, the cap lies ``z = floor(D / a)`` firings before the end of
 the segment and ``delta = (z + 1) * a - D``. ``D`` comes from one multiply and add,
-``D = base + n * a``, with the operands of the segment that holds the cap.
+``D = D1 + n2 * a``, where ``D1 = L(n1) - RMAX = rt - RMAX + thr * a1`` is a 4 by 20 product
+because a nonzero ``a1`` needs ``F < 15``.
 
-.. list-table:: Operands of the rate multiply
+.. list-table:: Step of the rate multiply
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 50 15 35
 
    * - Case
-     - ``base``
-     - ``n``
      - ``a``
+     - ``D``
    * - One segment (``n2 <= 0`` or ``F`` = 1,023)
-     - ``rt - RMAX``
-     - ``k``
      - ``a1``
+     - ``rt - RMAX + (thr + n2) * a1 = L(k) - RMAX``
    * - Two segments, cap in the first (``D1 >= 0``)
-     - ``D1``
-     - any
      - 0
-   * - Two segments otherwise
      - ``D1``
-     - ``n2``
+   * - Two segments otherwise
      - ``a2``
+     - ``L(n1) + n2 * a2 - RMAX``
 
-Here ``D1 = L(n1) - RMAX = rt - RMAX + thr * a1``, a 4 by 20 product because a nonzero ``a1``
-needs ``F < 15``. In the one-segment case a nonzero ``a1`` likewise means ``k <= thr < 15``, so
-only the low four bits of ``k = n2 + thr`` are formed for the multiply. Because only ``z < 19`` matters, we find
+``n2`` enters the multiply signed, and with ``n2 = 0`` the step does not matter, so the select
+only looks at the sign of ``n2``. The search below divides by ``a1`` in the first two cases and by
+``a2`` in the last.
+
+Because only ``z < 19`` matters, we find
 ``min(19, z)`` in two steps. Four coarse lanes test ``D >= 4m * a`` for ``m = 1 .. 4``, and the
 last lane set gives ``q`` and the residual ``D - 4q * a``. Three fine lanes then test the residual
 against ``a``, ``2a`` and ``3a`` and give ``r``, so ``z = 4q + r``, and ``z = 19`` means
@@ -274,8 +273,8 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
      - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend, and
        ``D1 = rt - RMAX + thr * a1``.
    * - 3
-     - Segment split (``n2 <= 0``) and whether the cap is in the first segment, ``D`` from the
-       rate multiply, the far flag, ``k = n2 + thr``, ``t_stage = min(1023, max(t_stage, F) + n2)``,
+     - Segment split (``n2 <= 0``) and whether the cap is in the first segment,
+       ``D = D1 + n2 * a`` from the rate multiply, the far flag, ``k = n2 + thr``, ``t_stage = min(1023, max(t_stage, F) + n2)``,
        three times the step, and the inner term ``y`` for two segments.
    * - 4
      - Coarse and fine lanes, the residual and the first shift amount for every ``r``.
