@@ -180,8 +180,11 @@ early, and ``12a`` is the same register shifted by two. Seven lanes replace the 
 would need, at the cost of one more carry chain in series.
 
 Stage 4 ends at the compare bits of the fine lanes, because two carry chains already fill it. The
-shift before the cap (``n2 - 1 - z``) is registered for each of the four values of ``r``, and
-stage 5 picks one. Stage 5 also needs ``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the
+shift before the cap (``n2 - 1 - z``) depends on ``r``, but once ``q`` is known the four amounts
+differ by at most three. So stage 4 already shifts the inner term by the amount for ``r = 3``, next
+to the fine lanes, and keeps the bits shifted out as a sticky bit. Stage 5 picks the remaining
+zero to three halvings, and the ceiling is the floor plus one when either that sticky bit or a bit
+shifted out in stage 5 is set. Stage 5 also needs ``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the
 residual less one. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which enter the
 stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse lanes give ``q = 1`` and a
 residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms ``4000 - 2500 - 1 = 1499``,
@@ -277,10 +280,12 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
        ``D = D1 + n2 * a`` from the rate multiply, the far flag, ``k = n2 + thr``, ``t_stage = min(1023, max(t_stage, F) + n2)``,
        three times the step, and the inner term ``y`` for two segments.
    * - 4
-     - Coarse and fine lanes, the residual and the first shift amount for every ``r``.
+     - Coarse and fine lanes, the residual, the inner term shifted by all but the last three
+       halvings, and what is left of the shift for every ``r``.
        ``t_ref + k * TIMER``, and ``rt`` at the end.
    * - 5
-     - ``z``, and ``(r + 2) * a - (D - 4q * a) - 1 + ceil(y / 2^w)``.
+     - ``z``, the last halvings of the inner term, and
+       ``(r + 2) * a - (D - 4q * a) - 1 + ceil(y / 2^w)``.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
