@@ -512,9 +512,17 @@ crossings, cap position, saturation, clamp and wrap, a capped byte count and a b
 Limitations
 -----------
 
-The catch-up takes about 12,500 cells in ASAP7 synthesis, and lane F's ``gv_rp_cut`` about 17,400
-plus the table macros. Most of it is the multipliers and the pipeline registers. The tables map to
-16 one-port macros (512 x 8) and 8 register-file tiles. Synthesized alone, the catch-up meets the
-clock at the slow corner with about 38 ps to spare once high-fanout nets are buffered before
-placement. The longest paths are the cap search of stage 4 (two carry chains in series), the sum of
-stage 5, and the uncapped ``rt`` of stage 4 (``RMAX + D``).
+Synthesized alone (``make synth SYNTH_TOP=gv_catchup``), the catch-up takes 9,746 cells, 964 of them
+flops, and meets the clock at the slow corner with 45 ps to spare once high-fanout nets are buffered
+before placement. That is 2,762 cells fewer than the previous design but still well above the
+arithmetic budget's share for two catch-up units. Most of the cells are the three multiplies
+(reciprocal, rate and span), the lanes of the cap search, and the flops that carry ``alpha_cut``,
+``b_stage``, ``byte_count`` and the tag unchanged through six stages. The
+longest paths are the rate multiply of stage 3 and the reciprocal multiply of stage 2, with its
+addend and the extraction shift by ``l``.
+
+The catch-up is exact only for contexts that satisfy ``RMIN <= rc <= rt <= RMAX``, which the block
+keeps at all times.
+
+The byte step takes 1,714 cells, 317 of them flops, mostly the seven adders and compares of one
+byte firing and the three copies of the fields it passes on unchanged.

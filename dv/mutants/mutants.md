@@ -16,7 +16,7 @@ run on. A row that survives is either equivalent, with the reason in
 |----|------|------|------|-----|-----|------|------|--------|--------|
 | M001 | gv_regs | rtl/gv_reg_counters.sv | 34 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
 | M004 | gv_regs | rtl/gv_regs.sv | 516 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
-| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 265 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
+| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 265 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | f3f6e11 |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
@@ -111,6 +111,16 @@ survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
 rules of the cache unit page, and it kills all three.
 
+The reaction-point arithmetic was rewritten next (a new catch-up pipeline, the byte step and
+small changes to the cut and the alpha tables). The lines of M005 and M007 in `gv_catchup.sv` were
+gone, so both rows left the table, and M006 moved to its new line. `draw.py --count 2` then
+appended two rows each for `gv_catchup`, `gv_byte_step`, `gv_rp_cut` and `gv_alpha_decay` (M054 to
+M061, seed 1, with `unit/rp` as the catching test). M058 put `<=` for `<` in the cut's clamp at
+`RATE_MIN`, a line that was rewritten for timing before the row was run, so it left the table. The
+rows were run with `run.py --all`, seed 1, on the commit in their run-on column. M054 survived and
+is equivalent, with its reason in `waived.txt`. The other rows were killed, the two byte step rows
+by the new `test_byte_step` of `dv/unit/rp`.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -122,8 +132,8 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | unit | rows | folder | time per row | in CI |
 |------|------|--------|--------------|-------|
 | gv_fifo | M022 | unit/gv_fifo | 3.4 min | yes |
-| gv_catchup | M005, M007 | unit/rp | 4.5 to 4.8 min | yes |
-| gv_alpha_decay | M006 | unit/rp | 1.5 min | yes |
+| gv_catchup | M055 (M054 equivalent) | unit/rp | see below | yes |
+| gv_alpha_decay | M006, M060, M061 | unit/rp | 1.4 to 2.3 min | yes |
 | gv_ctx_wb | M010 | unit/ctx_miss | 3.6 min | yes |
 | gv_tombstones | M024 | unit/wheel | 4.6 min | yes |
 | gv_node_pool | M030 | unit/wheel | 3.8 min | yes |
@@ -139,11 +149,12 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
 | gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
-| M054 | gv_catchup | rtl/gv_catchup.sv | 311 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | not run | |
-| M055 | gv_catchup | rtl/gv_catchup.sv | 202 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | not run | |
-| M056 | gv_byte_step | rtl/gv_byte_step.sv | 74 | `over_twice = {1'b0, count_r.sum} - {1'b0, i_cfg.byte_thresh, 1'b0};` | `over_twice = {1'b0, count_r.sum} + {1'b0, i_cfg.byte_thresh, 1'b0};` | control | unit/rp | not run | |
-| M057 | gv_byte_step | rtl/gv_byte_step.sv | 89 | `(i_cfg.byte_thresh - 1'b1);` | `(i_cfg.byte_thresh + 1'b1);` | data | unit/rp | not run | |
-| M058 | gv_rp_cut | rtl/gv_rp_cut.sv | 112 | `assign rc_cut = (rc_less < i_cfg.rate_min) ? i_cfg.rate_min : rc_less;` | `assign rc_cut = (rc_less <= i_cfg.rate_min) ? i_cfg.rate_min : rc_less;` | control | unit/rp | not run | |
-| M059 | gv_rp_cut | rtl/gv_rp_cut.sv | 120 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | not run | |
-| M060 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 413 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | not run | |
-| M061 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 237 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | not run | |
+| gv_byte_step | M056, M057 | unit/rp | 7.6 to 8.0 min | no, time |
+| gv_rp_cut | M059 | unit/rp | 5.9 min | no, time |
+| M054 | gv_catchup | rtl/gv_catchup.sv | 330 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | not run | |
+| M055 | gv_catchup | rtl/gv_catchup.sv | 220 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | not run | |
+| M056 | gv_byte_step | rtl/gv_byte_step.sv | 74 | `over_twice = {1'b0, count_r.sum} - {1'b0, i_cfg.byte_thresh, 1'b0};` | `over_twice = {1'b0, count_r.sum} + {1'b0, i_cfg.byte_thresh, 1'b0};` | control | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
+| M057 | gv_byte_step | rtl/gv_byte_step.sv | 89 | `(i_cfg.byte_thresh - 1'b1);` | `(i_cfg.byte_thresh + 1'b1);` | data | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
+| M059 | gv_rp_cut | rtl/gv_rp_cut.sv | 123 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | f3f6e11 |
+| M060 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 413 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
+| M061 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 237 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
