@@ -524,5 +524,9 @@ addend and the extraction shift by ``l``.
 The catch-up is exact only for contexts that satisfy ``RMIN <= rc <= rt <= RMAX``, which the block
 keeps at all times.
 
+Lane F's ``gv_rp_cut`` takes 15,025 cells plus the table macros (10,407 in its catch-up, whose
+tag carries the op and the stamp, 2,753 in the alpha tables and 1,865 in the cut) with 119 ps to
+spare. The tables map to 16 one-port macros (512 x 8) and 8 register-file tiles.
+
 The byte step takes 1,714 cells, 317 of them flops, mostly the seven adders and compares of one
 byte firing and the three copies of the fields it passes on unchanged.
