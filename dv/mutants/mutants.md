@@ -132,7 +132,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | unit | rows | folder | time per row | in CI |
 |------|------|--------|--------------|-------|
 | gv_fifo | M022 | unit/gv_fifo | 3.4 min | yes |
-| gv_catchup | M055 (M054 equivalent) | unit/rp | see below | yes |
+| gv_catchup | M055 (M054 equivalent) | unit/rp | 3.6 min | yes |
 | gv_alpha_decay | M006, M060, M061 | unit/rp | 1.4 to 2.3 min | yes |
 | gv_ctx_wb | M010 | unit/ctx_miss | 3.6 min | yes |
 | gv_tombstones | M024 | unit/wheel | 4.6 min | yes |
@@ -151,8 +151,8 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel | M050 (M051 equivalent) | unit/wheel | 1.2 min | no, time |
 | gv_byte_step | M056, M057 | unit/rp | 7.6 to 8.0 min | no, time |
 | gv_rp_cut | M059 | unit/rp | 5.9 min | no, time |
-| M054 | gv_catchup | rtl/gv_catchup.sv | 330 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | not run | |
-| M055 | gv_catchup | rtl/gv_catchup.sv | 220 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | not run | |
+| M054 | gv_catchup | rtl/gv_catchup.sv | 330 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | equivalent (waived.txt) | f3f6e11 |
+| M055 | gv_catchup | rtl/gv_catchup.sv | 220 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | killed by test_catchup.test_random | f3f6e11 |
 | M056 | gv_byte_step | rtl/gv_byte_step.sv | 74 | `over_twice = {1'b0, count_r.sum} - {1'b0, i_cfg.byte_thresh, 1'b0};` | `over_twice = {1'b0, count_r.sum} + {1'b0, i_cfg.byte_thresh, 1'b0};` | control | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
 | M057 | gv_byte_step | rtl/gv_byte_step.sv | 89 | `(i_cfg.byte_thresh - 1'b1);` | `(i_cfg.byte_thresh + 1'b1);` | data | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
 | M059 | gv_rp_cut | rtl/gv_rp_cut.sv | 123 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | f3f6e11 |
