@@ -29,6 +29,7 @@ module gv_rp_cut
 
   localparam int PROD_W = RATE_W + ALPHA_W;
   localparam int CUT_SHIFT = ALPHA_W + 1;
+  localparam int DROP_W = PROD_W - CUT_SHIFT;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -83,7 +84,7 @@ module gv_rp_cut
   ride_t mul_ride_r;
   alpha_t mul_alpha_r;
   alpha_t mul_alpha_cut_r;
-  logic [PROD_W-1:0] mul_prod_r;
+  logic [DROP_W-1:0] mul_drop_r;
   rate_t mul_headroom_r;
 
   always_ff @(posedge i_clk) begin
@@ -99,16 +100,18 @@ module gv_rp_cut
     mul_ride_r <= caught_ride;
     mul_alpha_r <= alpha;
     mul_alpha_cut_r <= alpha_cut_update(alpha, i_cfg.alpha_gain);
-    mul_prod_r <= PROD_W'(caught_rp.rc) * PROD_W'(alpha);
+    // Bits below the shift only feed carries, so only the drop is kept
+    mul_drop_r <= DROP_W'((PROD_W'(caught_rp.rc) * PROD_W'(alpha)) >> CUT_SHIFT);
     mul_headroom_r <= caught_rp.rc - i_cfg.rate_min;
   end
 
-  // Cut stage
+  // Cut stage. The clamp compares the drop with rc - RMIN, formed a stage early, so that
+  // RATE_MIN reaches the output through one select only.
   rate_t   drop;
   rate_t   rc_cut;
   rp_ctx_t result;
 
-  assign drop   = rate_t'(mul_prod_r >> CUT_SHIFT);
+  assign drop   = rate_t'(mul_drop_r);
   assign rc_cut = (drop > mul_headroom_r) ? i_cfg.rate_min : (mul_rp_r.rc - drop);
 
   always_comb begin
