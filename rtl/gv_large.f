@@ -6,8 +6,10 @@ gv_ram_1r1w.sv
 gv_ram_1rw.sv
 gv_fifo.sv
 gv_timebase.sv
+gv_reg_pkg.sv
 gv_reg_counters.sv
 gv_reg_sweep_rule.sv
+gv_reg_rules.sv
 gv_regs.sv
 gv_cmd.sv
 gv_rx_intake.sv

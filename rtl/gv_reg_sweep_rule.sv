@@ -1,65 +1,86 @@
-// Sweep rule of the register file: QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT).
-// The candidates are taken with i_load and o_pass is valid three cycles later,
-// while the APB write waits. One 19 by 12 multiplier forms the product from the
-// low and then the high half of the interval. The limit stays below 2^25, so we
-// subtract the low product from it and compare what is left, in units of 2^12,
-// with the high product.
+// Sweep rule of the register file: QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT). We form
+// the product by shift and add, one QP_COUNT bit per cycle from the top, while the APB write
+// waits. The limit is below 2^25 and the partial sums only grow, so a 25-bit accumulator with a
+// sticky overflow is enough. o_done and o_pass come QP_STEPS + 1 cycles after i_start.
 module gv_reg_sweep_rule
   import gv_pkg::*;
-(
+#(
+    localparam int QP_STEPS = QPN_W + 1
+) (
     input logic i_clk,
+    input logic i_rst_n,
 
-    input  logic [QPN_W:0] i_qp_count,
-    input  logic [   23:0] i_interval,
-    input  logic [    3:0] i_tb_shift,
-    input  logic           i_load,
-    output logic           o_pass
+    input  logic                i_start,
+    input  logic [QP_STEPS-1:0] i_qp_count,
+    input  logic [        23:0] i_interval,
+    input  logic [         3:0] i_tb_shift,
+    output logic                o_done,
+    output logic                o_pass
 );
 
-  localparam int QP_W = QPN_W + 1;
-  localparam int LIMIT_W = 25;
+  localparam int ACC_W = 25;
+  localparam int WIDE_W = ACC_W + 2;
   localparam int LIMIT_SHIFT = 13;
-  localparam int HALF_W = 12;
-  localparam int PROD_W = QP_W + HALF_W;
-  localparam int ROOM_W = PROD_W + 1;
-  localparam int STEP_W = LIMIT_W - HALF_W;
+  localparam int STEP_W = ceil_log2(QP_STEPS + 1);
 
-  logic [QP_W-1:0] qp_r;
+  // Operands, held while the write waits
+  logic [QP_STEPS-1:0] qp_r;
   logic [23:0] interval_r;
-  logic [LIMIT_W-1:0] limit_r;
-  logic low_phase_r;
+  logic [3:0] shift_r;
 
-  logic [HALF_W-1:0] half;
-  logic [PROD_W-1:0] product;
-  logic [PROD_W-1:0] low_product_r;
-  logic [PROD_W-1:0] high_product_r;
-  logic [ROOM_W-1:0] room_r;
+  // Accumulator and step count
+  logic [ACC_W-1:0] acc_r;
+  logic over_r;
+  logic [STEP_W-1:0] steps_r;
+  logic running_r;
+  logic [WIDE_W-1:0] wide;
+  logic [ACC_W-1:0] limit;
 
-  // Candidates, held while the write waits
+  assign wide = WIDE_W'({acc_r, 1'b0}) + (qp_r[QP_STEPS-1] ? WIDE_W'(interval_r) : '0);
+
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
+    if (i_start) begin
       qp_r <= i_qp_count;
       interval_r <= i_interval;
-      limit_r <= LIMIT_W'(3) << (LIMIT_SHIFT + 32'(i_tb_shift));
+      shift_r <= i_tb_shift;
+      acc_r <= '0;
+      over_r <= 1'b0;
+    end else if (steps_r != '0) begin
+      qp_r   <= qp_r << 1;
+      acc_r  <= wide[ACC_W-1:0];
+      over_r <= over_r || (wide[WIDE_W-1:ACC_W] != '0);
     end
-    low_phase_r <= i_load;
   end
-
-  // Low half in the first cycle, high half in the second
-  assign half = low_phase_r ? interval_r[HALF_W-1:0] : interval_r[23:HALF_W];
-  assign product = PROD_W'(qp_r) * PROD_W'(half);
 
   always_ff @(posedge i_clk) begin
-    if (low_phase_r) low_product_r <= product;
-    high_product_r <= product;
-    room_r <= ROOM_W'(limit_r) - ROOM_W'(low_product_r);
+    if (!i_rst_n) begin
+      steps_r   <= '0;
+      running_r <= 1'b0;
+    end else if (i_start) begin
+      steps_r   <= STEP_W'(QP_STEPS);
+      running_r <= 1'b1;
+    end else if (steps_r != '0) begin
+      steps_r <= steps_r - 1'b1;
+    end else begin
+      running_r <= 1'b0;
+    end
   end
 
-  // Room left below the limit, against the high product
-  logic room_unused;
-  assign room_unused = ^{room_r[ROOM_W-2:LIMIT_W], room_r[HALF_W-1:0]};
+  // Result against 3 * 2^(13 + TB_SHIFT)
+  assign limit  = ACC_W'(3) << (LIMIT_SHIFT + 32'(shift_r));
+  assign o_done = running_r && (steps_r == '0);
+  assign o_pass = !over_r && (acc_r <= limit);
 
-  assign o_pass = !room_r[ROOM_W-1] && (high_product_r[PROD_W-1:STEP_W] == '0) &&
-      (high_product_r[STEP_W-1:0] <= room_r[LIMIT_W-1:HALF_W]);
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r);
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  a_done_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(QP_STEPS+1) o_done);
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |-> 32'(i_tb_shift) <= TB_SHIFT_MAX);
+`endif
 
 endmodule

@@ -1,11 +1,11 @@
-// Register file: an APB4 slave holding the configuration, status, interrupt,
-// error capture, event counters and the command registers. The request is
-// registered in the setup phase and answered from flops, so every transfer
-// takes one wait state, and a write that touches the sweep rule takes four for
-// its multiply. A write is checked against the rules of the configuration it
-// would produce and is kept in the cycle of its PREADY.
+// Register file: an APB4 slave holding the configuration, status, interrupt, error capture,
+// event counters and the command registers. The request is registered in the setup phase and
+// answered from flops, so a transfer takes one wait state. A write that touches the sweep rule
+// waits while gv_reg_sweep_rule forms its product. A write is checked against the rules of the
+// configuration it would leave and is stored in the cycle of its PREADY.
 module gv_regs
   import gv_pkg::*;
+  import gv_reg_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE,
     parameter int CNT_SRC = 4,
@@ -72,58 +72,6 @@ module gv_regs
   localparam int CTX_WORDS = (CTX_W + 31) / 32;
   localparam logic [2:0] DATA_LAST = 3'(CTX_WORDS - 1);
 
-  // Byte addresses
-  localparam logic [11:0] ADDR_ID = 12'h000;
-  localparam logic [11:0] ADDR_BUILD = 12'h004;
-  localparam logic [11:0] ADDR_CTRL = 12'h008;
-  localparam logic [11:0] ADDR_STATUS = 12'h00C;
-  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
-  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
-  localparam logic [11:0] ADDR_ERR_ADDR_LO = 12'h018;
-  localparam logic [11:0] ADDR_ERR_ADDR_HI = 12'h01C;
-  localparam logic [11:0] ADDR_ERR_INFO = 12'h020;
-  localparam logic [11:0] ADDR_TB_SHIFT = 12'h040;
-  localparam logic [11:0] ADDR_TIMER = 12'h044;
-  localparam logic [11:0] ADDR_ALPHA_GAIN = 12'h048;
-  localparam logic [11:0] ADDR_STAGE_F = 12'h04C;
-  localparam logic [11:0] ADDR_RATE_AI = 12'h050;
-  localparam logic [11:0] ADDR_RATE_HAI = 12'h054;
-  localparam logic [11:0] ADDR_RATE_MIN = 12'h058;
-  localparam logic [11:0] ADDR_RATE_MAX = 12'h05C;
-  localparam logic [11:0] ADDR_QP_COUNT = 12'h060;
-  localparam logic [11:0] ADDR_CTX_BASE_LO = 12'h064;
-  localparam logic [11:0] ADDR_CTX_BASE_HI = 12'h068;
-  localparam logic [11:0] ADDR_NP_INTERVAL = 12'h080;
-  localparam logic [11:0] ADDR_HOLDOFF = 12'h084;
-  localparam logic [11:0] ADDR_RATE_INIT = 12'h088;
-  localparam logic [11:0] ADDR_ALPHA_INIT = 12'h08C;
-  localparam logic [11:0] ADDR_BYTE_THRESH = 12'h090;
-  localparam logic [11:0] ADDR_TPB = 12'h094;
-  localparam logic [11:0] ADDR_SLACK = 12'h098;
-  localparam logic [11:0] ADDR_GRANT_BYTES = 12'h09C;
-  localparam logic [11:0] ADDR_ALLOW_MIN = 12'h0A0;
-  localparam logic [11:0] ADDR_CNP_TC = 12'h0A4;
-  localparam logic [11:0] ADDR_SWEEP_INTERVAL = 12'h0A8;
-  localparam logic [11:0] ADDR_QUANTUM = 12'h0C0;
-  localparam logic [11:0] ADDR_NODE_QUOTA = 12'h0E0;
-  localparam logic [11:0] ADDR_COUNTERS = 12'h100;
-  localparam logic [11:0] ADDR_CMD_QPN = 12'h200;
-  localparam logic [11:0] ADDR_CMD_ARG = 12'h204;
-  localparam logic [11:0] ADDR_CMD_RATE = 12'h208;
-  localparam logic [11:0] ADDR_CMD = 12'h20C;
-  localparam logic [11:0] ADDR_CMD_STATUS = 12'h210;
-  localparam logic [11:0] ADDR_CMD_DATA = 12'h220;
-  localparam logic [11:0] ADDR_CMD_STAMP = 12'h234;
-
-  // Rule limits
-  localparam logic [15:0] SLACK_LIMIT = 16'd4096;
-  // A QP is touched again within half the tick wrap, so TIMER is capped at
-  // 2^15 to keep the leftover age plus that gap below the wrap.
-  localparam logic [15:0] TIMER_MAX = 16'h8000;
-  localparam logic [3:0] ALPHA_GAIN_MAX = 4'd10;
-  localparam logic [2:0] OP_CREATE = 3'd1;
-  localparam logic [2:0] OP_SCRUB = 3'd5;
-
   // Interrupt bits
   localparam int IRQ_FATAL = 0;
   localparam int IRQ_CMD_DONE = 1;
@@ -169,8 +117,6 @@ module gv_regs
   // Stored state
   apb_state_e apb_state_r;
   apb_state_e apb_state_nxt;
-  logic [1:0] sweep_stage_r;
-  logic [1:0] sweep_stage_nxt;
 
   cfg_t cfg_r;
   cfg_t cfg_nxt;
@@ -191,16 +137,9 @@ module gv_regs
   cmd_arg_t cmd_arg_r;
   cmd_arg_t cmd_arg_nxt;
   logic cmd_write;
-  logic cmd_pending_r;
-  logic cmd_pending_nxt;
   logic cmd_start_r;
-  logic cmd_start_nxt;
   logic [2:0] cmd_op_r;
   logic [2:0] cmd_op_nxt;
-  qpn_t start_qpn_r;
-  qpn_t start_qpn_nxt;
-  cmd_arg_t start_arg_r;
-  cmd_arg_t start_arg_nxt;
   logic cmd_done_r;
   logic cmd_done_nxt;
   logic cmd_busy;
@@ -209,6 +148,7 @@ module gv_regs
   logic j_written_r;
   logic timer_written_r;
 
+  logic counter_read;
   logic [31:0] counter_value;
 
   // Access decode
@@ -219,18 +159,13 @@ module gv_regs
   logic in_counters;
   logic in_cmd_data;
   logic [2:0] tc_index;
-  logic [4:0] counter_index;
   logic [2:0] data_index;
   logic mapped;
   logic read_only;
   logic is_static;
-  logic is_w1c;
   logic touches_sweep;
   logic [31:0] read_value;
   logic [31:0] byte_mask;
-  logic [31:0] merged;
-  logic [23:0] rule_old;
-  logic [23:0] rule_data;
   logic [2:0] cmd_op;
   logic rule_fail;
   logic cmd_fail;
@@ -242,12 +177,7 @@ module gv_regs
   logic [12:0] quota_value;
   logic [31:0] cmd_data_value;
 
-  // Candidate configuration for the rules
-  tick_t cand_timer;
-  tick_t cand_holdoff;
-  rate_t cand_rate_min;
-  rate_t cand_rate_max;
-  rate_t cand_rate_init;
+  // Candidates for the sweep rule
   logic [QPN_W:0] cand_qp_count;
   logic [23:0] cand_sweep;
   logic [3:0] cand_tb_shift;
@@ -267,13 +197,11 @@ module gv_regs
   logic commit_r;
   logic commit_nxt;
 
+  logic sweep_done;
   logic sweep_pass;
-  logic sweep_last;
 
   // Commit of one accepted write
   logic commit;
-  logic [11:0] commit_addr;
-  logic [31:0] commit_data;
 
   // Request capture. It also runs in reset, so that an access in the first
   // cycle after reset finds its own setup phase.
@@ -293,7 +221,6 @@ module gv_regs
   assign in_counters = (addr[11:8] == ADDR_COUNTERS[11:8]) && (addr[7:2] <= CNT_LAST);
   assign in_cmd_data = (addr[11:5] == ADDR_CMD_DATA[11:5]) && (addr[4:2] <= DATA_LAST);
   assign tc_index = addr[4:2];
-  assign counter_index = addr[6:2];
   assign data_index = addr[4:2];
   assign cmd_ctx_words = (CTX_WORDS * 32)'(i_cmd_ctx);
 
@@ -324,7 +251,6 @@ module gv_regs
     mapped = 1'b1;
     read_only = 1'b0;
     is_static = 1'b0;
-    is_w1c = 1'b0;
     case (addr)
       ADDR_ID: begin
         read_value = ID_VALUE;
@@ -343,10 +269,7 @@ module gv_regs
         };
         read_only = 1'b1;
       end
-      ADDR_IRQ_STATUS: begin
-        read_value[IRQ_W-1:0] = irq_status_r;
-        is_w1c = 1'b1;
-      end
+      ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_r;
       ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_r;
       ADDR_ERR_ADDR_LO: begin
         read_value = err_addr_r[31:0];
@@ -453,119 +376,53 @@ module gv_regs
     endcase
   end
 
-  // Byte merge: unselected bytes keep their value, except where a write acts
-  // rather than stores (W1C and CMD), where they count as zero.
+  // Byte lanes. An unstrobed byte keeps its value, except where a write acts rather than stores
+  // (W1C and CMD), where it counts as zero.
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
       byte_mask[lane*8+:8] = {8{req_strb_r[lane]}};
     end
   end
 
-  always_comb begin
-    if (is_w1c || (addr == ADDR_CMD)) begin
-      merged = req_wdata_r & byte_mask;
-    end else begin
-      merged = (req_wdata_r & byte_mask) | (read_value & ~byte_mask);
-    end
-  end
-
-  // Written value of the registers with rules. Their old value comes from a
-  // multiplexer of their own rather than the full read multiplexer, which
-  // keeps the checks off the long read path.
-  always_comb begin
-    rule_old = '0;
-    case (addr)
-      ADDR_TB_SHIFT: rule_old[3:0] = cfg_r.tb_shift;
-      ADDR_TIMER: rule_old[15:0] = cfg_r.timer;
-      ADDR_HOLDOFF: rule_old[15:0] = cfg_r.holdoff;
-      ADDR_ALPHA_GAIN: rule_old[3:0] = cfg_r.alpha_gain;
-      ADDR_RATE_MIN: rule_old[RATE_W-1:0] = cfg_r.rate_min;
-      ADDR_RATE_MAX: rule_old[RATE_W-1:0] = cfg_r.rate_max;
-      ADDR_RATE_INIT: rule_old[RATE_W-1:0] = cfg_r.rate_init;
-      ADDR_QP_COUNT: rule_old[QPN_W:0] = cfg_r.qp_count;
-      ADDR_BYTE_THRESH: rule_old[BYTES_W-1:0] = cfg_r.byte_thresh;
-      ADDR_SLACK: rule_old[15:0] = cfg_r.slack;
-      ADDR_ALLOW_MIN: rule_old[ALLOW_W-1:0] = cfg_r.allow_min;
-      ADDR_SWEEP_INTERVAL: rule_old[23:0] = cfg_r.sweep_interval;
-      default: begin
-        if (in_quantum) rule_old[15:0] = quantum_value;
-        if (in_quota) rule_old[12:0] = quota_value;
-      end
-    endcase
-  end
-
-  assign rule_data = (req_wdata_r[23:0] & byte_mask[23:0]) | (rule_old & ~byte_mask[23:0]);
   assign cmd_op = req_wdata_r[2:0] & byte_mask[2:0];
 
-  // Candidate values
-  assign cand_timer = (addr == ADDR_TIMER) ? rule_data[15:0] : cfg_r.timer;
-  assign cand_holdoff = (addr == ADDR_HOLDOFF) ? rule_data[15:0] : cfg_r.holdoff;
-  assign cand_rate_min = (addr == ADDR_RATE_MIN) ? rule_data[RATE_W-1:0] : cfg_r.rate_min;
-  assign cand_rate_max = (addr == ADDR_RATE_MAX) ? rule_data[RATE_W-1:0] : cfg_r.rate_max;
-  assign cand_rate_init = (addr == ADDR_RATE_INIT) ? rule_data[RATE_W-1:0] : cfg_r.rate_init;
-  assign cand_qp_count = (addr == ADDR_QP_COUNT) ? rule_data[QPN_W:0] : cfg_r.qp_count;
-  assign cand_sweep = (addr == ADDR_SWEEP_INTERVAL) ? rule_data[23:0] : cfg_r.sweep_interval;
-  assign cand_tb_shift = (addr == ADDR_TB_SHIFT) ? rule_data[3:0] : cfg_r.tb_shift;
-
-  // Rules, each checked only when the write touches one of its registers
-  always_comb begin
-    rule_fail = 1'b0;
-    touches_sweep = 1'b0;
-    case (addr)
-      ADDR_TB_SHIFT: begin
-        rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));
-        touches_sweep = 1'b1;
-      end
-      ADDR_TIMER, ADDR_HOLDOFF: begin
-        rule_fail = (cand_timer == '0) || (cand_timer > TIMER_MAX) || (cand_holdoff > cand_timer);
-      end
-      ADDR_ALPHA_GAIN: rule_fail = (rule_data[3:0] > ALPHA_GAIN_MAX);
-      ADDR_RATE_MIN, ADDR_RATE_MAX, ADDR_RATE_INIT: begin
-        rule_fail = (cand_rate_min == '0) || (cand_rate_min > cand_rate_init) ||
-            (cand_rate_init > cand_rate_max);
-      end
-      ADDR_QP_COUNT: begin
-        rule_fail = (cand_qp_count == '0) || (cand_qp_count > QP_COUNT_MAX);
-        touches_sweep = 1'b1;
-      end
-      ADDR_BYTE_THRESH: rule_fail = (rule_data[BYTES_W-1:0] == '0);
-      ADDR_SLACK: rule_fail = (rule_data[15:0] >= SLACK_LIMIT);
-      ADDR_ALLOW_MIN: rule_fail = (rule_data[ALLOW_W-1:0] == '0);
-      ADDR_SWEEP_INTERVAL: begin
-        rule_fail = (cand_sweep < 24'(SWEEP_INTERVAL_MIN));
-        touches_sweep = 1'b1;
-      end
-      default: begin
-        if (in_quantum) rule_fail = (rule_data[15:0] == '0);
-        if (in_quota) rule_fail = (rule_data[12:0] > 13'(POOL));
-      end
-    endcase
-  end
+  // Write rules
+  gv_reg_rules #(
+      .BUILD(BUILD)
+  ) u_rules (
+      .i_addr    (addr),
+      .i_wdata   (req_wdata_r),
+      .i_strb    (req_strb_r),
+      .i_cfg     (cfg_r),
+      .o_fail    (rule_fail),
+      .o_sweep   (touches_sweep),
+      .o_qp_count(cand_qp_count),
+      .o_interval(cand_sweep),
+      .o_tb_shift(cand_tb_shift)
+  );
 
   // A command counts as busy from the accepted CMD write until its done pulse
-  assign cmd_busy = i_cmd_busy || cmd_pending_r || cmd_start_r;
+  assign cmd_busy = i_cmd_busy || cmd_start_r;
   assign static_locked = i_qp_valid_any || cmd_busy;
-  assign cmd_fail = (addr == ADDR_CMD) &&
-      (cmd_busy || (cmd_op < OP_CREATE) || (cmd_op > OP_SCRUB));
+  assign cmd_fail = (addr == ADDR_CMD) && (cmd_busy || (cmd_op < OP_CREATE) || (cmd_op > OP_SCRUB));
   assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
   assign write_wait = access && req_write_r && mapped && !write_fail && touches_sweep;
 
   // Sweep rule
   gv_reg_sweep_rule u_sweep_rule (
       .i_clk     (i_clk),
-      .i_load    (access),
+      .i_rst_n   (i_rst_n),
+      .i_start   (write_wait),
       .i_qp_count(cand_qp_count),
       .i_interval(cand_sweep),
       .i_tb_shift(cand_tb_shift),
+      .o_done    (sweep_done),
       .o_pass    (sweep_pass)
   );
 
   // APB sequencing
-  assign sweep_last = (apb_state_r == APB_SWEEP) && (sweep_stage_r == 2'd2);
-
   always_comb begin
     apb_state_nxt = apb_state_r;
-    sweep_stage_nxt = sweep_stage_r;
     pready_nxt = 1'b0;
     pslverr_nxt = 1'b0;
     commit_nxt = 1'b0;
@@ -573,8 +430,7 @@ module gv_regs
     case (apb_state_r)
       APB_IDLE: begin
         if (write_wait) begin
-          sweep_stage_nxt = '0;
-          apb_state_nxt   = APB_SWEEP;
+          apb_state_nxt = APB_SWEEP;
         end else if (access) begin
           pready_nxt = 1'b1;
           if (!mapped || (req_write_r && write_fail)) begin
@@ -587,8 +443,7 @@ module gv_regs
 
       // TB_SHIFT and QP_COUNT are static, so the lock is checked again here
       APB_SWEEP: begin
-        sweep_stage_nxt = sweep_stage_r + 1'b1;
-        if (sweep_last) begin
+        if (sweep_done) begin
           commit_nxt = sweep_pass && !((addr != ADDR_SWEEP_INTERVAL) && static_locked);
           pready_nxt = 1'b1;
           pslverr_nxt = !commit_nxt;
@@ -600,11 +455,9 @@ module gv_regs
     endcase
   end
 
-  // The write is stored in its PREADY cycle. The request and the configuration
-  // are unchanged since the check, so the merged value is formed again here.
+  // The write is stored in its PREADY cycle from the captured request, which is unchanged since
+  // the check
   assign commit = commit_r;
-  assign commit_addr = addr;
-  assign commit_data = merged;
 
   // Response
   always_ff @(posedge i_clk) begin
@@ -625,7 +478,27 @@ module gv_regs
   assign o_pslverr = pslverr_r;
   assign o_prdata  = prdata_r;
 
-  // Configuration update
+  // Configuration update. A register merges the written bytes with its own old value, which
+  // keeps the read multiplexer off the write path.
+  function automatic logic [31:0] merge(logic [31:0] data, logic [31:0] mask, logic [31:0] old);
+    return (data & mask) | (old & ~mask);
+  endfunction
+
+  logic [31:0] ctx_base_lo;
+  logic [31:0] ctx_base_hi;
+  logic [31:0] cmd_arg_word;
+
+  assign ctx_base_lo = merge(req_wdata_r, byte_mask, cfg_r.ctx_base[31:0]);
+  assign ctx_base_hi = merge(req_wdata_r, byte_mask, 32'(cfg_r.ctx_base[39:32]));
+  assign cmd_arg_word = merge(
+      req_wdata_r, byte_mask, {22'd0, cmd_arg_r.set_rate, cmd_arg_r.set_tc, 5'd0, cmd_arg_r.tc}
+  );
+
+  logic merge_unused;
+  assign merge_unused = ^{
+    ctx_base_lo[SLOT_SHIFT-1:0], ctx_base_hi[31:8], cmd_arg_word[31:10], cmd_arg_word[7:3]
+  };
+
   always_comb begin
     cfg_nxt = cfg_r;
     irq_enable_nxt = irq_enable_r;
@@ -633,45 +506,64 @@ module gv_regs
     cmd_arg_nxt = cmd_arg_r;
     cmd_op_nxt = cmd_op_r;
     if (commit) begin
-      case (commit_addr)
-        ADDR_CTRL: cfg_nxt.enable = commit_data[0];
-        ADDR_IRQ_ENABLE: irq_enable_nxt = commit_data[IRQ_W-1:0];
-        ADDR_TB_SHIFT: cfg_nxt.tb_shift = commit_data[3:0];
-        ADDR_TIMER: cfg_nxt.timer = commit_data[15:0];
-        ADDR_ALPHA_GAIN: cfg_nxt.alpha_gain = commit_data[3:0];
-        ADDR_STAGE_F: cfg_nxt.stage_f = commit_data[TSTAGE_W-1:0];
-        ADDR_RATE_AI: cfg_nxt.rate_ai = commit_data[RATE_W-1:0];
-        ADDR_RATE_HAI: cfg_nxt.rate_hai = commit_data[RATE_W-1:0];
-        ADDR_RATE_MIN: cfg_nxt.rate_min = commit_data[RATE_W-1:0];
-        ADDR_RATE_MAX: cfg_nxt.rate_max = commit_data[RATE_W-1:0];
-        ADDR_QP_COUNT: cfg_nxt.qp_count = commit_data[QPN_W:0];
-        ADDR_CTX_BASE_LO: cfg_nxt.ctx_base[31:SLOT_SHIFT] = commit_data[31:SLOT_SHIFT];
-        ADDR_CTX_BASE_HI: cfg_nxt.ctx_base[39:32] = commit_data[7:0];
-        ADDR_NP_INTERVAL: cfg_nxt.np_interval = commit_data[15:0];
-        ADDR_HOLDOFF: cfg_nxt.holdoff = commit_data[15:0];
-        ADDR_RATE_INIT: cfg_nxt.rate_init = commit_data[RATE_W-1:0];
-        ADDR_ALPHA_INIT: cfg_nxt.alpha_init = commit_data[ALPHA_W-1:0];
-        ADDR_BYTE_THRESH: cfg_nxt.byte_thresh = commit_data[BYTES_W-1:0];
-        ADDR_TPB: cfg_nxt.tpb = commit_data;
-        ADDR_SLACK: cfg_nxt.slack = commit_data[15:0];
-        ADDR_GRANT_BYTES: cfg_nxt.grant_bytes = commit_data[15:0];
-        ADDR_ALLOW_MIN: cfg_nxt.allow_min = commit_data[ALLOW_W-1:0];
-        ADDR_CNP_TC: cfg_nxt.cnp_tc = commit_data[TC_W-1:0];
-        ADDR_SWEEP_INTERVAL: cfg_nxt.sweep_interval = commit_data[23:0];
-        ADDR_CMD_QPN: cmd_qpn_nxt = commit_data[QPN_W-1:0];
+      case (addr)
+        ADDR_CTRL: cfg_nxt.enable = (1)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.enable)));
+        ADDR_IRQ_ENABLE:
+        irq_enable_nxt = (IRQ_W)'(merge(req_wdata_r, byte_mask, 32'(irq_enable_r)));
+        ADDR_TB_SHIFT: cfg_nxt.tb_shift = (4)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.tb_shift)));
+        ADDR_TIMER: cfg_nxt.timer = (16)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.timer)));
+        ADDR_ALPHA_GAIN:
+        cfg_nxt.alpha_gain = (4)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.alpha_gain)));
+        ADDR_STAGE_F:
+        cfg_nxt.stage_f = (TSTAGE_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.stage_f)));
+        ADDR_RATE_AI:
+        cfg_nxt.rate_ai = (RATE_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.rate_ai)));
+        ADDR_RATE_HAI:
+        cfg_nxt.rate_hai = (RATE_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.rate_hai)));
+        ADDR_RATE_MIN:
+        cfg_nxt.rate_min = (RATE_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.rate_min)));
+        ADDR_RATE_MAX:
+        cfg_nxt.rate_max = (RATE_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.rate_max)));
+        ADDR_QP_COUNT:
+        cfg_nxt.qp_count = (QPN_W + 1)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.qp_count)));
+        ADDR_NP_INTERVAL:
+        cfg_nxt.np_interval = (16)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.np_interval)));
+        ADDR_HOLDOFF: cfg_nxt.holdoff = (16)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.holdoff)));
+        ADDR_RATE_INIT:
+        cfg_nxt.rate_init = (RATE_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.rate_init)));
+        ADDR_ALPHA_INIT:
+        cfg_nxt.alpha_init = (ALPHA_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.alpha_init)));
+        ADDR_BYTE_THRESH:
+        cfg_nxt.byte_thresh = (BYTES_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.byte_thresh)));
+        ADDR_TPB: cfg_nxt.tpb = (32)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.tpb)));
+        ADDR_SLACK: cfg_nxt.slack = (16)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.slack)));
+        ADDR_GRANT_BYTES:
+        cfg_nxt.grant_bytes = (16)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.grant_bytes)));
+        ADDR_ALLOW_MIN:
+        cfg_nxt.allow_min = (ALLOW_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.allow_min)));
+        ADDR_CNP_TC: cfg_nxt.cnp_tc = (TC_W)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.cnp_tc)));
+        ADDR_SWEEP_INTERVAL:
+        cfg_nxt.sweep_interval = (24)'(merge(req_wdata_r, byte_mask, 32'(cfg_r.sweep_interval)));
+        ADDR_CMD_QPN: cmd_qpn_nxt = (QPN_W)'(merge(req_wdata_r, byte_mask, 32'(cmd_qpn_r)));
+        ADDR_CMD_RATE:
+        cmd_arg_nxt.rate = (RATE_W)'(merge(req_wdata_r, byte_mask, 32'(cmd_arg_r.rate)));
+        ADDR_CTX_BASE_LO: cfg_nxt.ctx_base[31:SLOT_SHIFT] = ctx_base_lo[31:SLOT_SHIFT];
+        ADDR_CTX_BASE_HI: cfg_nxt.ctx_base[39:32] = ctx_base_hi[7:0];
         ADDR_CMD_ARG: begin
-          cmd_arg_nxt.tc = commit_data[TC_W-1:0];
-          cmd_arg_nxt.set_tc = commit_data[8];
-          cmd_arg_nxt.set_rate = commit_data[9];
+          cmd_arg_nxt.tc = cmd_arg_word[TC_W-1:0];
+          cmd_arg_nxt.set_tc = cmd_arg_word[8];
+          cmd_arg_nxt.set_rate = cmd_arg_word[9];
         end
-        ADDR_CMD_RATE: cmd_arg_nxt.rate = commit_data[RATE_W-1:0];
-        ADDR_CMD: cmd_op_nxt = commit_data[2:0];
+        ADDR_CMD: cmd_op_nxt = cmd_op;
         default: begin
-          if (commit_addr[11:5] == ADDR_QUANTUM[11:5]) begin
-            cfg_nxt.quantum[commit_addr[4:2]] = commit_data[15:0];
-          end
-          if (commit_addr[11:5] == ADDR_NODE_QUOTA[11:5]) begin
-            cfg_nxt.node_quota[commit_addr[4:2]] = commit_data[12:0];
+          for (int tc = 0; tc < TC_COUNT; tc++) begin
+            if (in_quantum && (tc_index == 3'(tc))) begin
+              cfg_nxt.quantum[tc] = 16'(merge(req_wdata_r, byte_mask, 32'(cfg_r.quantum[tc])));
+            end
+            if (in_quota && (tc_index == 3'(tc))) begin
+              cfg_nxt.node_quota[tc] =
+                  13'(merge(req_wdata_r, byte_mask, 32'(cfg_r.node_quota[tc])));
+            end
           end
         end
       endcase
@@ -681,32 +573,17 @@ module gv_regs
   // Interrupt status: a new event wins over a clear in the same cycle
   always_comb begin
     irq_status_nxt = irq_status_r;
-    if (commit && (commit_addr == ADDR_IRQ_STATUS)) begin
-      irq_status_nxt = irq_status_r & ~commit_data[IRQ_W-1:0];
+    if (commit && (addr == ADDR_IRQ_STATUS)) begin
+      irq_status_nxt = irq_status_r & ~(req_wdata_r[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]);
     end
     if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;
     if (i_cmd_done) irq_status_nxt[IRQ_CMD_DONE] = 1'b1;
     if (i_sweep_late) irq_status_nxt[IRQ_SWEEP_LATE] = 1'b1;
   end
 
-  // Command start. The QPN and arguments are taken with the CMD write, and the
-  // start waits for the end of initialisation.
-  assign cmd_write = commit && (commit_addr == ADDR_CMD);
-
-  always_comb begin
-    cmd_pending_nxt = cmd_pending_r;
-    cmd_start_nxt   = 1'b0;
-    start_qpn_nxt   = start_qpn_r;
-    start_arg_nxt   = start_arg_r;
-    if (cmd_write) begin
-      cmd_pending_nxt = 1'b1;
-      start_qpn_nxt   = cmd_qpn_r;
-      start_arg_nxt   = cmd_arg_r;
-    end else if (cmd_pending_r && !i_init_busy) begin
-      cmd_pending_nxt = 1'b0;
-      cmd_start_nxt   = 1'b1;
-    end
-  end
+  // Command start, with the QPN and arguments of the CMD write. gv_cmd holds it while
+  // initialisation runs.
+  assign cmd_write = commit && (addr == ADDR_CMD);
 
   // Command done flag, cleared by the next CMD write. Reads also see the pulse
   // itself because busy has already dropped in that cycle.
@@ -719,41 +596,33 @@ module gv_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       apb_state_r <= APB_IDLE;
-      sweep_stage_r <= '0;
       cfg_r <= CFG_RESET;
       irq_status_r <= '0;
       irq_enable_r <= '0;
       irq_r <= 1'b0;
       cmd_qpn_r <= '0;
       cmd_arg_r <= '0;
-      cmd_pending_r <= 1'b0;
       cmd_start_r <= 1'b0;
       cmd_op_r <= '0;
-      start_qpn_r <= '0;
-      start_arg_r <= '0;
       cmd_done_r <= 1'b0;
       boot_r <= 1'b1;
       j_written_r <= 1'b0;
       timer_written_r <= 1'b0;
     end else begin
       apb_state_r <= apb_state_nxt;
-      sweep_stage_r <= sweep_stage_nxt;
       cfg_r <= cfg_nxt;
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
       irq_r <= |(irq_status_nxt & irq_enable_nxt);
       cmd_qpn_r <= cmd_qpn_nxt;
       cmd_arg_r <= cmd_arg_nxt;
-      cmd_pending_r <= cmd_pending_nxt;
-      cmd_start_r <= cmd_start_nxt;
+      cmd_start_r <= cmd_write;
       cmd_op_r <= cmd_op_nxt;
-      start_qpn_r <= start_qpn_nxt;
-      start_arg_r <= start_arg_nxt;
       cmd_done_r <= cmd_done_nxt;
       boot_r <= 1'b0;
       // The tables are built once after reset with the reset values
-      j_written_r <= boot_r || (commit && (commit_addr == ADDR_ALPHA_GAIN));
-      timer_written_r <= boot_r || (commit && (commit_addr == ADDR_TIMER));
+      j_written_r <= boot_r || (commit && (addr == ADDR_ALPHA_GAIN));
+      timer_written_r <= boot_r || (commit && (addr == ADDR_TIMER));
     end
   end
 
@@ -779,6 +648,11 @@ module gv_regs
   end
 
   // Event counters
+  // Event counters. A counter read takes the counter engine in its setup cycle, and the value
+  // comes back in the first access cycle.
+  assign counter_read = i_psel && !i_penable && (i_paddr[11:8] == ADDR_COUNTERS[11:8]) &&
+      (i_paddr[7:2] <= CNT_LAST);
+
   gv_reg_counters #(
       .CNT_SRC (CNT_SRC),
       .CNT_USED(CNT_USED)
@@ -786,7 +660,8 @@ module gv_regs
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cnt_ev    (i_cnt_ev),
-      .i_read_index(counter_index),
+      .i_read      (counter_read),
+      .i_read_index(i_paddr[6:2]),
       .o_read_value(counter_value)
   );
 
@@ -801,8 +676,8 @@ module gv_regs
 
   assign o_cmd_start = cmd_start_r;
   assign o_cmd_op = cmd_op_r;
-  assign o_cmd_qpn = start_qpn_r;
-  assign o_cmd_arg = start_arg_r;
+  assign o_cmd_qpn = cmd_qpn_r;
+  assign o_cmd_arg = cmd_arg_r;
 
   assign o_irq = irq_r;
 
@@ -903,8 +778,8 @@ module gv_regs
                    checked_q && valid_any_q |-> static_cfg == static_cfg_q);
   a_static_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   commit && (commit_addr[11:8] == 4'h0) && (commit_addr >= ADDR_TB_SHIFT) &&
-                   (commit_addr <= ADDR_CTX_BASE_HI) |-> !static_locked);
+                   commit && (addr[11:8] == 4'h0) && (addr >= ADDR_TB_SHIFT) &&
+                   (addr <= ADDR_CTX_BASE_HI) |-> !static_locked);
 
   // Command start
   a_cmd_start :
@@ -912,7 +787,7 @@ module gv_regs
                    o_cmd_start |-> !i_cmd_busy && (o_cmd_op >= OP_CREATE) && (o_cmd_op <= OP_SCRUB));
   a_cmd_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   cmd_write |-> !i_cmd_busy && !cmd_pending_r && !cmd_start_r);
+                   cmd_write |-> !i_cmd_busy && !cmd_start_r);
 
 `endif
 
