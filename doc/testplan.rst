@@ -154,7 +154,7 @@ Tests
    * - ``RegWaitStates``
      - Every register read, unmapped and read-only accesses, and writes of ``TB_SHIFT``, ``QP_COUNT``
        and ``SWEEP_INTERVAL`` that pass, that break only the sweep rule, that break their own range
-       and that are static while a QP is valid. One wait state each, four where the sweep rule is
+       and that are static while a QP is valid. One wait state each, 21 where the sweep rule is
        checked
      - ``test_regs``
    * - ``CmdScrub``

@@ -21,14 +21,16 @@ value is what the rules see and what is stored. Two registers act instead of sto
 ``IRQ_STATUS`` and ``CMD`` an unstrobed byte counts as zero.
 
 A write that passes is stored one cycle after its check, in the PREADY cycle. Nothing else can
-write the register file in between, so the merged value is simply formed again from the captured
-request. The static lock cannot rise in that cycle either, because only a command can raise it and
-a command starts only after a write of ``CMD``.
+write the register file in between, so each register merges the captured request with its own old
+value when it stores it, and the read multiplexer is not on the write path at all. The static lock
+cannot rise in that cycle either, because only a command can raise it and a command starts only
+after a write of ``CMD``.
 
 Every write is checked against the configuration it would produce, and it is discarded with PSLVERR
-if that breaks a rule. We check only the rules that involve the register being written. The rules
-take the old value from a small multiplexer over the registers that have rules, so the counters and
-``CMD_DATA`` on the full read multiplexer stay off the path to PSLVERR. The reset
+if that breaks a rule. We check only the rules that involve the register being written.
+``gv_reg_rules`` holds them. It takes the old value from a small multiplexer over the registers that
+have rules, so the counters and ``CMD_DATA`` on the full read multiplexer stay off the path to
+PSLVERR. The reset
 configuration breaks the sweep rule (``QP_COUNT * SWEEP_INTERVAL`` is far above the limit at
 ``TB_SHIFT`` 4), and checking every rule on every write would lock out all writes until software had
 fixed it.
@@ -65,14 +67,15 @@ fixed it.
      - Always PSLVERR
 
 The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
-product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
-``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for four cycles instead of one.
-``gv_reg_sweep_rule`` uses those cycles to share one 19 by 12 multiplier between the two halves of
-the interval. The low product is taken first and subtracted from the limit. Because the limit is below
-2^25, what is left, in units of 2^12, has 13 bits, and the rule passes when it is not negative and
-the high product does not exceed it. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
-``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because 256 * 96 equals ``3 * 2^13``
-exactly. Writing ``TB_SHIFT`` 0 first would fail.
+product. These writes are rare, so we spend cycles instead of a multiplier: a write to ``TB_SHIFT``,
+``QP_COUNT`` or ``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for 21 cycles
+instead of one. ``gv_reg_sweep_rule`` takes the candidate values in the first access cycle and then
+shifts and adds, one ``QP_COUNT`` bit per cycle from the top, for 19 cycles. The limit is below 2^25
+and every partial sum is at most the final product, so a 25-bit accumulator with a sticky overflow
+bit is enough. The last cycle compares the accumulator with the limit, and the result sets PSLVERR
+in the PREADY cycle as for any other write. For example, lowering ``QP_COUNT`` from the reset value
+to 256 passes (256 * 96 is below ``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because
+256 * 96 equals ``3 * 2^13`` exactly. Writing ``TB_SHIFT`` 0 first would fail.
 
 ``CTRL.ENABLE`` has no rule and can be written at any time. The static registers are locked while
 ``STATUS.QP_VALID_ANY`` is set or a command is busy. Busy here starts with the accepted write of
@@ -105,15 +108,34 @@ clear wins. ``o_irq`` is a flop that always equals ``|(IRQ_STATUS & IRQ_ENABLE)`
 so a second error never overwrites the first.
 
 The counters sit in ``gv_reg_counters`` and take one ``cnt_ev_t`` strobe vector from each of
-``CNT_SRC`` sources (a parameter set by ``gv_top``). Each vector is registered once, and every counter
-then adds the number of sources that raised its field. A counter therefore shows an event two cycles
-after its strobe. The first field of ``cnt_ev_t`` is the counter at 0x100, so counter ``k`` takes bit
-``21 - k`` of each packed source vector.
+``CNT_SRC`` sources (a parameter set by ``gv_top``). Each vector is registered at the input, so a
+strobe that arrives late in its cycle only drives a flop. The first field of ``cnt_ev_t`` is the
+counter at 0x100, so counter ``k`` takes bit ``21 - k`` of each packed source vector.
+
+The 32-bit values are kept in a 32-word ``gv_ram_1r1w`` (one ASAP7 register-file macro), because 22
+counters of 32 bits in flops, each with its own incrementer and a 22-way read multiplexer, cost
+about 4,000 cells. Every counter has a small delta register in flops instead, which adds the number
+of sources that raised its field in each cycle. One read-modify-write engine runs every cycle: in
+the pick cycle it reads a counter's word and takes its delta together with that cycle's events (the
+delta starts again from zero), and in the next cycle it adds the two and writes the sum back. It
+picks the counters in turn, except in the setup cycle of an APB read of a counter, when it picks
+that counter. The sum it writes in the first access cycle is then the read value, and it includes
+every strobe registered up to the setup cycle. A counter therefore still shows an event two cycles
+after its strobe, as before the change. For example, with ``CE_RX`` at 5 and one CE mark strobed in
+cycle 10, a read whose setup cycle is 11 returns 6.
+
+A counter picked in two cycles in a row takes its old value from the previous sum, because the RAM
+answers a read with the word from before a write in the same cycle. A word that has not been written
+since reset counts as zero, so the RAM needs no clearing pass and is never reset. An APB transfer
+takes at least three cycles, so the engine visits every counter at least once in 35 cycles. The delta
+registers are sized for the events of that gap, 6 bits for a counter with one source and 7 bits for
+the six counters that two or three sources raise in ``gv_top``. An assertion checks that none of them
+wraps.
 
 Most sources raise only a few of the 22 fields. ``gv_top`` therefore gives the register file a mask
 per source (``CNT_USED``), and a field outside it is neither registered nor added. For example, the
-arbiter raises only ``GRANTS`` and ``CNP_SENT``, so 20 of its 22 strobe flops and their adder inputs
-are left out.
+arbiter raises only ``GRANTS`` and ``CNP_SENT``, so 20 of its 22 strobe flops are left out, and a
+counter that no source raises has no delta register.
 
 The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
 ``ALPHA_GAIN`` and ``TIMER``, and both once in the first cycle after reset. The alpha tables and the
@@ -123,10 +145,10 @@ timer reciprocal are therefore built for the reset values before software touche
 Commands
 --------
 
-``gv_cmd`` is a small state machine, because commands arrive at APB rate. The register file takes
-the QPN and arguments with the accepted write of ``CMD`` and holds the start while ``i_init_busy`` is
-high, so a command written during initialisation starts when it ends. ``CMD_STATUS.BUSY`` covers that
-wait as well.
+``gv_cmd`` is a small state machine, because commands arrive at APB rate. The register file starts
+it in the cycle after the accepted write of ``CMD``, and ``gv_cmd`` takes the opcode, QPN and
+arguments then. It stays in ``CHECK`` while ``i_init_busy`` is high, so a command written during
+initialisation goes ahead when it ends. ``CMD_STATUS.BUSY`` covers that wait as well.
 
 .. list-table:: Command sequencing
    :header-rows: 1
@@ -135,7 +157,7 @@ wait as well.
    * - State
      - What happens
    * - ``CHECK``
-     - One cycle. A fatal error ends the command with ``FATAL``. Scrub goes to ``SCRUB`` if
+     - One cycle once initialisation is over. A fatal error ends the command with ``FATAL``. Scrub goes to ``SCRUB`` if
        ``CTRL.ENABLE`` is 0 and no QP is valid, else it ends with ``STATE``. A QPN at or above
        ``QP_COUNT`` ends any other command with ``RANGE``. Create goes to ``TOMB``, the rest to
        ``ISSUE``.
@@ -235,6 +257,34 @@ only, and lane F uses it combinationally in the cycle it decides. A pop in the s
 make room. For example, with 64 requests queued, a CE mark that wants a CNP in the cycle the arbiter
 takes the head is still counted as suppressed by a full queue, and the next mark finds 63 entries.
 
+Unit testbenches
+----------------
+
+The register file is tested at the top level (``test_regs``), but two of its parts have small
+benches of their own, because their corner cases are hard to reach through APB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Checks
+   * - ``dv/unit/reg_counters``, reads from the first cycle after reset
+     - Every counter reads zero
+   * - ``dv/unit/reg_counters``, random strobes on four sources at 5%, 50% and 95%, a read in half
+       the cycles that APB allows
+     - Every read returns the strobes of every cycle before its setup cycle
+   * - ``dv/unit/reg_counters``, every strobe in every cycle for 4,000 cycles, a read every third
+       cycle
+     - As above, at the longest gap between two visits of the engine
+   * - ``dv/unit/reg_counters``, 300 reads of the counter that the engine picked in the cycle
+       before
+     - As above, through the previous sum
+   * - ``dv/unit/reg_sweep_rule``, products at the limit and one either side of it for every
+       ``TB_SHIFT``, operands at their ends, and 600 random checks
+     - The answer comes exactly 20 cycles after the start and matches the rule, while the inputs
+       change after the start
+
 Assertions
 ----------
 
@@ -242,8 +292,10 @@ Each module checks its own handshakes at the end of its file. ``gv_regs`` checks
 both sides, that every configuration rule holds at all times, that static registers never change
 while a QP is valid. ``gv_cmd`` checks that the
 event to lane F holds while it waits, that lane F answers only when asked, that a create is never
-presented while a tombstone matches, and that scrub runs only with no valid QP. ``gv_reg_counters`` checks that no counter steps by more than ``CNT_SRC`` and that
-no source raises a field outside its mask. ``gv_rx_intake`` checks
+presented while a tombstone matches, and that scrub runs only with no valid QP.
+``gv_reg_counters`` checks that no source raises a field outside its mask, that counter reads come
+at most every third cycle and return the counter asked for, and that no delta register wraps.
+``gv_reg_sweep_rule`` checks that its answer comes exactly 20 cycles after its start. ``gv_rx_intake`` checks
 the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
 the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.
