@@ -1,6 +1,7 @@
-// Write rules of the register file, checked on the configuration that a write would leave. Only
-// the rules that name the written register are checked. The old value comes from a multiplexer
-// over the registers with rules alone, which keeps the full read multiplexer off this path.
+// Write rules of the register file, checked on the value that a write would leave. The
+// configuration in force keeps every rule, so a write only has to be checked against the registers
+// that its own rules name. Each rule is then a lower and an upper bound on the written field, and
+// one pair of comparators serves them all.
 module gv_reg_rules
   import gv_pkg::*;
   import gv_reg_pkg::*;
@@ -10,6 +11,7 @@ module gv_reg_rules
     input logic [11:0] i_addr,
     input logic [31:0] i_wdata,
     input logic [ 3:0] i_strb,
+    input logic [23:0] i_old,
     input cfg_t        i_cfg,
 
     output logic o_fail,
@@ -21,102 +23,113 @@ module gv_reg_rules
     output logic [    3:0] o_tb_shift
 );
 
-  localparam int POOL = node_count(BUILD);
-  localparam logic [QPN_W:0] QP_COUNT_MAX = (QPN_W + 1)'(1) << qpn_bits(BUILD);
+  localparam logic [23:0] POOL = 24'(node_count(BUILD));
+  localparam logic [23:0] QP_COUNT_MAX = 24'(1) << qpn_bits(BUILD);
+  localparam logic [23:0] RATE_MASK = 24'((1 << RATE_W) - 1);
 
   logic in_quantum;
   logic in_quota;
-  logic [2:0] tc_index;
   logic [23:0] byte_mask;
-  logic [23:0] old_value;
   logic [23:0] data;
 
   assign in_quantum = (i_addr[11:5] == ADDR_QUANTUM[11:5]);
   assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);
-  assign tc_index   = i_addr[4:2];
 
+  // Written value, with unstrobed bytes from the old value
   always_comb begin
     for (int lane = 0; lane < 3; lane++) begin
       byte_mask[lane*8+:8] = {8{i_strb[lane]}};
     end
   end
 
-  // Old value of the written register, for the unstrobed bytes
+  assign data = (i_wdata[23:0] & byte_mask) | (i_old & ~byte_mask);
+
+  // Field width and bounds of the written register
+  logic checked;
+  logic [23:0] field_mask;
+  logic [23:0] low;
+  logic [23:0] high;
+  logic [23:0] field;
+
   always_comb begin
-    old_value = '0;
+    checked = 1'b1;
+    field_mask = '1;
+    low = '0;
+    high = '1;
+    o_sweep = 1'b0;
     case (i_addr)
-      ADDR_TB_SHIFT: old_value[3:0] = i_cfg.tb_shift;
-      ADDR_TIMER: old_value[15:0] = i_cfg.timer;
-      ADDR_HOLDOFF: old_value[15:0] = i_cfg.holdoff;
-      ADDR_ALPHA_GAIN: old_value[3:0] = i_cfg.alpha_gain;
-      ADDR_RATE_MIN: old_value[RATE_W-1:0] = i_cfg.rate_min;
-      ADDR_RATE_MAX: old_value[RATE_W-1:0] = i_cfg.rate_max;
-      ADDR_RATE_INIT: old_value[RATE_W-1:0] = i_cfg.rate_init;
-      ADDR_QP_COUNT: old_value[QPN_W:0] = i_cfg.qp_count;
-      ADDR_BYTE_THRESH: old_value[BYTES_W-1:0] = i_cfg.byte_thresh;
-      ADDR_SLACK: old_value[15:0] = i_cfg.slack;
-      ADDR_ALLOW_MIN: old_value[ALLOW_W-1:0] = i_cfg.allow_min;
-      ADDR_SWEEP_INTERVAL: old_value[23:0] = i_cfg.sweep_interval;
+      ADDR_TB_SHIFT: begin
+        field_mask = 24'hF;
+        high = 24'(TB_SHIFT_MAX);
+        o_sweep = 1'b1;
+      end
+      ADDR_TIMER: begin
+        field_mask = 24'hFFFF;
+        low = (i_cfg.holdoff == '0) ? 24'd1 : 24'(i_cfg.holdoff);
+        high = 24'(TIMER_MAX);
+      end
+      ADDR_HOLDOFF: begin
+        field_mask = 24'hFFFF;
+        high = 24'(i_cfg.timer);
+      end
+      ADDR_ALPHA_GAIN: begin
+        field_mask = 24'hF;
+        high = 24'(ALPHA_GAIN_MAX);
+      end
+      ADDR_RATE_MIN: begin
+        field_mask = RATE_MASK;
+        low = 24'd1;
+        high = 24'(i_cfg.rate_init);
+      end
+      ADDR_RATE_INIT: begin
+        field_mask = RATE_MASK;
+        low = 24'(i_cfg.rate_min);
+        high = 24'(i_cfg.rate_max);
+      end
+      ADDR_RATE_MAX: begin
+        field_mask = RATE_MASK;
+        low = 24'(i_cfg.rate_init);
+      end
+      ADDR_QP_COUNT: begin
+        field_mask = 24'h7FFFF;
+        low = 24'd1;
+        high = QP_COUNT_MAX;
+        o_sweep = 1'b1;
+      end
+      ADDR_BYTE_THRESH: low = 24'd1;
+      ADDR_SLACK: begin
+        field_mask = 24'hFFFF;
+        high = 24'(SLACK_LIMIT) - 24'd1;
+      end
+      ADDR_ALLOW_MIN: begin
+        field_mask = 24'hFFFF;
+        low = 24'd1;
+      end
+      ADDR_SWEEP_INTERVAL: begin
+        low = 24'(SWEEP_INTERVAL_MIN);
+        o_sweep = 1'b1;
+      end
       default: begin
-        for (int tc = 0; tc < TC_COUNT; tc++) begin
-          if (in_quantum && (tc_index == 3'(tc))) old_value[15:0] = i_cfg.quantum[tc];
-          if (in_quota && (tc_index == 3'(tc))) old_value[12:0] = i_cfg.node_quota[tc];
+        if (in_quantum) begin
+          field_mask = 24'hFFFF;
+          low = 24'd1;
+        end else if (in_quota) begin
+          field_mask = 24'h1FFF;
+          high = POOL;
+        end else begin
+          checked = 1'b0;
         end
       end
     endcase
   end
 
-  assign data = (i_wdata[23:0] & byte_mask) | (old_value & ~byte_mask);
+  assign field = data & field_mask;
+  assign o_fail = checked && ((field < low) || (field > high));
 
-  // Candidate configuration
-  tick_t timer;
-  tick_t holdoff;
-  rate_t rate_min;
-  rate_t rate_max;
-  rate_t rate_init;
-
-  assign timer = (i_addr == ADDR_TIMER) ? data[15:0] : i_cfg.timer;
-  assign holdoff = (i_addr == ADDR_HOLDOFF) ? data[15:0] : i_cfg.holdoff;
-  assign rate_min = (i_addr == ADDR_RATE_MIN) ? data[RATE_W-1:0] : i_cfg.rate_min;
-  assign rate_max = (i_addr == ADDR_RATE_MAX) ? data[RATE_W-1:0] : i_cfg.rate_max;
-  assign rate_init = (i_addr == ADDR_RATE_INIT) ? data[RATE_W-1:0] : i_cfg.rate_init;
+  // Sweep rule candidates
   assign o_qp_count = (i_addr == ADDR_QP_COUNT) ? data[QPN_W:0] : i_cfg.qp_count;
-  assign o_interval = (i_addr == ADDR_SWEEP_INTERVAL) ? data[23:0] : i_cfg.sweep_interval;
+  assign o_interval = (i_addr == ADDR_SWEEP_INTERVAL) ? data : i_cfg.sweep_interval;
   assign o_tb_shift = (i_addr == ADDR_TB_SHIFT) ? data[3:0] : i_cfg.tb_shift;
-
-  // Rules
-  always_comb begin
-    o_fail  = 1'b0;
-    o_sweep = 1'b0;
-    case (i_addr)
-      ADDR_TB_SHIFT: begin
-        o_fail  = (o_tb_shift > 4'(TB_SHIFT_MAX));
-        o_sweep = 1'b1;
-      end
-      ADDR_TIMER, ADDR_HOLDOFF: begin
-        o_fail = (timer == '0) || (timer > TIMER_MAX) || (holdoff > timer);
-      end
-      ADDR_ALPHA_GAIN: o_fail = (data[3:0] > ALPHA_GAIN_MAX);
-      ADDR_RATE_MIN, ADDR_RATE_MAX, ADDR_RATE_INIT: begin
-        o_fail = (rate_min == '0) || (rate_min > rate_init) || (rate_init > rate_max);
-      end
-      ADDR_QP_COUNT: begin
-        o_fail  = (o_qp_count == '0) || (o_qp_count > QP_COUNT_MAX);
-        o_sweep = 1'b1;
-      end
-      ADDR_BYTE_THRESH: o_fail = (data[BYTES_W-1:0] == '0);
-      ADDR_SLACK: o_fail = (data[15:0] >= SLACK_LIMIT);
-      ADDR_ALLOW_MIN: o_fail = (data[ALLOW_W-1:0] == '0);
-      ADDR_SWEEP_INTERVAL: begin
-        o_fail  = (o_interval < 24'(SWEEP_INTERVAL_MIN));
-        o_sweep = 1'b1;
-      end
-      default: begin
-        if (in_quantum) o_fail = (data[15:0] == '0);
-        if (in_quota) o_fail = (data[12:0] > 13'(POOL));
-      end
-    endcase
-  end
 
   // Only the rule fields of the configuration are read here
   logic unused;

@@ -165,6 +165,7 @@ module gv_regs
   logic is_static;
   logic touches_sweep;
   logic [31:0] read_value;
+  logic [31:0] stored_value;
   logic [31:0] byte_mask;
   logic [2:0] cmd_op;
   logic rule_fail;
@@ -245,6 +246,39 @@ module gv_regs
     end
   end
 
+  // Configuration registers, which are also the old value for the write rules
+  always_comb begin
+    stored_value = '0;
+    case (addr)
+      ADDR_TB_SHIFT: stored_value[3:0] = cfg_r.tb_shift;
+      ADDR_TIMER: stored_value[15:0] = cfg_r.timer;
+      ADDR_ALPHA_GAIN: stored_value[3:0] = cfg_r.alpha_gain;
+      ADDR_STAGE_F: stored_value[TSTAGE_W-1:0] = cfg_r.stage_f;
+      ADDR_RATE_AI: stored_value[RATE_W-1:0] = cfg_r.rate_ai;
+      ADDR_RATE_HAI: stored_value[RATE_W-1:0] = cfg_r.rate_hai;
+      ADDR_RATE_MIN: stored_value[RATE_W-1:0] = cfg_r.rate_min;
+      ADDR_RATE_MAX: stored_value[RATE_W-1:0] = cfg_r.rate_max;
+      ADDR_QP_COUNT: stored_value[QPN_W:0] = cfg_r.qp_count;
+      ADDR_CTX_BASE_LO: stored_value = cfg_r.ctx_base[31:0];
+      ADDR_CTX_BASE_HI: stored_value[7:0] = cfg_r.ctx_base[39:32];
+      ADDR_NP_INTERVAL: stored_value[15:0] = cfg_r.np_interval;
+      ADDR_HOLDOFF: stored_value[15:0] = cfg_r.holdoff;
+      ADDR_RATE_INIT: stored_value[RATE_W-1:0] = cfg_r.rate_init;
+      ADDR_ALPHA_INIT: stored_value[ALPHA_W-1:0] = cfg_r.alpha_init;
+      ADDR_BYTE_THRESH: stored_value[BYTES_W-1:0] = cfg_r.byte_thresh;
+      ADDR_TPB: stored_value = cfg_r.tpb;
+      ADDR_SLACK: stored_value[15:0] = cfg_r.slack;
+      ADDR_GRANT_BYTES: stored_value[15:0] = cfg_r.grant_bytes;
+      ADDR_ALLOW_MIN: stored_value[ALLOW_W-1:0] = cfg_r.allow_min;
+      ADDR_CNP_TC: stored_value[TC_W-1:0] = cfg_r.cnp_tc;
+      ADDR_SWEEP_INTERVAL: stored_value[23:0] = cfg_r.sweep_interval;
+      default: begin
+        if (in_quantum) stored_value[15:0] = quantum_value;
+        if (in_quota) stored_value[12:0] = quota_value;
+      end
+    endcase
+  end
+
   // Read values and register classes
   always_comb begin
     read_value = '0;
@@ -286,60 +320,60 @@ module gv_regs
         read_only = 1'b1;
       end
       ADDR_TB_SHIFT: begin
-        read_value[3:0] = cfg_r.tb_shift;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_TIMER: begin
-        read_value[15:0] = cfg_r.timer;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_ALPHA_GAIN: begin
-        read_value[3:0] = cfg_r.alpha_gain;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_STAGE_F: begin
-        read_value[TSTAGE_W-1:0] = cfg_r.stage_f;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_RATE_AI: begin
-        read_value[RATE_W-1:0] = cfg_r.rate_ai;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_RATE_HAI: begin
-        read_value[RATE_W-1:0] = cfg_r.rate_hai;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_RATE_MIN: begin
-        read_value[RATE_W-1:0] = cfg_r.rate_min;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_RATE_MAX: begin
-        read_value[RATE_W-1:0] = cfg_r.rate_max;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_QP_COUNT: begin
-        read_value[QPN_W:0] = cfg_r.qp_count;
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
       ADDR_CTX_BASE_LO: begin
-        read_value = cfg_r.ctx_base[31:0];
+        read_value = stored_value;
         is_static  = 1'b1;
       end
       ADDR_CTX_BASE_HI: begin
-        read_value[7:0] = cfg_r.ctx_base[39:32];
-        is_static = 1'b1;
+        read_value = stored_value;
+        is_static  = 1'b1;
       end
-      ADDR_NP_INTERVAL: read_value[15:0] = cfg_r.np_interval;
-      ADDR_HOLDOFF: read_value[15:0] = cfg_r.holdoff;
-      ADDR_RATE_INIT: read_value[RATE_W-1:0] = cfg_r.rate_init;
-      ADDR_ALPHA_INIT: read_value[ALPHA_W-1:0] = cfg_r.alpha_init;
-      ADDR_BYTE_THRESH: read_value[BYTES_W-1:0] = cfg_r.byte_thresh;
-      ADDR_TPB: read_value = cfg_r.tpb;
-      ADDR_SLACK: read_value[15:0] = cfg_r.slack;
-      ADDR_GRANT_BYTES: read_value[15:0] = cfg_r.grant_bytes;
-      ADDR_ALLOW_MIN: read_value[ALLOW_W-1:0] = cfg_r.allow_min;
-      ADDR_CNP_TC: read_value[TC_W-1:0] = cfg_r.cnp_tc;
-      ADDR_SWEEP_INTERVAL: read_value[23:0] = cfg_r.sweep_interval;
+      ADDR_NP_INTERVAL: read_value = stored_value;
+      ADDR_HOLDOFF: read_value = stored_value;
+      ADDR_RATE_INIT: read_value = stored_value;
+      ADDR_ALPHA_INIT: read_value = stored_value;
+      ADDR_BYTE_THRESH: read_value = stored_value;
+      ADDR_TPB: read_value = stored_value;
+      ADDR_SLACK: read_value = stored_value;
+      ADDR_GRANT_BYTES: read_value = stored_value;
+      ADDR_ALLOW_MIN: read_value = stored_value;
+      ADDR_CNP_TC: read_value = stored_value;
+      ADDR_SWEEP_INTERVAL: read_value = stored_value;
       ADDR_CMD_QPN: read_value[QPN_W-1:0] = cmd_qpn_r;
       ADDR_CMD_ARG: begin
         read_value[TC_W-1:0] = cmd_arg_r.tc;
@@ -359,10 +393,8 @@ module gv_regs
         read_only  = 1'b1;
       end
       default: begin
-        if (in_quantum) begin
-          read_value[15:0] = quantum_value;
-        end else if (in_quota) begin
-          read_value[12:0] = quota_value;
+        if (in_quantum || in_quota) begin
+          read_value = stored_value;
         end else if (in_counters) begin
           read_value = counter_value;
           read_only  = 1'b1;
@@ -393,6 +425,7 @@ module gv_regs
       .i_addr    (addr),
       .i_wdata   (req_wdata_r),
       .i_strb    (req_strb_r),
+      .i_old     (stored_value[23:0]),
       .i_cfg     (cfg_r),
       .o_fail    (rule_fail),
       .o_sweep   (touches_sweep),

@@ -27,10 +27,14 @@ cannot rise in that cycle either, because only a command can raise it and a comm
 after a write of ``CMD``.
 
 Every write is checked against the configuration it would produce, and it is discarded with PSLVERR
-if that breaks a rule. We check only the rules that involve the register being written.
-``gv_reg_rules`` holds them. It takes the old value from a small multiplexer over the registers that
-have rules, so the counters and ``CMD_DATA`` on the full read multiplexer stay off the path to
-PSLVERR. The reset
+if that breaks a rule. We check only the rules that involve the register being written, in
+``gv_reg_rules``. The configuration in force always keeps every rule, so a write only has to be
+compared with the registers that its own rules name, and each rule becomes a lower and an upper
+bound on the written field. For example, a write of ``RATE_INIT`` must lie between ``RATE_MIN`` and
+``RATE_MAX``, and a write of ``TIMER`` between the larger of 1 and ``HOLDOFF`` and 2^15. One pair of
+24-bit comparators then serves every register. The old value for the unstrobed bytes comes from the
+part of the read multiplexer that covers the configuration registers, so the counters and
+``CMD_DATA`` stay off the path to PSLVERR. The reset
 configuration breaks the sweep rule (``QP_COUNT * SWEEP_INTERVAL`` is far above the limit at
 ``TB_SHIFT`` 4), and checking every rule on every write would lock out all writes until software had
 fixed it.
