@@ -32,29 +32,29 @@ run on. A row that survives is either equivalent, with the reason in
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M039 | gv_regs | rtl/gv_regs.sv | 310 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
+| M039 | gv_regs | rtl/gv_regs.sv | 310 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 637 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
+| M041 | gv_regs | rtl/gv_regs.sv | 637 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M044 | gv_regs | rtl/gv_regs.sv | 389 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
+| M044 | gv_regs | rtl/gv_regs.sv | 389 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
-| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | f97ad3f |
-| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
+| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
+| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
 | M048 | gv_tc_arb | rtl/gv_tc_arb.sv | 122 | `if (base + bit_index < SUM_W) begin` | `if (!(base + bit_index < SUM_W)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | f97ad3f |
 | M049 | gv_tc_arb | rtl/gv_tc_arb.sv | 197 | `assign dead_pick = first_from(dead, '0);` | `assign dead_pick = first_from(dead, '1);` | data | unit/tc_arb | killed by test_tc_arb.test_dead_heads_together | f97ad3f |
 | M050 | gv_wheel | rtl/gv_wheel.sv | 203 | `(insert_empty == 2'b01) ? 1'b1 : insert_turn_r;` | `(insert_empty == 2'b01) ? 1'b0 : insert_turn_r;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M051 | gv_wheel | rtl/gv_wheel.sv | 345 | `cascade_take_r <= 1'b0;` | `cascade_take_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | f97ad3f |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
-| M054 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | not run | |
-| M055 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | not run | |
-| M056 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 42 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | not run | |
-| M057 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 63 | `steps_r <= steps_r - 1'b1;` | `steps_r <= steps_r - 1'b0;` | data | unit/reg_sweep_rule | not run | |
-| M059 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | not run | |
-| M060 | gv_regs | rtl/gv_regs.sv | 612 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | not run | |
-| M061 | gv_regs | rtl/gv_regs.sv | 285 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | not run | |
-| M062 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | not run | |
-| M063 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | not run | |
+| M054 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
+| M055 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
+| M056 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 42 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
+| M057 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 63 | `steps_r <= steps_r - 1'b1;` | `steps_r <= steps_r - 1'b0;` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
+| M059 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | 78895de |
+| M060 | gv_regs | rtl/gv_regs.sv | 612 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 78895de |
+| M061 | gv_regs | rtl/gv_regs.sv | 285 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
+| M062 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M063 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 
 ## Results
 
@@ -119,6 +119,18 @@ survived `dv/unit/cache`, whose checks see results and not the grant order. `dv/
 checks every grant of `gv_bank_sched` against a cycle model of the precedence, clash and booking
 rules of the cache unit page, and it kills all three.
 
+The register file was rebuilt next: the counters moved to a RAM with per-counter deltas, the
+sweep rule to a shift-and-add check, and the write rules to `gv_reg_rules`. The lines of M001,
+M004 and M034 are gone, and M058, drawn for the first form of `gv_reg_rules`, lost its line when
+the rules became bounds, so the four rows left the table. `draw.py` added two rows each for
+`gv_reg_counters`, `gv_reg_sweep_rule` and `gv_regs`, and four for `gv_reg_rules` (M054 to M063).
+The counter and sweep-rule rows are caught by the new benches `dv/unit/reg_counters` and
+`dv/unit/reg_sweep_rule`, and the others by `test_regs`, except M060, which drops the fatal bit of
+`IRQ_STATUS` and is caught by `test_errors`, the test that makes AXI errors. M039, M041, M044 and
+M059 to M063 were run on the final register file (78895de), the sweeper, counter and sweep-rule
+rows on d1d4448, whose files are the same. Every row is killed except M059, which adds a fourth
+byte lane outside the 24-bit mask of `gv_reg_rules` and is equivalent (`waived.txt`).
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -142,7 +154,10 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_f | M035 | unit/cache | 4.4 min | no, time |
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
-| gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
+| gv_regs | M039, M041, M044, M061 (M060 in tests:test_errors) | tests:test_regs | 4.6 to 5.1 min | no, time |
+| gv_reg_rules | M062, M063 (M059 equivalent) | tests:test_regs | 4.8 to 5.0 min | no, time |
+| gv_reg_counters | M054, M055 | unit/reg_counters | 1.9 to 2.1 min | no, time |
+| gv_reg_sweep_rule | M056, M057 | unit/reg_sweep_rule | 1.7 to 1.8 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M048, M049 | unit/tc_arb | 0.7 to 1.1 min | no, time |
