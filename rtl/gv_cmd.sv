@@ -1,9 +1,8 @@
 // Queue-pair command sequencer. It takes one command at a time from the
-// register file, waits for the end of initialisation, checks the QPN range
-// itself, and issues create, modify, destroy and read to lane F as ordered
-// events. A create waits until no tombstone holds its QPN, and a CMD_ERR_STATE
-// answer from lane F is retried after a short back-off. Scrub goes to the miss
-// unit instead.
+// register file, checks the QPN range itself, and issues create, modify,
+// destroy and read to lane F as ordered events. A create waits
+// until no tombstone holds its QPN, and a CMD_ERR_STATE answer from lane F is
+// retried after a short back-off. Scrub goes to the miss unit instead.
 module gv_cmd
   import gv_pkg::*;
 (
@@ -13,7 +12,6 @@ module gv_cmd
     input stamp_t i_stamp,
     input seq_t   i_seq,
     input logic   i_fatal,
-    input logic   i_init_busy,
 
     // Register file side
     input  logic           i_cmd_start,
@@ -137,9 +135,7 @@ module gv_cmd
       end
 
       ST_CHECK: begin
-        if (i_init_busy) begin
-          state_nxt = ST_CHECK;
-        end else if (i_fatal) begin
+        if (i_fatal) begin
           finish = 1'b1;
           finish_err = CMD_ERR_FATAL;
         end else if (!op_known) begin

@@ -137,9 +137,16 @@ module gv_regs
   cmd_arg_t cmd_arg_r;
   cmd_arg_t cmd_arg_nxt;
   logic cmd_write;
+  logic cmd_pending_r;
+  logic cmd_pending_nxt;
   logic cmd_start_r;
+  logic cmd_start_nxt;
   logic [2:0] cmd_op_r;
   logic [2:0] cmd_op_nxt;
+  qpn_t start_qpn_r;
+  qpn_t start_qpn_nxt;
+  cmd_arg_t start_arg_r;
+  cmd_arg_t start_arg_nxt;
   logic cmd_done_r;
   logic cmd_done_nxt;
   logic cmd_busy;
@@ -435,7 +442,7 @@ module gv_regs
   );
 
   // A command counts as busy from the accepted CMD write until its done pulse
-  assign cmd_busy = i_cmd_busy || cmd_start_r;
+  assign cmd_busy = i_cmd_busy || cmd_pending_r || cmd_start_r;
   assign static_locked = i_qp_valid_any || cmd_busy;
   assign cmd_fail = (addr == ADDR_CMD) && (cmd_busy || (cmd_op < OP_CREATE) || (cmd_op > OP_SCRUB));
   assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
@@ -614,9 +621,24 @@ module gv_regs
     if (i_sweep_late) irq_status_nxt[IRQ_SWEEP_LATE] = 1'b1;
   end
 
-  // Command start, with the QPN and arguments of the CMD write. gv_cmd holds it while
-  // initialisation runs.
+  // Command start. The QPN and arguments are taken with the CMD write, and the
+  // start waits for the end of initialisation.
   assign cmd_write = commit && (addr == ADDR_CMD);
+
+  always_comb begin
+    cmd_pending_nxt = cmd_pending_r;
+    cmd_start_nxt   = 1'b0;
+    start_qpn_nxt   = start_qpn_r;
+    start_arg_nxt   = start_arg_r;
+    if (cmd_write) begin
+      cmd_pending_nxt = 1'b1;
+      start_qpn_nxt   = cmd_qpn_r;
+      start_arg_nxt   = cmd_arg_r;
+    end else if (cmd_pending_r && !i_init_busy) begin
+      cmd_pending_nxt = 1'b0;
+      cmd_start_nxt   = 1'b1;
+    end
+  end
 
   // Command done flag, cleared by the next CMD write. Reads also see the pulse
   // itself because busy has already dropped in that cycle.
@@ -635,8 +657,11 @@ module gv_regs
       irq_r <= 1'b0;
       cmd_qpn_r <= '0;
       cmd_arg_r <= '0;
+      cmd_pending_r <= 1'b0;
       cmd_start_r <= 1'b0;
       cmd_op_r <= '0;
+      start_qpn_r <= '0;
+      start_arg_r <= '0;
       cmd_done_r <= 1'b0;
       boot_r <= 1'b1;
       j_written_r <= 1'b0;
@@ -649,8 +674,11 @@ module gv_regs
       irq_r <= |(irq_status_nxt & irq_enable_nxt);
       cmd_qpn_r <= cmd_qpn_nxt;
       cmd_arg_r <= cmd_arg_nxt;
-      cmd_start_r <= cmd_write;
+      cmd_pending_r <= cmd_pending_nxt;
+      cmd_start_r <= cmd_start_nxt;
       cmd_op_r <= cmd_op_nxt;
+      start_qpn_r <= start_qpn_nxt;
+      start_arg_r <= start_arg_nxt;
       cmd_done_r <= cmd_done_nxt;
       boot_r <= 1'b0;
       // The tables are built once after reset with the reset values
@@ -709,8 +737,8 @@ module gv_regs
 
   assign o_cmd_start = cmd_start_r;
   assign o_cmd_op = cmd_op_r;
-  assign o_cmd_qpn = cmd_qpn_r;
-  assign o_cmd_arg = cmd_arg_r;
+  assign o_cmd_qpn = start_qpn_r;
+  assign o_cmd_arg = start_arg_r;
 
   assign o_irq = irq_r;
 
@@ -820,7 +848,7 @@ module gv_regs
                    o_cmd_start |-> !i_cmd_busy && (o_cmd_op >= OP_CREATE) && (o_cmd_op <= OP_SCRUB));
   a_cmd_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   cmd_write |-> !i_cmd_busy && !cmd_start_r);
+                   cmd_write |-> !i_cmd_busy && !cmd_pending_r && !cmd_start_r);
 
 `endif
 

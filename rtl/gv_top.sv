@@ -330,7 +330,6 @@ module gv_top
       .i_stamp       (stamp),
       .i_seq         (seq),
       .i_fatal       (fatal),
-      .i_init_busy   (init_busy),
       .i_cmd_start   (cmd_start),
       .i_cmd_op      (cmd_op),
       .i_cmd_qpn     (cmd_qpn),

@@ -149,10 +149,10 @@ timer reciprocal are therefore built for the reset values before software touche
 Commands
 --------
 
-``gv_cmd`` is a small state machine, because commands arrive at APB rate. The register file starts
-it in the cycle after the accepted write of ``CMD``, and ``gv_cmd`` takes the opcode, QPN and
-arguments then. It stays in ``CHECK`` while ``i_init_busy`` is high, so a command written during
-initialisation goes ahead when it ends. ``CMD_STATUS.BUSY`` covers that wait as well.
+``gv_cmd`` is a small state machine, because commands arrive at APB rate. The register file takes
+the QPN and arguments with the accepted write of ``CMD`` and holds the start while ``i_init_busy`` is
+high, so a command written during initialisation starts when it ends. ``CMD_STATUS.BUSY`` covers that
+wait as well.
 
 .. list-table:: Command sequencing
    :header-rows: 1
@@ -161,7 +161,7 @@ initialisation goes ahead when it ends. ``CMD_STATUS.BUSY`` covers that wait as 
    * - State
      - What happens
    * - ``CHECK``
-     - One cycle once initialisation is over. A fatal error ends the command with ``FATAL``. Scrub goes to ``SCRUB`` if
+     - One cycle. A fatal error ends the command with ``FATAL``. Scrub goes to ``SCRUB`` if
        ``CTRL.ENABLE`` is 0 and no QP is valid, else it ends with ``STATE``. A QPN at or above
        ``QP_COUNT`` ends any other command with ``RANGE``. Create goes to ``TOMB``, the rest to
        ``ISSUE``.

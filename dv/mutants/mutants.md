@@ -32,11 +32,11 @@ run on. A row that survives is either equivalent, with the reason in
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M039 | gv_regs | rtl/gv_regs.sv | 310 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M039 | gv_regs | rtl/gv_regs.sv | 317 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 637 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
+| M041 | gv_regs | rtl/gv_regs.sv | 659 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M044 | gv_regs | rtl/gv_regs.sv | 389 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M044 | gv_regs | rtl/gv_regs.sv | 396 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
@@ -51,8 +51,8 @@ run on. A row that survives is either equivalent, with the reason in
 | M056 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 42 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
 | M057 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 63 | `steps_r <= steps_r - 1'b1;` | `steps_r <= steps_r - 1'b0;` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
 | M059 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | 78895de |
-| M060 | gv_regs | rtl/gv_regs.sv | 612 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 78895de |
-| M061 | gv_regs | rtl/gv_regs.sv | 285 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
+| M060 | gv_regs | rtl/gv_regs.sv | 619 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 78895de |
+| M061 | gv_regs | rtl/gv_regs.sv | 292 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
 | M062 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M063 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 
@@ -129,7 +129,10 @@ The counter and sweep-rule rows are caught by the new benches `dv/unit/reg_count
 `IRQ_STATUS` and is caught by `test_errors`, the test that makes AXI errors. M039, M041, M044 and
 M059 to M063 were run on the final register file (78895de), the sweeper, counter and sweep-rule
 rows on d1d4448, whose files are the same. Every row is killed except M059, which adds a fourth
-byte lane outside the 24-bit mask of `gv_reg_rules` and is equivalent (`waived.txt`).
+byte lane outside the 24-bit mask of `gv_reg_rules` and is equivalent (`waived.txt`). After these
+runs the command start of `gv_regs` went back to its form on main (a start one cycle earlier had
+changed the timing of three top-level tests), which moved the `gv_regs` rows by seven to 22 lines
+and left their lines unchanged. They were not run again on that form.
 
 ## Units in CI
 
