@@ -14,9 +14,7 @@ run on. A row that survives is either equivalent, with the reason in
 
 | id | unit | file | line | old | new | kind | test | status | run on |
 |----|------|------|------|-----|-----|------|------|--------|--------|
-| M001 | gv_regs | rtl/gv_reg_counters.sv | 34 | `counter_inc[index] = '0;` | `counter_inc[index] = '1;` | control | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
-| M004 | gv_regs | rtl/gv_regs.sv | 516 | `rule_fail = (cand_tb_shift > 4'(TB_SHIFT_MAX));` | `rule_fail = (cand_tb_shift >= 4'(TB_SHIFT_MAX));` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
-| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 265 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | f3f6e11 |
+| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
@@ -29,20 +27,19 @@ run on. A row that survives is either equivalent, with the reason in
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M034 | gv_regs | rtl/gv_regs.sv | 549 | `(cmd_busy \|\| (cmd_op < OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | `(cmd_busy \|\| (cmd_op <= OP_CREATE) \|\| (cmd_op > OP_SCRUB));` | control | tests:test_regs | killed by test_regs.RegStatic | f97ad3f |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M039 | gv_regs | rtl/gv_regs.sv | 353 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
+| M039 | gv_regs | rtl/gv_regs.sv | 317 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 728 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | f97ad3f |
+| M041 | gv_regs | rtl/gv_regs.sv | 659 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M044 | gv_regs | rtl/gv_regs.sv | 432 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | f97ad3f |
+| M044 | gv_regs | rtl/gv_regs.sv | 396 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
-| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | f97ad3f |
-| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | f97ad3f |
-| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 567 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_tombstones | c12def7 |
-| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 340 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
+| M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 261 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 1f049c5 |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 138 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 1f049c5 |
 | M056 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
@@ -65,6 +62,15 @@ run on. A row that survives is either equivalent, with the reason in
 | M073 | gv_rp_cut | rtl/gv_rp_cut.sv | 123 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | f3f6e11 |
 | M074 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 413 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
 | M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 237 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
+| M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
+| M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
+| M078 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 42 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
+| M079 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 63 | `steps_r <= steps_r - 1'b1;` | `steps_r <= steps_r - 1'b0;` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
+| M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | 78895de |
+| M081 | gv_regs | rtl/gv_regs.sv | 619 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 78895de |
+| M082 | gv_regs | rtl/gv_regs.sv | 292 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
+| M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 
 ## Results
 
@@ -158,6 +164,20 @@ M075, seed 1, with `unit/rp` as the catching test). A further row put `<=` for `
 rows were run with `run.py --all`, seed 1, on the commit in their run-on column. M069 survived and
 is equivalent, with its reason in `waived.txt`. The other rows were killed, the two byte step rows
 by the new `test_byte_step` of `dv/unit/rp`.
+The register file was rebuilt next: the counters moved to a RAM with per-counter deltas, the
+sweep rule to a shift-and-add check, and the write rules to `gv_reg_rules`. The lines of M001,
+M004 and M034 are gone, so the three rows left the table, and a row drawn for the first form of
+`gv_reg_rules` lost its line when the rules became bounds, before it was run. `draw.py` added two rows each for
+`gv_reg_counters`, `gv_reg_sweep_rule` and `gv_regs`, and four for `gv_reg_rules` (M076 to M084).
+The counter and sweep-rule rows are caught by the new benches `dv/unit/reg_counters` and
+`dv/unit/reg_sweep_rule`, and the others by `test_regs`, except M081, which drops the fatal bit of
+`IRQ_STATUS` and is caught by `test_errors`, the test that makes AXI errors. M039, M041, M044 and
+M080 to M084 were run on the final register file (78895de), the sweeper, counter and sweep-rule
+rows on d1d4448, whose files are the same. Every row is killed except M080, which adds a fourth
+byte lane outside the 24-bit mask of `gv_reg_rules` and is equivalent (`waived.txt`). After these
+runs the command start of `gv_regs` went back to its form on main (a start one cycle earlier had
+changed the timing of three top-level tests), which moved the `gv_regs` rows by seven to 22 lines
+and left their lines unchanged. They were not run again on that form.
 
 ## Units in CI
 
@@ -182,8 +202,12 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_f | M035 | unit/cache | 4.4 min | no, time |
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
-| gv_regs | M001, M004, M034, M039, M041, M044 | tests:test_regs | 3.5 to 7.3 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 3.6 to 4.2 min | no, time |
+| gv_regs | M039, M041, M044, M082 (M081 in tests:test_errors) | tests:test_regs | 4.6 to 5.1 min | no, time |
+| gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.8 to 5.0 min | no, time |
+| gv_reg_counters | M076, M077 | unit/reg_counters | 1.9 to 2.1 min | no, time |
+| gv_reg_sweep_rule | M078, M079 | unit/reg_sweep_rule | 1.7 to 1.8 min | no, time |
+| gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M054, M055 | unit/tc_arb | 1.8 to 1.9 min | no, time |
 | gv_pacer | M057, M058, M059 | unit/pacer | 1.6 to 1.9 min | no, time |
