@@ -416,3 +416,74 @@ revised ordering design by a reviewer who had only the requirements and the desi
        pass as a whole. The interval ends at once when it is lowered below the current phase.
      - ``SweepLateHeldReads``, ``SweepLateSlowStore``, ``SweepLateFirstPassHeld``,
        ``SweepLateHeldBelowBound``, ``dv/unit/sweeper``
+
+Review of the ordering and scheduler revision
+---------------------------------------------
+
+A revision of the plan moves the cache's ordering to a dispatch stage with per-line tickets and
+victims chosen at dispatch, and lets the wheel's cascade run on push ports of its own. It was
+reviewed once, before its RTL, by a reviewer who had only the requirements and the revised plan.
+The wheel part of the revision is built. The cache part is not: the cache still keeps order with
+acceptance keys, so rows 55 to 58 are tested against the current cache, and their fixes apply to
+the dispatch-order cache when it is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - A list holds one event. The fill lands, the last replay leaves and the list closes while a
+       completion of the QP routed to the list a cycle earlier still waits to be appended. The
+       completion is stranded, runs after a younger CNP, or reaches another QP's context once the
+       line is a victim again.
+     - high
+     - Each list counts the events routed to it and not yet replayed, and the list is closed only in a
+       cycle in which that count is zero and nothing is routed to its line.
+     - ``RaceReplayAppend`` (a completion, doorbell, CE and CNP at every offset from two cycles
+       before to three after the fill's read beat, behind a store that answers in a few cycles)
+   * - 56
+     - A miss of QP B picks the way of QP V in the same cycle in which another input hits V, or
+       while a CE of V is still in lane F's NP path. V's later event then runs on a line that was
+       read out, or V's fields are written into B's context.
+     - high
+     - A way hit by another input in that cycle or in the cycles before its entry is visible, or with
+       an event in the NP path, is no victim. The victim's NP word is read after lane F's last write.
+     - ``RaceMissHitVictim`` (both port orders, and a CE of V followed by hits on the set's other
+       lines and then B's miss)
+   * - 57
+     - A destroy of QP A, then a CE of A a cycle later. The CE reads the NP word before the destroy's
+       write and sends a CNP request for a destroyed QP. Likewise a CE after a create is counted as
+       invalid, and a read shows a later CE's ``t_last_cnp``.
+     - high
+     - The NP word holds a validity copy and the hold-off copy, commands pass through the NP path in
+       order and write the NP word, and a line's CE marks wait behind an outstanding command.
+     - ``RaceCommandThenMarks`` (create, destroy, modify and read, each followed by CE marks one to
+       four cycles after the ``CMD`` write), ``HoldCommandWithEvents``
+   * - 58
+     - A CNP one cycle behind a completion of its QP waits for the completion's RP write and misses
+       20 cycles, and CNPs spread over four QPs at one per cycle back up the cut queue and close the
+       receive port.
+     - medium
+     - The cut takes the older operation's RP word from its write port and may issue a cycle before
+       that write. The receive and latency targets assume handled cuts of a QP at least the cut loop
+       apart (``HOLDOFF * 2^TB_SHIFT >= 32`` cycles), and the specification states it.
+     - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``,
+       ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``, ``test_cut_beside_completion``
+       (``dv/unit/cache_latency``)
+   * - 59
+     - 4,096 QPs at their fair share have intervals of about 4,000 cycles, so every node goes
+       through level 1, and after a synchronized cut about 2,048 nodes share one level-1 slot. One
+       cascade move per cycle cannot clear it in its period, so the grant port idles or nodes land a
+       revolution late.
+     - medium
+     - The cascade walks the next period's level-1 slot on push ports of its own, insertions never
+       wait for it, and a node still in level 1 when it falls due is placed in the next cycle's
+       level-0 slot and counts as due there. A level-1 slot of more than about 1,020 nodes still runs
+       into its own period (see the transmit page).
+     - ``test_every_node_one_level1_slot`` and ``test_every_node_one_cycle`` (``dv/unit/wheel``),
+       ``PerfGrantRateOneSlot``, ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``
