@@ -606,7 +606,7 @@ Registers
 
 Registers are 32 bits wide. Every read and write takes exactly one wait state, so ``o_pready`` is
 low in the first access cycle and high in the second. A write to ``TB_SHIFT``, ``QP_COUNT`` or
-``SWEEP_INTERVAL`` that passes its other checks takes 21 wait states instead, while the sweep rule
+``SWEEP_INTERVAL`` that passes its other checks takes four wait states instead, while the sweep rule
 is checked. ``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from flops.
 
 A read returns the value that the register holds in the first access cycle. ``o_prdata`` is valid

@@ -71,15 +71,16 @@ fixed it.
      - Always PSLVERR
 
 The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
-product. These writes are rare, so we spend cycles instead of a multiplier: a write to ``TB_SHIFT``,
-``QP_COUNT`` or ``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for 21 cycles
-instead of one. ``gv_reg_sweep_rule`` takes the candidate values in the first access cycle and then
-shifts and adds, one ``QP_COUNT`` bit per cycle from the top, for 19 cycles. The limit is below 2^25
-and every partial sum is at most the final product, so a 25-bit accumulator with a sticky overflow
-bit is enough. The last cycle compares the accumulator with the limit, and the result sets PSLVERR
-in the PREADY cycle as for any other write. For example, lowering ``QP_COUNT`` from the reset value
-to 256 passes (256 * 96 is below ``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because
-256 * 96 equals ``3 * 2^13`` exactly. Writing ``TB_SHIFT`` 0 first would fail.
+product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
+``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for four cycles instead of one.
+``gv_reg_sweep_rule`` uses those cycles to share one 19 by 12 multiplier between the two halves of
+the interval. The low product is taken first and subtracted from the limit. Because the limit is below
+2^25, what is left, in units of 2^12, has 13 bits, and the rule passes when it is not negative and
+the high product does not exceed it. The answer comes three cycles after the start and sets PSLVERR
+in the PREADY cycle as for any other write. A shift-and-add form over 19 cycles needs no multiplier, but its 21 wait states move the start of
+every test's traffic, so it was left out. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
+``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because 256 * 96 equals ``3 * 2^13``
+exactly. Writing ``TB_SHIFT`` 0 first would fail.
 
 ``CTRL.ENABLE`` has no rule and can be written at any time. The static registers are locked while
 ``STATUS.QP_VALID_ANY`` is set or a command is busy. Busy here starts with the accepted write of
@@ -286,7 +287,7 @@ benches of their own, because their corner cases are hard to reach through APB.
      - As above, through the previous sum
    * - ``dv/unit/reg_sweep_rule``, products at the limit and one either side of it for every
        ``TB_SHIFT``, operands at their ends, and 600 random checks
-     - The answer comes exactly 20 cycles after the start and matches the rule, while the inputs
+     - The answer comes exactly three cycles after the start and matches the rule, while the inputs
        change after the start
 
 Assertions
@@ -299,7 +300,7 @@ event to lane F holds while it waits, that lane F answers only when asked, that 
 presented while a tombstone matches, and that scrub runs only with no valid QP.
 ``gv_reg_counters`` checks that no source raises a field outside its mask, that counter reads come
 at most every third cycle and return the counter asked for, and that no delta register wraps.
-``gv_reg_sweep_rule`` checks that its answer comes exactly 20 cycles after its start. ``gv_rx_intake`` checks
+``gv_reg_sweep_rule`` checks that its answer comes exactly three cycles after its start. ``gv_rx_intake`` checks
 the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
 the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.

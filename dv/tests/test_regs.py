@@ -263,14 +263,13 @@ class RegEnableToggle(GvTest):
             bench.fail(f"o_rx_ready low more than 2 cycles after CTRL.ENABLE was set, at cycles {late[:6]}")
 
 
-# Registers whose write is held for the sweep rule once its other checks pass, and for how long
+# Registers whose write is held for the sweep rule once its other checks pass
 SWEEP_RULE_REGISTERS = ("TB_SHIFT", "QP_COUNT", "SWEEP_INTERVAL")
-SWEEP_RULE_WAITS = 21
 
 
 @pyuvm.test()
 class RegWaitStates(GvTest):
-    """One wait state for every access, 21 for a write of TB_SHIFT, QP_COUNT or SWEEP_INTERVAL that
+    """One wait state for every access, four for a write of TB_SHIFT, QP_COUNT or SWEEP_INTERVAL that
     passes its other checks, whether or not the sweep rule then holds."""
 
     async def body(self):
@@ -305,7 +304,7 @@ class RegWaitStates(GvTest):
                 note = record["note"]
                 rules = note.removeprefix("rule ").split(",") if note.startswith("rule ") else []
                 if note == "ok" or rules == ["SWEEP_RATE"]:
-                    wanted = SWEEP_RULE_WAITS
+                    wanted = 4
             expect_waits(f"write {name}={value:#x}", record, wanted)
 
         async def read(target):
@@ -333,7 +332,6 @@ class RegWaitStates(GvTest):
         for name, value in (("TB_SHIFT", 2), ("QP_COUNT", 32), ("SWEEP_INTERVAL", 120), ("SWEEP_INTERVAL", 1 << 20)):
             await write(name, value)
         bench.listeners.remove(watch)
-        held = checked.count(SWEEP_RULE_WAITS)
-        self.logger.info(f"{len(checked)} accesses checked, {held} with {SWEEP_RULE_WAITS} wait states")
-        if held < 6:
-            bench.fail(f"only {held} accesses expected {SWEEP_RULE_WAITS} wait states")
+        self.logger.info(f"{len(checked)} accesses checked, {checked.count(4)} with four wait states")
+        if checked.count(4) < 6:
+            bench.fail(f"only {checked.count(4)} accesses expected four wait states")

@@ -1,4 +1,4 @@
-"""gv_reg_sweep_rule: QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT), answered 20 cycles after the start."""
+"""gv_reg_sweep_rule: QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT), answered three cycles after the start."""
 
 import random
 
@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-ANSWER_CYCLES = 20
+ANSWER_CYCLES = 3
 QP_MAX = 1 << 18
 INTERVAL_MAX = (1 << 24) - 1
 SHIFT_MAX = 10

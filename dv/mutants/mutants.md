@@ -64,8 +64,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 237 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
 | M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
-| M078 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 42 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
-| M079 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 63 | `steps_r <= steps_r - 1'b1;` | `steps_r <= steps_r - 1'b0;` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
+| M078 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 44 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
 | M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | 78895de |
 | M081 | gv_regs | rtl/gv_regs.sv | 619 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 78895de |
 | M082 | gv_regs | rtl/gv_regs.sv | 292 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
@@ -179,6 +178,10 @@ runs the command start of `gv_regs` went back to its form on main (a start one c
 changed the timing of three top-level tests), which moved the `gv_regs` rows by seven to 22 lines
 and left their lines unchanged. They were not run again on that form.
 
+The sweep rule then went back to its multiplier form, because the 21 wait states of the
+shift-and-add form moved the start of the top-level tests' traffic. M079's line is gone with it,
+so the row left the table, and M078 moved to the same text in the multiplier form.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -206,7 +209,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_regs | M039, M041, M044, M082 (M081 in tests:test_errors) | tests:test_regs | 4.6 to 5.1 min | no, time |
 | gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.8 to 5.0 min | no, time |
 | gv_reg_counters | M076, M077 | unit/reg_counters | 1.9 to 2.1 min | no, time |
-| gv_reg_sweep_rule | M078, M079 | unit/reg_sweep_rule | 1.7 to 1.8 min | no, time |
+| gv_reg_sweep_rule | M078 | unit/reg_sweep_rule | 1.7 to 1.8 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M054, M055 | unit/tc_arb | 1.8 to 1.9 min | no, time |
