@@ -899,28 +899,31 @@ beside lint and elaboration, and ``.ci/run`` stops before the checks if ``sby`` 
    * - ``dv/formal/order_queue``
      - ``bmc``
      - 14
-     - 64
+     - 36
      - Partly, see below
    * - ``dv/formal/order_queue``
      - ``cover``
      - 14
-     - 24
+     - 13
      - Cover points only
    * - ``dv/formal/wheel``
-     - ``nodes2``
-     - 22
-     - 679
-     - All five, in the ``sva`` variant of ``dv/unit/wheel``
+     - ``slots4``
+     - 16
+     - 61
+     - The properties of ``gv_wheel_formal`` (nothing invented or duplicated, never early, class
+       order by effective due cycle, release within ``PROGRESS``), in the ``sva`` variant of
+       ``dv/unit/wheel``
    * - ``dv/formal/wheel``
-     - ``nodes4``
-     - 17
-     - 602
-     - All five, as above
+     - ``slots8``
+     - 16
+     - 65
+     - As above
 
-The seconds were measured with ``JOBS=2`` on an 8-core machine that other runs kept at a load of
-about 30, so they are upper bounds. The wheel depths were cut from 24 and 19 to keep CI near its
-aim. Under a lighter load step 23 of ``nodes2`` alone took about 19 minutes and step 18 of
-``nodes4`` more than 20.
+The seconds are from the CI run of ``.ci/run`` on an 8-core machine that other runs kept busy. The
+wheel proof wraps ``gv_wheel_levels`` with 8 nodes and 2 classes, 4 or 8 slots a level, and checks
+at the release port into the ready lists. Step 17 took more than 8 minutes, so the depth is 16. The
+progress property cannot fire within that depth, so progress rests on the concurrent assertion in
+the unit testbench. The ready lists, the node pool and the insert skids lie outside the proof.
 
 Six properties of the ordering-queue proof have no concurrent assertion that a unit testbench runs:
 a replay leaves on its own lane, its list number is in range, no list replays more than was
