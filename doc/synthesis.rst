@@ -162,25 +162,22 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build on the final design of this
-round (the CE-mark exemption, the registered order counts, the light slot's issue window, the
-paused-class walk, the sweeper's lateness timing and the register and command changes). It has
-284,484 standard cells without macros (30,154 of them flops), 592 macros, and ``repair_design``
-added 48,324 buffers. The worst slack is -947 ps, with 5,677 violating endpoints and a
-total negative slack of -2.7 us. Both figures miss their targets. Before the redesign of an
-earlier round the same flow gave 347,117 cells and -1,784 ps with 15,980 violating endpoints, after
-its two rounds 280,814 cells and -1,194 ps with 8,808, then 273,060 cells and -1,341 ps with 5,526,
-and the previous round's final run 274,704 cells and -1,373 ps with 5,799. The worst path now runs
-from lane T's issue views through the hazard unit's check of the cut queue heads, the cut path, the
-bank grant and lane T's issue to the read enable of the main slot's tag copy. The table lists the
-units of the last run by size. Cells are counted before ``repair_design``, and a unit name with a
-dot is a unit whose parent was flattened into the top. The table is refreshed after every full
-run. The small build, synthesized from the same design with ``make synth SYNTH_BUILD=small``, has
-266,566 cells and a worst slack of -928 ps with 4,881 violating endpoints, almost all of them in the
-context cache (254,235 cells, -1,389 ps and 4,548 in the run before this round). In this run the
-flow kept the context cache and the wheel as single units and
-flattened their parts into them, so the table has no rows for the miss unit, the lanes or the slot
-lists. Their figures alone come from ``make synth SYNTH_TOP=<module>``.
+The last full run is a hierarchical ``make synth`` of the large build on the design of this round
+with the rebuilt wheel, arbiter, pacer, catch-up and register file. It ran with the shift-and-add
+sweep rule, which was then replaced by the multiplier form, 1,184 cells larger alone, so the landed
+design has about that many more cells in ``u_regs``. The run has 232,124 standard cells without
+macros (24,728 of them flops), 713 macros, and ``repair_design`` added 43,692 buffers. The worst
+slack is -923 ps, with 5,512 violating endpoints and a total negative slack of -2.7 us. Both figures
+miss their targets. The previous round's final run gave 284,484 cells and -947 ps with 5,677
+violating endpoints. The worst path runs from lane T's issue views to an output register of the
+ordering queue in the miss unit. The table lists the units of the last run by size. Cells are
+counted before ``repair_design``, and a unit name with a dot is a unit whose parent was flattened
+into the top. The flow kept the context cache as one unit with its parts flattened into it, and
+flattened the wheel into the top while keeping its parts, so the table has rows for the wheel's
+parts but none for the lanes or the miss unit. Their figures alone come from ``make synth
+SYNTH_TOP=<module>``. The small build, synthesized from the same design with ``make synth
+SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 violating endpoints
+(266,566 cells, -928 ps and 4,881 in the previous round's final run).
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -191,41 +188,83 @@ lists. Their figures alone come from ``make synth SYNTH_TOP=<module>``.
      - Worst slack (ps)
      - Violating endpoints
    * - ``u_ctx_cache``
-     - 192,663
-     - -947
-     - 5,310
-   * - ``u_wheel``
-     - 61,253
-     - -90
-     - 20
+     - 179,833
+     - -923
+     - 5,381
+   * - ``u_wheel.u_ready``
+     - 13,696
+     - 63
+     - 0
+   * - ``u_wheel.u_levels``
+     - 12,239
+     - 418
+     - 0
    * - ``u_regs``
-     - 12,465
-     - -676
+     - 7,504
+     - -619
      - 2
    * - ``u_tc_arb``
-     - 9,753
-     - -236
-     - 216
-   * - ``u_tombstones``
-     - 2,843
-     - 131
+     - 5,396
+     - 150
      - 0
    * - ``(top)``
-     - 1,643
-     - -211
+     - 3,321
+     - -269
      - 127
+   * - ``u_wheel.u_pool``
+     - 3,263
+     - 262
+     - 0
+   * - ``u_tombstones``
+     - 2,843
+     - 192
+     - 0
    * - ``u_cmd``
-     - 1,548
-     - 181
+     - 1,543
+     - 186
      - 0
    * - ``u_sweeper``
      - 1,483
-     - -659
+     - -589
      - 2
-   * - ``u_timer_recip``
-     - 831
-     - 738
+   * - ``u_wheel.u_allowance_copy``
+     - 1,001
+     - 491
      - 0
+
+.. list-table:: Parts of the large build against their shares of the cell budget
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Part
+     - Share
+     - Cells
+     - Source
+   * - Cache control
+     - 45,000
+     - about 147,000
+     - ``u_ctx_cache`` of the full run less the arithmetic inside it
+   * - Arithmetic
+     - 28,000
+     - about 32,500
+     - Units alone: two catch-ups, cut with alpha decay, pacer with allowance, byte step
+   * - Scheduler
+     - 22,000
+     - 34,266
+     - Wheel alone (31,427) and ``gv_tombstones`` alone (2,839)
+   * - Arbiter
+     - 6,000
+     - 5,396
+     - ``u_tc_arb`` of the full run
+   * - Periphery
+     - 14,000
+     - about 15,000
+     - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the top's own row of the full run, with the multiplier
+       form of the sweep rule
+   * - Total
+     - 120,000
+     - 232,124
+     - The full run
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
 choice and the flop count. All of them meet 1,667 ps with at least 740 ps to spare, and the flop
@@ -290,39 +329,43 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - Before: cells, slack (ps), violating
      - After: cells, slack (ps), violating
      - Change
-   * - ``gv_ctx_cache``
-     - 187,107, -1,431, 5,554
-     - 181,044, -1,121, 5,536
-     - Lane T checks against the inputs removed, order counts registered (before the light window)
-   * - ``gv_lane_t_light``
-     - 10,993, -7, 1
-     - 12,881, -27, 6
-     - Four-entry doorbell issue window
-   * - ``gv_bank_sched``
-     - 3,486, 25, 0
-     - 3,497, 14, 0
-     - Light slot first after one refused cycle
-   * - ``gv_ready_lists``
-     - 14,621, 199, 0
-     - 16,677, 160, 0
-     - Paused-class walk
-   * - ``gv_wheel``
-     - 59,215, 86, 0
-     - 61,682, 13, 0
-     - Pause input and expiry hold for the walk
    * - ``gv_tc_arb``
-     - 9,936, -123, 180
      - 9,860, -70, 67
-     - Head allowance added last
-   * - ``gv_sweeper``
-     - 839, 524, 0
-     - 1,490, 395, 0
-     - Lateness per visit, ready into two flops
-   * - ``gv_cmd``
-     - 1,458, 645, 0
-     - 1,515, 645, 0
-     - Lane F's ready into one flop
+     - 5,381, -129, 3
+     - Grant charged a cycle later from registers, shared correction adder, 20-bit deficits. The three endpoints are ``o_grant_tc`` against the output budget
+   * - ``gv_pacer`` with ``gv_allowance``
+     - 14,993, -48, 5
+     - 6,403, 228, 0
+     - 14-bit mantissas, a 64-entry seed table and one Newton step, radix-4 rows, registered ``GRANT_BYTES``
+   * - ``gv_timer_recip``
+     - 831, 389, 0
+     - 456, 458, 0
+     - Division loaded at reset, one step per cycle
+   * - ``gv_catchup``
+     - 12,508, 38, 0
+     - 9,746, 45, 0
+     - One multiply-add for both segments, radix-4 Booth multiplies, trimmed rate product and span
+   * - ``gv_rp_cut`` (with its catch-up and alpha decay)
+     - 17,440, 12, 0
+     - 15,025, 119, 0
+     - Only the 19-bit drop of the cut product registered
+   * - ``gv_alpha_decay``
+     - 2,702, 416, 0
+     - 2,696, 472, 0
+     - Two adders removed
+   * - ``gv_byte_step``
+     - 1,790, 382, 0
+     - 1,714, 239, 0
+     - Three stages that carry only the changed fields
    * - ``gv_regs``
-     - 13,027, 283, 0
      - 12,926, 283, 0
-     - Counter strobes per source, rule multiplexer
+     - 8,486, 233, 0
+     - Counters in one 32-word macro with per-counter deltas, write rules as bounds in ``gv_reg_rules``. Measured with the shift-and-add sweep rule, which is 1,184 cells smaller than the multiplier form that was kept
+   * - ``gv_reg_sweep_rule``
+     - 1,934, 382, 0
+     - 750, 720, 0
+     - Shift-and-add form, not kept, because its 21 wait states move every test's traffic
+   * - ``gv_wheel`` (pool, ready lists, levels)
+     - 61,682, 13, 0
+     - 31,427, 124, 0
+     - Slot stacks in RAM, a cursor that follows wheel time, a cascade with its own level-0 set and push ports

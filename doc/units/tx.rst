@@ -839,7 +839,7 @@ the configuration take in the block, so paths from inputs show less slack here t
      - ``bytes * TPB`` mantissa product into its stage register
    * - ``gv_tc_arb``
      - 5,381
-     - 
+     - 444
      - -129 (3 endpoints)
      - Head and pause inputs through the class pick to ``o_grant_tc``, against the output budget
    * - ``gv_tombstones``

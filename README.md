@@ -77,22 +77,23 @@ these prefixes.
 ## Measured results
 
 Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is
-given. The `make test` figures are from the final design. `make -C dv/tests measure` was last run in
-full on the design before the light issue window, the bank scheduler's light-slot rule and the entry
-changes, which do not touch pacing. `MeasureSinglePacketMessages` and `MeasureGrantRateManyQps` were
-run again on the final design, and the `MeasurePacing*` tests on the pacer with 14-bit mantissas.
+given. The `make test` figures are from the final design. The grant-rate measurements of `make -C
+dv/tests measure` were run on the rebuilt wheel, on the design just before the sweep rule went back
+to its multiplier form (which changes only how long a register write waits), and the
+`MeasurePacing*` tests on the new pacer. The other measurements were last run in full on an earlier
+design that paces and schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP, `o_rx_ready` is low in 1,128 of about 24,000 cycles (`MixReceiveRandom`), 3 of 6,000 (`MixCompletionMarkCnp`) and 1 of 6,000 (`MixTransmitThenCnp`) (fails) | `PerfRxFourQps`, `PerfRxManyQps`, `test_mix` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.988 and 0.969 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (39 in 34,000). 0.929 grants per cycle with 615 lost slots in 9,999 cycles with single-packet messages against 0.95, and 0.788 with 3,386 lost slots in 40,000 cycles (0.811 and 1,743 in 20,000 under a CNP flood) over 4,096 QPs (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `TxPauseCascade` (`make test`), `MeasureSinglePacketMessages`, `MeasureGrantRateManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP, `o_rx_ready` is low in 1,128 of about 24,000 cycles (`MixReceiveRandom`), 3 of 6,000 (`MixCompletionMarkCnp`) and 1 of 6,000 (`MixTransmitThenCnp`), and over 64 QPs in 201 cycles (`MixManyQpsCnpBehind`) (fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles), with a class paused (23 in 34,000) and with every node due in one level-1 slot (38 in 4,096 with 2,048 nodes, 33 in 6,144 with 4,096). Over 4,096 QPs 0.936 grants per cycle with 78 lost slots in 40,000 cycles (0.956 and none lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. The ports see at most 12, a lower bound, because they see the rate only through the QP's next event | `dv/unit/cache_latency`, `PerfCnpToRate` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 284,484 (274,704 in the previous round's final run, 347,117 before the redesign), a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -947 ps, 5,677 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -928 ps with 4,881 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 232,124 (284,484 in the previous round's final run), a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -923 ps, 5,512 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -890 ps with 4,487 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -125,33 +126,36 @@ models are unchanged this round. They do not encode the entry rule or the light 
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 284,484 standard cells against the 120,000 target, after two rounds of
-  redesign (347,117 before them, 280,814 after the first round, 273,060 after the second, 274,704 in
-  the previous round's final run). Arrays read one entry at a time sit in macros. The largest
-  remaining parts, from the per-unit runs, are the miss unit with its ordering queue and write-back
-  buffer, the hazard unit, the level-0 slot lists, the two catch-up units, the pacer and the ready
-  lists. The target is missed.
-- Timing misses 600 MHz after synthesis: a worst slack of -947 ps with 5,677 violating endpoints at
-  the slow corner (-1,784 ps and 15,980 endpoints before the two rounds of redesign, -1,373 ps and
-  5,799 in the previous round's final run). The worst path runs from lane T's issue views through
-  the hazard unit's check of the cut queue heads, the cut path, the bank grant and lane T's issue to
-  the read enable of the main slot's tag copy. This round took the hazard unit's lane T checks
-  against the inputs out and registered the order unit's counts, which moved the worst slack from
-  -1,373 ps. The wheel and the arbiter lost slack in this run (-90 ps and -236 ps, from +76 and
-  -17), which has not been traced. The completion port's ready, the sweeper's visit ready and lane
-  T's counter strobes still depend on the bank grant in the same cycle, which ended the
-  failing paths of `u_sweeper` and `u_regs` where they were traced. The per-unit table is on the Memories and synthesis page. The small
-  build gives 266,566 cells, -928 ps and 4,881 violating endpoints. `make pnr` has not been run.
+- The large build has 232,124 standard cells against the 120,000 target (284,484 in the
+  previous round's final run). The context cache is still 179,833 of them. Its revision to a
+  dispatch stage with per-line tickets and victims chosen at dispatch, which the plan expects to
+  bring the cache control to 45,000 cells, has a reviewed unit-level design but is not built. The
+  other parts against their budgets, from the units alone (`make synth SYNTH_TOP=<module>`): the
+  scheduler (wheel, pool, ready lists and tombstones) 34,266 against 22,000, the arithmetic about
+  32,500 against 28,000 (catch-up 9,746 alone and 10,407 inside the cut, the rest of the cut with
+  alpha decay 4,618, the pacer with its allowance 6,403, the byte step 1,714), the arbiter 5,381
+  against 6,000, and the periphery about 15,000 against 14,000. The periphery figure comes from the
+  full run: `u_regs` 7,504 plus 1,184 for the multiplier form of the sweep rule, `u_cmd` 1,543,
+  `u_sweeper` 1,483 and the top's own row of 3,321, into which the flow flattened the small units.
+  The scheduler, arithmetic and periphery misses are each after one attempt in this round.
+- Timing misses 600 MHz after synthesis: a worst slack of -923 ps with 5,512 violating
+  endpoints at the slow corner (-947 ps and 5,677 in the previous round's final run). The worst
+  path runs from lane T's issue views to an output register of the ordering queue in the miss unit.
+  The register file's and the sweeper's failing endpoints are flops fed straight from lane T's
+  counter strobes and the sweeper's visit ready, which arrive after about 2.2 ns, so the fix lies in
+  lane T. The arbiter meets the clock in the full chip with 150 ps to spare, and alone misses by
+  129 ps on `o_grant_tc`, which there gets the block's output budget.
+  The per-unit table is on the Memories and synthesis page. The small build gives 212,952 cells,
+  -890 ps and 4,487 violating endpoints. Both runs had the shift-and-add sweep rule. `make pnr` has
+  not been run.
 - The receive port still closes with every context resident when a CNP follows a completion or
   doorbell of its own QP within a few cycles. The CNP waits at the receive head until that older
-  event has entered lane T (the entry rule). With the light slot's four-entry issue window a
-  doorbell no longer waits in its skid for the main slot's writes, and the cycles left have not been
-  traced. `test_mix` over four QPs gives `o_rx_ready` low in 1,128 of about 24,000 cycles in random
-  mixes (6,359 before this round's changes), 3 of 6,000 in `MixCompletionMarkCnp` and 1 of 6,000 in
-  `MixTransmitThenCnp`. `HoldReset` and the CE-mark cases pass since completions and doorbells no
-  longer wait for CE marks. A change of the entry rule that let the CNP pass was reviewed and
-  rejected (it opened a deadlock through the cut queue and the replays), so the remaining waits have
-  to go in lane T.
+  event has entered lane T (the entry rule). `test_mix` over four QPs gives `o_rx_ready` low in
+  1,128 of about 24,000 cycles in random mixes, 3 of 6,000 in `MixCompletionMarkCnp` and 1 of 6,000
+  in `MixTransmitThenCnp`, and over 64 QPs with CNPs one to four cycles behind completions and
+  doorbells of their QP it is low in 201 cycles (`MixManyQpsCnpBehind`). A change of the entry rule
+  that let the CNP pass was reviewed and rejected (it opened a deadlock through the cut queue and
+  the replays). The dispatch-order cache of the revised plan removes the entry rule and is not built.
 - A CNP whose QP has an older doorbell or completion held in a lane T skid gets its new rate later
   than 20 cycles after acceptance (31 cycles behind a held doorbell and 39 behind a held completion,
   measured before the light window). `dv/unit/cache_skid` fails as listed. Its
@@ -160,25 +164,24 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and
-  with a class paused 39 of 34,000 (`TxPauseCascade`). In both a completion waits in lane T for a
-  cut or a sweeper visit of its own QP. Lane T runs the updates of one QP one after another: an
-  operation issues only after the previous one on its line has made its TX write, 17 cycles after
-  that one issued, because nothing is forwarded between lane T operations. The specification's
-  finish times chain accordingly. Forwarding has not been designed.
-- With 4,096 resident QPs the grant rate is 0.788 per cycle with 3,386 lost slots in 40,000 cycles,
-  and 0.811 with 1,743 lost in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
-  dv/tests measure`). The wheel takes lane T's inserts too slowly. In an accounting on the design
-  before the light issue window, its insert pipeline was frozen in 6,126 of 40,000 cycles while a
-  cascade move held the level's push port. Lane T's insert queue then backs up, and the main slot's
-  admission limit, which counts that queue, closes the completion port. The main slot itself waited
-  for order, its line or a bank in only 41 cycles. The wheel has not been changed for it.
-- With single-packet messages over 4,096 QPs the rate is 0.929 grants per cycle against 0.95, with
-  615 lost slots in 9,999 cycles (`MeasureSinglePacketMessages`, `make -C dv/tests measure`). The
-  light slot now goes first at the bank scheduler after one refused cycle (0.928 with 149 lost slots
-  before the issue window). The window holds up to four accepted doorbells whose nodes are already
-  due, which raised the lost slots. Doorbells still wait when a completion has booked a write on
-  their bank. Putting the light slot always first gave 0.959, but then `PerfGrantRate` lost two
-  slots at seed 1.
+  with a class paused 23 of 34,000 (`TxPauseCascade`, 39 before the wheel was rebuilt). In both a
+  completion waits in lane T for a cut or a sweeper visit of its own QP. Lane T runs the updates of
+  one QP one after another, because nothing is forwarded between lane T operations.
+- With 4,096 resident QPs the grant rate is 0.936 per cycle with 78 lost slots in 40,000 cycles,
+  and 0.956 with none lost in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
+  dv/tests measure`; 0.788 with 3,386 lost before the wheel was rebuilt). Insertions no longer wait
+  for the cascade. The lost slots fall early in the window while lane T refuses completions, and
+  have not been traced further. With every node due in one level-1 slot, 33 of 6,144 cycles are
+  lost slots with 4,096 nodes (`MeasureGrantRateOneSlot`, 2,995 before) and 38 of 4,096 with 2,048
+  (`PerfGrantRateOneSlot`, 948 before). A node still in level 1 when it falls due goes to the next
+  cycle's level-0 slot, about seven cycles before it can be granted, where the plan sends it
+  straight to its ready list, and a level-1 slot of more than about 1,020 nodes keeps the cascade
+  busy into its own period. Nodes due in the same cycle leave in the reverse order of their
+  insertion, which the specification allows.
+- With single-packet messages over 4,096 QPs the rate is 0.931 grants per cycle against 0.95, with
+  591 lost slots in 9,999 cycles (`MeasureSinglePacketMessages`, `make -C dv/tests measure`).
+  Doorbells wait at the light slot's issue when a completion has booked a write on their bank, and
+  up to four accepted doorbells wait in the issue window while their nodes are already due.
 - Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in
   every `SWEEP_INTERVAL` cycles goes to the sweeper. Visits owed are made up at one every second
   cycle.
@@ -194,24 +197,24 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- CI misses its ten-minute aim by 2 s. The last `.ci/run` on a fresh clone with an empty HOME took
-  602 s on an 8-core machine with `JOBS` at its default (8). It printed 17 s for the tools and
-  packages and 585 s for `make ci`: 513 s in `make test` (64 CPU minutes), 72 s in `make mutants`,
-  and 61 s for lint and 70 s for elaboration beside the tests. A synthesis run used two cores in its
-  first three minutes. The longest jobs are the compiles of the two top-level builds and of
-  `dv/unit/cache`.
-- The coverage and formal CI targets do not exist yet. The ordering-queue and wheel proofs in
-  `dv/formal` are bounded (depth 14 for the ordering queue, 20 to 24 for the wheel) and are run by
-  hand. The wheel proof ran to step 22 after the paused-class walk went in.
-- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 35 rows) is killed or
-  equivalent (M016, M028, M045 and M051, with reasons in `dv/mutants/waived.txt`). The rows were run
-  in this round on two designs, the lanes, miss unit and cut path rows on the design before this
-  round's changes and the register file, sweeper, arbiter, wheel and ready-list rows on the design
-  after the sweeper, arbiter and register changes. M049 survived until `test_dead_heads_together`
-  was added to `dv/unit/tc_arb`. The light issue window, the light-slot rule, the entry changes and
-  the walk's read share came later and were not covered by a rerun, apart from the units of
-  `dv/mutants/enabled.txt`, which `make mutants` runs in every CI run. CI runs only those units,
-  because a mutant of the cache or of the register file takes 4 to 7 minutes.
+- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 16 min 6 s on an 8-core
+  machine with `JOBS` at its default (8), while two synthesis runs used two more cores. It printed 22 s
+  for the tools and packages and 945 s for `make ci`: 805 s in `make test`, 140 s in `make mutants`,
+  and 191 s for lint, 210 s for elaboration and 74 s for the proofs beside the tests.
+- The coverage CI target does not exist yet. `make formal` runs in CI: the ordering-queue proof is
+  bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
+  every cover reached. The wheel proof's progress property cannot fire within depth 16, so progress
+  rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
+  skids lie outside the proof. Six of the ordering queue's proven properties have no concurrent
+  assertion run in Verilator.
+- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 56 rows) is killed or
+  equivalent at its last run. Five equivalent rows are waived with reasons in `dv/mutants/waived.txt` (M016, M028,
+  M045, M069 and M080), against the limit of two, and none is proven equivalent by a tool. The rows
+  of the arbiter, pacer, wheel, reaction-point and register units were drawn or run again on their
+  new RTL in this round, each on the commit in its row. The sweep rule's row M078 was last run on the
+  shift-and-add form of the rule, and the multiplier form that replaced it has not been rerun. CI
+  runs only the units of `dv/mutants/enabled.txt`, because a mutant of the cache or of the register
+  file takes 4 to 8 minutes.
 - The closed loop passes with little margin (0.467 against the 0.45 bound in the long run). The
   senders' shares differ by 7 points (0.538 and 0.467), against 1 point in the model's own loop
   (0.499 and 0.509).
@@ -220,3 +223,12 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - Counters show an event a little later than "two cycles" in the specification suggests: a CE mark
   accepted in cycle t is first read in `CE_RX` by an access that starts in cycle t+3. No test checks
   counter latency.
+- The arbiter's deficits are 20 bits wide and saturate at 2^19 bytes either way, where the
+  specification sets no limit. When a grant's allowance is
+  many quanta long, the rule that every eligible class earns one quantum per round forces idle grant
+  cycles, which the grant-rate target does not allow (0.455 grants per cycle with 65,534-byte
+  allowances in an early version of `PerfGrantRateOneSlot`). The specification does not resolve the
+  two.
+- The pacer's interval may fall short of the exact quotient by up to 2^-10 of it plus one 2^-16 tick
+  (2^-14 before this round), so a QP can run up to 0.1% fast. The pacing table above stays within
+  0.02%.
