@@ -422,7 +422,7 @@ Review of the ordering and scheduler revision
 
 A revision of the plan moves the cache's ordering to a dispatch stage with per-line tickets and
 victims chosen at dispatch, and lets the wheel's cascade run on push ports of its own. It was
-reviewed once, before its RTL, by a reviewer who had only the requirements and the revised plan.
+reviewed once before its RTL, against the requirements and the revised plan alone.
 The wheel part of the revision is built. The cache part is not: the cache still keeps order with
 acceptance keys, so rows 55 to 58 are tested against the current cache, and their fixes apply to
 the dispatch-order cache when it is built.
