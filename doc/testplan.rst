@@ -461,6 +461,64 @@ Tests
        model, which places each mark by ``CMD_STAMP``. Every opcode must have marks taken one to
        four cycles after the PREADY cycle of its ``CMD`` write
      - ``test_race``
+   * - ``CacheCreateBehindTombstone``
+     - A destroy of a QP whose grant is out, then a create written at once and the stray completion
+       1 to 30 cycles after it. The create ends with OK and each round adds one to ``CPL_STRAY``
+     - ``test_cache_cases``
+   * - ``CacheCnpPastWrapLongTimer``, ``CacheCnpPastWrapShortTimer``
+     - A resident QP at ``TB_SHIFT`` 0 is cut and gets its next CNP 2^16 + 1 ticks later, with
+       ``TIMER`` 2^15 and ``HOLDOFF`` 16, or ``TIMER`` 64 and ``HOLDOFF`` 32. Only the sweeper's
+       catch-up keeps the CNP out of the hold-off, so ``CNP_IGN_HOLDOFF`` must stay zero
+     - ``test_cache_cases``
+   * - ``CacheTimerRewrite``
+     - ``TIMER`` written between 2^15, 64 and 16 with ``CTRL.ENABLE`` set and no QP valid, each
+       time followed by a create, a CNP and a read-back of one QP
+     - ``test_cache_cases``
+   * - ``CacheVictimLastWords``
+     - Small build, 1,280 valid QPs among 2,048 QPNs, reads taking 4 to 16 cycles. A CE mark or CNP
+       every cycle, in turn over every QPN and then over the eight QPNs of one set. At least half the
+       events must miss and R beats must come back to back. Every slot whose last transfer is a
+       write-back holds the model's context (at least 256 of them), allowing for a sweeper visit's
+       catch-up
+     - ``test_cache_cases``
+   * - ``CacheCommandOnMissingQp``
+     - Small build, store answering in 4 to 12 cycles. Read, modify, destroy and create of a QP
+       pushed out of the cache, with a CE mark of it offered in every cycle from before the ``CMD``
+       write to well after DONE. CNP requests, read-backs and counters against the model
+     - ``test_cache_cases``
+   * - ``CacheCnpBehindCompletionEveryQp``
+     - 64 resident QPs at ``TB_SHIFT`` 0, ``HOLDOFF`` 32. In every cycle k a completion of QP
+       k mod 64, and at k + 1 a CNP of that QP, for 6,000 cycles. ``o_rx_ready`` stays high
+     - ``test_cache_cases``
+   * - ``CacheMarksRoundRobin``
+     - A CE mark every cycle in turn over 512 resident QPs, ``NP_INTERVAL`` 500 ticks,
+       ``i_cnp_ready`` high, ``SWEEP_INTERVAL`` 96. ``o_rx_ready`` stays high, requests and counters
+       against the model
+     - ``test_cache_cases``
+   * - ``CacheMarksAfterMiss``
+     - A QP out of the cache with a CE mark offered every cycle behind a fill of 300 and of 1,500
+       cycles. ``o_rx_ready`` must rise again while the marks go on. The time from the R beat to the
+       rise is logged, because the specification gives no bound for it
+     - ``test_cache_cases``
+   * - ``CacheCnpBehindCompletion``, ``CacheCnpBehindCompletionVisit``,
+       ``CacheCnpBehindCompletionDoorbell``
+     - 200 resident QPs at ``TB_SHIFT`` 0. A CNP 0 to 24 cycles behind a completion of its QP
+       (alone, in the cycle of a sweeper visit of the QP, or with a doorbell of the QP a cycle
+       before), and a probe 0 to 16 cycles after the CNP, measured as in ``PerfCnpToRate``.
+       Completions of 150 QPs of class 1 are offered in nine cycles in ten or more around the CNP,
+       and class 1 is paused from 12 cycles before the completion until the probe's grant so that
+       the probe never waits for a grant slot. The cut rate must be usable within 20 cycles
+     - ``test_cache_cases``
+   * - ``CacheReplayRaceEveryInput``
+     - Small build. A QP out of the cache gets one CE mark whose 8-cycle fill lands within three
+       cycles of a sweeper visit of the QP, and its held completion, a doorbell, a CE mark and a CNP
+       arrive from two cycles before to three after the R beat, 14 QPs. Read-backs, counters,
+       written-back slots against the model, no node left after the drain
+     - ``test_cache_cases``
+   * - ``CacheMissHitVictimStore``
+     - ``RaceMissHitVictim``, then both QPs of the race are pushed out of the cache and their slots
+       must hold the model's contexts
+     - ``test_cache_cases``
    * - ``SlowCommandsDuringFill``
      - Small build. One QP is evicted six times by CE marks of five valid QPs of its set, and each
        time its receive events park behind a 1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
@@ -810,19 +868,24 @@ interface.
      - Tests
    * - 13
      - A replay draining while events of its QP are appended
-     - ``RaceReplayAppend``
+     - ``RaceReplayAppend``, and with a sweeper visit and every input at once in
+       ``CacheReplayRaceEveryInput``
    * - 14
      - A miss and a hit on the victim line in one cycle, and a CE mark followed by a miss that picks
        its line
-     - ``RaceMissHitVictim``
+     - ``RaceMissHitVictim``, with the written-back slots in ``CacheMissHitVictimStore``, and
+       victims with events in flight under a miss every cycle in ``CacheVictimLastWords``
    * - 15
      - A command followed by CE marks of its QP
-     - ``RaceCommandThenMarks``, with marks around the stamp in ``HoldCommandWithEvents``
+     - ``RaceCommandThenMarks``, with marks around the stamp in ``HoldCommandWithEvents``, and on a
+       QP out of the cache in ``CacheCommandOnMissingQp``
    * - 16
      - CNP latency sweep, and receive throughput at and below the cut-loop condition
      - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``,
        ``PerfCnpToRate``, ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``,
-       ``MixManyQpsCnpBehind``
+       ``MixManyQpsCnpBehind``, ``CacheCnpBehindCompletion``, ``CacheCnpBehindCompletionVisit``,
+       ``CacheCnpBehindCompletionDoorbell``, ``CacheCnpBehindCompletionEveryQp``,
+       ``CacheMarksRoundRobin``
    * - 17
      - Every scheduler node in one level-1 slot
      - ``MeasureGrantRateOneSlot``, and ``PerfGrantRateOneSlot`` with half the nodes

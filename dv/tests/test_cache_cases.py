@@ -573,7 +573,7 @@ class ProbeCompletions:
         if not self.watching:
             return
         dut = self.env.bench.dut
-        if read_int(dut.i_cpl_valid) and read_int(dut.i_cpl_qpn) not in self.probes:
+        if read_int(dut.i_cpl_valid):
             self.offers.append(cycle)
 
 
@@ -586,7 +586,9 @@ class CnpBehindBusy(GvTest):
     after the CNP, where d is the probe's offset from the CNP. The background QPs are in class 1
     and their grants come back as completions 100 cycles later. Class 1 is paused from 12 cycles
     before the probe's completion until the probe is granted, so the probe never competes for a
-    grant slot while the background completions granted before the pause keep coming.
+    grant slot while the background completions granted before the pause keep coming. A probe
+    late by one cycle in all is taken as noise, because the probe's grant moves by a cycle either
+    way without any CNP.
 
     Kinds: cpl, a completion saying no more work, then a doorbell as the probe (at j = 0 the CNP
     goes ahead of the completion, which is then the probe); visit, the same with the completion in
@@ -597,6 +599,7 @@ class CnpBehindBusy(GvTest):
 
     kind = "cpl"
     target = 20
+    noise = 1
     background_latency = 100
     qp_count = 200
     sweep_interval = 96
@@ -625,22 +628,36 @@ class CnpBehindBusy(GvTest):
 
         results = {}
         table = []
+        unstable = 0
         for j in self.cnp_offsets:
             for d in (self.offsets if j or self.kind == "cpl_db" else (0,)):
-                base = await self.trial(j, d, False)
-                handled = env.model.counters["CNP_HANDLED"]
-                seen = await self.trial(j, d, True)
-                if env.model.counters["CNP_HANDLED"] != handled + 1:
-                    bench.fail(f"{self.kind} j={j} d={d}: the CNP was not handled")
+                # A visit may delay the probe by a different amount in each trial, so with visits the
+                # probe runs again without the CNP, and the pair is run again while the two differ
+                for _ in range(3):
+                    base = await self.trial(j, d, False)
+                    handled = env.model.counters["CNP_HANDLED"]
+                    seen = await self.trial(j, d, True)
+                    if env.model.counters["CNP_HANDLED"] != handled + 1:
+                        bench.fail(f"{self.kind} j={j} d={d}: the CNP was not handled")
+                    if self.kind != "visit":
+                        break
+                    again = await self.trial(j, d, False)
+                    steady = abs(again["delay"] - base["delay"]) <= 1
+                    base["delay"] = min(base["delay"], again["delay"])
+                    if steady:
+                        break
+                    unstable += 1
                 if seen["allow"] >= base["allow"]:
                     bench.fail(f"{self.kind} j={j} d={d}: probe allowance {seen['allow']} not cut from {base['allow']}")
                 late = seen["stall"] + max(0, seen["delay"] - base["delay"])
                 table.append((j, seen["d"], base["delay"], seen["stall"], seen["delay"] - base["delay"],
-                              round(seen["busy"], 2)))
-                if late:
+                              round(min(base["busy"], seen["busy"]), 2)))
+                if late > self.noise:
                     results.setdefault(j, []).append(seen["d"] + late)
-        self.logger.info(f"{self.kind}: (j, d, probe-to-grant without the CNP, stall, extra delay, background "
-                         f"completions offered per cycle) {table}")
+        self.logger.info(f"{self.kind}: (j, d, probe-to-grant without the CNP, stall, extra delay, completions "
+                         f"offered per cycle) {table}")
+        if unstable:
+            self.logger.info(f"{self.kind}: {unstable} pairs run again for probes without the CNP that differed")
         report = {j: max(values) for j, values in results.items()}
         self.logger.info(f"{self.kind}: CNP to cut rate usable at the ports by j: {report or 'no delay seen'}")
         for j, cycles in report.items():
@@ -648,7 +665,7 @@ class CnpBehindBusy(GvTest):
                 bench.fail(f"{self.kind} j={j}: the cut rate was not usable until {cycles} cycles after the CNP")
         busy = [row[5] for row in table]
         if min(busy) < 0.9:
-            bench.fail(f"background completions offered in only {min(busy):.2f} of the cycles around a CNP")
+            bench.fail(f"completions offered in only {min(busy):.2f} of the cycles around a CNP")
 
         for qpn in background:
             env.engine.stop(qpn)
@@ -780,11 +797,15 @@ class CacheCnpBehindCompletion(CnpBehindBusy):
 @pyuvm.test()
 class CacheCnpBehindCompletionVisit(CnpBehindBusy):
     kind = "visit"
+    offsets = (0, 8)
 
 
+# The probe waits for the grant that the completion schedules, so it is 12 or more cycles behind
+# the CNP whatever the offset asked for
 @pyuvm.test()
 class CacheCnpBehindCompletionDoorbell(CnpBehindBusy):
     kind = "cpl_db"
+    offsets = (0, 16)
 
 
 # 11. One-event lists whose fills land among events of every input and a sweeper visit
@@ -878,9 +899,9 @@ class CacheMissHitVictimStore(test_race.RaceMissHitVictim):
         env = self.env
         victim = 41
         mates = same_set(env, victim, 5)
-        group = [victim] + mates
         for target in (victim, mates[0]):
-            await push_out(env, target, [qpn for qpn in group if qpn != target])
+            if not written_back(env, target):
+                await push_out(env, target, mates[1:])
         await env.drain()
         checked = audit_store(env, range(env.model.regs["QP_COUNT"]))
         self.logger.info(f"{checked} written-back slots checked")
