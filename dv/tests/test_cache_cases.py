@@ -523,6 +523,17 @@ class CacheMarksAfterMiss(GvTest):
             for cycle in low_after:
                 if cycle == rise:
                     rise += 1
+            after = [cycle for cycle in watch.low if cycle > rise]
+            runs = []
+            for cycle in after:
+                if runs and cycle == runs[-1][1] + 1:
+                    runs[-1][1] = cycle
+                else:
+                    runs.append([cycle, cycle])
+            lengths = sorted(last - first + 1 for first, last in runs)
+            self.logger.info(f"fill of {latency} cycles, R beat at {fill}: marks from {start} to {end}, o_rx_ready "
+                             f"low in {len(after)} cycles after it first rose, in {len(runs)} runs (first "
+                             f"{runs[:3]}, longest {lengths[-3:]})")
             results.append((latency, fill, len(watch.low), rise - fill))
             if rise >= end:
                 bench.fail(f"fill of {latency} cycles at {fill}: o_rx_ready did not rise in the {end - fill} "
@@ -899,9 +910,17 @@ class CacheMissHitVictimStore(test_race.RaceMissHitVictim):
         env = self.env
         victim = 41
         mates = same_set(env, victim, 5)
+        # The set of a QPN is only guessed, so the QPNs of both likely folds are made valid and used
+        count = env.model.regs["QP_COUNT"]
+        sets = env.model.figures["lines"] // 4
         for target in (victim, mates[0]):
+            peers = set(same_set(env, target, 5)) | {target + k * sets for k in range(1, 6) if target + k * sets < count}
+            peers = sorted(peers - {victim, mates[0]})
+            for qpn in peers:
+                if env.model.qp(qpn).state == STATE_INVALID:
+                    await env.create(qpn, tc=qpn % 8)
             if not written_back(env, target):
-                await push_out(env, target, mates[1:])
+                await push_out(env, target, peers)
         await env.drain()
         checked = audit_store(env, range(env.model.regs["QP_COUNT"]))
         self.logger.info(f"{checked} written-back slots checked")
