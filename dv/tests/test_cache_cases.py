@@ -914,7 +914,8 @@ class CacheMissHitVictimStore(test_race.RaceMissHitVictim):
         count = env.model.regs["QP_COUNT"]
         sets = env.model.figures["lines"] // 4
         for target in (victim, mates[0]):
-            peers = set(same_set(env, target, 5)) | {target + k * sets for k in range(1, 6) if target + k * sets < count}
+            folds = {target + k * sets for k in range(1, 6) if target + k * sets < count}
+            peers = set(same_set(env, target, 5)) | folds
             peers = sorted(peers - {victim, mates[0]})
             for qpn in peers:
                 if env.model.qp(qpn).state == STATE_INVALID:
