@@ -484,7 +484,8 @@ Tests
    * - ``CacheCommandOnMissingQp``
      - Small build, store answering in 4 to 12 cycles. Read, modify, destroy and create of a QP
        pushed out of the cache, with a CE mark of it offered in every cycle from before the ``CMD``
-       write to well after DONE. CNP requests, read-backs and counters against the model
+       write to well after DONE, ``NP_INTERVAL`` 1 to 4 ticks. CNP requests, read-backs and counters
+       against the model
      - ``test_cache_cases``
    * - ``CacheCnpBehindCompletionEveryQp``
      - 64 resident QPs at ``TB_SHIFT`` 0, ``HOLDOFF`` 32. In every cycle k a completion of QP

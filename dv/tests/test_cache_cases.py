@@ -314,7 +314,8 @@ class CacheCommandOnMissingQp(GvTest):
         around = {"before": 0, "during": 0, "after": 0}
         plan = [OP_READ, OP_MODIFY, OP_DESTROY, OP_CREATE] * 3
         for index, op in enumerate(plan):
-            await env.configure(NP_INTERVAL=(0, 1, 2)[index % 3])
+            # At least one tick between requests keeps the CNP queue far from full
+            await env.configure(NP_INTERVAL=(1, 2, 4)[index % 3])
             await push_out(env, victim, peers)
             arg, rate = 0, 0
             if op == OP_CREATE:
