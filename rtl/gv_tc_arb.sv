@@ -100,6 +100,29 @@ module gv_tc_arb
     return mask;
   endfunction
 
+  if (TC_COUNT != 8) begin : g_class_count
+    $error("the index trees are written for eight classes");
+  end
+
+  // Index of the lowest set bit as a tree of halves, for the class outputs
+  function automatic tc_t lowest_index(logic [TC_COUNT-1:0] bits);
+    logic [3:0] half;
+    logic [1:0] pair;
+    logic low_half;
+    logic low_pair;
+    low_half = |bits[3:0];
+    half = low_half ? bits[3:0] : bits[7:4];
+    low_pair = |half[1:0];
+    pair = low_pair ? half[1:0] : half[3:2];
+    return {!low_half, !low_pair, !pair[0]};
+  endfunction
+
+  // Index of the first set bit at or after the turn, else the first at all
+  function automatic tc_t first_index(logic [TC_COUNT-1:0] bits, logic [TC_COUNT-1:0] from_turn);
+    if ((bits & from_turn) != '0) return lowest_index(bits & from_turn);
+    return lowest_index(bits);
+  endfunction
+
   // First set bit at or after the turn, else the first at all, one-hot. Two plain picks side by
   // side keep the rotation off a chain of eight steps.
   function automatic logic [TC_COUNT-1:0] first_from(logic [TC_COUNT-1:0] bits,
@@ -244,7 +267,13 @@ module gv_tc_arb
   assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
   assign data_free = load_free && !send_cnp;
   assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
-  assign grant_tc = encode(grant_pick);
+  // The port's class comes from index trees beside the one-hot picks, which keeps the encoder of
+  // a pick off the output path
+  assign grant_tc = ((eligible & positive) != '0) ? first_index(
+      eligible & positive, from_turn_r
+  ) : first_index(
+      eligible & positive_after_round, from_turn_r
+  );
 
   assign o_cnp_req_ready = send_cnp;
   assign o_grant_pop = grant;
@@ -252,7 +281,7 @@ module gv_tc_arb
 
   // Discard: any class, paused or not, the lowest first
   assign o_discard_pop = ready_r && (dead != '0) && i_discard_ready;
-  assign o_discard_tc = encode(lowest(dead));
+  assign o_discard_tc = lowest_index(dead);
   assign o_tomb_clr_valid = o_discard_pop;
   assign o_tomb_clr_qpn = i_head_qpn[o_discard_tc];
   assign o_tomb_clr_incarnation = i_head_incarnation[o_discard_tc];

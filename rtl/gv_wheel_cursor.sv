@@ -32,6 +32,14 @@ module gv_wheel_cursor #(
     input logic [1:0][NODE_BITS-1:0] i_link_next,
     input logic [1:0]                i_link_last,
 
+    // Late cascade moves: taken into the late stage, then released or pushed into level 0
+    input  logic                 i_late_valid,
+    input  logic [NODE_BITS-1:0] i_late_node,
+    output logic                 o_late_take,
+    output logic                 o_late_level0,
+    output logic [NODE_BITS-1:0] o_late_level0_node,
+    input  logic                 i_late_level0_ready,
+
     // Class copy, written as the node is accepted
     input logic                        i_class_write,
     input logic        [NODE_BITS-1:0] i_class_node,
@@ -218,13 +226,59 @@ module gv_wheel_cursor #(
       .i_we   (i_class_write),
       .i_waddr(i_class_node),
       .i_wdata(i_class_tc),
-      .i_re   (issue),
-      .i_raddr(read_node),
+      .i_re   (issue || late_class_read),
+      .i_raddr(issue ? read_node : i_late_node),
       .o_rdata(walk_tc)
   );
 
-  assign o_push_valid = advance;
-  assign o_push_node = walk_node_r;
+  // Late stage. A node that the cascade moves after its due cycle waits here one cycle, so that
+  // the chain of the slot taken in its move cycle is seen. It is released straight into the ready
+  // lists when the walk holds nothing and no chain arrives, because then every node due before
+  // it has been released. Otherwise it is pushed into the level-0 slot of the next cycle and
+  // released behind the others. Its class is read in its move cycle, when the walk issues no read.
+  logic late_r;
+  tag_t late_node_r;
+  logic late_class_r;
+  logic late_class_read;
+  logic late_release;
+  logic late_leave;
+
+  assign late_class_read = !issue && o_late_take;
+  assign late_release = late_r && late_class_r && !walk_r && !pending_r && record_empty &&
+      (i_chain_valid == '0) && i_push_ready;
+  assign o_late_level0 = late_r && !late_release;
+  assign o_late_level0_node = late_node_r;
+  assign late_leave = late_release || (o_late_level0 && i_late_level0_ready);
+  assign o_late_take = i_late_valid && (!late_r || late_leave);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= 1'b0;
+      late_class_r <= 1'b0;
+    end else begin
+      if (o_late_take) begin
+        late_r <= 1'b1;
+      end else if (late_leave) begin
+        late_r <= 1'b0;
+      end
+      if (issue) begin
+        late_class_r <= 1'b0;
+      end else if (late_class_read) begin
+        late_class_r <= 1'b1;
+      end else if (o_late_take) begin
+        late_class_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_late_take) begin
+      late_node_r <= i_late_node;
+    end
+  end
+
+  assign o_push_valid = advance || late_release;
+  assign o_push_node = late_release ? late_node_r : walk_node_r;
   assign o_push_tc = walk_tc;
 
   logic unused;
@@ -234,6 +288,15 @@ module gv_wheel_cursor #(
   a_record_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_chain_valid != '0) |-> !record_full)
   else $error("expiry record queue overflow");
+
+  // A late release finds the walk idle, so the two never meet on the release port
+  a_late_release_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_release |-> !advance && !issue);
+
+  a_late_stage_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_late_valid, i_late_level0_ready}
+  ));
 
   a_link_banks_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

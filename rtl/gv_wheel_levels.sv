@@ -174,6 +174,12 @@ module gv_wheel_levels
   ahead_t move_ahead;
   logic move_hold;
   logic move_level0;
+  logic move_late;
+  logic late_take;
+  logic late_level0;
+  tag_t late_level0_node;
+  logic late_level0_ready;
+  logic late_level0_push;
   logic insert_level0;
   logic insert_level1;
 
@@ -182,12 +188,18 @@ module gv_wheel_levels
   assign insert_level0 = x_valid_r && insert_place.to_level0;
   assign insert_level1 = x_valid_r && !insert_place.to_level0;
 
-  // The two level-0 sets write their links into the bank of the pushed node, so a move waits
-  // while an insertion pushes a node of the same bank. A move back into level 1 waits for room
-  // in the repark queue.
-  assign move_level0 = move_valid && move_place.to_level0 &&
+  // The two level-0 sets write their links into the bank of the pushed node, so a push of the
+  // cascade set waits while an insertion pushes a node of the same bank. A node moved after its
+  // due cycle goes to the cursor's late stage, and one that the late stage hands back goes into
+  // level 0 ahead of the cascade's own moves. A move back into level 1 waits for room in the
+  // repark queue.
+  assign move_late = move_valid && move_place.late;
+  assign late_level0_ready = !(insert_level0 && (x_tag_r[0] == late_level0_node[0]));
+  assign late_level0_push = late_level0 && late_level0_ready;
+  assign move_level0 = move_valid && move_place.to_level0 && !move_place.late && !late_level0 &&
       !(insert_level0 && (x_tag_r[0] == move_node[0]));
-  assign move_hold = move_valid && (move_place.to_level0 ? !move_level0 : repark_full);
+  assign move_hold = move_valid && (move_place.late ? !late_take :
+      move_place.to_level0 ? !move_level0 : repark_full);
   assign repark_push = move_valid && !move_place.to_level0 && !repark_full;
   assign repark_in = '{tag: move_node, due: move_due};
 
@@ -279,9 +291,12 @@ module gv_wheel_levels
   logic [1:0][RING_W-1:0] level0_push_slot;
   tag_t [1:0] level0_push_node;
 
-  assign level0_push = {move_level0, insert_level0};
-  assign level0_push_slot = {move_place.level0_slot, insert_place.level0_slot};
-  assign level0_push_node = {move_node, x_tag_r};
+  // A node handed back by the late stage is due, so it takes the slot of the next cycle
+  assign level0_push = {move_level0 || late_level0_push, insert_level0};
+  assign level0_push_slot = {
+    late_level0_push ? now[RING_W-1:0] + 1'b1 : move_place.level0_slot, insert_place.level0_slot
+  };
+  assign level0_push_node = {late_level0_push ? late_level0_node : move_node, x_tag_r};
 
   for (genvar set = 0; set < 2; set++) begin : g_level0
     gv_slot_lists #(
@@ -314,27 +329,33 @@ module gv_wheel_levels
       .PERIOD_BITS (PERIOD_BITS),
       .RECORD_DEPTH(NODES)
   ) u_cursor (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ready      (o_ready),
-      .o_now        (now),
-      .o_next_period(next_period),
-      .o_period_step(period_step),
-      .o_take_valid (level0_take),
-      .o_take_slot  (level0_take_slot),
-      .i_chain_valid(level0_chain_valid),
-      .i_chain_head (level0_chain_head),
-      .i_link_valid (level0_link_valid),
-      .i_link_node  (level0_link_node),
-      .i_link_next  (level0_link_next),
-      .i_link_last  (level0_link_last),
-      .i_class_write(i_insert_valid),
-      .i_class_node (i_insert_tag),
-      .i_class_tc   (i_insert_tc),
-      .o_push_valid (o_release_valid),
-      .o_push_node  (o_release_node),
-      .o_push_tc    (o_release_tc),
-      .i_push_ready (i_release_ready)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_ready            (o_ready),
+      .o_now              (now),
+      .o_next_period      (next_period),
+      .o_period_step      (period_step),
+      .o_take_valid       (level0_take),
+      .o_take_slot        (level0_take_slot),
+      .i_chain_valid      (level0_chain_valid),
+      .i_chain_head       (level0_chain_head),
+      .i_link_valid       (level0_link_valid),
+      .i_link_node        (level0_link_node),
+      .i_link_next        (level0_link_next),
+      .i_link_last        (level0_link_last),
+      .i_late_valid       (move_late),
+      .i_late_node        (move_node),
+      .o_late_take        (late_take),
+      .o_late_level0      (late_level0),
+      .o_late_level0_node (late_level0_node),
+      .i_late_level0_ready(late_level0_ready),
+      .i_class_write      (i_insert_valid),
+      .i_class_node       (i_insert_tag),
+      .i_class_tc         (i_insert_tc),
+      .o_push_valid       (o_release_valid),
+      .o_push_node        (o_release_node),
+      .o_push_tc          (o_release_tc),
+      .i_push_ready       (i_release_ready)
   );
 
   logic unused;

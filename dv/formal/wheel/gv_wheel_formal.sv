@@ -1,6 +1,7 @@
 // Wheel proof harness: numbered nodes with ghost state around gv_wheel_levels, checked at the
-// release port. A cascade move that reaches level 0 after its due cycle counts as due in the slot
-// it is placed in, and a node still in level 1 is not yet due for the order check.
+// release port. A node that the cascade moves after its due cycle counts as due in the cycle after
+// the move, or in the slot it is placed in when the late stage hands it back to level 0, and a
+// node still in level 1 is not yet due for the order check.
 module gv_wheel_formal
   import gv_pkg::*;
 #(
@@ -66,12 +67,14 @@ module gv_wheel_formal
   time_t insert_cycle;
 
   assign stamp_now = STAMP_W'(now_r) << 6;
-  assign insert_due = stamp_now + (STAMP_W'($signed(i_insert_offset)) << 6) +
-      STAMP_W'(i_insert_fraction);
+  assign insert_due = stamp_now + (STAMP_W'($signed(
+      i_insert_offset
+  )) << 6) + STAMP_W'(i_insert_fraction);
 
   // Eligible in the first cycle whose stamp is not before the due stamp
-  assign insert_cycle = now_r + time_t'($signed(i_insert_offset)) +
-      time_t'(i_insert_fraction != '0);
+  assign insert_cycle = now_r + time_t'($signed(
+      i_insert_offset
+  )) + time_t'(i_insert_fraction != '0);
 
   logic ready;
   logic release_valid;
@@ -123,9 +126,13 @@ module gv_wheel_formal
       end
       if (u_levels.move_level0) begin
         level1_r[u_levels.move_node] <= 1'b0;
-        if (u_levels.move_place.late) begin
-          effective_r[u_levels.move_node] <= now_r + 1'b1;
-        end
+      end
+      if (u_levels.late_take) begin
+        level1_r[u_levels.move_node] <= 1'b0;
+        effective_r[u_levels.move_node] <= now_r + 1'b1;
+      end
+      if (u_levels.late_level0_push) begin
+        effective_r[u_levels.late_level0_node] <= now_r + 1'b1;
       end
       if (release_valid) begin
         queued_r[release_node] <= 1'b0;
@@ -183,11 +190,7 @@ module gv_wheel_formal
     if (i_insert_valid) begin
       assume (ready);
       assume (!queued_r[i_insert_tag]);
-      assume (($signed(
-          i_insert_offset
-      ) >= -BEHIND_MAX) && ($signed(
-          i_insert_offset
-      ) <= AHEAD_MAX));
+      assume (($signed(i_insert_offset) >= -BEHIND_MAX) && ($signed(i_insert_offset) <= AHEAD_MAX));
     end
   end
 

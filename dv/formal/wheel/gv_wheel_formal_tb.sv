@@ -51,8 +51,7 @@ module gv_wheel_formal_tb #(
       releases <= releases + int'(u_harness.release_valid);
       parked <= parked + int'(u_harness.u_levels.insert_level1 &&
                               u_harness.u_levels.insert_place.beyond);
-      late_moves <= late_moves + int'(u_harness.u_levels.move_level0 &&
-                                      u_harness.u_levels.move_place.late);
+      late_moves <= late_moves + int'(u_harness.u_levels.late_take);
     end
   end
 

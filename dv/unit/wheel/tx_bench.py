@@ -114,6 +114,7 @@ class Bench:
         self.level1 = set()
         self.placed_late = {}
         self.late_moves = 0
+        self.replaced = 0
 
     # Setup
     def cfg(self):
@@ -197,6 +198,9 @@ class Bench:
             if int(dut.o_move_late.value):
                 self.placed_late[tag] = now + 1
                 self.late_moves += 1
+        if int(dut.o_replace_valid.value):
+            self.placed_late[int(dut.o_replace_tag.value)] = now + 1
+            self.replaced += 1
 
         # Grant port
         if int(dut.o_gnt_valid.value):
