@@ -107,20 +107,14 @@ module gv_tc_arb
   // Index of the lowest set bit as a tree of halves, for the class outputs
   function automatic tc_t lowest_index(logic [TC_COUNT-1:0] bits);
     logic [3:0] half;
-    logic [1:0] pair;
     logic low_half;
     logic low_pair;
+    logic low_bit;
     low_half = |bits[3:0];
     half = low_half ? bits[3:0] : bits[7:4];
     low_pair = |half[1:0];
-    pair = low_pair ? half[1:0] : half[3:2];
-    return {!low_half, !low_pair, !pair[0]};
-  endfunction
-
-  // Index of the first set bit at or after the turn, else the first at all
-  function automatic tc_t first_index(logic [TC_COUNT-1:0] bits, logic [TC_COUNT-1:0] from_turn);
-    if ((bits & from_turn) != '0) return lowest_index(bits & from_turn);
-    return lowest_index(bits);
+    low_bit = low_pair ? half[0] : (half[2] || !half[3]);
+    return {!low_half, !low_pair, !low_bit};
   endfunction
 
   // First set bit at or after the turn, else the first at all, one-hot. Two plain picks side by
@@ -267,13 +261,29 @@ module gv_tc_arb
   assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
   assign data_free = load_free && !send_cnp;
   assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
-  // The port's class comes from index trees beside the one-hot picks, which keeps the encoder of
-  // a pick off the output path
-  assign grant_tc = ((eligible & positive) != '0) ? first_index(
-      eligible & positive, from_turn_r
-  ) : first_index(
-      eligible & positive_after_round, from_turn_r
-  );
+
+  // The port's class comes from index trees beside the one-hot picks. They have their own copy
+  // of the eligible classes, kept apart from the decision's, and masks from flops, so that the
+  // fanout of the decision into the debts and the payload stays off the output path.
+  (* keep *)logic [TC_COUNT-1:0] eligible_out;
+  logic [TC_COUNT-1:0] credit_turn;
+  logic [TC_COUNT-1:0] round_turn;
+
+  assign eligible_out = i_head_valid & ~(i_xoff | i_head_dead);
+  assign credit_turn  = positive & from_turn_r;
+  assign round_turn   = positive_after_round & from_turn_r;
+
+  always_comb begin
+    if ((eligible_out & credit_turn) != '0) begin
+      grant_tc = lowest_index(eligible_out & credit_turn);
+    end else if ((eligible_out & positive) != '0) begin
+      grant_tc = lowest_index(eligible_out & positive);
+    end else if ((eligible_out & round_turn) != '0) begin
+      grant_tc = lowest_index(eligible_out & round_turn);
+    end else begin
+      grant_tc = lowest_index(eligible_out & positive_after_round);
+    end
+  end
 
   assign o_cnp_req_ready = send_cnp;
   assign o_grant_pop = grant;

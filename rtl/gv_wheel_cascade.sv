@@ -1,11 +1,13 @@
-// Level-1 cascade. At the start of each period the level-1 slot of the next period is taken, and
-// its chain is walked one node a cycle. Each node is handed to the wheel with its due cycle and
-// its distance in periods, which the wheel uses to push it into level 0, straight to the cursor
-// when it is already due, or back into level 1. A refused hand-over holds the walk.
+// Level-1 cascade of one half of the nodes, those whose low tag bit is PARITY. At the start of
+// each period the level-1 slot of the next period is taken, and its chain is walked one node a
+// cycle. Each node is handed to the wheel with its due cycle and its distance in periods, which
+// the wheel uses to push it into level 0, to the cursor's late stage when it is already due, or
+// back into level 1. A refused hand-over holds the walk.
 module gv_wheel_cascade #(
     parameter  int NODES       = 4096,
     parameter  int SLOT_BITS   = 10,
     parameter  int PERIOD_BITS = 16,
+    parameter  bit PARITY      = 1'b0,
     localparam int NODE_BITS   = $clog2(NODES),
     localparam int TIME_W      = PERIOD_BITS + SLOT_BITS
 ) (
@@ -104,29 +106,30 @@ module gv_wheel_cascade #(
     end
   end
 
+  // Both arrays hold this half's nodes only, indexed by the tag without its low bit
   gv_ram_1r1w #(
       .WIDTH($bits(link_t)),
-      .DEPTH(NODES)
+      .DEPTH(NODES / 2)
   ) u_link (
       .i_clk  (i_clk),
       .i_we   (i_link_valid),
-      .i_waddr(i_link_node),
+      .i_waddr(i_link_node[NODE_BITS-1:1]),
       .i_wdata({i_link_last, i_link_next}),
       .i_re   (issue),
-      .i_raddr(read_node),
+      .i_raddr(read_node[NODE_BITS-1:1]),
       .o_rdata(link)
   );
 
   gv_ram_1r1w #(
       .WIDTH(TIME_W),
-      .DEPTH(NODES)
+      .DEPTH(NODES / 2)
   ) u_due_copy (
       .i_clk  (i_clk),
       .i_we   (i_due_write),
-      .i_waddr(i_due_node),
+      .i_waddr(i_due_node[NODE_BITS-1:1]),
       .i_wdata(i_due),
       .i_re   (issue),
-      .i_raddr(read_node),
+      .i_raddr(read_node[NODE_BITS-1:1]),
       .o_rdata(due)
   );
 

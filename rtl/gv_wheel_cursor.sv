@@ -1,12 +1,14 @@
 // Level-0 cursor and expiry walk. The cursor follows wheel time exactly, one level-0 slot a
-// cycle, and takes the slot in both level-0 stack sets. The chains of a slot wait as one record,
+// cycle, and takes the slot in every level-0 stack set. The chains of a slot wait as one record,
 // and the expiry walk follows the records in order, one node a cycle, into the ready lists. The
-// level-0 links are kept in two banks by the node's low bit, one bank for each pushing set.
+// level-0 links are kept in two banks by the node's low bit, and the wheel never lets two sets
+// write one bank in the same cycle.
 module gv_wheel_cursor #(
     parameter  int NODES        = 4096,
     parameter  int SLOT_BITS    = 10,
     parameter  int PERIOD_BITS  = 16,
     parameter  int RECORD_DEPTH = 4096,
+    parameter  int SETS         = 3,
     localparam int NODE_BITS    = $clog2(NODES),
     localparam int RING_W       = SLOT_BITS + 1,
     localparam int TIME_W       = PERIOD_BITS + SLOT_BITS
@@ -20,17 +22,17 @@ module gv_wheel_cursor #(
     output logic [PERIOD_BITS-1:0] o_next_period,
     output logic                   o_period_step,
 
-    // Takes of both level-0 sets, chains the next cycle
+    // Takes of every level-0 set, chains the next cycle
     output logic                             o_take_valid,
     output logic [RING_W-1:0]                o_take_slot,
-    input  logic [       1:0]                i_chain_valid,
-    input  logic [       1:0][NODE_BITS-1:0] i_chain_head,
+    input  logic [  SETS-1:0]                i_chain_valid,
+    input  logic [  SETS-1:0][NODE_BITS-1:0] i_chain_head,
 
-    // Links of both sets
-    input logic [1:0]                i_link_valid,
-    input logic [1:0][NODE_BITS-1:0] i_link_node,
-    input logic [1:0][NODE_BITS-1:0] i_link_next,
-    input logic [1:0]                i_link_last,
+    // Links of every set
+    input logic [SETS-1:0]                i_link_valid,
+    input logic [SETS-1:0][NODE_BITS-1:0] i_link_node,
+    input logic [SETS-1:0][NODE_BITS-1:0] i_link_next,
+    input logic [SETS-1:0]                i_link_last,
 
     // Late cascade moves: taken into the late stage, then released or pushed into level 0
     input  logic                 i_late_valid,
@@ -60,11 +62,23 @@ module gv_wheel_cursor #(
   } link_t;
 
   typedef struct packed {
-    logic insert_valid;
-    tag_t insert_head;
-    logic cascade_valid;
-    tag_t cascade_head;
+    logic [SETS-1:0] valid;
+    tag_t [SETS-1:0] head;
   } record_t;
+
+  // Lowest set of a mask, one-hot
+  function automatic logic [SETS-1:0] first_set(logic [SETS-1:0] mask);
+    return mask & ~(mask - 1'b1);
+  endfunction
+
+  function automatic tag_t head_of(tag_t [SETS-1:0] heads, logic [SETS-1:0] one_hot);
+    tag_t head;
+    head = '0;
+    for (int set = 0; set < SETS; set++) begin
+      head = head | (heads[set] & {NODE_BITS{one_hot[set]}});
+    end
+    return head;
+  endfunction
 
   // Wheel time, kept one cycle ahead as well
   logic [TIME_W-1:0] now_r;
@@ -95,12 +109,7 @@ module gv_wheel_cursor #(
   logic record_pop;
   logic [$clog2(RECORD_DEPTH+1)-1:0] record_count;
 
-  assign record_in = '{
-          insert_valid: i_chain_valid[0],
-          insert_head: i_chain_head[0],
-          cascade_valid: i_chain_valid[1],
-          cascade_head: i_chain_head[1]
-      };
+  assign record_in = '{valid: i_chain_valid, head: i_chain_head};
 
   gv_fifo #(
       .WIDTH($bits(record_t)),
@@ -131,7 +140,7 @@ module gv_wheel_cursor #(
       bank_write[bank] = 1'b0;
       bank_waddr[bank] = i_link_node[0];
       bank_wdata[bank] = '{next_last: i_link_last[0], next: i_link_next[0]};
-      for (int set = 0; set < 2; set++) begin
+      for (int set = 0; set < SETS; set++) begin
         if (i_link_valid[set] && (i_link_node[set][0] == 1'(bank))) begin
           bank_write[bank] = 1'b1;
           bank_waddr[bank] = i_link_node[set];
@@ -160,8 +169,10 @@ module gv_wheel_cursor #(
   // no read, so they stay.
   logic walk_r;
   tag_t walk_node_r;
-  logic pending_r;
-  tag_t pending_head_r;
+  logic [SETS-1:0] pending_r;
+  tag_t [SETS-1:0] pending_head_r;
+  logic [SETS-1:0] pending_first;
+  logic [SETS-1:0] record_first;
   link_t link;
   gv_pkg::tc_t walk_tc;
   logic advance;
@@ -170,20 +181,23 @@ module gv_wheel_cursor #(
 
   assign link = bank_rdata[read_bank_r];
   assign advance = walk_r && i_push_ready;
+  assign pending_first = first_set(pending_r);
+  assign record_first = first_set(record.valid);
 
+  // The chains of a record are walked in set order
   always_comb begin
     from_record = 1'b0;
     issue = 1'b0;
     read_node = link.next;
     if (advance && !link.next_last) begin
       issue = 1'b1;
-    end else if ((advance || !walk_r) && pending_r) begin
+    end else if ((advance || !walk_r) && (pending_r != '0)) begin
       issue = 1'b1;
-      read_node = pending_head_r;
+      read_node = head_of(pending_head_r, pending_first);
     end else if ((advance || !walk_r) && !record_empty) begin
       issue = 1'b1;
       from_record = 1'b1;
-      read_node = record.insert_valid ? record.insert_head : record.cascade_head;
+      read_node = head_of(record.head, record_first);
     end
   end
 
@@ -193,7 +207,7 @@ module gv_wheel_cursor #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walk_r <= 1'b0;
-      pending_r <= 1'b0;
+      pending_r <= '0;
     end else begin
       if (issue) begin
         walk_r <= 1'b1;
@@ -201,9 +215,9 @@ module gv_wheel_cursor #(
         walk_r <= 1'b0;
       end
       if (from_record) begin
-        pending_r <= record.insert_valid && record.cascade_valid;
+        pending_r <= record.valid & ~record_first;
       end else if (issue && !(advance && !link.next_last)) begin
-        pending_r <= 1'b0;
+        pending_r <= pending_r & ~pending_first;
       end
     end
   end
@@ -214,28 +228,16 @@ module gv_wheel_cursor #(
       read_bank_r <= read_node[0];
     end
     if (from_record) begin
-      pending_head_r <= record.cascade_head;
+      pending_head_r <= record.head;
     end
   end
-
-  gv_ram_1r1w #(
-      .WIDTH(gv_pkg::TC_W),
-      .DEPTH(NODES)
-  ) u_class_copy (
-      .i_clk  (i_clk),
-      .i_we   (i_class_write),
-      .i_waddr(i_class_node),
-      .i_wdata(i_class_tc),
-      .i_re   (issue || late_class_read),
-      .i_raddr(issue ? read_node : i_late_node),
-      .o_rdata(walk_tc)
-  );
 
   // Late stage. A node that the cascade moves after its due cycle waits here one cycle, so that
   // the chain of the slot taken in its move cycle is seen. It is released straight into the ready
   // lists when the walk holds nothing and no chain arrives, because then every node due before
   // it has been released. Otherwise it is pushed into the level-0 slot of the next cycle and
-  // released behind the others. Its class is read in its move cycle, when the walk issues no read.
+  // released behind the others. Its class is read in its move cycle, when the walk neither
+  // issues a read nor holds a node whose class is still on the read port.
   logic late_r;
   tag_t late_node_r;
   logic late_class_r;
@@ -243,8 +245,8 @@ module gv_wheel_cursor #(
   logic late_release;
   logic late_leave;
 
-  assign late_class_read = !issue && o_late_take;
-  assign late_release = late_r && late_class_r && !walk_r && !pending_r && record_empty &&
+  assign late_class_read = o_late_take && !issue && (!walk_r || advance);
+  assign late_release = late_r && late_class_r && !walk_r && (pending_r == '0) && record_empty &&
       (i_chain_valid == '0) && i_push_ready;
   assign o_late_level0 = late_r && !late_release;
   assign o_late_level0_node = late_node_r;
@@ -277,6 +279,19 @@ module gv_wheel_cursor #(
     end
   end
 
+  gv_ram_1r1w #(
+      .WIDTH(gv_pkg::TC_W),
+      .DEPTH(NODES)
+  ) u_class_copy (
+      .i_clk  (i_clk),
+      .i_we   (i_class_write),
+      .i_waddr(i_class_node),
+      .i_wdata(i_class_tc),
+      .i_re   (issue || late_class_read),
+      .i_raddr(issue ? read_node : i_late_node),
+      .o_rdata(walk_tc)
+  );
+
   assign o_push_valid = advance || late_release;
   assign o_push_node = late_release ? late_node_r : walk_node_r;
   assign o_push_tc = walk_tc;
@@ -298,9 +313,14 @@ module gv_wheel_cursor #(
       {i_late_valid, i_late_level0_ready}
   ));
 
-  a_link_banks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_link_valid == 2'b11) |-> (i_link_node[0][0] != i_link_node[1][0]));
+  for (genvar first = 0; first < SETS; first++) begin : g_banks_apart
+    for (genvar second = first + 1; second < SETS; second++) begin : g_pair
+      a_link_banks_apart :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_link_valid[first] && i_link_valid[second] |->
+          (i_link_node[first][0] != i_link_node[second][0]));
+    end
+  end
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
-// Timing wheel levels: the insert pipeline, placement, level 1 with its cascade, the two level-0
-// stack sets and the cursor. A node taken from an insert skid gets its due cycle and is pushed into
-// a level-0 slot (this and the next period), a level-1 slot (later periods) or the last level-1
-// slot (beyond the horizon). Insertions and cascade moves push into level 0 through sets of their
-// own, and the cursor releases one level-0 slot a cycle to the expiry walk.
+// Timing wheel levels: the insert pipeline, placement, level 1 in two halves with a cascade each,
+// the three level-0 stack sets and the cursor. A node taken from an insert skid gets its due cycle
+// and is pushed into a level-0 slot (this and the next period), a level-1 slot (later periods) or
+// the last level-1 slot (beyond the horizon). Insertions and the moves of each cascade push into
+// level 0 through sets of their own, and the cursor releases one level-0 slot a cycle to the
+// expiry walk.
 module gv_wheel_levels
   import gv_pkg::*;
 #(
@@ -75,7 +76,7 @@ module gv_wheel_levels
 
   // Reset, then the slot arrays clear
   logic reset_done_r;
-  logic [2:0] list_ready;
+  logic [4:0] list_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,16 +166,20 @@ module gv_wheel_levels
     x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] - next_period);
   end
 
-  // Placement of insertions and cascade moves
+  // Placement of insertions and cascade moves. Level 1 is kept in two halves by the node's low
+  // tag bit, each with a cascade of its own, so two nodes can move down in a cycle.
   placement_t insert_place;
-  placement_t move_place;
-  logic move_valid;
-  tag_t move_node;
-  wheel_time_t move_due;
-  ahead_t move_ahead;
-  logic move_hold;
-  logic move_level0;
-  logic move_late;
+  placement_t [1:0] move_place;
+  logic [1:0] move_valid;
+  tag_t [1:0] move_node;
+  wheel_time_t [1:0] move_due;
+  ahead_t [1:0] move_ahead;
+  logic [1:0] move_hold;
+  logic [1:0] move_level0;
+  logic [1:0] move_late;
+  logic [1:0] move_repark;
+  logic late_half;
+  logic late_offer;
   logic late_take;
   logic late_level0;
   tag_t late_level0_node;
@@ -184,24 +189,39 @@ module gv_wheel_levels
   logic insert_level1;
 
   assign insert_place = place(x_ahead_r, x_due_r[2*SLOT_BITS-1:0], now[2*SLOT_BITS-1:0]);
-  assign move_place = place(move_ahead, move_due[2*SLOT_BITS-1:0], now[2*SLOT_BITS-1:0]);
   assign insert_level0 = x_valid_r && insert_place.to_level0;
   assign insert_level1 = x_valid_r && !insert_place.to_level0;
 
-  // The two level-0 sets write their links into the bank of the pushed node, so a push of the
-  // cascade set waits while an insertion pushes a node of the same bank. A node moved after its
-  // due cycle goes to the cursor's late stage, and one that the late stage hands back goes into
-  // level 0 ahead of the cascade's own moves. A move back into level 1 waits for room in the
-  // repark queue.
-  assign move_late = move_valid && move_place.late;
+  // Level 0 has a set for insertions and one for each cascade half, and the cascade set of a half
+  // writes its links into that half's bank. A push of a cascade set therefore waits while an
+  // insertion pushes a node of the same bank. A node moved after its due cycle goes to the
+  // cursor's late stage, the even half first, and one that the late stage hands back goes into its
+  // half's cascade set ahead of that half's own move. A move back into level 1 waits for room in
+  // the repark queue, the even half first.
+  assign late_half = !move_late[0];
+  assign late_offer = move_late != '0;
   assign late_level0_ready = !(insert_level0 && (x_tag_r[0] == late_level0_node[0]));
   assign late_level0_push = late_level0 && late_level0_ready;
-  assign move_level0 = move_valid && move_place.to_level0 && !move_place.late && !late_level0 &&
-      !(insert_level0 && (x_tag_r[0] == move_node[0]));
-  assign move_hold = move_valid && (move_place.late ? !late_take :
-      move_place.to_level0 ? !move_level0 : repark_full);
-  assign repark_push = move_valid && !move_place.to_level0 && !repark_full;
-  assign repark_in = '{tag: move_node, due: move_due};
+
+  for (genvar half = 0; half < 2; half++) begin : g_move
+    assign move_place[half] = place(
+        move_ahead[half], move_due[half][2*SLOT_BITS-1:0], now[2*SLOT_BITS-1:0]
+    );
+    assign move_late[half] = move_valid[half] && move_place[half].late;
+    assign move_level0[half] = move_valid[half] && move_place[half].to_level0 &&
+        !move_place[half].late && !(late_level0 && (late_level0_node[0] == 1'(half))) &&
+        !(insert_level0 && (x_tag_r[0] == 1'(half)));
+    assign move_repark[half] = move_valid[half] && !move_place[half].to_level0 && !repark_full &&
+        ((half == 0) || !move_repark[0]);
+    assign move_hold[half] = move_valid[half] && (move_place[half].late ?
+        !(late_take && (late_half == 1'(half))) :
+        move_place[half].to_level0 ? !move_level0[half] : !move_repark[half]);
+  end
+
+  assign repark_push = move_repark != '0;
+  assign repark_in = move_repark[0] ?
+      '{tag: move_node[0], due: move_due[0]} :
+      '{tag: move_node[1], due: move_due[1]};
 
   gv_fifo #(
       .WIDTH($bits(repark_t)),
@@ -218,87 +238,100 @@ module gv_wheel_levels
       .o_count(repark_count)
   );
 
-  // Level 1
-  logic level1_take;
-  logic [SLOT_BITS-1:0] level1_take_slot;
-  logic level1_chain_valid;
-  tag_t level1_chain_head;
-  logic level1_link_valid;
-  tag_t level1_link_node;
-  tag_t level1_link_next;
-  logic level1_link_last;
+  // Level 1, two halves with their cascades
+  logic [1:0] level1_push;
+  logic [1:0] level1_take;
+  logic [1:0][SLOT_BITS-1:0] level1_take_slot;
+  logic [1:0] level1_chain_valid;
+  tag_t [1:0] level1_chain_head;
+  logic [1:0] level1_link_valid;
+  tag_t [1:0] level1_link_node;
+  tag_t [1:0] level1_link_next;
+  logic [1:0] level1_link_last;
 
-  gv_slot_lists #(
-      .NODES     (NODES),
-      .SLOTS     (SLOTS),
-      .BANK_DEPTH((SLOTS < BANK_DEPTH) ? SLOTS : BANK_DEPTH)
-  ) u_level1 (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_ready      (list_ready[2]),
-      .i_push_valid (insert_level1),
-      .i_push_slot  (insert_place.level1_slot),
-      .i_push_node  (x_tag_r),
-      .o_link_valid (level1_link_valid),
-      .o_link_node  (level1_link_node),
-      .o_link_next  (level1_link_next),
-      .o_link_last  (level1_link_last),
-      .i_take_valid (level1_take),
-      .i_take_slot  (level1_take_slot),
-      .o_chain_valid(level1_chain_valid),
-      .o_chain_head (level1_chain_head)
-  );
+  for (genvar half = 0; half < 2; half++) begin : g_level1
+    assign level1_push[half] = insert_level1 && (x_tag_r[0] == 1'(half));
 
-  gv_wheel_cascade #(
-      .NODES      (NODES),
-      .SLOT_BITS  (SLOT_BITS),
-      .PERIOD_BITS(PERIOD_BITS)
-  ) u_cascade (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ready      (o_ready),
-      .i_period     (now[TIME_W-1:SLOT_BITS]),
-      .i_next_period(next_period),
-      .i_period_step(period_step),
-      .o_take_valid (level1_take),
-      .o_take_slot  (level1_take_slot),
-      .i_chain_valid(level1_chain_valid),
-      .i_chain_head (level1_chain_head),
-      .i_link_valid (level1_link_valid),
-      .i_link_node  (level1_link_node),
-      .i_link_next  (level1_link_next),
-      .i_link_last  (level1_link_last),
-      .i_due_write  (insert_level1),
-      .i_due_node   (x_tag_r),
-      .i_due        (x_due_r),
-      .o_move_valid (move_valid),
-      .o_move_node  (move_node),
-      .o_move_due   (move_due),
-      .o_move_ahead (move_ahead),
-      .i_move_hold  (move_hold)
-  );
+    gv_slot_lists #(
+        .NODES     (NODES),
+        .SLOTS     (SLOTS),
+        .BANK_DEPTH((SLOTS < BANK_DEPTH) ? SLOTS : BANK_DEPTH)
+    ) u_level1 (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .o_ready      (list_ready[3+half]),
+        .i_push_valid (level1_push[half]),
+        .i_push_slot  (insert_place.level1_slot),
+        .i_push_node  (x_tag_r),
+        .o_link_valid (level1_link_valid[half]),
+        .o_link_node  (level1_link_node[half]),
+        .o_link_next  (level1_link_next[half]),
+        .o_link_last  (level1_link_last[half]),
+        .i_take_valid (level1_take[half]),
+        .i_take_slot  (level1_take_slot[half]),
+        .o_chain_valid(level1_chain_valid[half]),
+        .o_chain_head (level1_chain_head[half])
+    );
 
-  // Level 0: set 0 takes insertions, set 1 cascade moves
+    gv_wheel_cascade #(
+        .NODES      (NODES),
+        .SLOT_BITS  (SLOT_BITS),
+        .PERIOD_BITS(PERIOD_BITS),
+        .PARITY     (1'(half))
+    ) u_cascade (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_ready      (o_ready),
+        .i_period     (now[TIME_W-1:SLOT_BITS]),
+        .i_next_period(next_period),
+        .i_period_step(period_step),
+        .o_take_valid (level1_take[half]),
+        .o_take_slot  (level1_take_slot[half]),
+        .i_chain_valid(level1_chain_valid[half]),
+        .i_chain_head (level1_chain_head[half]),
+        .i_link_valid (level1_link_valid[half]),
+        .i_link_node  (level1_link_node[half]),
+        .i_link_next  (level1_link_next[half]),
+        .i_link_last  (level1_link_last[half]),
+        .i_due_write  (level1_push[half]),
+        .i_due_node   (x_tag_r),
+        .i_due        (x_due_r),
+        .o_move_valid (move_valid[half]),
+        .o_move_node  (move_node[half]),
+        .o_move_due   (move_due[half]),
+        .o_move_ahead (move_ahead[half]),
+        .i_move_hold  (move_hold[half])
+    );
+  end
+
+  // Level 0: set 0 takes insertions, sets 1 and 2 the moves of the even and odd halves
   logic level0_take;
   logic [RING_W-1:0] level0_take_slot;
-  logic [1:0] level0_chain_valid;
-  tag_t [1:0] level0_chain_head;
-  logic [1:0] level0_link_valid;
-  tag_t [1:0] level0_link_node;
-  tag_t [1:0] level0_link_next;
-  logic [1:0] level0_link_last;
-  logic [1:0] level0_push;
-  logic [1:0][RING_W-1:0] level0_push_slot;
-  tag_t [1:0] level0_push_node;
+  logic [2:0] level0_chain_valid;
+  tag_t [2:0] level0_chain_head;
+  logic [2:0] level0_link_valid;
+  tag_t [2:0] level0_link_node;
+  tag_t [2:0] level0_link_next;
+  logic [2:0] level0_link_last;
+  logic [2:0] level0_push;
+  logic [2:0][RING_W-1:0] level0_push_slot;
+  tag_t [2:0] level0_push_node;
+
+  assign level0_push[0] = insert_level0;
+  assign level0_push_slot[0] = insert_place.level0_slot;
+  assign level0_push_node[0] = x_tag_r;
 
   // A node handed back by the late stage is due, so it takes the slot of the next cycle
-  assign level0_push = {move_level0 || late_level0_push, insert_level0};
-  assign level0_push_slot = {
-    late_level0_push ? now[RING_W-1:0] + 1'b1 : move_place.level0_slot, insert_place.level0_slot
-  };
-  assign level0_push_node = {late_level0_push ? late_level0_node : move_node, x_tag_r};
+  for (genvar half = 0; half < 2; half++) begin : g_level0_push
+    logic replace;
+    assign replace = late_level0_push && (late_level0_node[0] == 1'(half));
+    assign level0_push[1+half] = move_level0[half] || replace;
+    assign level0_push_slot[1+half] = replace ? now[RING_W-1:0] + 1'b1 :
+        move_place[half].level0_slot;
+    assign level0_push_node[1+half] = replace ? late_level0_node : move_node[half];
+  end
 
-  for (genvar set = 0; set < 2; set++) begin : g_level0
+  for (genvar set = 0; set < 3; set++) begin : g_level0
     gv_slot_lists #(
         .NODES     (NODES),
         .SLOTS     (2 * SLOTS),
@@ -327,7 +360,8 @@ module gv_wheel_levels
       .NODES       (NODES),
       .SLOT_BITS   (SLOT_BITS),
       .PERIOD_BITS (PERIOD_BITS),
-      .RECORD_DEPTH(NODES)
+      .RECORD_DEPTH(NODES),
+      .SETS        (3)
   ) u_cursor (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -343,8 +377,8 @@ module gv_wheel_levels
       .i_link_node        (level0_link_node),
       .i_link_next        (level0_link_next),
       .i_link_last        (level0_link_last),
-      .i_late_valid       (move_late),
-      .i_late_node        (move_node),
+      .i_late_valid       (late_offer),
+      .i_late_node        (move_node[late_half]),
       .o_late_take        (late_take),
       .o_late_level0      (late_level0),
       .o_late_level0_node (late_level0_node),
@@ -360,7 +394,8 @@ module gv_wheel_levels
 
   logic unused;
   assign unused = ^{i_cfg, shifted_delta, repark_count, insert_place.late, insert_place.beyond,
-                    move_place.late, move_place.beyond, move_place.level1_slot};
+                    move_place[0].beyond, move_place[0].level1_slot, move_place[1].beyond,
+                    move_place[1].level1_slot};
 
 `ifndef SYNTHESIS
   // Placement never pushes onto the slot the cursor takes in this cycle
@@ -370,7 +405,8 @@ module gv_wheel_levels
 
   a_move_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      level0_push[1] |-> (level0_push_slot[1] != now[RING_W-1:0]));
+      (level0_push[1] |-> (level0_push_slot[1] != now[RING_W-1:0])) and
+      (level0_push[2] |-> (level0_push_slot[2] != now[RING_W-1:0])));
 
   a_insert_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_insert_valid |-> o_ready);

@@ -124,12 +124,14 @@ module gv_wheel_formal
       if (u_levels.insert_level1) begin
         level1_r[u_levels.x_tag_r] <= 1'b1;
       end
-      if (u_levels.move_level0) begin
-        level1_r[u_levels.move_node] <= 1'b0;
+      for (int half = 0; half < 2; half++) begin
+        if (u_levels.move_level0[half]) begin
+          level1_r[u_levels.move_node[half]] <= 1'b0;
+        end
       end
       if (u_levels.late_take) begin
-        level1_r[u_levels.move_node] <= 1'b0;
-        effective_r[u_levels.move_node] <= now_r + 1'b1;
+        level1_r[u_levels.move_node[u_levels.late_half]] <= 1'b0;
+        effective_r[u_levels.move_node[u_levels.late_half]] <= now_r + 1'b1;
       end
       if (u_levels.late_level0_push) begin
         effective_r[u_levels.late_level0_node] <= now_r + 1'b1;

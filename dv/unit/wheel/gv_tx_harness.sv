@@ -65,13 +65,13 @@ module gv_tx_harness
 
     // Pushes into level 1, cascade moves into level 0 or the late stage (late when after the due
     // cycle), and late nodes handed back into level 0
-    output logic                 o_level1_valid,
-    output logic [NODE_BITS-1:0] o_level1_tag,
-    output logic                 o_move_valid,
-    output logic [NODE_BITS-1:0] o_move_tag,
-    output logic                 o_move_late,
-    output logic                 o_replace_valid,
-    output logic [NODE_BITS-1:0] o_replace_tag
+    output logic                                o_level1_valid,
+    output logic [NODE_BITS-1:0]                o_level1_tag,
+    output logic [          1:0]                o_move_valid,
+    output logic [          1:0][NODE_BITS-1:0] o_move_tag,
+    output logic [          1:0]                o_move_late,
+    output logic                                o_replace_valid,
+    output logic [NODE_BITS-1:0]                o_replace_tag
 );
 
   seq_t seq;
@@ -216,9 +216,12 @@ module gv_tx_harness
   assign o_discard = discard_pop;
   assign o_level1_valid = u_wheel.u_levels.insert_level1;
   assign o_level1_tag = u_wheel.u_levels.x_tag_r;
-  assign o_move_valid = u_wheel.u_levels.move_level0 || u_wheel.u_levels.late_take;
-  assign o_move_tag = u_wheel.u_levels.move_node;
-  assign o_move_late = u_wheel.u_levels.move_place.late;
+  for (genvar half = 0; half < 2; half++) begin : g_moves
+    assign o_move_valid[half] = u_wheel.u_levels.move_level0[half] ||
+        (u_wheel.u_levels.late_take && (u_wheel.u_levels.late_half == 1'(half)));
+    assign o_move_tag[half] = u_wheel.u_levels.move_node[half];
+    assign o_move_late[half] = u_wheel.u_levels.move_place[half].late;
+  end
   assign o_replace_valid = u_wheel.u_levels.late_level0_push;
   assign o_replace_tag = u_wheel.u_levels.late_level0_node;
   assign o_discard_qpn = clr_qpn;

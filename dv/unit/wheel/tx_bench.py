@@ -74,6 +74,7 @@ class Bench:
                  grant_ready=1.0, cpl_latency=4, seed=None):
         self.dut = dut
         self.nodes = nodes
+        self.node_bits = (nodes - 1).bit_length()
         self.tb_shift = tb_shift
         self.quantum = quantum or [4096] * TC_COUNT
         self.quota = quota or [nodes] * TC_COUNT
@@ -124,9 +125,10 @@ class Bench:
 
     async def start(self, clock=True):
         dut = self.dut
+        # Reset is applied before the first clock edge, so no assertion sees random state
+        dut.i_rst_n.value = 0
         if clock:
             cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-        dut.i_rst_n.value = 0
         dut.i_cfg.value = self.cfg()
         dut.i_xoff.value = 0
         for name in ("i_alloc_valid", "i_alloc_tc", "i_ins_valid", "i_ins_node", "i_ins_tag",
@@ -192,12 +194,17 @@ class Bench:
         # Level 1 and the cascade
         if int(dut.o_level1_valid.value):
             self.level1.add(int(dut.o_level1_tag.value))
-        if int(dut.o_move_valid.value):
-            tag = int(dut.o_move_tag.value)
-            self.level1.discard(tag)
-            if int(dut.o_move_late.value):
-                self.placed_late[tag] = now + 1
-                self.late_moves += 1
+        moves = int(dut.o_move_valid.value)
+        if moves:
+            tags = int(dut.o_move_tag.value)
+            late = int(dut.o_move_late.value)
+            for half in range(2):
+                if moves >> half & 1:
+                    tag = tags >> (half * self.node_bits) & ((1 << self.node_bits) - 1)
+                    self.level1.discard(tag)
+                    if late >> half & 1:
+                        self.placed_late[tag] = now + 1
+                        self.late_moves += 1
         if int(dut.o_replace_valid.value):
             self.placed_late[int(dut.o_replace_tag.value)] = now + 1
             self.replaced += 1
