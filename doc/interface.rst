@@ -475,8 +475,10 @@ Within a class, QPs are granted in the order in which their nodes became eligibl
 order of their due cycles, where a node inserted after its due time counts as due in the cycle it is
 placed in the wheel. The order of nodes that become eligible in the same cycle is free. A node due
 within the current or the next 1,024-cycle period is placed when it is inserted, and a node due later
-is placed when its coarse slot is moved down, one node per cycle from the start of the period before
-its due period. A node moved down after its due cycle counts as due in the cycle after the move.
+is placed when its coarse slot is moved down, up to two nodes per cycle from the start of the period
+before its due period. A node moved down after its due cycle counts as due in the cycle after the
+move, or later while nodes that became eligible before it are still on their way to the arbiter, so
+that it never overtakes them.
 Removing a destroyed QP's node changes the order of none of the others.
 
 A class whose ``i_xoff`` bit is set keeps its ready list, is skipped, and earns no quantum while

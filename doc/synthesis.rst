@@ -250,8 +250,9 @@ SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 v
      - Units alone: two catch-ups, cut with alpha decay, pacer with allowance, byte step
    * - Scheduler
      - 22,000
-     - 34,266
-     - Wheel alone (31,427) and ``gv_tombstones`` alone (2,839)
+     - 38,656
+     - Wheel alone (35,817) and ``gv_tombstones`` alone (2,839), after the cascade was split into two
+       halves. The full run above had the wheel of 31,427 cells
    * - Arbiter
      - 6,000
      - 5,396
@@ -330,9 +331,9 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - After: cells, slack (ps), violating
      - Change
    * - ``gv_tc_arb``
-     - 9,860, -70, 67
      - 5,381, -129, 3
-     - Grant charged a cycle later from registers, shared correction adder, 20-bit deficits. The three endpoints are ``o_grant_tc`` against the output budget
+     - 5,530, 9, 0
+     - ``o_grant_tc`` from index trees over a second copy of the eligible classes. Before that (9,860, -70, 67 earlier in the round) the grant was charged a cycle later from registers, with a shared correction adder and 20-bit deficits
    * - ``gv_pacer`` with ``gv_allowance``
      - 14,993, -48, 5
      - 6,403, 228, 0
@@ -366,6 +367,6 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - 750, 720, 0
      - Shift-and-add form, not kept, because its 21 wait states move every test's traffic
    * - ``gv_wheel`` (pool, ready lists, levels)
-     - 61,682, 13, 0
-     - 31,427, 124, 0
-     - Slot stacks in RAM, a cursor that follows wheel time, a cascade with its own level-0 set and push ports
+     - 31,815, 63, 0
+     - 35,817, 161, 0
+     - Level 1 in two halves with a cascade each, a third level-0 set, three chains per expiry record, a late stage that releases late nodes straight to the ready lists. Before that (61,682, 13, 0 earlier in the round) the wheel got slot stacks in RAM, a cursor that follows wheel time and a cascade with its own level-0 set

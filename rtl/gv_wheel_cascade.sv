@@ -1,5 +1,5 @@
-// Level-1 cascade of one half of the nodes, those whose low tag bit is PARITY. At the start of
-// each period the level-1 slot of the next period is taken, and its chain is walked one node a
+// Level-1 cascade of one half of the nodes, those with one value of the low tag bit. At the start
+// of each period the level-1 slot of the next period is taken, and its chain is walked one node a
 // cycle. Each node is handed to the wheel with its due cycle and its distance in periods, which
 // the wheel uses to push it into level 0, to the cursor's late stage when it is already due, or
 // back into level 1. A refused hand-over holds the walk.
@@ -7,7 +7,6 @@ module gv_wheel_cascade #(
     parameter  int NODES       = 4096,
     parameter  int SLOT_BITS   = 10,
     parameter  int PERIOD_BITS = 16,
-    parameter  bit PARITY      = 1'b0,
     localparam int NODE_BITS   = $clog2(NODES),
     localparam int TIME_W      = PERIOD_BITS + SLOT_BITS
 ) (
@@ -107,6 +106,9 @@ module gv_wheel_cascade #(
   end
 
   // Both arrays hold this half's nodes only, indexed by the tag without its low bit
+  logic unused;
+  assign unused = ^{i_link_node[0], i_due_node[0]};
+
   gv_ram_1r1w #(
       .WIDTH($bits(link_t)),
       .DEPTH(NODES / 2)

@@ -276,8 +276,7 @@ module gv_wheel_levels
     gv_wheel_cascade #(
         .NODES      (NODES),
         .SLOT_BITS  (SLOT_BITS),
-        .PERIOD_BITS(PERIOD_BITS),
-        .PARITY     (1'(half))
+        .PERIOD_BITS(PERIOD_BITS)
     ) u_cascade (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),

@@ -184,52 +184,66 @@ and takes on one slot therefore keeps every node.
 The arrays are split into banks of 128 slots, and after reset every bank writes one empty slot per
 cycle. The wheel keeps its insert ports and its cursor idle for those 128 cycles.
 
-Level 0 has two stack sets with the same slots, one pushed by insertions and one by the cascade, so
-the two never wait for each other. Their links go to a link array of two banks by the node's low tag
-bit. A cascade move into level 0 waits a cycle when an insertion pushes a node of the same bank into
-level 0 in the same cycle. Level 1 has one stack set, pushed by the placement stage, which takes
-insertions and, in cycles without one, nodes that the cascade places back into level 1.
+Level 1 is split into two halves by the node's low tag bit, each with its own stack set and its own
+cascade, so two nodes can move down in one cycle. Both halves are pushed by the placement stage,
+which takes insertions and, in cycles without one, nodes that a cascade places back into level 1.
+Level 0 has three stack sets with the same slots, one pushed by insertions and one by each cascade
+half, so none of them waits for another. Their links go to a link array of two banks by the node's
+low tag bit, and the set of the even half always writes bank 0 and the set of the odd half bank 1.
+A cascade move into level 0 waits a cycle when an insertion pushes a node of its half into level 0
+in the same cycle.
 
 Cursor and expiry walk
 ----------------------
 
 The cursor is the wheel's cycle count: in every cycle it takes the level-0 slot of the current cycle
-in both sets. There is no search and no stop, so the cursor never falls behind. The two chains of a
-slot are queued together as one record in a FIFO of 4,096 entries, the number of nodes, because
-each pending record holds a node of its own.
+in all three sets. There is no search and no stop, so the cursor never falls behind. The three
+chains of a slot are queued together as one record in a FIFO of 4,096 entries, the number of nodes,
+because each pending record holds a node of its own.
 
-The expiry walk takes the records in order and follows the insertion chain and then the cascade
-chain, one node per cycle, reading the level-0 link and the class copy, and appends each node to its
-class's ready list. It holds while the ready lists use their link write port to unlink a dead node.
-Nodes therefore leave level 0 in due order, and a node due in a cycle without other nodes is
-presented seven cycles after its due cycle.
+The expiry walk takes the records in order and follows the insertion chain and then the chains of
+the even and the odd cascade half, one node per cycle, reading the level-0 link and the class copy,
+and appends each node to its class's ready list. It holds while the ready lists use their link write
+port to unlink a dead node. Nodes therefore leave level 0 in due order, and a node due in a cycle
+without other nodes is presented seven cycles after its due cycle.
 
 Cascade
 -------
 
-At the start of period ``p`` the cascade takes the level-1 slot of period ``p + 1``
-and walks its chain one node per cycle through the level-1 link array and the due copy. Each node is
-placed again by the rule above: into level 0 through the cascade's own set, or, when it belongs to a
-later period, through a 2-entry repark queue back into level 1. The repark queue enters the
-placement stage in a cycle without an insertion. A node that is already due when it is moved goes to
-the level-0 slot of the next cycle and counts as due in that cycle, like a late insertion. The
-distance of a moved node from the current period is computed as it is read and follows the period
-while the move waits.
+At the start of period ``p`` each cascade half takes its level-1 slot of period ``p + 1`` and walks
+its chain one node per cycle through its own link array and due copy, which hold the nodes of that
+half only (2,048 entries each). Each node is placed again by the rule above: into level 0 through
+the half's own set, or, when it belongs to a later period, through a 2-entry repark queue back into
+level 1. The repark queue takes one node per cycle, the even half's first, and enters the placement
+stage in a cycle without an insertion. The distance of a moved node from the current period is
+computed as it is read and follows the period while the move waits.
 
-A level-1 slot of ``n`` nodes is cascaded in about ``n + 3`` cycles, so up to about 1,020 nodes per
-slot are in level 0 before their period starts. A larger slot keeps the cascade busy into its own
-period, and the next slot is taken when the walk ends. For example, when all 4,096 nodes of the large
-build fall due within one period, about 1,000 of them are in level 0 when the period starts and the
-rest arrive at one per cycle, most of them after their due cycle. The grant port takes one node per
-cycle, so the ready lists never run dry while nodes are due (``test_every_node_one_level1_slot``).
+A node that is already due when it is moved goes to the cursor's late stage, one per cycle, the even
+half's first. It waits there one cycle, so that the chain of the slot taken in its move cycle has
+arrived. When the expiry walk then holds nothing (no node in hand, no chain pending, no record and no
+chain arriving), every node that became eligible before it has been released, so the late node goes
+straight to its class's ready list and counts as due in the cycle after its move. Its class is read
+from the class copy in the move cycle, when the walk has no read of its own on that port. Otherwise
+it is pushed into its half's level-0 set in the slot of the next cycle, ahead of that half's own
+move, and counts as due in that slot, behind the nodes the walk still holds.
+
+A level-1 slot of ``n`` nodes is cascaded in about ``n / 2 + 3`` cycles, so up to about 2,040 nodes
+per slot are in level 0 before their period starts. A larger slot keeps the cascades busy into their
+own period, and the next slot is taken when a half's walk ends. For example, when all 4,096 nodes of
+the large build fall due within one period, about 2,040 of them are in level 0 when the period starts
+and the rest arrive at two per cycle, many of them after their due cycle. The grant port takes one
+node per cycle, so the ready lists never run dry while nodes are due
+(``test_every_node_one_level1_slot``).
 
 Reads and writes per cycle
 --------------------------
 
 The table lists every array of the wheel and which operation uses which port. All of them are
-``gv_ram_1r1w`` wrappers. An insertion, a cascade move, an expiry step and a grant pop of the same
-cycle never share a port, so the wheel sustains one of each per cycle. The only wait is a cascade
-move into level 0 behind an insertion of a node of the same link bank, which costs the cascade one
+``gv_ram_1r1w`` wrappers. An insertion, a cascade move of each half, an expiry step and a grant pop
+of the same cycle never share a port, so the wheel sustains one insertion, two cascade moves, one
+expiry step and one grant pop per cycle. The waits are a cascade move into level 0 behind an
+insertion of a node of the same half, a move behind a late node of its half that the late stage
+hands back, and a second late node or repark in one cycle. Each costs the waiting cascade one
 cycle.
 
 .. list-table:: Array ports per operation (R read, W write), large build
@@ -242,31 +256,31 @@ cycle.
      - Expiry step
      - Grant pop
      - Per cycle
-   * - Level-1 head, push copy (1,024 x 13, 1r1w)
+   * - Level-1 head, push copy, per half (1,024 x 13, 1r1w)
      - R, W
      - (repark R, W)
      -
      -
      - 1 R, 1 W
-   * - Level-1 head, take copy (1,024 x 13, 1r1w)
+   * - Level-1 head, take copy, per half (1,024 x 13, 1r1w)
      - W
      - R (take)
      -
      -
      - 1 R, 1 W
-   * - Level-1 take toggles, two copies (1,024 x 1, 1r1w)
+   * - Level-1 take toggles, two copies per half (1,024 x 1, 1r1w)
      - R
      - R, W (take)
      -
      -
      - 1 R, 1 W each
-   * - Level-1 link (4,096 x 13, 1r1w)
+   * - Level-1 link, per half (2,048 x 13, 1r1w)
      - W
      - R (walk)
      -
      -
      - 1 R, 1 W
-   * - Due copy (4,096 x 26, 1r1w)
+   * - Due copy, per half (2,048 x 26, 1r1w)
      - W
      - R (walk)
      -
@@ -278,7 +292,7 @@ cycle.
      - R, W (take)
      -
      - 1 R, 1 W per copy
-   * - Level-0 heads and toggles, cascade set (2,048 slots, as level 1)
+   * - Level-0 heads and toggles, cascade set per half (2,048 slots, as level 1)
      -
      - R, W
      - R, W (take)
@@ -286,11 +300,11 @@ cycle.
      - 1 R, 1 W per copy
    * - Level-0 link, two banks (2 x 2,048 x 13, 1r1w)
      - W
-     - W (other bank)
+     - W (own bank)
      - R (walk)
      -
      - 1 R, 1 W per bank
-   * - Expiry records (4,096 x 26, 1r1w)
+   * - Expiry records (4,096 x 39, 1r1w)
      -
      -
      - W (take), R
@@ -298,7 +312,7 @@ cycle.
      - 1 R, 1 W
    * - Class copy (4,096 x 3, 1r1w)
      - W
-     -
+     - (late R)
      - R (walk)
      -
      - 1 R, 1 W
@@ -410,8 +424,11 @@ tombstoned. Each class has a signed deficit.
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
 sign bit of the stored value. Each flag vector goes through two one-hot picks side by side, one over
-the classes from the turn on and one over all of them, so the inputs reach ``o_grant_pop`` and
-``o_grant_tc`` through a handful of gate levels and no adder sits between them.
+the classes from the turn on and one over all of them, so the inputs reach ``o_grant_pop`` through a
+handful of gate levels and no adder sits between them. ``o_grant_tc`` does not encode the pick. It
+comes from four index trees of halves (credit from the turn on, credit, round from the turn on,
+round) over a second copy of the eligible classes, so the fanout of the pick into the payload and
+the debts stays off the output path.
 
 In the cycle of the decision a class can only earn, so each class adds up its debt less its quantum
 beside the decision, which picks that or the debt as it stands. The allowance of a grant is charged
@@ -647,9 +664,10 @@ pacer alone (``dv/unit/pacer``). The bench plays lane T and the transmit engine 
 grant against the rules: no grant before the due cycle, the payload of the node, no node overtaken in
 its class by one inserted at least 16 cycles later with a later due cycle, no grant from a paused
 class, no tombstoned grant, quotas, and one transfer per cycle. Expected shares come from the quanta.
-The harness also shows the bench the pushes into level 1 and the cascade moves into level 0, so a
-node moved after its due cycle counts as due in the slot it is placed in, and a node still in level 1
-is not yet due for the order check.
+The harness also shows the bench the pushes into level 1, the moves of both cascade halves and the
+late nodes that the late stage hands back to level 0, so a node moved after its due cycle counts as
+due in the cycle after its move or in the slot it is later placed in, and a node still in level 1 is
+not yet due for the order check.
 
 ``test_walk`` in ``dv/unit/wheel`` fills a paused class with one node per QP in a known order,
 destroys some of them and checks that every destroyed QP's node is discarded and its tombstone
@@ -718,10 +736,10 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - A level-1 slot of 3,000 nodes cascaded while four fast QPs insert into level 0
      - The main insert port never refuses an insertion, 26 grants of each fast QP meanwhile
    * - All 4,096 nodes due at random in one period, inserted through one level-1 slot
-     - No lost grant slot, 2,576 nodes moved after their due cycle, all granted by 3,080 cycles
-       after the period ends
+     - No lost grant slot, 1,285 nodes moved after their due cycle (2,576 with one cascade), all
+       granted by 3,080 cycles after the period ends
    * - All 4,096 nodes due in the same cycle of one level-1 slot
-     - No lost grant slot, 2,558 nodes moved after their due cycle
+     - No lost grant slot, 1,020 nodes moved after their due cycle (2,558 with one cascade)
    * - Small wheel (32 slots a level): due times up to 30 horizons ahead, stamp wrap
      - All on time
    * - Small wheel, all 256 nodes through level 1
@@ -746,13 +764,15 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - All as specified
 
 The proof harness ``dv/formal/wheel`` wraps ``gv_wheel_levels`` (insert pipeline, placement, both
-levels, cascade, cursor and expiry walk) with eight numbered nodes of two classes and ghost state,
+levels, both cascade halves, the late stage, cursor and expiry walk) with eight numbered nodes of two classes and ghost state,
 and checks at the release port into the ready lists: every release is a queued node of its class
 (nothing invented or duplicated), no release is early, no release overtakes a node of its class
 that was inserted more than 6 cycles earlier with an earlier due cycle, and every queued node is
 released within ``PROGRESS`` cycles of its due cycle or its insertion, whichever is later (nothing
-lost). A node moved after its due cycle counts as due in the slot it is placed in, and a node still
-in level 1 is left out of the order check. The environment inserts free tags while the wheel is
+lost). A node moved after its due cycle counts as due in the cycle after its move, or in the slot
+it is placed in when the late stage hands it back to level 0, and a node still in level 1 is left
+out of the order check. Late nodes released straight from the late stage leave through the same
+release port, so the same checks cover them. The environment inserts free tags while the wheel is
 ready and holds the release for at most one cycle in a row, as an unlink does. The ready lists,
 the pool and the skids are outside the proof and are covered by the unit tests.
 
@@ -760,9 +780,9 @@ SymbiYosys runs two bounded model checks with bitwuzla (``wheel.sby``). Task ``s
 slots a level, due times from 4 cycles behind to 40 ahead (every placement, parking beyond the
 horizon included) and ``PROGRESS`` 12. Task ``slots8`` has 8 slots a level, due times up to 80
 ahead and ``PROGRESS`` 16. Both use slot banks of two entries, so the slot arrays clear in two
-cycles after reset. Both pass to depth 16 (steps 0 to 15), in 4 min 44 s and 5 min 4 s on a
-loaded machine. A step takes about twice as long as the one before, and step 17 took more than
-eight minutes. The proofs are bounded by that depth. A node inserted in the first cycle after the
+cycles after reset. Both pass to depth 16 (steps 0 to 15), in 2 min 49 s and 3 min 14 s on a
+loaded machine with two cascade halves and three level-0 sets. A step takes about twice as long as
+the one before. The proofs are bounded by that depth. A node inserted in the first cycle after the
 clear is released at the earliest eight cycles later, so within 16 steps the order and the ghost
 checks see the first releases, while the progress assertion cannot fire yet. Progress therefore
 rests on the simulation below and on the unit tests. The same properties run as concurrent SVA in
@@ -776,9 +796,10 @@ Size
 ``make synth SYNTH_TOP=gv_wheel`` synthesizes the wheel alone in the large build through the ASAP7
 flow. The table gives the standard cells of each instance before buffering, with the RAM wrappers'
 glue inside it, and the worst slow-corner slack at 600 MHz after ``repair_design -pre_placement``.
-The whole wheel has 31,427 cells (2,967 of them flops) and 480 register-file macros and meets timing
-with 124 ps to spare and no violating endpoint. The same run on the design with occupancy words and
-one push port per level gave 61,682 cells and 13 ps.
+The whole wheel has 35,817 cells (3,226 of them flops) and 576 register-file macros and meets timing
+with 161 ps to spare and no violating endpoint. The same run before the cascade was split into two
+halves gave 31,815 cells (2,968 flops) and 63 ps, and the design with occupancy words and one push
+port per level gave 61,682 cells and 13 ps.
 
 .. list-table:: gv_wheel, large build, ASAP7 synthesis
    :header-rows: 1
@@ -789,31 +810,33 @@ one push port per level gave 61,682 cells and 13 ps.
      - Worst slack (ps)
    * - ``gv_wheel`` (insert skids, completion correction)
      - 1,127
-     - 124
+     - 175
    * - Allowance copy (4,096 x 16)
      - 1,001
-     - 914
-   * - ``gv_wheel_levels`` (pipeline, placement, level 1, both level-0 sets, cascade, cursor)
-     - 12,195
-     - 434
+     - 917
+   * - ``gv_wheel_levels`` (pipeline, placement, both level-1 halves and cascades, three level-0
+       sets, cursor, late stage)
+     - 16,515
+     - 421
    * - ``gv_node_pool``
-     - 3,296
-     - 290
+     - 3,307
+     - 307
    * - ``gv_ready_lists``
-     - 13,808
-     - 169
+     - 13,867
+     - 161
 
 Most of the cells are the read multiplexers of the node-indexed RAM wrappers. A 1r1w array of 4,096
 entries is built from 32 register-file tiles of 128 entries, and its read multiplexer costs about
-60 cells per bit of width: the due copy (26 bits) and the expiry records (26 bits) about 1,500 each,
-the arbiter payload (35 bits) 1,973, and each 12 to 16-bit array 760 to 1,000. Inside
-``gv_wheel_levels`` the two level-0 sets take about 1,380 cells each and the logic of the pipeline,
-placement, cascade and cursor 3,398. The ready lists' own logic is 11,010 cells, most of them the 24
+60 cells per bit of width: the expiry records (39 bits) about 2,300, the arbiter payload (35 bits)
+1,973, and each 12 to 16-bit array 760 to 1,000. The two halves of the due copy and of the level-1
+link cost about as much as one array of the full depth. The second cascade half with its level-1
+set, the third level-0 set and the wider expiry records added about 4,000 cells to
+``gv_wheel_levels``. The ready lists' own logic is about 11,000 cells, most of them the 24
 head-buffer entries of 48 bits and their tombstone compares. With four entries per buffer the ready
-lists had 16,577 cells. ``gv_tombstones`` alone has 2,839 cells with 307 ps of slack, so the scheduler of the budget
-(wheel, pool, ready lists and tombstones) comes to 34,266 cells.
+lists had 16,577 cells. ``gv_tombstones`` alone has 2,839 cells with 307 ps of slack, so the
+scheduler of the budget (wheel, pool, ready lists and tombstones) comes to 38,656 cells.
 
-With ``GV_ASAP7_MACROS`` the wheel's arrays take 480 register-file tiles, most of them 128 x 64 bits.
+With ``GV_ASAP7_MACROS`` the wheel's arrays take 576 register-file tiles, most of them 128 x 64 bits.
 A 4,096 x 12 array is built from 32 tiles of which 52 of the 64 bits go unused, and every bank of
 128 slots of a slot array is one tile.
 
@@ -838,10 +861,10 @@ the configuration take in the block, so paths from inputs show less slack here t
      - 228
      - ``bytes * TPB`` mantissa product into its stage register
    * - ``gv_tc_arb``
-     - 5,381
+     - 5,530
      - 444
-     - -129 (3 endpoints)
-     - Head and pause inputs through the class pick to ``o_grant_tc``, against the output budget
+     - 9
+     - Pause input through the class index tree to ``o_grant_tc``, against the output budget
    * - ``gv_tombstones``
      - 2,839
      - 321
@@ -860,15 +883,19 @@ three against 1.0000 with four. Two entries lose grants whenever one class is po
 Limitations
 -----------
 
-* The wheel, pool, ready lists and tombstones take 34,266 cells against 22,000. The
-  node-indexed arrays cost about 60 cells per bit of width in read multiplexers, because the only
-  one-read one-write macros are 128 entries deep, and the ready lists' head buffers cost about
-  11,000. One-port banks of the deeper macros were tried for the arbiter payload and the due copy,
+* The wheel, pool, ready lists and tombstones take 38,656 cells against 22,000 (34,266 before the
+  cascade was split, which added about 4,000). The node-indexed arrays cost about 60 cells per bit
+  of width in read multiplexers, because the only one-read one-write macros are 128 entries deep,
+  and the ready lists' head buffers cost about 11,000. One-port banks of the deeper macros were tried for the arbiter payload and the due copy,
   with writes deferred past reads, and cost more than the arrays they replaced, because the
   one-port wrapper picks 256-entry tiles for them.
-* A level-1 slot of more than about 1,020 nodes keeps the cascade busy into its own period. Its later
-  nodes reach level 0 after their due cycle and count as due when placed, so nodes of one class can
-  leave in a different order than their due cycles, and the next level-1 slot is taken late.
+* A level-1 slot of more than about 2,040 nodes keeps the cascades busy into their own period. Its
+  later nodes are moved after their due cycle and count as due when moved, so nodes of one class
+  can leave in a different order than their due cycles, and the next level-1 slot is taken late.
+  While the expiry walk holds earlier nodes, a late node goes through level 0 behind them rather
+  than straight to its ready list, so it is presented about seven cycles after its move.
+* Two late nodes or two reparks in one cycle take turns, the even half first, so the odd half's
+  cascade waits a cycle.
 * The expiry records FIFO has 4,096 entries, one per node, because a pending record always holds a
   node of its own. A smaller bound has not been shown.
 * After reset the insert ports stay low for 128 cycles while the slot arrays clear.
@@ -877,9 +904,9 @@ Limitations
   31 cycles after a destroy, which can cost a grant each time, and makes no progress at all in laps
   that only follow pushes. A lap starts from the list head again after every tombstone insert, and
   every push into a paused class that is not being walked costs a whole lap of reads.
-* Alone, ``gv_tc_arb`` misses 600 MHz by 70 ps on paths from the head allowance, with an input
-  delay of 500 ps on that port. In place the allowance comes from the head buffers' flops through
-  a 3:1 multiplexer.
+* Alone, ``gv_tc_arb`` meets 600 MHz on ``o_grant_tc`` with only 9 ps to spare against the output
+  budget of 30% of the period. The class index comes from its own copy of the eligible classes,
+  which synthesis keeps apart from the decision's copy only through a ``keep`` attribute.
 * The wheel's longest paths run through the pointer chases, where a link RAM's read data is the next
   read address, and through the ready lists' refill choice. They meet 600 MHz after synthesis with
-  124 ps of margin and have not been through placement.
+  161 ps of margin and have not been through placement.
