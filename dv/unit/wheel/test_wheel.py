@@ -479,8 +479,9 @@ async def test_every_node_one_level1_slot(dut):
     await drain(bench, base + 2 * nodes)
     end = max(cycle for cycle, _, _, _ in bench.grant_log) + 1
     lost = lost_slots(bench, dues, base, end)
-    dut._log.info("%d nodes due in cycles %d to %d, granted by cycle %d, %d late moves, "
-                  "%d lost grant slots", nodes, base, base + 1023, end, bench.late_moves, lost)
+    dut._log.info("%d nodes due in cycles %d to %d, granted by cycle %d, %d late moves (%d of them "
+                  "handed back to level 0), %d lost grant slots", nodes, base, base + 1023, end,
+                  bench.late_moves, bench.replaced, lost)
     assert all(qp.grants == 1 for qp in bench.qps.values())
     assert lost == 0, f"{lost} lost grant slots"
 
@@ -501,6 +502,39 @@ async def test_every_node_one_cycle(dut):
     await drain(bench, base + 2 * nodes)
     end = max(cycle for cycle, _, _, _ in bench.grant_log) + 1
     lost = lost_slots(bench, dues, base, end)
-    dut._log.info("granted from cycle %d to %d, %d late moves, %d lost grant slots",
-                  min(bench.grant_cycles), end, bench.late_moves, lost)
+    dut._log.info("granted from cycle %d to %d, %d late moves (%d of them handed back to level 0), "
+                  "%d lost grant slots", min(bench.grant_cycles), end, bench.late_moves,
+                  bench.replaced, lost)
     assert lost == 0, f"{lost} lost grant slots"
+
+
+@cocotb.test()
+async def test_late_nodes_straight_to_ready(dut):
+    """A level-1 slot whose late nodes come while level 0 holds nothing due: the late stage
+    releases them straight to the ready lists, and each is granted soon after its move."""
+    bench = Bench(dut, tb_shift=4, seed=39, cpl_latency=3)
+    await bench.start()
+    nodes = 2200
+    early = 100
+    base = (nodes // 1024 + 3) * 1024
+    # The cascades take each half's stack from its top, so the nodes inserted last move first.
+    # The 2,100 nodes due at the end of the period fill the lead period, and the 100 due in its
+    # second cycle are moved after it, one by one.
+    for qpn in range(nodes):
+        due = base + 1 if qpn < early else base + 1020
+        tc = qpn * TC_COUNT // nodes
+        bench.doorbell(bench.add_qp(Qp(qpn, tc, 0, allowance=64, work=1)), due_cycle=due)
+    assert await bench.wait_until(lambda: bench.outstanding_count() == nodes, base - 1100), \
+        "not every node was inserted a period ahead"
+    await drain(bench, base + 2 * nodes)
+    late = {qpn: bench.late_log[qpn] for qpn in range(early) if qpn in bench.late_log}
+    waits = [granted - effective for effective, granted in late.values()]
+    direct = bench.late_moves - bench.replaced
+    dut._log.info("%d of %d early nodes moved after their due cycle, %d late moves, %d of them "
+                  "handed back to level 0, grants %d to %d cycles after the move", len(late), early,
+                  bench.late_moves, bench.replaced, min(waits, default=-1), max(waits, default=-1))
+    assert all(qp.grants == 1 for qp in bench.qps.values())
+    # The last few of a half's lead-period moves can still be on time, so most, not all, are late
+    assert len(late) >= early * 9 // 10, f"only {len(late)} of the {early} early nodes moved late"
+    assert direct >= len(late), f"only {direct} late nodes went straight to the ready lists"
+    assert max(waits) < 16, f"a late node waited {max(waits)} cycles after its move"

@@ -114,6 +114,8 @@ class Bench:
         # in the slot they are placed in, the cycle after the move
         self.level1 = set()
         self.placed_late = {}
+        # Move cycle plus one of every late node and its grant cycle, by QPN, kept for the tests
+        self.late_log = {}
         self.late_moves = 0
         self.replaced = 0
 
@@ -389,6 +391,8 @@ class Bench:
                             f"(due {other[0]})")
                 break
         self.late.append(now - max(effective, accepted))
+        if tag in self.placed_late:
+            self.late_log[qpn] = (self.placed_late[tag], now)
         self.placed_late.pop(tag, None)
         del self.outstanding[tc][tag]
 
