@@ -222,7 +222,9 @@ A node that is already due when it is moved goes to the cursor's late stage, one
 half's first. It waits there one cycle, so that the chain of the slot taken in its move cycle has
 arrived. When the expiry walk then holds nothing (no node in hand, no chain pending, no record and no
 chain arriving), every node that became eligible before it has been released, so the late node goes
-straight to its class's ready list and counts as due in the cycle after its move. Its class is read
+straight to its class's ready list and counts as due in the cycle after its move. It is then
+granted four cycles after its move when nothing competes
+(``test_late_nodes_straight_to_ready``). Its class is read
 from the class copy in the move cycle, when the walk has no read of its own on that port. Otherwise
 it is pushed into its half's level-0 set in the slot of the next cycle, ahead of that half's own
 move, and counts as due in that slot, behind the nodes the walk still holds.
@@ -740,6 +742,10 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
        granted by 3,080 cycles after the period ends
    * - All 4,096 nodes due in the same cycle of one level-1 slot
      - No lost grant slot, 1,020 nodes moved after their due cycle (2,558 with one cascade)
+   * - A level-1 slot of 2,200 nodes whose 100 nodes due in the period's second cycle are moved
+       last, while level 0 holds nothing due
+     - 99 moved after their due cycle, all released straight to the ready lists, each granted 4
+       cycles after its move
    * - Small wheel (32 slots a level): due times up to 30 horizons ahead, stamp wrap
      - All on time
    * - Small wheel, all 256 nodes through level 1
