@@ -52,7 +52,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M063 | gv_wheel_levels | rtl/gv_wheel_levels.sv | 166 | `x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] - next_period);` | `x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] + next_period);` | data | unit/wheel | killed by test_wheel.test_light_load_timing | 2523c2e |
 | M064 | gv_slot_lists | rtl/gv_slot_lists.sv | 135 | `assign take_re = i_take_valid && (bank_of(i_take_slot) == BANK_W'(bank));` | `assign take_re = i_take_valid && (bank_of(i_take_slot) != BANK_W'(bank));` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
 | M065 | gv_slot_lists | rtl/gv_slot_lists.sv | 79 | `take_r <= 1'b0;` | `take_r <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_dwrr_shares | c12def7 |
-| M066 | gv_wheel_cascade | rtl/gv_wheel_cascade.sv | 145 | `o_move_valid <= 1'b0;` | `o_move_valid <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
+| M066 | gv_wheel_cascade | rtl/gv_wheel_cascade.sv | 145 | `o_move_valid <= 1'b0;` | `o_move_valid <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | 9731035 |
 | M067 | gv_wheel_cursor | rtl/gv_wheel_cursor.sv | 219 | `end else if (issue && !(advance && !link.next_last)) begin` | `end else if (issue && !(advance && link.next_last)) begin` | control | unit/wheel | killed by test_wheel.test_light_load_timing | 2523c2e |
 | M068 | gv_wheel | rtl/gv_wheel.sv | 100 | `skid_valid_r[port] <= 1'b1;` | `skid_valid_r[port] <= 1'b0;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
 | M069 | gv_catchup | rtl/gv_catchup.sv | 330 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | equivalent (waived.txt) | f3f6e11 |
