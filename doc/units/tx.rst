@@ -222,12 +222,12 @@ A node that is already due when it is moved goes to the cursor's late stage, one
 half's first. It waits there one cycle, so that the chain of the slot taken in its move cycle has
 arrived. When the expiry walk then holds nothing (no node in hand, no chain pending, no record and no
 chain arriving), every node that became eligible before it has been released, so the late node goes
-straight to its class's ready list and counts as due in the cycle after its move. It is then
-granted four cycles after its move when nothing competes
-(``test_late_nodes_straight_to_ready``). Its class is read
-from the class copy in the move cycle, when the walk has no read of its own on that port. Otherwise
-it is pushed into its half's level-0 set in the slot of the next cycle, ahead of that half's own
-move, and counts as due in that slot, behind the nodes the walk still holds.
+straight to its class's ready list and counts as due in the cycle after its move. Its class is read
+from the class copy in the move cycle, when the walk has no read of its own on that port. When
+nothing competes, such a node is granted four cycles after its move
+(``test_late_nodes_straight_to_ready``). Otherwise the late node is pushed into its half's level-0
+set in the slot of the next cycle, ahead of that half's own move, and counts as due in that slot,
+behind the nodes the walk still holds.
 
 A level-1 slot of ``n`` nodes is cascaded in about ``n / 2 + 3`` cycles, so up to about 2,040 nodes
 per slot are in level 0 before their period starts. A larger slot keeps the cascades busy into their
@@ -786,8 +786,8 @@ SymbiYosys runs two bounded model checks with bitwuzla (``wheel.sby``). Task ``s
 slots a level, due times from 4 cycles behind to 40 ahead (every placement, parking beyond the
 horizon included) and ``PROGRESS`` 12. Task ``slots8`` has 8 slots a level, due times up to 80
 ahead and ``PROGRESS`` 16. Both use slot banks of two entries, so the slot arrays clear in two
-cycles after reset. Both pass to depth 16 (steps 0 to 15), in 2 min 49 s and 3 min 14 s on a
-loaded machine with two cascade halves and three level-0 sets. A step takes about twice as long as
+cycles after reset. Both pass to depth 16 (steps 0 to 15) with two cascade halves and three
+level-0 sets, in 1 min 30 s and 1 min 52 s (``make formal``) on a loaded machine. A step takes about twice as long as
 the one before. The proofs are bounded by that depth. A node inserted in the first cycle after the
 clear is released at the earliest eight cycles later, so within 16 steps the order and the ghost
 checks see the first releases, while the progress assertion cannot fire yet. Progress therefore
