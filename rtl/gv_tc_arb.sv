@@ -100,6 +100,23 @@ module gv_tc_arb
     return mask;
   endfunction
 
+  if (TC_COUNT != 8) begin : g_class_count
+    $error("the index trees are written for eight classes");
+  end
+
+  // Index of the lowest set bit as a tree of halves, for the class outputs
+  function automatic tc_t lowest_index(logic [TC_COUNT-1:0] bits);
+    logic [3:0] half;
+    logic low_half;
+    logic low_pair;
+    logic low_bit;
+    low_half = |bits[3:0];
+    half = low_half ? bits[3:0] : bits[7:4];
+    low_pair = |half[1:0];
+    low_bit = low_pair ? half[0] : (half[2] || !half[3]);
+    return {!low_half, !low_pair, !low_bit};
+  endfunction
+
   // First set bit at or after the turn, else the first at all, one-hot. Two plain picks side by
   // side keep the rotation off a chain of eight steps.
   function automatic logic [TC_COUNT-1:0] first_from(logic [TC_COUNT-1:0] bits,
@@ -244,7 +261,29 @@ module gv_tc_arb
   assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
   assign data_free = load_free && !send_cnp;
   assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
-  assign grant_tc = encode(grant_pick);
+
+  // The port's class comes from index trees beside the one-hot picks. They have their own copy
+  // of the eligible classes, kept apart from the decision's, and masks from flops, so that the
+  // fanout of the decision into the debts and the payload stays off the output path.
+  (* keep *)logic [TC_COUNT-1:0] eligible_out;
+  logic [TC_COUNT-1:0] credit_turn;
+  logic [TC_COUNT-1:0] round_turn;
+
+  assign eligible_out = i_head_valid & ~(i_xoff | i_head_dead);
+  assign credit_turn  = positive & from_turn_r;
+  assign round_turn   = positive_after_round & from_turn_r;
+
+  always_comb begin
+    if ((eligible_out & credit_turn) != '0) begin
+      grant_tc = lowest_index(eligible_out & credit_turn);
+    end else if ((eligible_out & positive) != '0) begin
+      grant_tc = lowest_index(eligible_out & positive);
+    end else if ((eligible_out & round_turn) != '0) begin
+      grant_tc = lowest_index(eligible_out & round_turn);
+    end else begin
+      grant_tc = lowest_index(eligible_out & positive_after_round);
+    end
+  end
 
   assign o_cnp_req_ready = send_cnp;
   assign o_grant_pop = grant;
@@ -252,7 +291,7 @@ module gv_tc_arb
 
   // Discard: any class, paused or not, the lowest first
   assign o_discard_pop = ready_r && (dead != '0) && i_discard_ready;
-  assign o_discard_tc = encode(lowest(dead));
+  assign o_discard_tc = lowest_index(dead);
   assign o_tomb_clr_valid = o_discard_pop;
   assign o_tomb_clr_qpn = i_head_qpn[o_discard_tc];
   assign o_tomb_clr_incarnation = i_head_incarnation[o_discard_tc];
