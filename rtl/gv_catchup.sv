@@ -18,6 +18,9 @@ module gv_catchup
     input logic    [TAG_W-1:0] i_tag,
     input cfg_t                i_cfg,
 
+    // A cut sets t_ref to the stamp itself
+    input logic i_restart,
+
     output logic                o_valid,
     output rp_ctx_t             o_rp,
     output logic    [TAG_W-1:0] o_tag,
@@ -41,6 +44,7 @@ module gv_catchup
   localparam int INNER_W = RATE_W + 2;
   localparam int SUM_W = RATE_W + 3;
   localparam int RESID_W = RATE_W + 2;
+  localparam int LANE_W = RATE_W + 6;
   localparam int TRIPLE_W = RATE_W + 2;
   localparam int CLAMP_W = 6;
   localparam int CLAMP_MAX = 63;
@@ -60,13 +64,6 @@ module gv_catchup
   typedef logic signed [DIST_W-1:0] dist_t;
   typedef logic signed [INNER_W-1:0] inner_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-
-  // Ceiling of a signed value over 2^shift, as floor plus a sticky carry
-  function automatic inner_t ceil_shift(inner_t value, logic [SHIFT_W-1:0] shift);
-    inner_t mask;
-    mask = ~(inner_t'(-1) <<< shift);
-    return (value >>> shift) + inner_t'((value & mask) != '0);
-  endfunction
 
   function automatic logic [CLAMP_W-1:0] clamp_count(logic [TICK_W-1:0] value);
     return (value > TICK_W'(CLAMP_MAX)) ? CLAMP_W'(CLAMP_MAX) : value[CLAMP_W-1:0];
@@ -118,6 +115,26 @@ module gv_catchup
     return sum;
   endfunction
 
+  // age * m + addend, mod 2^QUOT_W, in radix-4 rows. m is static, so its triple is formed in the
+  // background and every digit of age just picks 0, m, 2m or 3m.
+  function automatic logic [QUOT_W-1:0] recip_sum(tick_t age, logic [MUL_W-1:0] single,
+                                                  logic [MUL_W+1:0] triple,
+                                                  logic [QUOT_W-1:0] addend);
+    logic [QUOT_W-1:0] sum;
+    logic [MUL_W+1:0] row;
+    sum = addend;
+    for (int digit = 0; digit < TICK_W / 2; digit++) begin
+      case (age[2*digit+:2])
+        2'd0: row = '0;
+        2'd1: row = (MUL_W + 2)'(single);
+        2'd2: row = (MUL_W + 2)'(single) << 1;
+        default: row = triple;
+      endcase
+      sum = sum + (QUOT_W'(row) << (2 * digit));
+    end
+    return sum;
+  endfunction
+
   // The rate product only matters below 2^20 + 19 * a. Past that the cap lies at least 19
   // firings back, which saturates the result. A product whose leading ones are bits i and j is
   // at least 2^(i + j), so it is past the bound once 2^(i + j) is.
@@ -157,6 +174,7 @@ module gv_catchup
   // Static configuration, one cycle behind i_cfg
 
   logic [TICK_W-1:0] recip_mul_r;
+  logic [MUL_W+1:0] recip_triple_r;
   logic [RSHIFT_W-1:0] recip_shift_r;
   rate_t rate_ai_r;
   rate_t rate_hai_r;
@@ -166,6 +184,8 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     recip_mul_r <= i_cfg.timer_recip[TICK_W-1:0];
+    recip_triple_r <= (MUL_W + 2)'(i_cfg.timer_recip[MUL_W-1:0]) +
+        ((MUL_W + 2)'(i_cfg.timer_recip[MUL_W-1:0]) << 1);
     recip_shift_r <= i_cfg.timer_recip[MUL_W+:RSHIFT_W];
     rate_ai_r <= i_cfg.rate_ai;
     rate_hai_r <= i_cfg.rate_hai;
@@ -203,6 +223,7 @@ module gv_catchup
   carry_t s1_carry_r;
   tick_t s1_age_r;
   tick_t s1_now_r;
+  logic s1_restart_r;
   tstage_t s1_thr_r;
   tstage_t s1_stage_base_r;
   logic s1_hyper_r;
@@ -219,6 +240,7 @@ module gv_catchup
     };
     s1_age_r <= i_now - i_rp.t_ref;
     s1_now_r <= i_now;
+    s1_restart_r <= i_restart;
     // Firings before t_stage passes F, and max(t_stage, F)
     s1_thr_r <= t_past ? '0 : to_f[TSTAGE_W-1:0];
     s1_stage_base_r <= t_past ? i_rp.t_stage : i_cfg.stage_f;
@@ -252,8 +274,9 @@ module gv_catchup
 
   // n2 = k - thr = (age * m - thr * 2^(16 + l)) >> (16 + l), one multiply with an addend
   assign thr_scaled = HIGH_W'(s1_thr_r) << recip_shift_r;
-  assign quotient_wide = booth_sum(
-      {1'b0, s1_age_r}, RATE_W'({1'b1, recip_mul_r}), ~{thr_scaled, TICK_W'(0)}, QUOT_W'(1)
+  assign quotient_wide = recip_sum(
+      s1_age_r, {1'b1, recip_mul_r}, recip_triple_r,
+      {~thr_scaled, TICK_W'(0)} + (QUOT_W'(1) << TICK_W)
   );
   assign quotient_high = quotient_wide[QUOT_W-1:TICK_W];
 
@@ -267,20 +290,23 @@ module gv_catchup
   logic s2_additive_r;
   tick_t s2_age_r;
   tick_t s2_now_r;
+  logic s2_restart_r;
 
   always_ff @(posedge i_clk) begin
     s2_carry_r <= s1_carry_r;
     s2_count_r <= count_t'(quotient_high >>> recip_shift_r);
     // L(n1) - RMAX
     s2_first_r <= first_sum;
-    // Gap less the first step
-    s2_excess_r <= EXCESS_W'(s1_gap_r) - EXCESS_W'(s1_hyper_r ? rate_ai_r : '0);
+    // Gap less the first step, less one. The inner term y is carried as y - 1 from here on, so
+    // that each ceiling of it is a plain floor: ceil(y / 2^w) = floor((y - 1) / 2^w) + 1.
+    s2_excess_r <= EXCESS_W'(s1_gap_r) + ~EXCESS_W'(s1_hyper_r ? rate_ai_r : '0);
     s2_thr_r <= s1_thr_r;
     s2_stage_base_r <= s1_stage_base_r;
     s2_hyper_r <= s1_hyper_r;
     s2_additive_r <= s1_additive_r;
     s2_age_r <= s1_age_r;
     s2_now_r <= s1_now_r;
+    s2_restart_r <= s1_restart_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -299,6 +325,7 @@ module gv_catchup
   logic signed [COUNT_W:0] stage_sum;
   tstage_t stage_new;
   logic [SHIFT_W-1:0] thr_shift;
+  inner_t excess_shifted;
   inner_t inner_two;
   logic [TICK_W-1:0] segment;
 
@@ -330,10 +357,10 @@ module gv_catchup
   assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :
       stage_sum[TSTAGE_W-1:0];
 
-  // Gap after the first segment less a2
+  // Gap after the first segment less a2, less one
   assign thr_shift = (s2_thr_r > tstage_t'(RATE_W)) ? SHIFT_W'(RATE_W) : s2_thr_r[SHIFT_W-1:0];
-  assign inner_two = INNER_W'(s3_a1) - INNER_W'(s3_a2) +
-      ceil_shift(inner_t'(s2_excess_r), thr_shift);
+  assign excess_shifted = inner_t'(s2_excess_r) >>> thr_shift;
+  assign inner_two = INNER_W'(s3_a1) - INNER_W'(s3_a2) + excess_shifted;
 
   // Length of the segment that holds the cap
   always_comb begin
@@ -356,6 +383,7 @@ module gv_catchup
   tstage_t s3_t_stage_r;
   tick_t s3_age_r;
   tick_t s3_now_r;
+  logic s3_restart_r;
 
   always_ff @(posedge i_clk) begin
     s3_carry_r <= s2_carry_r;
@@ -372,25 +400,27 @@ module gv_catchup
     s3_t_stage_r <= stage_new;
     s3_age_r <= s2_age_r;
     s3_now_r <= s2_now_r;
+    s3_restart_r <= s2_restart_r;
   end
 
   // ---------------------------------------------------------------------------
   // Stage 4: locate the cap, coarse lanes then fine lanes
 
   logic capped;
-  logic [DIST_W-1:0] coarse_sum[COARSE_LANES+1];
+  logic far_dist;
+  logic [LANE_W-1:0] coarse_sum[COARSE_LANES+1];
   logic [COARSE_LANES+1:0] coarse_ge;
   logic [COARSE_LANES:0] coarse_hit;
   logic [COARSE_W-1:0] coarse_count;
-  logic [DIST_W-1:0] residual;
-  logic [DIST_W-1:0] fine_step[1:FINE_LANES];
+  logic [RESID_W-1:0] residual;
+  logic residual_over;
+  logic [RESID_W-1:0] fine_step[1:FINE_LANES];
   logic [FINE_LANES+1:0] fine_ge;
   logic signed [CLAMP_W:0] wa_base;
   logic [SHIFT_W-1:0] wa_group[FINE_LANES+1];
   logic [SHIFT_W-1:0] pre_group[COARSE_LANES+1];
   logic [SHIFT_W-1:0] pre_shift;
   logic [FINE_W-1:0] rest_group[FINE_LANES+1];
-  inner_t inner_mask;
   tick_t span_low;
   tick_t span_mask;
 
@@ -399,16 +429,18 @@ module gv_catchup
 
   // z = min(19, floor(D / a)) in two steps. Coarse lane m tests D >= 4m*a, and the fine lanes
   // test the residual D - 4q*a against a, 2a and 3a.
-  assign coarse_sum[0] = s3_dist_r;
+  // A D of 2^25 or more is past 19 * a for any step, so the lanes need only 25 bits of it
+  assign far_dist = s3_dist_r[LANE_W-1];
+  assign coarse_sum[0] = LANE_W'(s3_dist_r[LANE_W-2:0]);
   assign coarse_ge[0] = 1'b1;
   assign coarse_ge[COARSE_LANES+1] = 1'b0;
 
   for (genvar lane = 1; lane <= COARSE_LANES; lane++) begin : g_coarse
-    logic [DIST_W-1:0] step;
-    assign step = (lane == 3) ? (DIST_W'(s3_step3_r) << 2) :
-        (DIST_W'(s3_step_r) << (2 + $clog2(lane)));
-    assign coarse_sum[lane] = s3_dist_r - step;
-    assign coarse_ge[lane] = !coarse_sum[lane][DIST_W-1];
+    logic [LANE_W-1:0] step;
+    assign step = (lane == 3) ? (LANE_W'(s3_step3_r) << 2) :
+        (LANE_W'(s3_step_r) << (2 + $clog2(lane)));
+    assign coarse_sum[lane] = coarse_sum[0] - step;
+    assign coarse_ge[lane] = !coarse_sum[lane][LANE_W-1];
   end
 
   // The lanes read as a thermometer, so the last one set picks the residual
@@ -418,19 +450,23 @@ module gv_catchup
     for (int lane = 0; lane <= COARSE_LANES; lane++) begin
       coarse_hit[lane] = coarse_ge[lane] && !coarse_ge[lane+1];
       if (coarse_hit[lane]) coarse_count = COARSE_W'(lane);
-      residual = residual | (coarse_sum[lane] & {DIST_W{coarse_hit[lane]}});
+      residual = residual | (coarse_sum[lane][RESID_W-1:0] & {RESID_W{coarse_hit[lane]}});
     end
+    // Below the last lane the residual is under 4a. Past it, a residual too wide for its
+    // register is past 3a as well.
+    residual_over = coarse_hit[COARSE_LANES] &&
+        (coarse_sum[COARSE_LANES][LANE_W-2:RESID_W] != '0);
   end
 
-  assign fine_step[1] = DIST_W'(s3_step_r);
-  assign fine_step[2] = DIST_W'(s3_step_r) << 1;
-  assign fine_step[3] = DIST_W'(s3_step3_r);
+  assign fine_step[1] = RESID_W'(s3_step_r);
+  assign fine_step[2] = RESID_W'(s3_step_r) << 1;
+  assign fine_step[3] = RESID_W'(s3_step3_r);
 
   assign fine_ge[0] = 1'b1;
   assign fine_ge[FINE_LANES+1] = 1'b0;
 
   for (genvar lane = 1; lane <= FINE_LANES; lane++) begin : g_fine
-    assign fine_ge[lane] = (residual >= fine_step[lane]);
+    assign fine_ge[lane] = residual_over || (residual >= fine_step[lane]);
   end
 
   // Shift before the cap for each fine count, grouped by the coarse count. Uncapped, the whole
@@ -452,8 +488,7 @@ module gv_catchup
   end
 
   // The inner term is shifted here by the least of the four amounts, picked by the coarse
-  // lanes, so that stage 5 has at most three halvings left. The bits shifted out are kept as a
-  // sticky bit for the ceiling.
+  // lanes, so that stage 5 has at most three halvings left.
   always_comb begin
     for (int lane = 0; lane <= COARSE_LANES; lane++) begin
       pre_group[lane] = capped ?
@@ -469,11 +504,10 @@ module gv_catchup
     end
   end
 
-  assign inner_mask = ~(inner_t'(-1) <<< pre_shift);
 
   // k * TIMER below bit l, then t_ref + k * TIMER = now - (age - k * TIMER)
   assign span_low = span_rest(s3_age_r, s3_k_r, timer_r);
-  assign span_mask = tick_t'((MUL_W'(1) << recip_shift_r) - 1'b1);
+  assign span_mask = s3_restart_r ? '0 : tick_t'((MUL_W'(1) << recip_shift_r) - 1'b1);
 
   carry_t s4_carry_r;
   logic s4_capped_r;
@@ -486,7 +520,6 @@ module gv_catchup
   rate_t s4_step_r;
   logic [RESID_W-1:0] s4_residual_r;
   inner_t s4_inner_r;
-  logic s4_sticky_r;
   rate_t s4_rt_r;
   tstage_t s4_t_stage_r;
   tick_t s4_t_ref_r;
@@ -496,7 +529,7 @@ module gv_catchup
   always_ff @(posedge i_clk) begin
     s4_carry_r <= s3_carry_r;
     s4_capped_r <= capped;
-    s4_sat_big_r <= capped && s3_big_r;
+    s4_sat_big_r <= capped && (s3_big_r || far_dist);
     s4_sat_coarse_r <= capped && coarse_hit[COARSE_LANES];
     s4_coarse_r <= capped ? coarse_count : '0;
     s4_fine_ge_r <= fine_ge[FINE_LANES:1];
@@ -506,10 +539,9 @@ module gv_catchup
     else if (s3_case1_r) s4_wb_base_r <= (CLAMP_W + 1)'(s3_after_r) + 1'b1;
     else s4_wb_base_r <= (CLAMP_W + 1)'(1);
     s4_step_r <= s3_step_r;
-    // Capped: the residual D - 4q*a. Uncapped: a, so that stage 5 forms a - 1.
-    s4_residual_r <= capped ? residual[RESID_W-1:0] : RESID_W'(s3_step_r);
+    // Capped: the residual D - 4q*a. Uncapped: a, so that stage 5 forms a - 1 + ceil(y / 2^w).
+    s4_residual_r <= capped ? residual : RESID_W'(s3_step_r);
     s4_inner_r <= s3_inner_r >>> pre_shift;
-    s4_sticky_r <= ((s3_inner_r & inner_mask) != '0);
     s4_rt_r <= capped ? i_cfg.rate_max : rate_t'(i_cfg.rate_max + rate_t'(s3_dist_r));
     s4_t_stage_r <= s3_t_stage_r;
     s4_t_ref_r <= s3_now_r - (span_low & span_mask);
@@ -524,7 +556,6 @@ module gv_catchup
   logic [FINE_W-1:0] fine_pick;
   logic [FINE_W-1:0] rest_shift;
   inner_t inner_shifted;
-  logic inner_sticky;
   sum_t multiple_even;
   sum_t multiple_odd;
 
@@ -541,7 +572,6 @@ module gv_catchup
   assign fine_pick = s4_capped_r ? fine_count : '0;
   assign rest_shift = s4_rest_r[fine_count];
   assign inner_shifted = s4_inner_r >>> rest_shift;
-  assign inner_sticky = s4_sticky_r || ((s4_inner_r & ~(inner_t'(-1) <<< rest_shift)) != '0);
 
   // (r + 2) * a as 2a or 4a, plus a for odd r
   assign multiple_even = fine_pick[1] ? (sum_t'(s4_step_r) <<< 2) : (sum_t'(s4_step_r) <<< 1);
@@ -559,8 +589,7 @@ module gv_catchup
     s5_carry_r <= s4_carry_r;
     s5_sat_r <= s4_sat_big_r || (s4_sat_coarse_r && s4_fine_ge_r[FINE_LANES]);
     s5_wb_r <= s4_wb_base_r + (CLAMP_W + 1)'({s4_coarse_r, fine_pick});
-    s5_sum_r <= multiple_even + multiple_odd + ~sum_t'(s4_residual_r) + sum_t'(inner_shifted) +
-        sum_t'(inner_sticky);
+    s5_sum_r <= multiple_even + multiple_odd - sum_t'(s4_residual_r) + sum_t'(inner_shifted);
     s5_rt_r <= s4_rt_r;
     s5_t_stage_r <= s4_t_stage_r;
     s5_t_ref_r <= s4_t_ref_r;
@@ -672,7 +701,7 @@ module gv_catchup
   // Both lane groups read as thermometers whenever the cap is in range
   a_bank_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[2] && capped && !s3_big_r |->
+                   valid_r[2] && capped && !s3_big_r && !far_dist |->
                    ((coarse_ge & ~(coarse_ge << 1)) >> 1) == '0 &&
                    ((fine_ge & ~(fine_ge << 1)) >> 1) == '0);
 
@@ -683,7 +712,7 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     exact_dist_r <= 64'(s2_first_r) + 64'(s2_count_r) * 64'(rate_step);
-    exact_t_ref_r <= s3_now_r - s3_age_r + s3_k_r * timer_r;
+    exact_t_ref_r <= s3_restart_r ? s3_now_r : (s3_now_r - s3_age_r + s3_k_r * timer_r);
   end
 
   a_product_exact :

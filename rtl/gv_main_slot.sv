@@ -246,6 +246,7 @@ module gv_main_slot
       .i_rp         (catch_rp),
       .i_now        (catch_now),
       .i_tag        (catch_tag),
+      .i_restart    (1'b0),
       .o_valid      (catch_out_valid),
       .o_rp         (catch_out_rp),
       .o_tag        (catch_out_tag),

@@ -34,7 +34,6 @@ module gv_rp_cut
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     rp_op_e op;
-    tick_t now;
   } ride_t;
 
   // Catch-up to the stamp
@@ -44,7 +43,7 @@ module gv_rp_cut
   ride_t caught_ride;
   tstage_t stage_new;
 
-  assign ride = '{tag: i_tag, op: i_op, now: i_now};
+  assign ride = '{tag: i_tag, op: i_op};
 
   gv_catchup #(
       .TAG_W($bits(ride_t))
@@ -56,6 +55,7 @@ module gv_rp_cut
       .i_now        (i_now),
       .i_tag        (ride),
       .i_cfg        (i_cfg),
+      .i_restart    (i_op == RP_OP_CUT),
       .o_valid      (caught_valid),
       .o_rp         (caught_rp),
       .o_tag        (caught_ride),
@@ -114,6 +114,7 @@ module gv_rp_cut
   assign drop   = rate_t'(mul_drop_r);
   assign rc_cut = (drop > mul_headroom_r) ? i_cfg.rate_min : (mul_rp_r.rc - drop);
 
+  // A cut's t_ref is already its stamp, set by the catch-up
   always_comb begin
     result = mul_rp_r;
     if (mul_ride_r.op == RP_OP_CUT) begin
@@ -123,7 +124,6 @@ module gv_rp_cut
       result.t_stage = '0;
       result.b_stage = '0;
       result.byte_count = '0;
-      result.t_ref = mul_ride_r.now;
     end
   end
 

@@ -187,16 +187,29 @@ saturation. Both lane groups read as thermometer codes. The multiple ``3a`` is f
 early, and ``12a`` is the same register shifted by two. Seven lanes replace the 19 a single bank
 would need, at the cost of one more carry chain in series.
 
+The lanes are only as wide as the ranges allow. ``a`` is a 20-bit rate, so ``19a`` is below
+``19 * 2^20 < 2^25``, and a ``D`` of ``2^25`` or more saturates at once. The coarse lanes therefore
+work on the low 25 bits of ``D``. Below the last lane the residual is less than ``4a < 2^22``, so
+it is kept to 22 bits. Past the last lane it can be wider, but then it is past ``3a`` as well, so
+any of its bits above 21 sets all three fine lanes.
+
+Every ceiling of the inner term is taken as a floor. For an integer ``y``,
+``ceil(y / 2^w) = floor((y - 1) / 2^w) + 1``, so we carry ``y - 1`` in place of ``y`` and
+shift it arithmetically, with no sticky bits. Stage 2 forms ``g_0 - a1 - 1`` as ``g_0 + ~a1``, and
+stage 3 adds ``a1 - a2`` to the shifted term for two segments, which again gives the new inner
+term less one. The ``+ 1`` is left for stage 5.
+
 Stage 4 ends at the compare bits of the fine lanes, because two carry chains already fill it. The
 shift before the cap (``n2 - 1 - z``) depends on ``r``, but once ``q`` is known the four amounts
 differ by at most three. So stage 4 already shifts the inner term by the amount for ``r = 3``, next
-to the fine lanes, and keeps the bits shifted out as a sticky bit. Stage 5 picks the remaining
-zero to three halvings, and the ceiling is the floor plus one when either that sticky bit or a bit
-shifted out in stage 5 is set. Stage 5 also needs ``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the
-residual less one. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which enter the
-stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse lanes give ``q = 1`` and a
-residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms ``4000 - 2500 - 1 = 1499``,
-which is ``(6 + 2) * 1000 - 6500 - 1``.
+to the fine lanes, and stage 5 applies the remaining zero to three halvings. Two nested floors of
+halvings are one floor of their product, so the split changes nothing. Stage 5 also needs
+``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the residual less one, and the ``- 1`` cancels
+the ``+ 1`` of the inner ceiling. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which
+enter the stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse
+lanes give ``q = 1`` and a residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms
+``4000 - 2500 = 1500`` plus the shifted inner term, where ``(6 + 2) * 1000 - 6500 - 1 = 1499`` is
+left once the inner ceiling's ``+ 1`` is taken out.
 
 Example
 ~~~~~~~
@@ -281,8 +294,8 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
        ``RMAX`` and ``F`` are the signs of these subtractions. This is the only logic on the
        inputs.
    * - 2
-     - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend, and
-       ``D1 = rt - RMAX + thr * a1``.
+     - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend,
+       ``D1 = rt - RMAX + thr * a1``, and the gap less ``a1`` less one.
    * - 3
      - Segment split (``n2 <= 0``) and whether the cap is in the first segment,
        ``D = D1 + n2 * a`` from the rate multiply, the far flag, ``k = n2 + thr``, ``t_stage = min(1023, max(t_stage, F) + n2)``,
@@ -290,14 +303,17 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
    * - 4
      - Coarse and fine lanes, the residual, the inner term shifted by all but the last three
        halvings, and what is left of the shift for every ``r``.
-       ``t_ref + k * TIMER``, and ``rt`` at the end.
+       ``t_ref + k * TIMER`` (the stamp itself on ``i_restart``), and ``rt`` at the end.
    * - 5
      - ``z``, the last halvings of the inner term, and
-       ``(r + 2) * a - (D - 4q * a) - 1 + ceil(y / 2^w)``.
+       ``(r + 2) * a - (D - 4q * a) + floor((y - 1) / 2^w)``.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
-``o_stage_early`` is the new ``t_stage`` of stage 3, formed from stage 2's registers.
+``o_stage_early`` is the new ``t_stage`` of stage 3, formed from stage 2's registers. With
+``i_restart`` set, stage 4 takes the stamp itself as the new ``t_ref``. The cut sets this for a
+``CUT``, which restarts the stage counts at its stamp, so the stamp does not have to ride beside
+the catch-up. Lane T ties it low.
 
 .. list-table:: Datapath widths
    :header-rows: 1
@@ -315,9 +331,12 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
    * - ``D``
      - 27, signed
      - above ``-2^20``, below ``2^26`` unless the far flag is set
-   * - ``g - a1``, inner term ``y``
+   * - ``g - a1 - 1``, inner term ``y - 1``
      - 21 and 22, signed
-     - magnitude below ``2^20`` and ``2^21``
+     - from ``-2^20`` and ``-2^21``, below ``2^20`` and ``2^21``
+   * - lanes, residual
+     - 26 and 22
+     - ``D`` below ``2^25``, residual below ``4a`` (or wider past the last lane)
    * - stage 5 sum
      - 23, signed
      - above ``-2^21``, below ``2^22``
@@ -329,10 +348,15 @@ longer changes a value of that width.
 Only the bits that can matter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both large multiplies are radix-4 Booth multiplies with their addend in the same carry-save tree.
-Each pair of multiplier bits picks 0, ``a``, ``2a``, ``-a`` or ``-2a``, so 16 multiplier bits give
-nine rows where an array multiply has sixteen, and the tree is shallower. A negative row is the
-inverted multiple plus one, and one constant replaces the sign extension of all rows.
+Both large multiplies use radix-4 rows with their addend in the same carry-save tree, so 16
+multiplier bits give eight or nine rows where an array multiply has sixteen, and the tree is
+shallower. In the reciprocal multiply the multiplicand ``m`` is static, so its triple is formed in
+the background and each pair of bits of ``age`` picks 0, ``m``, ``2m`` or ``3m``. The eight rows are
+19 bits wide and need no sign. The rate multiply has a signed multiplier and a step that changes
+with every op, so it is a Booth multiply. Each pair of multiplier bits picks 0, ``a``, ``2a``,
+``-a`` or ``-2a``. A negative row is the inverted multiple plus one, and one constant replaces the
+sign extension of all rows. Triples of the two steps, kept in the background, would save the
+Booth logic, but their selects cost more than they save.
 
 The rate multiply is kept to 27 bits. ``n * a`` only matters while it is below ``2^20 + 19a``.
 Above that ``D`` is at least ``19a``, so the cap is 19 or more firings back and the result
@@ -431,8 +455,8 @@ carries. The second forms ``rc - drop``, clamps it at ``RMIN`` and computes
 ``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
 is seven cycles. Since ``alpha <= 1023``, the drop is below ``rc / 2`` and ``rc - drop`` never
 wraps. For a
-``CUT`` it then sets ``rt`` to the caught-up ``rc``, clears ``t_stage``, ``b_stage`` and
-``byte_count``, and sets ``t_ref`` to the stamp. A ``CATCHUP`` op returns the caught-up context.
+``CUT`` it then sets ``rt`` to the caught-up ``rc`` and clears ``t_stage``, ``b_stage`` and
+``byte_count``. Its ``t_ref`` is already the stamp, from the catch-up's ``i_restart``. A ``CATCHUP`` op returns the caught-up context.
 Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with
 ``J = 4`` has decayed to 541 after six firings, and the cut gives ``rt = 4801``,
 ``rc = 4801 - 1268 = 3533`` and ``alpha_cut = 571``.
@@ -500,7 +524,8 @@ closed form above. ``make regress`` in that folder runs everything below.
      - Powers of two and neighbours plus 3,000 random ``TIMER`` values, the start after reset, a
        restart while busy, and every ``TIMER`` from 1 to 65,535 in turn
    * - ``test_catchup``
-     - Lane T instance, 40 random configurations and about 5,400 ops, then long gaps in every phase
+     - Lane T instance, 40 random configurations and about 5,400 ops, a fifth of them with
+       ``i_restart``, then long gaps in every phase
    * - ``test_byte_step``
      - 60 random configurations with 9,000 steps, then sums just below, at and above one and two
        thresholds with ``b_stage`` at its limit, against the model's ``byte_step``

@@ -1,6 +1,7 @@
 """Unit tests of gv_catchup (the lane T instance) against the stepwise model."""
 
 import random
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -13,16 +14,17 @@ CATCHUP_LAT = 6
 
 
 def compare(dut, item):
-    want, tag, rp, now = item
+    want, tag, rp, now, restart = item
     got = unpack_rp(int(dut.o_rp.value))
     if got != want:
-        return f"catch-up of {describe(rp)} to {now}: got {describe(got)}, want {describe(want)}"
+        return (f"catch-up of {describe(rp)} to {now} (restart {restart}): got {describe(got)}, "
+                f"want {describe(want)}")
     if int(dut.o_tag.value) != tag:
         return f"tag {int(dut.o_tag.value):#x}, want {tag:#x}"
     return None
 
 
-async def run_epoch(bench, rng, cfg, ops, idle=0.1):
+async def run_epoch(bench, rng, cfg, ops, idle=0.1, restarts=0.2):
     dut = bench.dut
     tag_mask = (1 << len(dut.i_tag)) - 1
     dut.i_cfg.value = pack_cfg(cfg)
@@ -34,11 +36,17 @@ async def run_epoch(bench, rng, cfg, ops, idle=0.1):
         rp = random_ctx(rng, cfg)
         now = (rp.t_ref + random_age(rng, cfg)) % TICK_MOD
         tag = rng.getrandbits(32) & tag_mask
+        # A restart (the cut's) moves t_ref to the stamp and changes nothing else
+        restart = rng.random() < restarts
+        want = catch_up(rp, now, cfg)
+        if restart:
+            want = replace(want, t_ref=now)
         dut.i_valid.value = 1
         dut.i_rp.value = pack_rp(rp)
         dut.i_now.value = now
         dut.i_tag.value = tag
-        bench.issued((catch_up(rp, now, cfg), tag, rp, now))
+        dut.i_restart.value = int(restart)
+        bench.issued((want, tag, rp, now, restart))
     await FallingEdge(dut.i_clk)
     dut.i_valid.value = 0
     await bench.drain()
@@ -48,6 +56,7 @@ async def run_epoch(bench, rng, cfg, ops, idle=0.1):
 async def test_random(dut):
     """Random static configurations and contexts, one op per cycle."""
     bench = PipeBench(dut, CATCHUP_LAT, compare)
+    dut.i_restart.value = 0
     rng = random.Random(11)
     cfg = random_cfg(rng)
     dut.i_cfg.value = pack_cfg(cfg)
@@ -66,6 +75,7 @@ async def test_random(dut):
 async def test_back_to_back_long(dut):
     """Long gaps (large k) in every phase, no idle cycles."""
     bench = PipeBench(dut, CATCHUP_LAT, compare)
+    dut.i_restart.value = 0
     rng = random.Random(12)
     cfg = random_cfg(rng, timer=1)
     dut.i_cfg.value = pack_cfg(cfg)
