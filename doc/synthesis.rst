@@ -246,8 +246,9 @@ SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 v
      - ``u_ctx_cache`` of the full run less the arithmetic inside it
    * - Arithmetic
      - 28,000
-     - about 32,500
-     - Units alone: two catch-ups, cut with alpha decay, pacer with allowance, byte step
+     - 31,302
+     - Units alone: lane T's catch-up (9,409), the cut with its catch-up and alpha decay (13,776),
+       pacer with allowance (6,403), byte step (1,714)
    * - Scheduler
      - 22,000
      - 34,266
@@ -342,17 +343,20 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - 456, 458, 0
      - Division loaded at reset, one step per cycle
    * - ``gv_catchup``
-     - 12,508, 38, 0
      - 9,746, 45, 0
-     - One multiply-add for both segments, radix-4 Booth multiplies, trimmed rate product and span
+     - 9,409, 83, 0
+     - Radix-4 reciprocal rows over a static triple, cap lanes of 25 bits, the inner term carried
+       less one so that no ceiling needs a sticky bit. 984 flops (964 before)
    * - ``gv_rp_cut`` (with its catch-up and alpha decay)
-     - 17,440, 12, 0
      - 15,025, 119, 0
-     - Only the 19-bit drop of the cut product registered
+     - 13,776, 33, 0
+     - The stamp and ``alpha_cut`` no longer ride beside the catch-up, the cut multiply in radix-4
+       rows over the alpha tables' triple. 1,375 flops (1,506 before). Its catch-up is 9,374 cells,
+       the alpha tables 2,727 and the cut 1,675
    * - ``gv_alpha_decay``
-     - 2,702, 416, 0
      - 2,696, 472, 0
-     - Two adders removed
+     - 2,718, 390, 0
+     - Three times the result and the queried alpha registered for the cut
    * - ``gv_byte_step``
      - 1,790, 382, 0
      - 1,714, 239, 0

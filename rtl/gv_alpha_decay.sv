@@ -19,7 +19,11 @@ module gv_alpha_decay
     input  logic    i_valid,
     input  alpha_t  i_alpha,
     input  tstage_t i_stage,
-    output alpha_t  o_alpha
+    output alpha_t  o_alpha,
+
+    // Three times the result for the cut's multiply, and the queried alpha beside it
+    output logic    [ALPHA_W+1:0] o_alpha_triple,
+    output alpha_t                o_alpha_cut
 );
 
   localparam int NODES = 1 << ALPHA_W;
@@ -322,7 +326,10 @@ module gv_alpha_decay
   logic q5_fresh_r;
   logic q5_zero_r;
   alpha_t q5_alpha_r;
+  alpha_t alpha_nxt;
   alpha_t alpha_r;
+  logic [ALPHA_W+1:0] triple_r;
+  alpha_t alpha_cut_r;
 
   logic [LEVEL_W-1:0] q3_level;
   logic q3_above;
@@ -378,11 +385,17 @@ module gv_alpha_decay
   end
 
   // Q5: select the result
+  assign alpha_nxt = q5_fresh_r ? q5_alpha_r : (q5_zero_r ? '0 : ladder_rdata);
+
   always_ff @(posedge i_clk) begin
-    alpha_r <= q5_fresh_r ? q5_alpha_r : (q5_zero_r ? '0 : ladder_rdata);
+    alpha_r <= alpha_nxt;
+    triple_r <= (ALPHA_W + 2)'(alpha_nxt) + ((ALPHA_W + 2)'(alpha_nxt) << 1);
+    alpha_cut_r <= q5_alpha_r;
   end
 
   assign o_alpha = alpha_r;
+  assign o_alpha_triple = triple_r;
+  assign o_alpha_cut = alpha_cut_r;
 
   // ---------------------------------------------------------------------------
   // Table ports: the build owns them while busy, queries otherwise

@@ -7,7 +7,9 @@
 module gv_catchup
   import gv_pkg::*;
 #(
-    parameter int TAG_W = 1
+    parameter int TAG_W = 1,
+    // Without it alpha_cut is not carried and comes out as zero
+    parameter bit CARRY_ALPHA = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -233,7 +235,7 @@ module gv_catchup
 
   always_ff @(posedge i_clk) begin
     s1_carry_r <= '{
-        alpha_cut: i_rp.alpha_cut,
+        alpha_cut: CARRY_ALPHA ? i_rp.alpha_cut : '0,
         b_stage: i_rp.b_stage,
         byte_count: i_rp.byte_count,
         tag: i_tag

@@ -36,7 +36,26 @@ module gv_rp_cut
     rp_op_e op;
   } ride_t;
 
-  // Catch-up to the stamp
+  // rc * alpha in radix-4 rows, each pair of rate bits picking 0, alpha, 2 alpha or 3 alpha
+  function automatic logic [PROD_W-1:0] cut_product(rate_t rate, alpha_t single,
+                                                    logic [ALPHA_W+1:0] triple);
+    logic [PROD_W-1:0] sum;
+    logic [ALPHA_W+1:0] row;
+    sum = '0;
+    for (int digit = 0; digit < RATE_W / 2; digit++) begin
+      case (rate[2*digit+:2])
+        2'd0: row = '0;
+        2'd1: row = (ALPHA_W + 2)'(single);
+        2'd2: row = (ALPHA_W + 2)'(single) << 1;
+        default: row = triple;
+      endcase
+      sum = sum + (PROD_W'(row) << (2 * digit));
+    end
+    return sum;
+  endfunction
+
+  // Catch-up to the stamp. The alpha tables keep the stored alpha_cut beside the catch-up, which
+  // never changes it, so the catch-up does not carry it.
   ride_t ride;
   logic caught_valid;
   rp_ctx_t caught_rp;
@@ -46,7 +65,8 @@ module gv_rp_cut
   assign ride = '{tag: i_tag, op: i_op};
 
   gv_catchup #(
-      .TAG_W($bits(ride_t))
+      .TAG_W      ($bits(ride_t)),
+      .CARRY_ALPHA(1'b0)
   ) u_catchup (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -65,6 +85,8 @@ module gv_rp_cut
   // Current alpha, ready with the caught-up context. The tables take the new
   // t_stage four cycles before catch-up ends, as soon as gv_catchup knows k.
   alpha_t alpha;
+  logic [ALPHA_W+1:0] alpha_triple;
+  alpha_t alpha_stored;
 
   gv_alpha_decay u_alpha (
       .i_clk    (i_clk),
@@ -75,7 +97,9 @@ module gv_rp_cut
       .i_valid  (i_valid),
       .i_alpha  (i_rp.alpha_cut),
       .i_stage  (stage_new),
-      .o_alpha  (alpha)
+      .o_alpha  (alpha),
+      .o_alpha_triple(alpha_triple),
+      .o_alpha_cut(alpha_stored)
   );
 
   // Multiply stage
@@ -97,11 +121,12 @@ module gv_rp_cut
 
   always_ff @(posedge i_clk) begin
     mul_rp_r <= caught_rp;
+    mul_rp_r.alpha_cut <= alpha_stored;
     mul_ride_r <= caught_ride;
     mul_alpha_r <= alpha;
     mul_alpha_cut_r <= alpha_cut_update(alpha, i_cfg.alpha_gain);
     // Bits below the shift only feed carries, so only the drop is kept
-    mul_drop_r <= DROP_W'((PROD_W'(caught_rp.rc) * PROD_W'(alpha)) >> CUT_SHIFT);
+    mul_drop_r <= DROP_W'(cut_product(caught_rp.rc, alpha, alpha_triple) >> CUT_SHIFT);
     mul_headroom_r <= caught_rp.rc - i_cfg.rate_min;
   end
 
@@ -151,6 +176,16 @@ module gv_rp_cut
     else settled_r <= {settled_r[CUT_PATH_LAT-1:0], 1'b1};
     order_in_r <= {order_in_r[CUT_PATH_LAT-2:0], order_in};
   end
+
+  // The radix-4 rows against the plain product
+  logic [DROP_W-1:0] exact_drop_r;
+
+  always_ff @(posedge i_clk) begin
+    exact_drop_r <= DROP_W'((PROD_W'(caught_rp.rc) * PROD_W'(alpha)) >> CUT_SHIFT);
+  end
+
+  a_drop_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> mul_drop_r == exact_drop_r);
 
   a_no_issue_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !o_busy);

@@ -444,19 +444,24 @@ writes are registered before they reach their tables, so no path runs from one m
 
 The query is pipelined to match the catch-up. The node read is issued with the op, ``t`` arrives two
 cycles later from ``gv_catchup`` (``o_stage_early``, the new ``t_stage`` formed as soon as ``k`` is
-known), and the alpha is registered in the same cycle as the caught-up rates.
+known), and the alpha is registered in the same cycle as the caught-up rates. Two more outputs
+are registered with it for the cut: three times the alpha, from a 12-bit add behind the result
+select, and the ``alpha_cut`` that the query was issued with. The query pipeline carries that
+value anyway for ``t = 0``, so the cut's catch-up does not carry it as well.
 
 The cut
 -------
 
 ``gv_rp_cut`` adds two stages after the catch-up. The first multiplies ``rc * alpha`` (20 by 10 bits)
 and keeps only the drop ``(rc * alpha) >> 11``, 19 bits, because the bits below the shift only feed
-carries. The second forms ``rc - drop``, clamps it at ``RMIN`` and computes
+carries. The multiply has ten radix-4 rows, in which each pair of bits of ``rc`` picks 0,
+``alpha``, ``2 alpha`` or the triple from the alpha tables. The second forms ``rc - drop``, clamps it at ``RMIN`` and computes
 ``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
 is seven cycles. Since ``alpha <= 1023``, the drop is below ``rc / 2`` and ``rc - drop`` never
 wraps. For a
 ``CUT`` it then sets ``rt`` to the caught-up ``rc`` and clears ``t_stage``, ``b_stage`` and
-``byte_count``. Its ``t_ref`` is already the stamp, from the catch-up's ``i_restart``. A ``CATCHUP`` op returns the caught-up context.
+``byte_count``. Its ``t_ref`` is already the stamp, from the catch-up's ``i_restart``. A
+``CATCHUP`` op returns the caught-up context with the stored ``alpha_cut``.
 Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with
 ``J = 4`` has decayed to 541 after six firings, and the cut gives ``rt = 4801``,
 ``rc = 4801 - 1268 = 3533`` and ``alpha_cut = 571``.
@@ -490,8 +495,8 @@ Assertions
        without the far flag and the new ``t_ref`` equal full-width arithmetic. Ops need a loaded
        reciprocal.
    * - ``gv_rp_cut``
-     - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, and both copies of
-       the new ``t_stage`` agree.
+     - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, both copies of
+       the new ``t_stage`` agree, and the drop equals the plain product shifted.
    * - ``gv_alpha_decay``
      - Every node joins exactly one path, ladder and jump writes stay inside their tables, the
        ladders fill exactly ``2 * (decay(1023) + 1)`` entries, and no query arrives while busy.
@@ -519,7 +524,7 @@ closed form above. ``make regress`` in that folder runs everything below.
        pairs) against integer division
    * - ``alpha_exhaustive``
      - SystemVerilog bench on ``gv_alpha_decay``, every gain, alpha and ``t_stage`` (11,534,336
-       queries) against repeated ``alpha_decay_step``
+       queries) against repeated ``alpha_decay_step``, with the triple and the queried alpha
    * - ``test_timer_recip``
      - Powers of two and neighbours plus 3,000 random ``TIMER`` values, the start after reset, a
        restart while busy, and every ``TIMER`` from 1 to 65,535 in turn
@@ -546,21 +551,25 @@ crossings, cap position, saturation, clamp and wrap, a capped byte count and a b
 Limitations
 -----------
 
-Synthesized alone (``make synth SYNTH_TOP=gv_catchup``), the catch-up takes 9,746 cells, 964 of them
-flops, and meets the clock at the slow corner with 45 ps to spare once high-fanout nets are buffered
-before placement. That is 2,762 cells fewer than the previous design but still well above the
-arithmetic budget's share for two catch-up units. Most of the cells are the three multiplies
-(reciprocal, rate and span), the lanes of the cap search, and the flops that carry ``alpha_cut``,
-``b_stage``, ``byte_count`` and the tag unchanged through six stages. The
-longest paths are the rate multiply of stage 3 and the reciprocal multiply of stage 2, with its
-addend and the extraction shift by ``l``.
+Synthesized alone (``make synth SYNTH_TOP=gv_catchup``), the catch-up takes 9,409 cells, 984 of them
+flops, and meets the clock at the slow corner with 83 ps to spare once high-fanout nets are buffered
+before placement. That is 337 cells fewer than the design before it, and still well above the
+arithmetic budget's share for two catch-up units. Most of the logic is the rate multiply, the
+reciprocal multiply, the cap lanes, the span and the last stage's shift and add, in that order of
+size. A third of the flops carry
+``alpha_cut``, ``b_stage``, ``byte_count``, the tag and the stamp unchanged. Triples of the two
+steps for a radix-4 rate multiply, and Booth digits of the static ``m``, were both tried and came
+out larger. The longest paths are the stage 5 sum, the rate multiply of stage 3 and the
+reciprocal multiply of stage 2, with its addend and the extraction shift by ``l``.
 
 The catch-up is exact only for contexts that satisfy ``RMIN <= rc <= rt <= RMAX``, which the block
 keeps at all times.
 
-Lane F's ``gv_rp_cut`` takes 15,025 cells plus the table macros (10,407 in its catch-up, whose
-tag carries the op and the stamp, 2,753 in the alpha tables and 1,865 in the cut) with 119 ps to
-spare. The tables map to 16 one-port macros (512 x 8) and 8 register-file tiles.
+Lane F's ``gv_rp_cut`` takes 13,776 cells plus the table macros (9,374 in its catch-up, whose
+tag carries only the op, 2,727 in the alpha tables and 1,675 in the cut) with 33 ps to spare, on
+the stage 5 sum of its catch-up. The tables map to 16 one-port macros (512 x 8) and 8
+register-file tiles. Its catch-up still carries ``b_stage`` and ``byte_count``, which only a
+``CATCHUP`` op needs.
 
 The byte step takes 1,714 cells, 317 of them flops, mostly the seven adders and compares of one
 byte firing and the three copies of the fields it passes on unchanged.

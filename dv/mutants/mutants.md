@@ -70,6 +70,10 @@ run on. A row that survives is either equivalent, with the reason in
 | M082 | gv_regs | rtl/gv_regs.sv | 292 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
 | M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | not run | |
+| M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | not run | |
+| M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | not run | |
+| M123 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 410 | `jump_we_r   <= (state_r == BUILD_WALK) && jump_write;` | `jump_we_r   <= (state_r == BUILD_WALK) \|\| jump_write;` | control | unit/rp | not run | |
 
 ## Results
 
