@@ -14,7 +14,7 @@ run on. A row that survives is either equivalent, with the reason in
 
 | id | unit | file | line | old | new | kind | test | status | run on |
 |----|------|------|------|-----|-----|------|------|--------|--------|
-| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 262 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 2878241 |
+| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 269 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 86d9cdc |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
@@ -55,13 +55,13 @@ run on. A row that survives is either equivalent, with the reason in
 | M066 | gv_wheel_cascade | rtl/gv_wheel_cascade.sv | 140 | `o_move_valid <= 1'b0;` | `o_move_valid <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
 | M067 | gv_wheel_cursor | rtl/gv_wheel_cursor.sv | 197 | `end else if (issue && !(advance && !link.next_last)) begin` | `end else if (issue && !(advance && link.next_last)) begin` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
 | M068 | gv_wheel | rtl/gv_wheel.sv | 100 | `skid_valid_r[port] <= 1'b1;` | `skid_valid_r[port] <= 1'b0;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
-| M069 | gv_catchup | rtl/gv_catchup.sv | 330 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | equivalent (waived.txt) | f3f6e11 |
-| M070 | gv_catchup | rtl/gv_catchup.sv | 220 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | killed by test_catchup.test_random | f3f6e11 |
+| M069 | gv_catchup | rtl/gv_catchup.sv | 359 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | equivalent (waived.txt) | 86d9cdc |
+| M070 | gv_catchup | rtl/gv_catchup.sv | 243 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M071 | gv_byte_step | rtl/gv_byte_step.sv | 74 | `over_twice = {1'b0, count_r.sum} - {1'b0, i_cfg.byte_thresh, 1'b0};` | `over_twice = {1'b0, count_r.sum} + {1'b0, i_cfg.byte_thresh, 1'b0};` | control | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
 | M072 | gv_byte_step | rtl/gv_byte_step.sv | 89 | `(i_cfg.byte_thresh - 1'b1);` | `(i_cfg.byte_thresh + 1'b1);` | data | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
-| M073 | gv_rp_cut | rtl/gv_rp_cut.sv | 123 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | f3f6e11 |
-| M074 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 413 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
-| M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 237 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
+| M073 | gv_rp_cut | rtl/gv_rp_cut.sv | 149 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
+| M074 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 426 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | 86d9cdc |
+| M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 241 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | 86d9cdc |
 | M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M078 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 44 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
@@ -70,10 +70,10 @@ run on. A row that survives is either equivalent, with the reason in
 | M082 | gv_regs | rtl/gv_regs.sv | 292 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
 | M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | 78895de |
 | M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
-| M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | not run | |
-| M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | not run | |
-| M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | not run | |
-| M123 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 410 | `jump_we_r   <= (state_r == BUILD_WALK) && jump_write;` | `jump_we_r   <= (state_r == BUILD_WALK) \|\| jump_write;` | control | unit/rp | not run | |
+| M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
+| M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
+| M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
+| M123 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 410 | `jump_we_r   <= (state_r == BUILD_WALK) && jump_write;` | `jump_we_r   <= (state_r == BUILD_WALK) \|\| jump_write;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | 86d9cdc |
 
 ## Results
 
@@ -186,6 +186,21 @@ The sweep rule then went back to its multiplier form, because the 21 wait states
 shift-and-add form moved the start of the top-level tests' traffic. M079's line is gone with it,
 so the row left the table, and M078 moved to the same text in the multiplier form.
 
+The reaction-point arithmetic was made smaller next: radix-4 reciprocal rows and narrower cap lanes
+in the catch-up, its inner term carried less one, the stamp and `alpha_cut` no longer carried
+beside the cut's catch-up, and a radix-4 cut multiply over a triple from the alpha tables. No row
+lost its line. M006, M069, M070 and M073 to M075 were moved to their new lines, and `draw.py`,
+seed 1, appended two rows for `gv_catchup`, one for `gv_rp_cut` and one for `gv_alpha_decay`
+(`--test <unit>=unit/rp`), numbered M120 to M123. These ten rows were run with
+`run.py --all --jobs 2`, seed 1, with the equivalent rows named so that they ran too.
+M120 (an all-ones second step at `RMAX`) and M070 are killed by `test_catchup.test_random`,
+M122 (the cut's op test inverted) and M073 by `test_rp_cut.test_reset_build`, and M123, M006,
+M074 and M075 by `tb_alpha_exhaustive`. M069 survived again as equivalent. M121 survived too. It
+adds an iteration to the threshold table of `product_far` for a leading one of the step at bit
+20, which a 20-bit step never has, and a Yosys `sat` proof on a miter of the function in both
+forms, over every count and step, finds no difference, so it is equivalent (`waived.txt`). That
+makes six waived rows against the limit of two.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -197,8 +212,8 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | unit | rows | folder | time per row | in CI |
 |------|------|--------|--------------|-------|
 | gv_fifo | M022 | unit/gv_fifo | 3.4 min | yes |
-| gv_catchup | M070 (M069 equivalent) | unit/rp | 3.6 min | yes |
-| gv_alpha_decay | M006, M074, M075 | unit/rp | 1.4 to 2.3 min | yes |
+| gv_catchup | M070, M120 (M069, M121 equivalent) | unit/rp | 4.7 to 7.6 min | yes |
+| gv_alpha_decay | M006, M074, M075, M123 | unit/rp | 1.5 to 2.2 min | yes |
 | gv_ctx_wb | M010 | unit/ctx_miss | 3.6 min | yes |
 | gv_tombstones | M024 | unit/wheel | 4.0 min | yes |
 | gv_node_pool | M030 | unit/wheel | 3.7 min | yes |
@@ -226,4 +241,4 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel_cascade | M066 | unit/wheel | 2.4 min | no, time |
 | gv_wheel_cursor | M067 | unit/wheel | 2.9 min | no, time |
 | gv_byte_step | M071, M072 | unit/rp | 7.6 to 8.0 min | no, time |
-| gv_rp_cut | M073 | unit/rp | 5.9 min | no, time |
+| gv_rp_cut | M073, M122 | unit/rp | 6.9 to 8.9 min | no, time |
