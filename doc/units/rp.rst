@@ -208,8 +208,8 @@ halvings are one floor of their product, so the split changes nothing. Stage 5 a
 the ``+ 1`` of the inner ceiling. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which
 enter the stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse
 lanes give ``q = 1`` and a residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms
-``4000 - 2500 = 1500`` plus the shifted inner term, where ``(6 + 2) * 1000 - 6500 - 1 = 1499`` is
-left once the inner ceiling's ``+ 1`` is taken out.
+``4000 - 2500 = 1500``, which is ``(6 + 2) * 1000 - 6500 - 1 = 1499`` plus the ``+ 1`` of the
+inner ceiling, and adds the shifted inner term to it.
 
 Example
 ~~~~~~~
@@ -455,8 +455,8 @@ The cut
 ``gv_rp_cut`` adds two stages after the catch-up. The first multiplies ``rc * alpha`` (20 by 10 bits)
 and keeps only the drop ``(rc * alpha) >> 11``, 19 bits, because the bits below the shift only feed
 carries. The multiply has ten radix-4 rows, in which each pair of bits of ``rc`` picks 0,
-``alpha``, ``2 alpha`` or the triple from the alpha tables. The second forms ``rc - drop``, clamps it at ``RMIN`` and computes
-``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
+``alpha``, ``2 alpha`` or the triple from the alpha tables. The second forms ``rc - drop``, clamps
+it at ``RMIN`` and computes ``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
 is seven cycles. Since ``alpha <= 1023``, the drop is below ``rc / 2`` and ``rc - drop`` never
 wraps. For a
 ``CUT`` it then sets ``rt`` to the caught-up ``rc`` and clears ``t_stage``, ``b_stage`` and
