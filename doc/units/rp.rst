@@ -447,7 +447,8 @@ cycles later from ``gv_catchup`` (``o_stage_early``, the new ``t_stage`` formed 
 known), and the alpha is registered in the same cycle as the caught-up rates. Two more outputs
 are registered with it for the cut: three times the alpha, from a 12-bit add behind the result
 select, and the ``alpha_cut`` that the query was issued with. The query pipeline carries that
-value anyway for ``t = 0``, so the cut's catch-up does not carry it as well.
+value anyway for ``t = 0``, so the cut's catch-up does not carry it as well. Its
+``CARRY_ALPHA`` parameter is 0 there, and its ``o_rp.alpha_cut`` is then zero.
 
 The cut
 -------
