@@ -187,16 +187,29 @@ saturation. Both lane groups read as thermometer codes. The multiple ``3a`` is f
 early, and ``12a`` is the same register shifted by two. Seven lanes replace the 19 a single bank
 would need, at the cost of one more carry chain in series.
 
+The lanes are only as wide as the ranges allow. ``a`` is a 20-bit rate, so ``19a`` is below
+``19 * 2^20 < 2^25``, and a ``D`` of ``2^25`` or more saturates at once. The coarse lanes therefore
+work on the low 25 bits of ``D``. Below the last lane the residual is less than ``4a < 2^22``, so
+it is kept to 22 bits. Past the last lane it can be wider, but then it is past ``3a`` as well, so
+any of its bits above 21 sets all three fine lanes.
+
+Every ceiling of the inner term is taken as a floor. For an integer ``y``,
+``ceil(y / 2^w) = floor((y - 1) / 2^w) + 1``, so we carry ``y - 1`` in place of ``y`` and
+shift it arithmetically, with no sticky bits. Stage 2 forms ``g_0 - a1 - 1`` as ``g_0 + ~a1``, and
+stage 3 adds ``a1 - a2`` to the shifted term for two segments, which again gives the new inner
+term less one. The ``+ 1`` is left for stage 5.
+
 Stage 4 ends at the compare bits of the fine lanes, because two carry chains already fill it. The
 shift before the cap (``n2 - 1 - z``) depends on ``r``, but once ``q`` is known the four amounts
 differ by at most three. So stage 4 already shifts the inner term by the amount for ``r = 3``, next
-to the fine lanes, and keeps the bits shifted out as a sticky bit. Stage 5 picks the remaining
-zero to three halvings, and the ceiling is the floor plus one when either that sticky bit or a bit
-shifted out in stage 5 is set. Stage 5 also needs ``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the
-residual less one. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which enter the
-stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse lanes give ``q = 1`` and a
-residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms ``4000 - 2500 - 1 = 1499``,
-which is ``(6 + 2) * 1000 - 6500 - 1``.
+to the fine lanes, and stage 5 applies the remaining zero to three halvings. Two nested floors of
+halvings are one floor of their product, so the split changes nothing. Stage 5 also needs
+``(z + 2) * a - D - 1``, which is ``(r + 2) * a`` less the residual less one, and the ``- 1`` cancels
+the ``+ 1`` of the inner ceiling. ``(r + 2) * a`` is ``2a`` or ``4a`` plus ``a`` for odd ``r``, which
+enter the stage's sum as two more rows. For example, with ``a = 1000`` and ``D = 6500`` the coarse
+lanes give ``q = 1`` and a residual of 2500, the fine lanes give ``r = 2``, and stage 5 forms
+``4000 - 2500 = 1500``, which is ``(6 + 2) * 1000 - 6500 - 1 = 1499`` plus the ``+ 1`` of the
+inner ceiling, and adds the shifted inner term to it.
 
 Example
 ~~~~~~~
@@ -281,8 +294,8 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
        ``RMAX`` and ``F`` are the signs of these subtractions. This is the only logic on the
        inputs.
    * - 2
-     - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend, and
-       ``D1 = rt - RMAX + thr * a1``.
+     - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend,
+       ``D1 = rt - RMAX + thr * a1``, and the gap less ``a1`` less one.
    * - 3
      - Segment split (``n2 <= 0``) and whether the cap is in the first segment,
        ``D = D1 + n2 * a`` from the rate multiply, the far flag, ``k = n2 + thr``, ``t_stage = min(1023, max(t_stage, F) + n2)``,
@@ -290,14 +303,17 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
    * - 4
      - Coarse and fine lanes, the residual, the inner term shifted by all but the last three
        halvings, and what is left of the shift for every ``r``.
-       ``t_ref + k * TIMER``, and ``rt`` at the end.
+       ``t_ref + k * TIMER`` (the stamp itself on ``i_restart``), and ``rt`` at the end.
    * - 5
      - ``z``, the last halvings of the inner term, and
-       ``(r + 2) * a - (D - 4q * a) - 1 + ceil(y / 2^w)``.
+       ``(r + 2) * a - (D - 4q * a) + floor((y - 1) / 2^w)``.
    * - 6
      - ``rc = rt - ceil(sum / 2^v)``, or ``RMAX - 1`` when saturated.
 
-``o_stage_early`` is the new ``t_stage`` of stage 3, formed from stage 2's registers.
+``o_stage_early`` is the new ``t_stage`` of stage 3, formed from stage 2's registers. With
+``i_restart`` set, stage 4 takes the stamp itself as the new ``t_ref``. The cut sets this for a
+``CUT``, which restarts the stage counts at its stamp, so the stamp does not have to ride beside
+the catch-up. Lane T ties it low.
 
 .. list-table:: Datapath widths
    :header-rows: 1
@@ -315,9 +331,12 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
    * - ``D``
      - 27, signed
      - above ``-2^20``, below ``2^26`` unless the far flag is set
-   * - ``g - a1``, inner term ``y``
+   * - ``g - a1 - 1``, inner term ``y - 1``
      - 21 and 22, signed
-     - magnitude below ``2^20`` and ``2^21``
+     - from ``-2^20`` and ``-2^21``, below ``2^20`` and ``2^21``
+   * - lanes, residual
+     - 26 and 22
+     - ``D`` below ``2^25``, residual below ``4a`` (or wider past the last lane)
    * - stage 5 sum
      - 23, signed
      - above ``-2^21``, below ``2^22``
@@ -329,10 +348,15 @@ longer changes a value of that width.
 Only the bits that can matter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both large multiplies are radix-4 Booth multiplies with their addend in the same carry-save tree.
-Each pair of multiplier bits picks 0, ``a``, ``2a``, ``-a`` or ``-2a``, so 16 multiplier bits give
-nine rows where an array multiply has sixteen, and the tree is shallower. A negative row is the
-inverted multiple plus one, and one constant replaces the sign extension of all rows.
+Both large multiplies use radix-4 rows with their addend in the same carry-save tree, so 16
+multiplier bits give eight or nine rows where an array multiply has sixteen, and the tree is
+shallower. In the reciprocal multiply the multiplicand ``m`` is static, so its triple is formed in
+the background and each pair of bits of ``age`` picks 0, ``m``, ``2m`` or ``3m``. The eight rows are
+19 bits wide and need no sign. The rate multiply has a signed multiplier and a step that changes
+with every op, so it is a Booth multiply. Each pair of multiplier bits picks 0, ``a``, ``2a``,
+``-a`` or ``-2a``. A negative row is the inverted multiple plus one, and one constant replaces the
+sign extension of all rows. Triples of the two steps, kept in the background, would save the
+Booth logic, but their selects cost more than they save.
 
 The rate multiply is kept to 27 bits. ``n * a`` only matters while it is below ``2^20 + 19a``.
 Above that ``D`` is at least ``19a``, so the cap is 19 or more firings back and the result
@@ -420,19 +444,25 @@ writes are registered before they reach their tables, so no path runs from one m
 
 The query is pipelined to match the catch-up. The node read is issued with the op, ``t`` arrives two
 cycles later from ``gv_catchup`` (``o_stage_early``, the new ``t_stage`` formed as soon as ``k`` is
-known), and the alpha is registered in the same cycle as the caught-up rates.
+known), and the alpha is registered in the same cycle as the caught-up rates. Two more outputs
+are registered with it for the cut: three times the alpha, from a 12-bit add behind the result
+select, and the ``alpha_cut`` that the query was issued with. The query pipeline carries that
+value anyway for ``t = 0``, so the cut's catch-up does not carry it as well. Its
+``CARRY_ALPHA`` parameter is 0 there, and its ``o_rp.alpha_cut`` is then zero.
 
 The cut
 -------
 
 ``gv_rp_cut`` adds two stages after the catch-up. The first multiplies ``rc * alpha`` (20 by 10 bits)
 and keeps only the drop ``(rc * alpha) >> 11``, 19 bits, because the bits below the shift only feed
-carries. The second forms ``rc - drop``, clamps it at ``RMIN`` and computes
-``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
+carries. The multiply has ten radix-4 rows, in which each pair of bits of ``rc`` picks 0,
+``alpha``, ``2 alpha`` or the triple from the alpha tables. The second forms ``rc - drop``, clamps
+it at ``RMIN`` and computes ``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
 is seven cycles. Since ``alpha <= 1023``, the drop is below ``rc / 2`` and ``rc - drop`` never
 wraps. For a
-``CUT`` it then sets ``rt`` to the caught-up ``rc``, clears ``t_stage``, ``b_stage`` and
-``byte_count``, and sets ``t_ref`` to the stamp. A ``CATCHUP`` op returns the caught-up context.
+``CUT`` it then sets ``rt`` to the caught-up ``rc`` and clears ``t_stage``, ``b_stage`` and
+``byte_count``. Its ``t_ref`` is already the stamp, from the catch-up's ``i_restart``. A
+``CATCHUP`` op returns the caught-up context with the stored ``alpha_cut``.
 Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with
 ``J = 4`` has decayed to 541 after six firings, and the cut gives ``rt = 4801``,
 ``rc = 4801 - 1268 = 3533`` and ``alpha_cut = 571``.
@@ -466,8 +496,8 @@ Assertions
        without the far flag and the new ``t_ref`` equal full-width arithmetic. Ops need a loaded
        reciprocal.
    * - ``gv_rp_cut``
-     - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, and both copies of
-       the new ``t_stage`` agree.
+     - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, both copies of
+       the new ``t_stage`` agree, and the drop equals the plain product shifted.
    * - ``gv_alpha_decay``
      - Every node joins exactly one path, ladder and jump writes stay inside their tables, the
        ladders fill exactly ``2 * (decay(1023) + 1)`` entries, and no query arrives while busy.
@@ -495,12 +525,13 @@ closed form above. ``make regress`` in that folder runs everything below.
        pairs) against integer division
    * - ``alpha_exhaustive``
      - SystemVerilog bench on ``gv_alpha_decay``, every gain, alpha and ``t_stage`` (11,534,336
-       queries) against repeated ``alpha_decay_step``
+       queries) against repeated ``alpha_decay_step``, with the triple and the queried alpha
    * - ``test_timer_recip``
      - Powers of two and neighbours plus 3,000 random ``TIMER`` values, the start after reset, a
        restart while busy, and every ``TIMER`` from 1 to 65,535 in turn
    * - ``test_catchup``
-     - Lane T instance, 40 random configurations and about 5,400 ops, then long gaps in every phase
+     - Lane T instance, 40 random configurations and about 5,400 ops, a fifth of them with
+       ``i_restart``, then long gaps in every phase
    * - ``test_byte_step``
      - 60 random configurations with 9,000 steps, then sums just below, at and above one and two
        thresholds with ``b_stage`` at its limit, against the model's ``byte_step``
@@ -521,21 +552,25 @@ crossings, cap position, saturation, clamp and wrap, a capped byte count and a b
 Limitations
 -----------
 
-Synthesized alone (``make synth SYNTH_TOP=gv_catchup``), the catch-up takes 9,746 cells, 964 of them
-flops, and meets the clock at the slow corner with 45 ps to spare once high-fanout nets are buffered
-before placement. That is 2,762 cells fewer than the previous design but still well above the
-arithmetic budget's share for two catch-up units. Most of the cells are the three multiplies
-(reciprocal, rate and span), the lanes of the cap search, and the flops that carry ``alpha_cut``,
-``b_stage``, ``byte_count`` and the tag unchanged through six stages. The
-longest paths are the rate multiply of stage 3 and the reciprocal multiply of stage 2, with its
-addend and the extraction shift by ``l``.
+Synthesized alone (``make synth SYNTH_TOP=gv_catchup``), the catch-up takes 9,409 cells, 984 of them
+flops, and meets the clock at the slow corner with 83 ps to spare once high-fanout nets are buffered
+before placement. That is 337 cells fewer than the design before it, and still well above the
+arithmetic budget's share for two catch-up units. Most of the logic is the rate multiply, the
+reciprocal multiply, the cap lanes, the span and the last stage's shift and add, in that order of
+size. A third of the flops carry
+``alpha_cut``, ``b_stage``, ``byte_count``, the tag and the stamp unchanged. Triples of the two
+steps for a radix-4 rate multiply, and Booth digits of the static ``m``, were both tried and came
+out larger. The longest paths are the stage 5 sum, the rate multiply of stage 3 and the
+reciprocal multiply of stage 2, with its addend and the extraction shift by ``l``.
 
 The catch-up is exact only for contexts that satisfy ``RMIN <= rc <= rt <= RMAX``, which the block
 keeps at all times.
 
-Lane F's ``gv_rp_cut`` takes 15,025 cells plus the table macros (10,407 in its catch-up, whose
-tag carries the op and the stamp, 2,753 in the alpha tables and 1,865 in the cut) with 119 ps to
-spare. The tables map to 16 one-port macros (512 x 8) and 8 register-file tiles.
+Lane F's ``gv_rp_cut`` takes 13,776 cells plus the table macros (9,374 in its catch-up, whose
+tag carries only the op, 2,727 in the alpha tables and 1,675 in the cut) with 33 ps to spare, on
+the stage 5 sum of its catch-up. The tables map to 16 one-port macros (512 x 8) and 8
+register-file tiles. Its catch-up still carries ``b_stage`` and ``byte_count``, which only a
+``CATCHUP`` op needs.
 
 The byte step takes 1,714 cells, 317 of them flops, mostly the seven adders and compares of one
 byte firing and the three copies of the fields it passes on unchanged.
