@@ -123,13 +123,25 @@ module gv_reg_rules
     endcase
   end
 
-  assign field = data & field_mask;
+  assign field  = data & field_mask;
   assign o_fail = checked && ((field < low) || (field > high));
 
-  // Sweep rule candidates
-  assign o_qp_count = (i_addr == ADDR_QP_COUNT) ? data[QPN_W:0] : i_cfg.qp_count;
-  assign o_interval = (i_addr == ADDR_SWEEP_INTERVAL) ? data : i_cfg.sweep_interval;
-  assign o_tb_shift = (i_addr == ADDR_TB_SHIFT) ? data[3:0] : i_cfg.tb_shift;
+  // Sweep rule candidates. They merge with the configuration directly rather than with the old
+  // value, which keeps the read multiplexer off the path into the sweep rule's multiplier.
+  logic [23:0] qp_count_data;
+  logic [23:0] interval_data;
+  logic [23:0] tb_shift_data;
+
+  assign qp_count_data = (i_wdata[23:0] & byte_mask) | (24'(i_cfg.qp_count) & ~byte_mask);
+  assign interval_data = (i_wdata[23:0] & byte_mask) | (i_cfg.sweep_interval & ~byte_mask);
+  assign tb_shift_data = (i_wdata[23:0] & byte_mask) | (24'(i_cfg.tb_shift) & ~byte_mask);
+
+  assign o_qp_count = (i_addr == ADDR_QP_COUNT) ? qp_count_data[QPN_W:0] : i_cfg.qp_count;
+  assign o_interval = (i_addr == ADDR_SWEEP_INTERVAL) ? interval_data : i_cfg.sweep_interval;
+  assign o_tb_shift = (i_addr == ADDR_TB_SHIFT) ? tb_shift_data[3:0] : i_cfg.tb_shift;
+
+  logic candidates_unused;
+  assign candidates_unused = ^{qp_count_data[23:QPN_W+1], tb_shift_data[23:4]};
 
   // Only the rule fields of the configuration are read here
   logic unused;

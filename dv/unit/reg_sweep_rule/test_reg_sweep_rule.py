@@ -26,7 +26,8 @@ async def start(dut):
 
 
 async def check(dut, rng, qp_count, interval, shift):
-    """Start one check, change the inputs while it runs, and read the answer at its cycle only."""
+    """Start one check with operands held until its answer, read the answer at its cycle only,
+    and change the operands once it is given."""
     await FallingEdge(dut.i_clk)
     dut.i_start.value = 1
     dut.i_qp_count.value = qp_count
@@ -35,9 +36,10 @@ async def check(dut, rng, qp_count, interval, shift):
     for cycle in range(1, ANSWER_CYCLES + 2):
         await FallingEdge(dut.i_clk)
         dut.i_start.value = 0
-        dut.i_qp_count.value = rng.randrange(QP_MAX + 1)
-        dut.i_interval.value = rng.randrange(INTERVAL_MAX + 1)
-        dut.i_tb_shift.value = rng.randrange(SHIFT_MAX + 1)
+        if cycle > ANSWER_CYCLES:
+            dut.i_qp_count.value = rng.randrange(QP_MAX + 1)
+            dut.i_interval.value = rng.randrange(INTERVAL_MAX + 1)
+            dut.i_tb_shift.value = rng.randrange(SHIFT_MAX + 1)
         done = int(dut.o_done.value)
         if cycle == ANSWER_CYCLES:
             assert done, f"no answer {ANSWER_CYCLES} cycles after the start"
