@@ -1,10 +1,10 @@
 // Receive intake: accepts one parser event per cycle, stamps and classifies it,
 // and forwards CE marks and CNPs for provisioned QPs to lane F. A CNP flag wins
 // over the ECN bits, an out-of-range QPN is dropped whatever its kind, and the
-// rest is counted and dropped. A two-entry skid buffer keeps both the ready to
-// the parser and the event to lane F registered without losing a cycle. The
-// ready is a flop, so a drop of enable or block ready reaches the parser one
-// cycle later, and the event taken in that cycle waits in the buffer.
+// rest is counted and dropped. A two-entry buffer keeps both the ready to the
+// parser and the event to lane F registered without losing a cycle. The ready
+// is a flop, so a drop of enable or block ready reaches the parser one cycle
+// later, and the event taken in that cycle waits in the buffer.
 module gv_rx_intake
   import gv_pkg::*;
 #(
@@ -62,13 +62,12 @@ module gv_rx_intake
   logic ready_nxt;
   logic head_valid_r;
   logic head_valid_nxt;
-  fev_t head_r;
-  fev_t head_nxt;
   logic skid_valid_r;
   logic skid_valid_nxt;
-  fev_t skid_r;
-  fev_t skid_nxt;
-  logic head_free;
+  logic head_index_r;
+  logic head_index_nxt;
+  logic write_index;
+  fev_t [1:0] entry_r;
 
   logic cnt_ce_rx_r;
   logic cnt_cnp_rx_r;
@@ -98,37 +97,26 @@ module gv_rx_intake
     incoming.seq = i_seq;
   end
 
-  // Skid buffer
-  assign head_free = !head_valid_r || i_ev_ready;
+  // Event buffer. The two entries never move: an event is written behind the
+  // head and read where the head points. Lane F's ready comes late in the
+  // cycle, so it only selects between the next states of the four control
+  // flops, each formed for a taken and for a held head.
+  assign write_index = head_valid_r ? !head_index_r : head_index_r;
 
-  always_comb begin
-    head_valid_nxt = head_valid_r;
-    head_nxt = head_r;
-    skid_valid_nxt = skid_valid_r;
-    skid_nxt = skid_r;
-    if (head_free) begin
-      if (skid_valid_r) begin
-        head_valid_nxt = 1'b1;
-        head_nxt = skid_r;
-        skid_valid_nxt = 1'b0;
-      end else begin
-        head_valid_nxt = forward;
-        if (forward) head_nxt = incoming;
-      end
-    end else if (forward) begin
-      skid_valid_nxt = 1'b1;
-      skid_nxt = incoming;
-    end
-  end
+  assign head_valid_nxt = i_ev_ready ? (skid_valid_r || forward) : (head_valid_r || forward);
+  assign skid_valid_nxt = i_ev_ready ? 1'b0 : (head_valid_r && (skid_valid_r || forward));
+  assign head_index_nxt = i_ev_ready ? (head_index_r ^ head_valid_r) : head_index_r;
 
-  // Ready for the next cycle, when the skid entry will be free
-  assign ready_nxt = !skid_valid_nxt && i_cfg.enable && i_block_ready;
+  // Ready for the next cycle, when the second entry will be free
+  assign ready_nxt = i_ev_ready ? (i_cfg.enable && i_block_ready)
+      : (i_cfg.enable && i_block_ready && !(head_valid_r && (skid_valid_r || forward)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
       head_valid_r <= 1'b0;
       skid_valid_r <= 1'b0;
+      head_index_r <= 1'b0;
       cnt_ce_rx_r <= 1'b0;
       cnt_cnp_rx_r <= 1'b0;
       cnt_range_drop_r <= 1'b0;
@@ -137,6 +125,7 @@ module gv_rx_intake
       ready_r <= ready_nxt;
       head_valid_r <= head_valid_nxt;
       skid_valid_r <= skid_valid_nxt;
+      head_index_r <= head_index_nxt;
       cnt_ce_rx_r <= accept && in_range && is_ce;
       cnt_cnp_rx_r <= accept && in_range && is_cnp;
       cnt_range_drop_r <= accept && !in_range;
@@ -146,14 +135,13 @@ module gv_rx_intake
 
   // Payload registers carry no control state
   always_ff @(posedge i_clk) begin
-    head_r <= head_nxt;
-    skid_r <= skid_nxt;
+    if (forward) entry_r[write_index] <= incoming;
   end
 
   assign o_ev_valid = head_valid_r;
-  assign o_ev = head_r;
+  assign o_ev = entry_r[head_index_r];
   assign o_skid_valid = skid_valid_r;
-  assign o_skid = skid_r;
+  assign o_skid = entry_r[!head_index_r];
 
   assign o_cnt_ce_rx = cnt_ce_rx_r;
   assign o_cnt_cnp_rx = cnt_cnp_rx_r;
