@@ -1,6 +1,7 @@
 // Queue-pair command sequencer. It takes one command at a time from the
-// register file, checks the QPN range itself, and issues create, modify,
-// destroy and read to lane F as ordered events. A create waits
+// register file, which holds the opcode, QPN and arguments until the done
+// pulse, checks the QPN range itself, and issues create, modify, destroy and
+// read to lane F as ordered events. A create waits
 // until no tombstone holds its QPN, and a CMD_ERR_STATE answer from lane F is
 // retried after a short back-off. Scrub goes to the miss unit instead.
 module gv_cmd
@@ -22,6 +23,7 @@ module gv_cmd
     output logic           o_cmd_done,
     output cmd_err_e       o_cmd_err,
     output ctx_t           o_cmd_ctx,
+    output logic           o_ctx_valid,
     output stamp_t         o_cmd_stamp,
     output logic           o_qp_valid_any,
 
@@ -66,12 +68,6 @@ module gv_cmd
   state_e state_r;
   state_e state;
   state_e state_nxt;
-  logic [2:0] op_r;
-  logic [2:0] op_nxt;
-  qpn_t qpn_r;
-  qpn_t qpn_nxt;
-  cmd_arg_t arg_r;
-  cmd_arg_t arg_nxt;
   logic [RETRY_W-1:0] retry_r;
   logic [RETRY_W-1:0] retry_nxt;
   logic [COUNT_W-1:0] count_r;
@@ -83,7 +79,8 @@ module gv_cmd
   cmd_err_e err;
   cmd_err_e err_nxt;
   ctx_t ctx_r;
-  ctx_t ctx_nxt;
+  logic ctx_load;
+  logic ctx_valid_r;
   stamp_t stamp_r;
   stamp_t stamp_prev_r;
   stamp_t stamp;
@@ -97,8 +94,8 @@ module gv_cmd
   fev_kind_e kind;
 
   // Local checks
-  assign op_known = (op_r >= OP_CREATE) && (op_r <= OP_SCRUB);
-  assign out_of_range = {1'b0, qpn_r} >= i_cfg.qp_count;
+  assign op_known = (i_cmd_op >= OP_CREATE) && (i_cmd_op <= OP_SCRUB);
+  assign out_of_range = {1'b0, i_cmd_qpn} >= i_cfg.qp_count;
   assign scrub_blocked = i_cfg.enable || (count_r != '0);
 
   // Handshake with lane F. Its ready arrives late in the cycle, so the
@@ -112,25 +109,19 @@ module gv_cmd
   // Sequencer
   always_comb begin
     state_nxt = state;
-    op_nxt = op_r;
-    qpn_nxt = qpn_r;
-    arg_nxt = arg_r;
     retry_nxt = retry_r;
     count_nxt = count_r;
     done_nxt = 1'b0;
     err_nxt = err;
-    ctx_nxt = ctx_r;
     finish = 1'b0;
     finish_err = CMD_OK;
+    ctx_load = 1'b0;
 
     case (state)
       ST_IDLE: begin
         if (i_cmd_start) begin
           state_nxt = ST_CHECK;
-          op_nxt = i_cmd_op;
-          qpn_nxt = i_cmd_qpn;
-          arg_nxt = i_cmd_arg;
-          err_nxt = CMD_OK;
+          err_nxt   = CMD_OK;
         end
       end
 
@@ -141,7 +132,7 @@ module gv_cmd
         end else if (!op_known) begin
           finish = 1'b1;
           finish_err = CMD_ERR_ARG;
-        end else if (op_r == OP_SCRUB) begin
+        end else if (i_cmd_op == OP_SCRUB) begin
           if (scrub_blocked) begin
             finish = 1'b1;
             finish_err = CMD_ERR_STATE;
@@ -151,7 +142,7 @@ module gv_cmd
         end else if (out_of_range) begin
           finish = 1'b1;
           finish_err = CMD_ERR_RANGE;
-        end else if (op_r == OP_CREATE) begin
+        end else if (i_cmd_op == OP_CREATE) begin
           state_nxt = ST_TOMB;
         end else begin
           state_nxt = ST_ISSUE;
@@ -186,11 +177,11 @@ module gv_cmd
           end else begin
             finish = 1'b1;
             finish_err = i_rsp.err;
-            if (op_r == OP_READ) ctx_nxt = i_rsp.ctx;
-            if ((op_r == OP_CREATE) && (i_rsp.err == CMD_OK) && (count_r != '1)) begin
+            ctx_load = (i_cmd_op == OP_READ);
+            if ((i_cmd_op == OP_CREATE) && (i_rsp.err == CMD_OK) && (count_r != '1)) begin
               count_nxt = count_r + 1'b1;
             end
-            if ((op_r == OP_DESTROY) && (i_rsp.err == CMD_OK) && (count_r != '0)) begin
+            if ((i_cmd_op == OP_DESTROY) && (i_rsp.err == CMD_OK) && (count_r != '0)) begin
               count_nxt = count_r - 1'b1;
             end
           end
@@ -205,7 +196,7 @@ module gv_cmd
           finish = 1'b1;
           finish_err = CMD_ERR_FATAL;
         end else if (retry_r == '0) begin
-          state_nxt = (op_r == OP_CREATE) ? ST_TOMB : ST_ISSUE;
+          state_nxt = (i_cmd_op == OP_CREATE) ? ST_TOMB : ST_ISSUE;
         end else begin
           retry_nxt = retry_r - 1'b1;
         end
@@ -236,28 +227,34 @@ module gv_cmd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
-      op_r <= '0;
-      qpn_r <= '0;
-      arg_r <= '0;
       retry_r <= '0;
       count_r <= '0;
-      done_r <= 1'b0;
-      err_r <= CMD_OK;
-      ctx_r <= '0;
+      done_r  <= 1'b0;
+      err_r   <= CMD_OK;
       taken_r <= 1'b0;
       stamp_r <= '0;
     end else begin
       state_r <= state_nxt;
-      op_r <= op_nxt;
-      qpn_r <= qpn_nxt;
-      arg_r <= arg_nxt;
       retry_r <= retry_nxt;
       count_r <= count_nxt;
-      done_r <= done_nxt;
-      err_r <= err_nxt;
-      ctx_r <= ctx_nxt;
+      done_r  <= done_nxt;
+      err_r   <= err_nxt;
       taken_r <= o_fev_valid && i_fev_ready;
       stamp_r <= stamp;
+    end
+  end
+
+  // Context of the last read. The data flops are not reset, and the register file reads zero
+  // until the first read has stored a context.
+  always_ff @(posedge i_clk) begin
+    if (ctx_load) ctx_r <= i_rsp.ctx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_valid_r <= 1'b0;
+    end else if (ctx_load) begin
+      ctx_valid_r <= 1'b1;
     end
   end
 
@@ -271,7 +268,7 @@ module gv_cmd
 
   // Event to lane F, stamped in the cycle it is taken
   always_comb begin
-    case (op_r)
+    case (i_cmd_op)
       OP_CREATE: kind = FEV_CREATE;
       OP_MODIFY: kind = FEV_MODIFY;
       OP_DESTROY: kind = FEV_DESTROY;
@@ -282,14 +279,14 @@ module gv_cmd
   always_comb begin
     o_fev = '0;
     o_fev.kind = kind;
-    o_fev.qpn = qpn_r;
+    o_fev.qpn = i_cmd_qpn;
     o_fev.stamp = i_stamp;
     o_fev.seq = i_seq;
-    o_fev.arg = arg_r;
+    o_fev.arg = i_cmd_arg;
   end
 
   assign o_fev_valid = (state == ST_ISSUE);
-  assign o_tomb_qpn = qpn_r;
+  assign o_tomb_qpn = i_cmd_qpn;
   assign o_scrub_req = (state == ST_SCRUB);
 
   // Status to the register file
@@ -297,6 +294,7 @@ module gv_cmd
   assign o_cmd_done = done;
   assign o_cmd_err = err;
   assign o_cmd_ctx = ctx_r;
+  assign o_ctx_valid = ctx_valid_r;
   assign o_cmd_stamp = stamp;
   assign o_qp_valid_any = (count_r != '0);
 
@@ -334,6 +332,10 @@ module gv_cmd
   a_start_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_cmd_start |-> (i_cmd_op >= OP_CREATE) && (i_cmd_op <= OP_SCRUB));
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_busy |-> $stable(
+      {i_cmd_op, i_cmd_qpn, i_cmd_arg}
+  ));
   a_done_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_done |-> !o_cmd_busy);
 

@@ -53,6 +53,7 @@ module gv_regs
     input  logic           i_cmd_done,
     input  cmd_err_e       i_cmd_err,
     input  ctx_t           i_cmd_ctx,
+    input  logic           i_cmd_ctx_valid,
     input  stamp_t         i_cmd_stamp,
     input  logic           i_qp_valid_any,
     input  logic           i_scrub_busy,
@@ -127,10 +128,10 @@ module gv_regs
   logic irq_r;
   logic fatal_r;
   logic sweep_late_r;
-  logic [AXI_ADDR_W-1:0] err_addr_r;
-  qpn_t err_qpn_r;
-  logic err_write_r;
-  logic [1:0] err_resp_r;
+  logic [AXI_ADDR_W-1:0] err_addr;
+  qpn_t err_qpn;
+  logic err_write;
+  logic [1:0] err_resp;
 
   qpn_t cmd_qpn_r;
   qpn_t cmd_qpn_nxt;
@@ -247,7 +248,7 @@ module gv_regs
   always_comb begin
     cmd_data_value = '0;
     for (int word = 0; word < CTX_WORDS; word++) begin
-      if (data_index == 3'(word)) begin
+      if (i_cmd_ctx_valid && (data_index == 3'(word))) begin
         cmd_data_value = cmd_data_value | cmd_ctx_words[word];
       end
     end
@@ -313,17 +314,17 @@ module gv_regs
       ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_r;
       ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_r;
       ADDR_ERR_ADDR_LO: begin
-        read_value = err_addr_r[31:0];
+        read_value = err_addr[31:0];
         read_only  = 1'b1;
       end
       ADDR_ERR_ADDR_HI: begin
-        read_value[7:0] = err_addr_r[39:32];
+        read_value[7:0] = err_addr[39:32];
         read_only = 1'b1;
       end
       ADDR_ERR_INFO: begin
-        read_value[QPN_W-1:0] = err_qpn_r;
-        read_value[24] = err_write_r;
-        read_value[26:25] = err_resp_r;
+        read_value[QPN_W-1:0] = err_qpn;
+        read_value[24] = err_write;
+        read_value[26:25] = err_resp;
         read_only = 1'b1;
       end
       ADDR_TB_SHIFT: begin
@@ -448,7 +449,8 @@ module gv_regs
   assign write_fail = read_only || (is_static && static_locked) || rule_fail || cmd_fail;
   assign write_wait = access && req_write_r && mapped && !write_fail && touches_sweep;
 
-  // Sweep rule
+  // Sweep rule. Its candidates come from the captured request and the configuration, and
+  // neither changes while the write waits.
   gv_reg_sweep_rule u_sweep_rule (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -687,28 +689,23 @@ module gv_regs
     end
   end
 
-  // Fatal capture, first error only
+  // Fatal error. The miss unit holds the first error's address and source from its fatal flag
+  // on, so the error registers read its capture once our own flag has followed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fatal_r <= 1'b0;
       sweep_late_r <= 1'b0;
-      err_addr_r <= '0;
-      err_qpn_r <= '0;
-      err_write_r <= 1'b0;
-      err_resp_r <= '0;
     end else begin
       if (i_fatal) fatal_r <= 1'b1;
       if (i_sweep_late) sweep_late_r <= 1'b1;
-      if (i_fatal && !fatal_r) begin
-        err_addr_r  <= i_fatal_addr;
-        err_qpn_r   <= i_fatal_qpn;
-        err_write_r <= i_fatal_write;
-        err_resp_r  <= i_fatal_resp;
-      end
     end
   end
 
-  // Event counters
+  assign err_addr = fatal_r ? i_fatal_addr : '0;
+  assign err_qpn = fatal_r ? i_fatal_qpn : '0;
+  assign err_write = fatal_r && i_fatal_write;
+  assign err_resp = fatal_r ? i_fatal_resp : '0;
+
   // Event counters. A counter read takes the counter engine in its setup cycle, and the value
   // comes back in the first access cycle.
   assign counter_read = i_psel && !i_penable && (i_paddr[11:8] == ADDR_COUNTERS[11:8]) &&
@@ -841,6 +838,20 @@ module gv_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    commit && (addr[11:8] == 4'h0) && (addr >= ADDR_TB_SHIFT) &&
                    (addr <= ADDR_CTX_BASE_HI) |-> !static_locked);
+
+  // The error capture holds once the fatal flag is set
+  logic [AXI_ADDR_W+QPN_W+2:0] fatal_capture;
+  logic [AXI_ADDR_W+QPN_W+2:0] fatal_capture_q;
+
+  assign fatal_capture = {i_fatal_addr, i_fatal_qpn, i_fatal_write, i_fatal_resp};
+
+  always_ff @(posedge i_clk) begin
+    fatal_capture_q <= fatal_capture;
+  end
+
+  a_fatal_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fatal_r |-> i_fatal && (fatal_capture == fatal_capture_q));
 
   // Command start
   a_cmd_start :

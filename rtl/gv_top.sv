@@ -140,6 +140,7 @@ module gv_top
   logic                                                            cmd_done;
   cmd_err_e                                                        cmd_err;
   ctx_t                                                            cmd_ctx;
+  logic                                                            cmd_ctx_valid;
   stamp_t                                                          cmd_stamp;
   logic                                                            qp_valid_any;
   logic                                                            cmd_ev_valid;
@@ -316,6 +317,7 @@ module gv_top
       .i_cmd_done         (cmd_done),
       .i_cmd_err          (cmd_err),
       .i_cmd_ctx          (cmd_ctx),
+      .i_cmd_ctx_valid    (cmd_ctx_valid),
       .i_cmd_stamp        (cmd_stamp),
       .i_qp_valid_any     (qp_valid_any),
       .i_scrub_busy       (scrub_req),
@@ -338,6 +340,7 @@ module gv_top
       .o_cmd_done    (cmd_done),
       .o_cmd_err     (cmd_err),
       .o_cmd_ctx     (cmd_ctx),
+      .o_ctx_valid   (cmd_ctx_valid),
       .o_cmd_stamp   (cmd_stamp),
       .o_qp_valid_any(qp_valid_any),
       .o_fev_valid   (cmd_ev_valid),
