@@ -73,12 +73,18 @@ fixed it.
 The sweep rule is ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)``. It needs a 19 by 24 bit
 product, which does not fit in one cycle, so a write to ``TB_SHIFT``, ``QP_COUNT`` or
 ``SWEEP_INTERVAL`` that passes its other checks holds ``o_pready`` low for four cycles instead of one.
-``gv_reg_sweep_rule`` uses those cycles to share one 19 by 12 multiplier between the two halves of
-the interval. The low product is taken first and subtracted from the limit. Because the limit is below
-2^25, what is left, in units of 2^12, has 13 bits, and the rule passes when it is not negative and
-the high product does not exceed it. The answer comes three cycles after the start and sets PSLVERR
-in the PREADY cycle as for any other write. A shift-and-add form over 19 cycles needs no multiplier, but its 21 wait states move the start of
-every test's traffic, so it was left out. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
+``gv_reg_sweep_rule`` uses those cycles to take the interval a byte at a time, from the top, through
+one 19 by 8 multiplier. The product of a byte is registered and added to the partial sum, shifted
+by a byte, in the next cycle, so the three products are formed in the first access cycle and the two
+after it, and the last sum is compared in the fourth. Because the limit is below 2^25, a partial sum
+of 2^17 or more can only end above it, so the sum keeps 17 bits and a sticky flag. The limit
+``3 * 2^t`` (``t = 13 + TB_SHIFT``) has two bits set, so the last compare needs no subtractor. The
+sum passes when it has no bit at or above ``t + 2``, and when bits ``t + 1`` and ``t`` are both set
+only if every bit below them is clear. The answer comes three cycles after the start and sets PSLVERR
+in the PREADY cycle as for any other write. The multiplier reads the candidates straight from the
+captured request and the configuration, which both hold while the write waits, so no copy of them is
+kept. A shift-and-add form over 19 cycles needs no multiplier, but its 21 wait states move the start
+of every test's traffic, so it was left out. For example, lowering ``QP_COUNT`` from the reset value to 256 passes (256 * 96 is below
 ``3 * 2^17``), and after that ``TB_SHIFT`` 0 passes too, because 256 * 96 equals ``3 * 2^13``
 exactly. Writing ``TB_SHIFT`` 0 first would fail.
 
@@ -109,8 +115,10 @@ clear wins. ``o_irq`` is a flop that always equals ``|(IRQ_STATUS & IRQ_ENABLE)`
      - Every pulse from the sweeper, raised as a visit or a pass runs late
      - Sticky until reset
 
-``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are loaded once, in the first cycle of ``i_fatal``,
-so a second error never overwrites the first.
+``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` show the miss unit's capture of the first error, which
+it holds from the rise of ``i_fatal`` until reset, so a second error never overwrites it. The register
+file keeps no copy. The three registers read zero until its own ``STATUS.FATAL`` flop has followed
+``i_fatal``, one cycle later, which is when the copy used to be loaded.
 
 The counters sit in ``gv_reg_counters`` and take one ``cnt_ev_t`` strobe vector from each of
 ``CNT_SRC`` sources (a parameter set by ``gv_top``). Each vector is registered at the input, so a
@@ -153,7 +161,9 @@ Commands
 ``gv_cmd`` is a small state machine, because commands arrive at APB rate. The register file takes
 the QPN and arguments with the accepted write of ``CMD`` and holds the start while ``i_init_busy`` is
 high, so a command written during initialisation starts when it ends. ``CMD_STATUS.BUSY`` covers that
-wait as well.
+wait as well. A write of ``CMD`` is refused while a command is busy, so the register file's copy of
+the opcode, QPN and arguments holds until the done pulse, and ``gv_cmd`` reads it rather than
+keeping its own.
 
 .. list-table:: Command sequencing
    :header-rows: 1
@@ -175,7 +185,9 @@ wait as well.
    * - ``WAIT``
      - We wait for lane F's answer. ``CMD_ERR_STATE`` means "try again" (for example the tombstone
        table is full at a destroy), and it sends us to ``RETRY``. Any other answer ends the command
-       with that code. A read keeps the returned context for ``CMD_DATA0`` to ``CMD_DATA4``.
+       with that code. A read keeps the returned context for ``CMD_DATA0`` to ``CMD_DATA4``. The
+       context flops are not reset, and the five registers read zero until the first read has
+       stored one.
    * - ``RETRY``
      - Eight cycles of back-off, then ``TOMB`` for a create or ``ISSUE`` otherwise. The retried event
        gets a fresh stamp.
@@ -237,9 +249,12 @@ Every accepted event raises exactly one strobe, one cycle after acceptance. ``i_
 let a completion or doorbell of the same QP taken in that cycle enter its lane at once (see
 :doc:`cache`).
 
-The events for lane F go through a two-entry skid buffer. The head entry drives ``o_ev`` from a flop,
-and the second entry catches the event accepted in the cycle lane F stalls. ``o_rx_ready`` is a flop
-loaded with
+The events for lane F go through a two-entry buffer. The second entry catches the event accepted in
+the cycle lane F stalls. The entries never move: an event is written behind the head, and a head
+pointer picks ``o_ev`` and ``o_skid``. Lane F's ready arrives late in the cycle (about 1.6 ns in the
+last full run), so it reaches only the two valid flags, the head pointer and ``o_rx_ready``, each
+as the last select between the next state for a taken and for a held head. The 124 payload flops see
+only the write position, which the ready does not change. ``o_rx_ready`` is a flop loaded with
 
 ``!skid_full_next && cfg.enable && i_block_ready``
 
@@ -287,8 +302,8 @@ benches of their own, because their corner cases are hard to reach through APB.
      - As above, through the previous sum
    * - ``dv/unit/reg_sweep_rule``, products at the limit and one either side of it for every
        ``TB_SHIFT``, operands at their ends, and 600 random checks
-     - The answer comes exactly three cycles after the start and matches the rule, while the inputs
-       change after the start
+     - The answer comes exactly three cycles after the start and matches the rule. The operands
+       hold until the answer, as the register file holds them, and change right after it
 
 Assertions
 ----------
@@ -300,7 +315,9 @@ event to lane F holds while it waits, that lane F answers only when asked, that 
 presented while a tombstone matches, and that scrub runs only with no valid QP.
 ``gv_reg_counters`` checks that no source raises a field outside its mask, that counter reads come
 at most every third cycle and return the counter asked for, and that no delta register wraps.
-``gv_reg_sweep_rule`` checks that its answer comes exactly three cycles after its start. ``gv_rx_intake`` checks
+``gv_reg_sweep_rule`` checks that its answer comes exactly three cycles after its start and that its
+operands hold meanwhile. ``gv_regs`` checks that the miss unit's error capture holds once its fatal
+flag is set, and ``gv_cmd`` that the register file's copy of the command holds while it is busy. ``gv_rx_intake`` checks
 the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
 the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.
