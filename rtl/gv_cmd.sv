@@ -350,6 +350,14 @@ module gv_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rsp_valid |-> (state == ST_WAIT) || i_fatal);
 
+  // The back-off of a retry counts down one a cycle
+  a_retry_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state == ST_RETRY) && (retry_r != '0) && !i_fatal |=>
+                   retry_r == $past(
+      retry_r
+  ) - 1'b1);
+
   // No error is set before the issue
   a_issue_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state == ST_ISSUE) |-> (err == CMD_OK));
