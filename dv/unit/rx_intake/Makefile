@@ -1,0 +1,5 @@
+# gv_rx_intake against a model of its classification and two-entry buffer
+COCOTB_TOPLEVEL := gv_rx_intake
+COCOTB_TEST_MODULES := test_rx_intake
+RTL_SOURCES := gv_pkg.sv gv_rx_intake.sv
+include ../../common.mk

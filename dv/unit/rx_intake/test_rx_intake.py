@@ -1,0 +1,126 @@
+"""gv_rx_intake: classification, strobes, the input ready and both buffer entries, cycle by cycle."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+CFG_LAYOUT = [
+    ("enable", 1), ("tb_shift", 4), ("timer", 16), ("timer_recip", 32), ("alpha_gain", 4),
+    ("stage_f", 10), ("rate_ai", 20), ("rate_hai", 20), ("rate_min", 20), ("rate_max", 20),
+    ("qp_count", 19), ("ctx_base", 40), ("np_interval", 16), ("holdoff", 16),
+    ("rate_init", 20), ("alpha_init", 10), ("byte_thresh", 24), ("tpb", 32), ("slack", 16),
+    ("grant_bytes", 16), ("allow_min", 16), ("cnp_tc", 3), ("sweep_interval", 24),
+    ("quantum", 128), ("node_quota", 104),
+]
+
+QP_COUNT = 1000
+FEV_CE = 0
+FEV_CNP = 1
+
+
+def pack_cfg(**fields):
+    value = 0
+    for name, bits in CFG_LAYOUT:
+        value = (value << bits) | (fields.get(name, 0) & ((1 << bits) - 1))
+    return value
+
+
+def fev(kind, qpn, stamp, seq):
+    """Packed fev_t: kind, QPN, stamp, seq and a zero argument field."""
+    return (((kind << 18 | qpn) << 32 | stamp) << 12 | seq) << 25
+
+
+async def run(dut, rng, cycles, ready_chance, block_chance):
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    dut.i_rst_n.value = 0
+    dut.i_rx_valid.value = 0
+    dut.i_ev_ready.value = 0
+    dut.i_block_ready.value = 1
+    dut.i_order_hold.value = 0
+    dut.i_fatal.value = 0
+    dut.i_cfg.value = pack_cfg(enable=1, qp_count=QP_COUNT)
+    for name in ("i_rx_qpn", "i_rx_ecn", "i_rx_cnp", "i_rx_tc", "i_rx_len", "i_stamp", "i_seq"):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+    queue = []
+    ready_r = False
+    strobes = (0, 0, 0, 0)
+    payload = None
+    counts = {"forwarded": 0, "taken": 0, "both": 0, "refused": 0}
+    for cycle in range(cycles):
+        # Inputs for this cycle. A parser event holds until it is taken.
+        if payload is None and rng.random() < 0.7:
+            qpn = rng.randrange(QP_COUNT + 24) if rng.random() < 0.1 else rng.randrange(QP_COUNT)
+            payload = (qpn, rng.randrange(4), int(rng.random() < 0.4))
+        dut.i_rx_valid.value = int(payload is not None)
+        if payload is not None:
+            dut.i_rx_qpn.value, dut.i_rx_ecn.value, dut.i_rx_cnp.value = payload
+        stamp = (cycle * 7919) & 0xFFFFFFFF
+        seq = cycle % 4096
+        dut.i_stamp.value = stamp
+        dut.i_seq.value = seq
+        ev_ready = rng.random() < ready_chance
+        block_ready = rng.random() < block_chance
+        hold = rng.random() < 0.03
+        dut.i_ev_ready.value = int(ev_ready)
+        dut.i_block_ready.value = int(block_ready)
+        dut.i_order_hold.value = int(hold)
+        await ReadOnly()
+
+        # Outputs against the model
+        rx_ready = ready_r and not hold
+        assert int(dut.o_rx_ready.value) == rx_ready, f"cycle {cycle}: o_rx_ready"
+        assert int(dut.o_ev_valid.value) == (len(queue) >= 1), f"cycle {cycle}: o_ev_valid"
+        assert int(dut.o_skid_valid.value) == (len(queue) == 2), f"cycle {cycle}: o_skid_valid"
+        if queue:
+            assert int(dut.o_ev.value) == queue[0], f"cycle {cycle}: o_ev"
+        if len(queue) == 2:
+            assert int(dut.o_skid.value) == queue[1], f"cycle {cycle}: o_skid"
+        got = tuple(int(getattr(dut, name).value) for name in
+                    ("o_cnt_ce_rx", "o_cnt_cnp_rx", "o_cnt_range_drop", "o_cnt_other"))
+        assert got == strobes, f"cycle {cycle}: strobes {got}, expected {strobes}"
+
+        # Acceptance and classification
+        accept = payload is not None and rx_ready
+        in_range = accept and payload[0] < QP_COUNT
+        is_cnp = accept and payload[2] == 1
+        is_ce = accept and not is_cnp and payload[1] == 3
+        assert int(dut.o_accept_ce.value) == (in_range and is_ce), f"cycle {cycle}: o_accept_ce"
+        strobes = (int(in_range and is_ce), int(in_range and is_cnp), int(accept and not in_range),
+                   int(in_range and not is_cnp and not is_ce))
+        if payload is not None and not rx_ready:
+            counts["refused"] += 1
+
+        # Buffer update at the edge
+        if queue and ev_ready:
+            queue.pop(0)
+            counts["taken"] += 1
+        if in_range and (is_cnp or is_ce):
+            queue.append(fev(FEV_CNP if is_cnp else FEV_CE, payload[0], stamp, seq))
+            counts["forwarded"] += 1
+        assert len(queue) <= 2
+        counts["both"] += len(queue) == 2
+        ready_r = len(queue) < 2 and block_ready
+        if accept:
+            payload = None
+        await RisingEdge(dut.i_clk)
+    return counts
+
+
+@cocotb.test()
+async def test_lane_f_stalls(dut):
+    """Lane F takes an event in 40% of cycles, so both entries are often full."""
+    counts = await run(dut, random.Random(1), 6000, 0.4, 0.95)
+    assert counts["both"] > 500 and counts["taken"] > 1000 and counts["refused"] > 500, counts
+
+
+@cocotb.test()
+async def test_lane_f_ready(dut):
+    """Lane F takes an event in 95% of cycles and the port closes only on block or hold."""
+    counts = await run(dut, random.Random(2), 6000, 0.95, 0.9)
+    assert counts["forwarded"] > 1500 and counts["both"] > 10, counts
