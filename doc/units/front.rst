@@ -281,7 +281,10 @@ Unit testbenches
 ----------------
 
 The register file is tested at the top level (``test_regs``), but two of its parts have small
-benches of their own, because their corner cases are hard to reach through APB.
+benches of their own, because their corner cases are hard to reach through APB. The intake has one
+too, because the order of its two entries on ``o_ev`` and ``o_skid`` is seen only by the context
+cache's entry rule, and no top-level test notices a wrong ``o_skid`` (mutant M143 survives
+``test_np``).
 
 .. list-table::
    :header-rows: 1
@@ -304,6 +307,10 @@ benches of their own, because their corner cases are hard to reach through APB.
        ``TB_SHIFT``, operands at their ends, and 600 random checks
      - The answer comes exactly three cycles after the start and matches the rule. The operands
        hold until the answer, as the register file holds them, and change right after it
+   * - ``dv/unit/rx_intake``, parser events in 70% of cycles with 10% out of range, lane F ready in
+       40% and in 95% of cycles, block ready and order hold random
+     - ``o_rx_ready``, ``o_accept_ce``, both entries with their valid flags and the strobes match
+       a cycle model of the classification and the two-entry buffer in every cycle
 
 Assertions
 ----------
@@ -317,7 +324,8 @@ presented while a tombstone matches, and that scrub runs only with no valid QP.
 at most every third cycle and return the counter asked for, and that no delta register wraps.
 ``gv_reg_sweep_rule`` checks that its answer comes exactly three cycles after its start and that its
 operands hold meanwhile. ``gv_regs`` checks that the miss unit's error capture holds once its fatal
-flag is set, and ``gv_cmd`` that the register file's copy of the command holds while it is busy. ``gv_rx_intake`` checks
+flag is set, and ``gv_cmd`` that the register file's copy of the command holds while it is busy and
+that a retry's back-off counts down one a cycle. ``gv_rx_intake`` checks
 the parser's handshake, that the ready follows the enable and block conditions of the cycle before,
 the skid buffer and the one-strobe-per-event rule. ``gv_np`` checks its
 count against pushes and pops and that nothing is pushed into a full queue.
