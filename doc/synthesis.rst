@@ -258,9 +258,9 @@ SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 v
      - ``u_tc_arb`` of the full run
    * - Periphery
      - 14,000
-     - about 15,000
-     - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the top's own row of the full run, with the multiplier
-       form of the sweep rule
+     - about 12,700
+     - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the periphery's part of the top's own row of the full
+       run, with the reductions measured alone since then (below)
    * - Total
      - 120,000
      - 232,124
@@ -359,13 +359,65 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - Three stages that carry only the changed fields
    * - ``gv_regs``
      - 12,926, 283, 0
-     - 8,486, 233, 0
-     - Counters in one 32-word macro with per-counter deltas, write rules as bounds in ``gv_reg_rules``. Measured with the shift-and-add sweep rule, which is 1,184 cells smaller than the multiplier form that was kept
+     - 9,068, 119, 0
+     - Counters in one 32-word macro with per-counter deltas, write rules as bounds in ``gv_reg_rules``, the
+       sweep rule a byte at a time, and the error registers read from the miss unit's capture. With the
+       earlier two-halves sweep rule it had 10,161 cells and 313 ps
    * - ``gv_reg_sweep_rule``
      - 1,934, 382, 0
-     - 750, 720, 0
-     - Shift-and-add form, not kept, because its 21 wait states move every test's traffic
+     - 1,194, 155, 0
+     - One 19 by 8 multiplier over the three bytes of the interval, in the same three cycles. The
+       shift-and-add form (750 cells) was not kept, because its 21 wait states move every test's traffic
+   * - ``gv_cmd``
+     - 1,515, 645, 0
+     - 1,198, 496, 0
+     - Opcode, QPN and arguments read from the register file's copy, the read context not reset
+   * - ``gv_rx_intake``
+     - 746, 347, 0
+     - 865, 324, 0
+     - Buffer entries that never move, so lane F's late ready reaches four flops instead of 129
    * - ``gv_wheel`` (pool, ready lists, levels)
      - 61,682, 13, 0
      - 31,427, 124, 0
      - Slot stacks in RAM, a cursor that follows wheel time, a cascade with its own level-0 set and push ports
+
+The periphery's figure starts from the last full run and takes off what the changes since then save
+alone. ``u_regs`` had 7,504 cells with the shift-and-add sweep rule, so about 8,690 with the
+two-halves multiplier. ``gv_regs`` alone with the top's counter sources (``CNT_SRC`` 5 and its
+``CNT_USED``) went from 9,358 to 8,155 cells, which leaves ``u_regs`` at about 7,490. ``u_cmd`` goes
+to about 1,230 and ``u_sweeper`` stays at 1,483. The flow flattened the wheel's own logic into the
+top's row as well as the small periphery units. By the flop names and the nets that the cells
+drive, about 950 of its 3,321 cells belong to the wheel, and about 2,370 to the intake, the CNP
+queue, the timebase, the timer reciprocal and the glue, or 2,490 with the larger intake. The sum is
+about 12,700, or 13,650 if the whole row is counted. This is an estimate until the next full run.
+
+Three periphery units take inputs that arrive late from the context cache. The table gives them
+alone with those inputs at their arrival in the last full run, set by a line added to the copy of
+the SDC in the synthesis folder (``set_input_delay -max``) before ``make synth-timing``.
+
+.. list-table:: Periphery units alone with late inputs from the cache, slow corner
+   :header-rows: 1
+   :widths: 22 28 25 25
+
+   * - Module
+     - Late inputs, arrival (ps)
+     - Before: slack (ps), violating
+     - After: slack (ps), violating
+   * - ``gv_regs``
+     - ``i_cnt_ev`` (lane T's strobes), 2,232
+     - -607, 88
+     - -607, 88
+   * - ``gv_sweeper``
+     - ``i_visit_ready``, 2,191
+     - -587, 2
+     - -587, 2 (unchanged)
+   * - ``gv_rx_intake``
+     - ``i_ev_ready`` (lane F), 1,616
+     - -263, 129
+     - -68, 4
+
+The strobes and the visit ready arrive after the end of the cycle, and each already goes straight
+into a flop of its unit (``cnt_ev_r`` and ``taken_r`` with ``o_visit_valid``), so no register at the
+receiving side can meet the clock. Those paths are fixed only where lane T forms the strobes and
+the ready. The alone run of ``gv_regs`` has every strobe of every source late, so it counts 88
+endpoints where the full chip has two.
