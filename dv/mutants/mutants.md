@@ -30,11 +30,11 @@ run on. A row that survives is either equivalent, with the reason in
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M039 | gv_regs | rtl/gv_regs.sv | 317 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M039 | gv_regs | rtl/gv_regs.sv | 318 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 659 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
+| M041 | gv_regs | rtl/gv_regs.sv | 661 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | aeb9248 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M044 | gv_regs | rtl/gv_regs.sv | 396 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M044 | gv_regs | rtl/gv_regs.sv | 397 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
@@ -64,12 +64,17 @@ run on. A row that survives is either equivalent, with the reason in
 | M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 237 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | f3f6e11 |
 | M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
-| M078 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 44 | `if (i_start) begin` | `if (!(i_start)) begin` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | d1d4448 |
-| M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | 78895de |
-| M081 | gv_regs | rtl/gv_regs.sv | 619 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 78895de |
-| M082 | gv_regs | rtl/gv_regs.sv | 292 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | 78895de |
-| M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | 78895de |
-| M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | 78895de |
+| M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | aeb9248 |
+| M081 | gv_regs | rtl/gv_regs.sv | 621 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | aeb9248 |
+| M082 | gv_regs | rtl/gv_regs.sv | 293 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | aeb9248 |
+| M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
+| M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
+| M140 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 90 | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) != '0);` | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) == '0);` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
+| M141 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 84 | `assign low_mask   = SUM_W'({shift_above, {LIMIT_SHIFT{1'b1}}});` | `assign low_mask   = SUM_W'({shift_above, {LIMIT_SHIFT{1'b0}}});` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
+| M142 | gv_rx_intake | rtl/gv_rx_intake.sv | 104 | `assign write_index = head_valid_r ? !head_index_r : head_index_r;` | `assign write_index = head_valid_r ? head_index_r : head_index_r;` | control | tests:test_np | killed by test_np.NpStormOneQp | aeb9248 |
+| M143 | gv_rx_intake | rtl/gv_rx_intake.sv | 144 | `assign o_skid = entry_r[!head_index_r];` | `assign o_skid = entry_r[head_index_r];` | data | unit/rx_intake | killed by test_rx_intake.test_lane_f_stalls | 142794f |
+| M144 | gv_cmd | rtl/gv_cmd.sv | 122 | `if (i_cmd_start) begin` | `if (!(i_cmd_start)) begin` | control | tests:test_cmd | killed by test_cmd.CmdScrub | aeb9248 |
+| M145 | gv_cmd | rtl/gv_cmd.sv | 201 | `retry_nxt = retry_r - 1'b1;` | `retry_nxt = retry_r + 1'b1;` | data | tests:test_cmd | killed by the assertion a_retry_step in test_cmd.CmdTombstoneTableFull | 4b3f78c |
 
 ## Results
 
@@ -182,6 +187,29 @@ The sweep rule then went back to its multiplier form, because the 21 wait states
 shift-and-add form moved the start of the top-level tests' traffic. M079's line is gone with it,
 so the row left the table, and M078 moved to the same text in the multiplier form.
 
+The periphery was then cut down: the sweep rule takes the interval a byte at a time, the error
+registers read the miss unit's capture, the command path reads the register file's copy of the
+command, and the receive intake keeps its two entries in place behind a head pointer. M078's line
+is gone, so the row left the table. M039 and M044 had not been moved with the other `gv_regs` rows
+after their run on 78895de, so `run.py --relocate` could not carry them, and they were moved by
+hand to the `read_only` lines of `ERR_ADDR_LO` and `CMD_STATUS` that they always named. `draw.py
+--count 2`, seed 1, then drew two rows each for `gv_reg_sweep_rule`, `gv_rx_intake` (with
+`tests:test_np`) and `gv_cmd` (with `tests:test_cmd`), renumbered M140 to M145 and placed after the
+register rows. The rows of the changed units (M039, M041, M044, M080 to M084 and M140 to M145) were
+run with `run.py --all <ids> --jobs 2`, seed 1, on aeb9248. All are killed except M080, which stays
+equivalent, and two that survived:
+
+* M143 shows the head entry on `o_skid` in place of the second one. Only the context cache's entry
+  rule looks at `o_skid`, and no top-level test notices it. The new bench `dv/unit/rx_intake`
+  checks both entries in every cycle against a cycle model of the intake and kills M143 (and M142)
+  in `test_lane_f_stalls`, so M143 now names that folder.
+* M145 makes the retry back-off of `gv_cmd` count up, so a command that lane F answers with
+  `CMD_ERR_STATE` tries again after two cycles instead of eight. The specification does not bound
+  when such a command is retried, so no test built from it can see the difference. The unit page
+  gives the eight-cycle back-off, and the assertion `a_retry_step` of `gv_cmd` now checks it, so
+  `test_cmd.CmdTombstoneTableFull`, which fills the tombstone table, kills M145 through the
+  assertion.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -206,10 +234,12 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 3.6 to 4.2 min | no, time |
-| gv_regs | M039, M041, M044, M082 (M081 in tests:test_errors) | tests:test_regs | 4.6 to 5.1 min | no, time |
-| gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.8 to 5.0 min | no, time |
+| gv_regs | M039, M041, M044, M082 (M081 in tests:test_errors) | tests:test_regs | 4.8 to 5.4 min | no, time |
+| gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.6 to 4.8 min | no, time |
+| gv_rx_intake | M142 (tests:test_np), M143 | unit/rx_intake | 2.0 to 5.6 min | no, time |
+| gv_cmd | M144, M145 | tests:test_cmd | 6.2 to 8.4 min | no, time |
 | gv_reg_counters | M076, M077 | unit/reg_counters | 1.9 to 2.1 min | no, time |
-| gv_reg_sweep_rule | M078 | unit/reg_sweep_rule | 1.7 to 1.8 min | no, time |
+| gv_reg_sweep_rule | M140, M141 | unit/reg_sweep_rule | 1.5 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 1.9 to 3.1 min | no, time |
 | gv_sweeper | M046, M047 | unit/sweeper | 0.9 to 1.0 min | no, time |
 | gv_tc_arb | M054, M055 | unit/tc_arb | 1.8 to 1.9 min | no, time |
