@@ -712,6 +712,17 @@ module gv_catchup
   logic signed [63:0] exact_dist_r;
   tick_t exact_t_ref_r;
 
+  // TIMER may change only by a static write with no QP valid, which drops every result computed
+  // across the change, so the exactness checks skip the events that saw it
+  logic [CATCHUP_LAT:0] timer_moved_r;
+  logic timer_steady;
+
+  always_ff @(posedge i_clk) begin
+    timer_moved_r <= {timer_moved_r[CATCHUP_LAT-1:0], i_cfg.timer != timer_r};
+  end
+
+  assign timer_steady = (timer_moved_r == '0);
+
   always_ff @(posedge i_clk) begin
     exact_dist_r <= 64'(s2_first_r) + 64'(s2_count_r) * 64'(rate_step);
     exact_t_ref_r <= s3_restart_r ? s3_now_r : (s3_now_r - s3_age_r + s3_k_r * timer_r);
@@ -719,11 +730,12 @@ module gv_catchup
 
   a_product_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[2] && !s3_big_r |-> exact_dist_r == 64'(s3_dist_r));
+                   valid_r[2] && !s3_big_r && timer_steady |->
+                   exact_dist_r == 64'(s3_dist_r));
 
   a_span_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[3] |-> s4_t_ref_r == exact_t_ref_r);
+                   valid_r[3] && timer_steady |-> s4_t_ref_r == exact_t_ref_r);
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 // With l = ceil(log2 TIMER) and m = ceil(2^(16+l) / TIMER), every age below 2^16 gives
 // floor(age / TIMER) = (age * m) >> (16 + l) exactly. We find m by restoring division, one bit
 // per cycle, and round it up in the last cycle. A new computation starts in reset and on every
-// i_start, and o_recip holds the result only while o_busy is low.
+// i_start. The outputs keep the last finished pair of TIMER and reciprocal until the next one is
+// ready, so the catch-up units never see a TIMER without its own reciprocal.
 module gv_timer_recip
   import gv_pkg::*;
 (
@@ -10,6 +11,7 @@ module gv_timer_recip
     input  logic         i_rst_n,
     input  logic         i_start,
     input  tick_t        i_timer,
+    output tick_t        o_timer,
     output logic  [31:0] o_recip,
     output logic         o_busy
 );
@@ -26,6 +28,9 @@ module gv_timer_recip
   logic  [  MUL_W-1:0] quot_r;
   logic  [  MUL_W-1:0] quot_nxt;
   logic  [SHIFT_W-1:0] shift_r;
+  logic                done;
+  tick_t               timer_out_r;
+  logic  [       31:0] recip_out_r;
 
   logic                load;
   tick_t               timer_less;
@@ -97,7 +102,18 @@ module gv_timer_recip
     quot_r <= quot_nxt;
   end
 
-  assign o_recip = 32'({shift_r, quot_r});
+  // Finished pair, taken with the rounding step
+  assign done = busy_r && !busy_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (done) begin
+      timer_out_r <= i_timer;
+      recip_out_r <= 32'({shift_r, quot_nxt});
+    end
+  end
+
+  assign o_timer = timer_out_r;
+  assign o_recip = recip_out_r;
   assign o_busy  = busy_r;
 
 `ifndef SYNTHESIS
@@ -115,9 +131,12 @@ module gv_timer_recip
   // A finished multiplier has its top bit set and the shift is at most 16
   a_result_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-      busy_r
+      o_busy
   ) |-> o_recip[MUL_W-1] && (o_recip[MUL_W+:SHIFT_W] <= 5'(TICK_W)) &&
       (o_recip[31:MUL_W+SHIFT_W] == '0));
+
+  a_pair_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done |=> $stable({o_timer, o_recip}));
 `endif
 
 endmodule

@@ -122,6 +122,8 @@ module gv_top
 
   // Time base and configuration
   cfg_t                                                            cfg;
+  cfg_t                                                            cfg_written;
+  tick_t                                                           timer_applied;
   stamp_t                                                          stamp;
   seq_t                                                            seq;
   logic                                                            rebuild;
@@ -272,12 +274,19 @@ module gv_top
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(timer_written),
-      .i_timer(cfg.timer),
+      .i_timer(cfg_written.timer),
+      .o_timer(timer_applied),
       .o_recip(timer_recip),
       .o_busy (recip_busy)
   );
 
   assign init_busy = cache_init_busy || recip_busy;
+
+  // The lanes run on the last TIMER whose reciprocal is ready
+  always_comb begin
+    cfg = cfg_written;
+    cfg.timer = timer_applied;
+  end
 
   // Register file
   gv_regs #(
@@ -297,7 +306,7 @@ module gv_top
       .o_pready           (o_pready),
       .o_prdata           (o_prdata),
       .o_pslverr          (o_pslverr),
-      .o_cfg              (cfg),
+      .o_cfg              (cfg_written),
       .o_cfg_j_written    (rebuild),
       .o_cfg_timer_written(timer_written),
       .i_timer_recip      (timer_recip),

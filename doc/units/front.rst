@@ -153,7 +153,9 @@ counter that no source raises has no delta register.
 The register file pulses ``o_cfg_j_written`` and ``o_cfg_timer_written`` on every accepted write of
 ``ALPHA_GAIN`` and ``TIMER``, and both once in the first cycle after reset. The alpha tables and the
 timer reciprocal are therefore built for the reset values before software touches anything.
-``o_cfg.timer_recip`` is the reciprocal returned by ``gv_timer_recip`` and is not a register.
+``o_cfg.timer_recip`` is the reciprocal returned by ``gv_timer_recip`` and is not a register. The
+top replaces ``o_cfg.timer`` by the ``TIMER`` of that reciprocal before the configuration reaches the
+lanes, so the lanes switch to a written ``TIMER`` in the cycle its reciprocal is ready.
 
 Commands
 --------

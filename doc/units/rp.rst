@@ -39,7 +39,12 @@ Counting the firings
 
 A catch-up to stamp ``now`` applies ``k = floor(age / TIMER)`` firings, where
 ``age = (now - t_ref) mod 2^16``, and advances ``t_ref`` by ``k * TIMER``. We avoid a divider by
-multiplying with a reciprocal that ``gv_timer_recip`` computes when ``TIMER`` changes. With
+multiplying with a reciprocal that ``gv_timer_recip`` computes when ``TIMER`` changes. The unit
+keeps showing the last finished pair of ``TIMER`` and reciprocal while it divides, and the top
+passes that pair to the lanes, so a catch-up never sees a ``TIMER`` without its own reciprocal. A
+legal ``TIMER`` write with ``CTRL.ENABLE`` set (no QP valid) can still meet a catch-up in flight at
+the one edge where the pair changes. That result belongs to an invalid QP and is dropped, so the
+exactness assertions of ``gv_catchup`` skip events that saw a change. With
 ``l = ceil(log2 TIMER)`` and ``m = ceil(2^(16+l) / TIMER)``, the quotient is
 
     ``k = (age * m) >> (16 + l)``

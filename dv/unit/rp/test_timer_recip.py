@@ -39,6 +39,7 @@ async def compute(dut, timer):
     await wait_idle(dut)
     got = int(dut.o_recip.value)
     assert got == timer_recip(timer), f"TIMER {timer}: got {got:#x}, want {timer_recip(timer):#x}"
+    assert int(dut.o_timer.value) == timer, f"TIMER {timer}: o_timer {int(dut.o_timer.value)}"
 
 
 @cocotb.test()
@@ -90,3 +91,29 @@ async def test_every_timer(dut):
     await wait_idle(dut)
     for timer in range(1, 1 << 16):
         await compute(dut, timer)
+
+
+@cocotb.test()
+async def test_pair_held_while_busy(dut):
+    """While a new division runs, the outputs keep the last finished TIMER and its reciprocal."""
+    await reset(dut, 300)
+    await wait_idle(dut)
+    rng = random.Random(11)
+    old = 300
+    for _ in range(200):
+        new = rng.randint(1, 65535)
+        await FallingEdge(dut.i_clk)
+        dut.i_timer.value = new
+        dut.i_start.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_start.value = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if not int(dut.o_busy.value):
+                break
+            assert int(dut.o_timer.value) == old, f"o_timer moved to {int(dut.o_timer.value)} while busy"
+            assert int(dut.o_recip.value) == timer_recip(old), "o_recip moved while busy"
+        assert int(dut.o_timer.value) == new
+        assert int(dut.o_recip.value) == timer_recip(new)
+        old = new
