@@ -481,9 +481,10 @@ the dispatch-order cache when it is built.
        cascade move per cycle cannot clear it in its period, so the grant port idles or nodes land a
        revolution late.
      - medium
-     - The cascade walks the next period's level-1 slot on push ports of its own, insertions never
-       wait for it, and a node still in level 1 when it falls due is placed in the next cycle's
-       level-0 slot and counts as due there. A level-1 slot of more than about 1,020 nodes still runs
-       into its own period (see the transmit page).
-     - ``test_every_node_one_level1_slot`` and ``test_every_node_one_cycle`` (``dv/unit/wheel``),
+     - Level 1 is split in two halves by the tag's low bit, each with a cascade on push ports of its
+       own, so about 2,040 nodes move ahead of their period, and insertions never wait for either. A
+       node still in level 1 when it falls due goes straight to its ready list when the expiry walk
+       is idle, and otherwise into the next cycle's level-0 slot behind the walk's nodes.
+     - ``test_every_node_one_level1_slot``, ``test_every_node_one_cycle`` and
+       ``test_late_nodes_straight_to_ready`` (``dv/unit/wheel``),
        ``PerfGrantRateOneSlot``, ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``

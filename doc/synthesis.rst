@@ -162,22 +162,22 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build on the design of this round
-with the rebuilt wheel, arbiter, pacer, catch-up and register file. It ran with the shift-and-add
-sweep rule, which was then replaced by the multiplier form, 1,184 cells larger alone, so the landed
-design has about that many more cells in ``u_regs``. The run has 232,124 standard cells without
-macros (24,728 of them flops), 713 macros, and ``repair_design`` added 43,692 buffers. The worst
-slack is -923 ps, with 5,512 violating endpoints and a total negative slack of -2.7 us. Both figures
-miss their targets. The previous round's final run gave 284,484 cells and -947 ps with 5,677
-violating endpoints. The worst path runs from lane T's issue views to an output register of the
-ordering queue in the miss unit. The table lists the units of the last run by size. Cells are
-counted before ``repair_design``, and a unit name with a dot is a unit whose parent was flattened
-into the top. The flow kept the context cache as one unit with its parts flattened into it, and
-flattened the wheel into the top while keeping its parts, so the table has rows for the wheel's
-parts but none for the lanes or the miss unit. Their figures alone come from ``make synth
-SYNTH_TOP=<module>``. The small build, synthesized from the same design with ``make synth
-SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 violating endpoints
-(266,566 cells, -928 ps and 4,881 in the previous round's final run).
+The last full run is a hierarchical ``make synth`` of the large build on the landed design, with
+the split cascade of the wheel, the smaller catch-up, cut, register file, command unit and intake,
+and the timer reciprocal that keeps its finished pair. It has 237,535 standard cells without macros
+(24,780 of them flops), 809 macros, and ``repair_design`` added 45,432 buffers. The worst slack is
+-973 ps, with 5,363 violating endpoints and a total negative slack of -2.9 us. Both figures miss
+their targets. The run before these changes gave 232,124 cells and -923 ps with 5,512 violating
+endpoints. The worst path starts at the cut views of the cut path, runs through the hazard checks
+and back through the cut path, and ends at an output register of the ordering queue in the miss
+unit, all of it inside the context cache, whose RTL did not change. The table lists the units of the
+run by size. Cells are counted before ``repair_design``, and a unit name with a dot is a unit whose
+parent was flattened into the top. The flow kept the context cache as one unit with its parts
+flattened into it, and flattened the wheel into the top while keeping its parts, so the table has
+rows for the wheel's parts but none for the lanes or the miss unit. Their figures alone come from
+``make synth SYNTH_TOP=<module>``. The small build, synthesized from the same design with ``make
+synth SYNTH_BUILD=small``, has 215,609 cells and a worst slack of -951 ps with 4,395 violating
+endpoints (212,952 cells, -890 ps and 4,487 before).
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -188,49 +188,63 @@ SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 v
      - Worst slack (ps)
      - Violating endpoints
    * - ``u_ctx_cache``
-     - 179,833
-     - -923
-     - 5,381
-   * - ``u_wheel.u_ready``
-     - 13,696
-     - 63
-     - 0
+     - 179,938
+     - -973
+     - 5,355
    * - ``u_wheel.u_levels``
-     - 12,239
-     - 418
+     - 16,432
+     - 396
+     - 0
+   * - ``u_wheel.u_ready``
+     - 13,742
+     - 43
      - 0
    * - ``u_regs``
-     - 7,504
-     - -619
+     - 8,555
+     - -688
      - 2
    * - ``u_tc_arb``
-     - 5,396
-     - 150
+     - 5,440
+     - 114
      - 0
-   * - ``(top)``
-     - 3,321
-     - -269
-     - 127
    * - ``u_wheel.u_pool``
-     - 3,263
-     - 262
+     - 3,285
+     - 161
      - 0
    * - ``u_tombstones``
-     - 2,843
-     - 192
+     - 2,844
+     - 199
      - 0
-   * - ``u_cmd``
-     - 1,543
-     - 186
+   * - ``(top)``
+     - 2,782
+     - 92
      - 0
    * - ``u_sweeper``
-     - 1,483
-     - -589
+     - 1,485
+     - -658
      - 2
+   * - ``u_cmd``
+     - 1,165
+     - 141
+     - 0
    * - ``u_wheel.u_allowance_copy``
      - 1,001
-     - 491
+     - 453
      - 0
+   * - ``u_rx_intake``
+     - 864
+     - -153
+     - 4
+
+The failing endpoints outside the cache are flops fed from it. ``u_regs`` takes lane T's counter
+strobes and ``u_sweeper`` the visit ready, both of which arrive about 2.2 ns into the cycle, and
+``u_rx_intake`` takes lane F's ready at about 1.6 ns. The top's own row no longer fails, because
+the intake's entries no longer move when lane F's ready falls.
+
+The top's row holds the CNP queue, the timebase, the timer reciprocal and the glue, and in the
+large build also the wheel's own logic, which the flow flattened into the top. The small build keeps
+``u_wheel`` whole, and there the top's row is 1,559 cells. The wheel alone has 1,127 cells of its
+own logic outside its parts.
 
 .. list-table:: Parts of the large build against their shares of the cell budget
    :header-rows: 1
@@ -242,30 +256,30 @@ SYNTH_BUILD=small``, has 212,952 cells and a worst slack of -890 ps with 4,487 v
      - Source
    * - Cache control
      - 45,000
-     - about 147,000
-     - ``u_ctx_cache`` of the full run less the arithmetic inside it
+     - about 148,600
+     - ``u_ctx_cache`` of the full run less the arithmetic inside it (the units alone)
    * - Arithmetic
      - 28,000
      - 31,302
-     - Units alone: lane T's catch-up (9,409), the cut with its catch-up and alpha decay (13,776),
-       pacer with allowance (6,403), byte step (1,714)
+     - Units alone: catch-up 9,409, cut with its catch-up and alpha decay 13,776, pacer with
+       allowance 6,403, byte step 1,714
    * - Scheduler
      - 22,000
-     - 38,656
-     - Wheel alone (35,817) and ``gv_tombstones`` alone (2,839), after the cascade was split into two
-       halves. The full run above had the wheel of 31,427 cells
+     - about 38,400
+     - The wheel's parts in the full run (34,460), the wheel's own logic alone (1,127) and
+       ``u_tombstones`` (2,844)
    * - Arbiter
      - 6,000
-     - 5,396
+     - 5,440
      - ``u_tc_arb`` of the full run
    * - Periphery
      - 14,000
-     - about 12,700
-     - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the periphery's part of the top's own row of the full
-       run, with the reductions measured alone since then (below)
+     - 14,851, or about 13,700 without the wheel's logic
+     - ``u_regs``, ``u_cmd``, ``u_sweeper``, ``u_rx_intake`` and the top's own row of the full run;
+       the top's row less the wheel's own logic alone gives the second figure
    * - Total
      - 120,000
-     - 232,124
+     - 237,535
      - The full run
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
@@ -317,7 +331,7 @@ count of the FIFO grows only with its pointers.
      - 1
      - 893
 
-The units changed in this round were synthesized alone before and after their change with
+The units changed in the last two rebuilds were synthesized alone before and after their change with
 ``make synth SYNTH_TOP=<module>`` and the large build's parameters. Their inputs arrive at the
 default input delay, so a path that in the full chip starts late in another unit shows here only as
 far as it lies inside the unit. Runs of the same logic move by up to a few hundred cells and about
@@ -334,7 +348,7 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
    * - ``gv_tc_arb``
      - 5,381, -129, 3
      - 5,530, 9, 0
-     - ``o_grant_tc`` from index trees over a second copy of the eligible classes. Before that (9,860, -70, 67 earlier in the round) the grant was charged a cycle later from registers, with a shared correction adder and 20-bit deficits
+     - ``o_grant_tc`` from index trees over a second copy of the eligible classes. Before that (9,860, -70, 67 at first) the grant was charged a cycle later from registers, with a shared correction adder and 20-bit deficits
    * - ``gv_pacer`` with ``gv_allowance``
      - 14,993, -48, 5
      - 6,403, 228, 0
@@ -384,20 +398,10 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
    * - ``gv_wheel`` (pool, ready lists, levels)
      - 31,815, 63, 0
      - 35,817, 161, 0
-     - Level 1 in two halves with a cascade each, a third level-0 set, three chains per expiry record, a late stage that releases late nodes straight to the ready lists. Before that (61,682, 13, 0 earlier in the round) the wheel got slot stacks in RAM, a cursor that follows wheel time and a cascade with its own level-0 set
-
-The periphery's figure starts from the last full run and takes off what the changes since then save
-alone. ``u_regs`` had 7,504 cells with the shift-and-add sweep rule, so about 8,690 with the
-two-halves multiplier. ``gv_regs`` alone with the top's counter sources (``CNT_SRC`` 5 and its
-``CNT_USED``) went from 9,358 to 8,155 cells, which leaves ``u_regs`` at about 7,490. ``u_cmd`` goes
-to about 1,230 and ``u_sweeper`` stays at 1,483. The flow flattened the wheel's own logic into the
-top's row as well as the small periphery units. By the flop names and the nets that the cells
-drive, about 950 of its 3,321 cells belong to the wheel, and about 2,370 to the intake, the CNP
-queue, the timebase, the timer reciprocal and the glue, or 2,490 with the larger intake. The sum is
-about 12,700, or 13,650 if the whole row is counted. This is an estimate until the next full run.
+     - Level 1 in two halves with a cascade each, a third level-0 set, three chains per expiry record, a late stage that releases late nodes straight to the ready lists. Before that (61,682, 13, 0 at first) the wheel got slot stacks in RAM, a cursor that follows wheel time and a cascade with its own level-0 set
 
 Three periphery units take inputs that arrive late from the context cache. The table gives them
-alone with those inputs at their arrival in the last full run, set by a line added to the copy of
+alone with those inputs at their arrival in the full run before these changes, set by a line added to the copy of
 the SDC in the synthesis folder (``set_input_delay -max``) before ``make synth-timing``.
 
 .. list-table:: Periphery units alone with late inputs from the cache, slow corner

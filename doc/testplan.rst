@@ -1032,8 +1032,9 @@ functional coverage, so a changed test could drop one without notice.
 Status
 ------
 
-The table gives the result of ``make test`` on the final design, both builds at seed 1. Every unit
-folder and every top-level test ran.
+The table gives the result of ``make test`` on the final design, both builds at seed 1, as the last
+``.ci/run`` ran it (159 jobs passed and 8 known issues failed as listed). Every unit folder and every
+top-level test ran.
 
 .. list-table::
    :header-rows: 1
@@ -1050,41 +1051,33 @@ folder and every top-level test ran.
    * - ``MixReceiveRandom``, ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``
      - Fail. ``o_rx_ready`` is low in 1,128, 3 and 1 cycles, because the entry rule holds a CNP at the
        receive head behind an older completion or doorbell of its QP that has not entered lane T
+   * - ``MixManyQpsCnpBehind``, ``CacheCnpBehindCompletionEveryQp``
+     - Fail. Over 64 QPs ``o_rx_ready`` is low in 201 cycles in 119 runs with CNPs one to four cycles
+       behind completions and doorbells of their QP, and in 1,854 of 6,000 cycles with a CNP one
+       cycle behind a completion of its QP in every cycle
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 7 of 3,000 cycles with a node
        eligible for 16 cycles or more. No slot is lost without the flood
    * - ``TxPauseCascade``
-     - Fails. While a class is paused, 39 of 34,000 cycles are lost for a lone node of another class,
+     - Fails. While a class is paused, 23 of 34,000 cycles are lost for a lone node of another class,
        whose completion waits in lane T behind a sweeper visit of its QP
-   * - The other 111 of the 116 top-level tests
-     - Pass. ``PerfGrantRate`` gives 0.988 grants per cycle without and 0.969 under a CNP flood with no
-       lost slot, and ``PerfGrantRateLongIntervals`` loses none. ``HoldReset``,
-       ``TxDestroyBehindPausedHead`` and ``SweepLimitUnderCompletions`` pass
-   * - ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps`` (``make -C dv/tests measure``, run
-       alone on the final design)
-     - Fail. 0.929 grants per cycle with 615 lost slots in 9,999 cycles, and 0.788 with 3,386 lost slots in 40,000 cycles (0.811 and 1,743 in 20,000 under a CNP flood)
-   * - The other 13 tests of ``make -C dv/tests measure`` (run on the design before the light issue
-       window and the entry changes)
+   * - ``PerfGrantRateOneSlot``
+     - Pass. No lost slot with 2,048 nodes in one level-1 slot
+   * - The other top-level tests, including ``test_cache_cases``
+     - Pass
+   * - ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``, ``MeasureSinglePacketMessages``
+       (``make -C dv/tests measure``, run alone on the final wheel)
+     - The first passes with no lost slot over 4,096 nodes. The others fail: 0.938 grants per cycle
+       with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931
+       with 591 lost slots in 9,999 cycles with single-packet messages
+   * - The other tests of ``make -C dv/tests measure`` (run on earlier designs that pace and
+       schedule the same way, and ``MeasurePacing*`` on the final pacer)
      - Pass, with the figures in the README
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
-   * - ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``, ``PerfCnpBehindCompletion``,
-       ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``, ``RaceReplayAppend``,
-       ``RaceMissHitVictim``, ``RaceCommandThenMarks`` (added this round, run alone)
-     - Pass. No refused receive cycle with cuts 32 cycles apart over 4 and 4,096 QPs. Below the
-       condition none at 16 cycles, and at ``HOLDOFF`` 0 with pairs of CNPs of one QP 1,939 and
-       1,778 refused cycles while 1,500 receive events were taken. The cut rate is usable at the ports at most 14 cycles after a
-       CNP behind a completion, 13 behind a visit and 13 behind a queued completion
-   * - ``MixManyQpsCnpBehind`` (added this round)
-     - Fails. ``o_rx_ready`` is low in 201 cycles in 119 runs over 64 QPs with CNPs one to four
-       cycles behind completions and doorbells of their QP
-   * - ``PerfGrantRateOneSlot``, ``MeasureGrantRateOneSlot`` (added this round)
-     - Fail. With 2,048 nodes in one level-1 slot 948 slots are lost in 4,096 cycles (0.5 grants
-       per cycle), and with 4,096 nodes 2,995 in 6,144 cycles (0.488), with 1,100 nodes still
-       waiting at the end. With 1,024 nodes none is lost
 
-The receive-side and transmit-side random tests were run on seeds 2 to 6 in an earlier round, on the
-branches before integration, and have not been run on other seeds since. ``TxRandomArbiter`` at seed
+The receive-side and transmit-side random tests were run on seeds 2 to 6 on an earlier design, before
+integration, and have not been run on other seeds since. ``TxRandomArbiter`` at seed
 5, which then hung a create behind a paused class, passes with the paused-class walk.
 
 Known gaps

@@ -77,23 +77,22 @@ these prefixes.
 ## Measured results
 
 Figures come from the named targets on seed 1. Test names refer to `dv/tests` unless a unit folder is
-given. The `make test` figures are from the final design. The grant-rate measurements of `make -C
-dv/tests measure` were run on the rebuilt wheel, on the design just before the sweep rule went back
-to its multiplier form (which changes only how long a register write waits), and the
-`MeasurePacing*` tests on the new pacer. The other measurements were last run in full on an earlier
-design that paces and schedules the same way.
+given. The `make test` figures are from the final design. Of the `make -C dv/tests measure` runs,
+`MeasureGrantRateOneSlot`, `MeasureGrantRateManyQps` and `MeasureSinglePacketMessages` were run on
+the final wheel with its split cascade, and the `MeasurePacing*` tests on the final pacer. The other measurements were last run in full on an earlier design that paces and
+schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP, `o_rx_ready` is low in 1,128 of about 24,000 cycles (`MixReceiveRandom`), 3 of 6,000 (`MixCompletionMarkCnp`) and 1 of 6,000 (`MixTransmitThenCnp`), and over 64 QPs in 201 cycles (`MixManyQpsCnpBehind`) (fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles), with a class paused (23 in 34,000) and with every node due in one level-1 slot (38 in 4,096 with 2,048 nodes, 33 in 6,144 with 4,096). Over 4,096 QPs 0.936 grants per cycle with 78 lost slots in 40,000 cycles (0.956 and none lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP, `o_rx_ready` is low in 1,128 of about 24,000 cycles (`MixReceiveRandom`), 3 of 6,000 (`MixCompletionMarkCnp`) and 1 of 6,000 (`MixTransmitThenCnp`), over 64 QPs in 201 cycles (`MixManyQpsCnpBehind`), and over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle in 1,854 of 6,000 (`CacheCnpBehindCompletionEveryQp`) (fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (23 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. The ports see at most 12, a lower bound, because they see the rate only through the QP's next event | `dv/unit/cache_latency`, `PerfCnpToRate` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 232,124 (284,484 in the previous round's final run), a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -923 ps, 5,512 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -890 ps with 4,487 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 237,535, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -973 ps, 5,363 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -951 ps with 4,395 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -116,44 +115,44 @@ loop closed around the reference model alone settles at 0.499 and 0.509, and the
 model's trajectory window by window. The shares are measured on the sending side, because the
 port's output splits evenly between the senders even when the queue grows without bound.
 
-The Murphi models pass (`make model`, last run in the previous round with the machine otherwise
+The Murphi models pass (`make model`, last run on the current models with the machine otherwise
 idle): the cache model explores 1.4 million states in 55 s, the lanes model (with the cut's forward of
 the main slot's RP word) 0.9 million in 31 s and the order-hold model 17,580 states in under a
 second. On a machine loaded by other simulations the lanes model ran past the 300 s limit. The
-models are unchanged this round. They do not encode the entry rule or the light slot's issue window.
+models do not encode the entry rule or the light slot's issue window.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 232,124 standard cells against the 120,000 target (284,484 in the
-  previous round's final run). The context cache is still 179,833 of them. Its revision to a
-  dispatch stage with per-line tickets and victims chosen at dispatch, which the plan expects to
-  bring the cache control to 45,000 cells, has a reviewed unit-level design but is not built. The
-  other parts against their budgets, from the units alone (`make synth SYNTH_TOP=<module>`): the
-  scheduler (wheel, pool, ready lists and tombstones) 34,266 against 22,000, the arithmetic about
-  32,500 against 28,000 (catch-up 9,746 alone and 10,407 inside the cut, the rest of the cut with
-  alpha decay 4,618, the pacer with its allowance 6,403, the byte step 1,714), the arbiter 5,381
-  against 6,000, and the periphery about 15,000 against 14,000. The periphery figure comes from the
-  full run: `u_regs` 7,504 plus 1,184 for the multiplier form of the sweep rule, `u_cmd` 1,543,
-  `u_sweeper` 1,483 and the top's own row of 3,321, into which the flow flattened the small units.
-  The scheduler, arithmetic and periphery misses are each after one attempt in this round.
-- Timing misses 600 MHz after synthesis: a worst slack of -923 ps with 5,512 violating
-  endpoints at the slow corner (-947 ps and 5,677 in the previous round's final run). The worst
-  path runs from lane T's issue views to an output register of the ordering queue in the miss unit.
-  The register file's and the sweeper's failing endpoints are flops fed straight from lane T's
-  counter strobes and the sweeper's visit ready, which arrive after about 2.2 ns, so the fix lies in
-  lane T. The arbiter meets the clock in the full chip with 150 ps to spare, and alone misses by
-  129 ps on `o_grant_tc`, which there gets the block's output budget.
-  The per-unit table is on the Memories and synthesis page. The small build gives 212,952 cells,
-  -890 ps and 4,487 violating endpoints. Both runs had the shift-and-add sweep rule. `make pnr` has
-  not been run.
+- The large build has 237,535 standard cells against the 120,000 target (`make synth`). The
+  context cache is 179,938 of them, about 148,600 without the arithmetic inside it, against the
+  cache control's share of 45,000. A revision of the cache to a dispatch stage with per-line tickets
+  and victims chosen at dispatch was built and wired in full, but it came out larger and slower than
+  the cache it was to replace (192,861 cells and -2,008 ps alone) and failed ten top-level tests, so
+  it is not part of the block. The other parts against their shares: the scheduler about 38,400
+  against 22,000 (34,266 before its cascade was split in two, which the one-slot grant tests need),
+  the arithmetic 31,302 against 28,000 (units alone, `make synth SYNTH_TOP=<module>`), the arbiter
+  5,440 against 6,000, and the periphery 14,851 against 14,000, or about 13,700 without the wheel's
+  own logic that the flow flattened into the top's row. The per-unit table and the parts table are on
+  the Memories and synthesis page.
+- Timing misses 600 MHz after synthesis: a worst slack of -973 ps with 5,363 violating endpoints at
+  the slow corner (`make synth`; -923 ps and 5,512 before the changes to the wheel, arithmetic and
+  periphery). The small build gives 215,609 cells, -951 ps and 4,395 violating endpoints (`make
+  synth SYNTH_BUILD=small`). The worst path runs from the cut path's views through the hazard checks
+  to an output register of the ordering queue, inside the context cache. The failing endpoints of
+  the register file (2), the sweeper (2) and the intake (4) are flops fed straight from lane T's
+  counter strobes and visit ready (about 2.2 ns) and lane F's ready (about 1.6 ns), so their fix lies
+  in the lanes. Every other unit meets the clock in the full chip, and every unit outside the cache
+  meets it alone with its ports at the default budgets. `make pnr` has not been run.
 - The receive port still closes with every context resident when a CNP follows a completion or
   doorbell of its own QP within a few cycles. The CNP waits at the receive head until that older
   event has entered lane T (the entry rule). `test_mix` over four QPs gives `o_rx_ready` low in
   1,128 of about 24,000 cycles in random mixes, 3 of 6,000 in `MixCompletionMarkCnp` and 1 of 6,000
   in `MixTransmitThenCnp`, and over 64 QPs with CNPs one to four cycles behind completions and
-  doorbells of their QP it is low in 201 cycles (`MixManyQpsCnpBehind`). A change of the entry rule
+  doorbells of their QP it is low in 201 cycles (`MixManyQpsCnpBehind`). With a completion of QP
+  k mod 64 in every cycle k and a CNP of that QP in the next, it is low in 1,854 of 6,000 cycles
+  (`CacheCnpBehindCompletionEveryQp`). A change of the entry rule
   that let the CNP pass was reviewed and rejected (it opened a deadlock through the cut queue and
   the replays). The dispatch-order cache of the revised plan removes the entry rule and is not built.
 - A CNP whose QP has an older doorbell or completion held in a lane T skid gets its new rate later
@@ -167,17 +166,17 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   with a class paused 23 of 34,000 (`TxPauseCascade`, 39 before the wheel was rebuilt). In both a
   completion waits in lane T for a cut or a sweeper visit of its own QP. Lane T runs the updates of
   one QP one after another, because nothing is forwarded between lane T operations.
-- With 4,096 resident QPs the grant rate is 0.936 per cycle with 78 lost slots in 40,000 cycles,
-  and 0.956 with none lost in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
-  dv/tests measure`; 0.788 with 3,386 lost before the wheel was rebuilt). Insertions no longer wait
-  for the cascade. The lost slots fall early in the window while lane T refuses completions, and
-  have not been traced further. With every node due in one level-1 slot, 33 of 6,144 cycles are
-  lost slots with 4,096 nodes (`MeasureGrantRateOneSlot`, 2,995 before) and 38 of 4,096 with 2,048
-  (`PerfGrantRateOneSlot`, 948 before). A node still in level 1 when it falls due goes to the next
-  cycle's level-0 slot, about seven cycles before it can be granted, where the plan sends it
-  straight to its ready list, and a level-1 slot of more than about 1,020 nodes keeps the cascade
-  busy into its own period. Nodes due in the same cycle leave in the reverse order of their
-  insertion, which the specification allows.
+- With 4,096 resident QPs the grant rate is 0.938 per cycle with 78 lost slots in 40,000 cycles,
+  and 0.957 with one lost slot in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
+  dv/tests measure`; 0.936 with 78 and 0.956 with none before the cascade was split). The lost
+  slots fall early in the window while lane T refuses completions. The one under the flood (cycle
+  274,031, QP 981, eligible for 17 cycles) is new with the split cascade. Neither has been traced
+  further. With every node due in one level-1 slot no slot is lost (`MeasureGrantRateOneSlot` with
+  4,096 nodes, `PerfGrantRateOneSlot` with 2,048). A node still in level 1 when it falls due goes
+  straight to its ready list only while the expiry walk is idle; under a backlog it goes into the
+  next cycle's level-0 slot and reaches the arbiter about one cycle later than the direct path.
+  Nodes due in the same cycle leave in the reverse order of their insertion, which the
+  specification allows.
 - With single-packet messages over 4,096 QPs the rate is 0.931 grants per cycle against 0.95, with
   591 lost slots in 9,999 cycles (`MeasureSinglePacketMessages`, `make -C dv/tests measure`).
   Doorbells wait at the light slot's issue when a completion has booked a write on their bank, and
@@ -197,24 +196,35 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
 - A command holds receive events for about 20 cycles.
 - Every valid victim is written back, as there is no dirty bit.
-- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 16 min 6 s on an 8-core
-  machine with `JOBS` at its default (8), while two synthesis runs used two more cores. It printed 22 s
-  for the tools and packages and 945 s for `make ci`: 805 s in `make test`, 140 s in `make mutants`,
-  and 191 s for lint, 210 s for elaboration and 74 s for the proofs beside the tests.
+- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 16 min 18 s
+  on an 8-core machine with `JOBS` at its default (8), while two synthesis runs used two more cores.
+  It printed 27 s for the tools and packages and 951 s for `make ci`: 824 s in `make test` (159 jobs
+  passed, 8 known issues failed as listed), 127 s in `make mutants` (13 of 13 killed), and 208 s for
+  lint, 221 s for elaboration and 58 s for the proofs beside the tests.
 - The coverage CI target does not exist yet. `make formal` runs in CI: the ordering-queue proof is
   bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
   every cover reached. The wheel proof's progress property cannot fire within depth 16, so progress
   rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
   skids lie outside the proof. Six of the ordering queue's proven properties have no concurrent
   assertion run in Verilator.
-- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 56 rows) is killed or
-  equivalent at its last run. Five equivalent rows are waived with reasons in `dv/mutants/waived.txt` (M016, M028,
-  M045, M069 and M080), against the limit of two, and none is proven equivalent by a tool. The rows
-  of the arbiter, pacer, wheel, reaction-point and register units were drawn or run again on their
-  new RTL in this round, each on the commit in its row. The sweep rule's row M078 was last run on the
-  shift-and-add form of the rule, and the multiplier form that replaced it has not been rerun. CI
-  runs only the units of `dv/mutants/enabled.txt`, because a mutant of the cache or of the register
-  file takes 4 to 8 minutes.
+- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 65 rows) is killed or
+  equivalent at its last run. Six equivalent rows are waived with reasons in `dv/mutants/waived.txt`
+  (M016, M028, M045, M069, M080 and M121), against the limit of two. Only M121 was checked by a
+  tool (a Yosys `sat` miter of the function in both forms, whose script is not in the repository).
+  The rows of the wheel, arbiter, reaction-point, register, command and intake units were drawn or
+  run again on their current RTL, each on the commit in its row. CI runs only the units of
+  `dv/mutants/enabled.txt`, because a mutant of the cache or of the register file takes 4 to 8
+  minutes.
+- The specification leaves several bounds open that tests would need: when `o_rx_ready` must be high
+  again after a fill while events of the missing QP keep arriving, what "every context resident"
+  means when `QP_COUNT` exceeds the lines (sweeper visits fetch QPNs that are not resident), that a
+  written-back slot holds the context as of the last event before its eviction, how long a sweeper
+  visit or a command may take, whether visits in flight at a legal static write use the old or the
+  new value, and a grant presentation bound with competing nodes. The store checks of
+  `test_cache_cases` assume the written-back slot is current.
+- Some units meet the clock alone with little margin: the arbiter by 9 ps on `o_grant_tc`, which
+  rests on a `keep` attribute on its second copy of the eligible classes, and the cut by 33 ps on
+  its catch-up's stage-5 sum.
 - The closed loop passes with little margin (0.467 against the 0.45 bound in the long run). The
   senders' shares differ by 7 points (0.538 and 0.467), against 1 point in the model's own loop
   (0.499 and 0.509).
@@ -230,5 +240,5 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   allowances in an early version of `PerfGrantRateOneSlot`). The specification does not resolve the
   two.
 - The pacer's interval may fall short of the exact quotient by up to 2^-10 of it plus one 2^-16 tick
-  (2^-14 before this round), so a QP can run up to 0.1% fast. The pacing table above stays within
+  (the specification allowed 2^-14 before the pacer was made smaller), so a QP can run up to 0.1% fast. The pacing table above stays within
   0.02%.
