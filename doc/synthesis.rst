@@ -164,7 +164,9 @@ Results
 
 The last full run is a hierarchical ``make synth`` of the large build on the landed design, with
 the split cascade of the wheel, the smaller catch-up, cut, register file, command unit and intake,
-and the timer reciprocal that keeps its finished pair. It has 237,535 standard cells without macros
+and the timer reciprocal that keeps its finished pair. The run came just before the register file's
+read multiplexer moved into ``gv_reg_map``, which moves no logic (``gv_regs`` alone has 8,836 cells
+after the move and 9,068 before). It has 237,535 standard cells without macros
 (24,780 of them flops), 809 macros, and ``repair_design`` added 45,432 buffers. The worst slack is
 -973 ps, with 5,363 violating endpoints and a total negative slack of -2.9 us. Both figures miss
 their targets. The run before these changes gave 232,124 cells and -923 ps with 5,512 violating
@@ -378,10 +380,11 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - Three stages that carry only the changed fields
    * - ``gv_regs``
      - 12,926, 283, 0
-     - 9,068, 119, 0
+     - 8,836, 120, 0
      - Counters in one 32-word macro with per-counter deltas, write rules as bounds in ``gv_reg_rules``, the
-       sweep rule a byte at a time, and the error registers read from the miss unit's capture. With the
-       earlier two-halves sweep rule it had 10,161 cells and 313 ps
+       sweep rule a byte at a time, the error registers read from the miss unit's capture, and the
+       read multiplexer in ``gv_reg_map`` (1,013 cells of the figure). With the earlier two-halves
+       sweep rule it had 10,161 cells and 313 ps
    * - ``gv_reg_sweep_rule``
      - 1,934, 382, 0
      - 1,194, 155, 0

@@ -10,6 +10,7 @@ gv_reg_pkg.sv
 gv_reg_counters.sv
 gv_reg_sweep_rule.sv
 gv_reg_rules.sv
+gv_reg_map.sv
 gv_regs.sv
 gv_cmd.sv
 gv_rx_intake.sv

@@ -51,6 +51,12 @@ package gv_reg_pkg;
   localparam logic [15:0] TIMER_MAX = 16'h8000;
   localparam logic [3:0] ALPHA_GAIN_MAX = 4'd10;
 
+  // Interrupt bits
+  localparam int IRQ_FATAL = 0;
+  localparam int IRQ_CMD_DONE = 1;
+  localparam int IRQ_SWEEP_LATE = 2;
+  localparam int IRQ_W = 3;
+
   // Command opcodes
   localparam logic [2:0] OP_CREATE = 3'd1;
   localparam logic [2:0] OP_SCRUB = 3'd5;

@@ -63,21 +63,12 @@ module gv_regs
 
   // Build figures
   localparam int QPN_BITS = qpn_bits(BUILD);
-  localparam int LINE_BITS = ceil_log2(cache_lines(BUILD));
   localparam int POOL = node_count(BUILD);
   localparam logic [QPN_W:0] QP_COUNT_MAX = (QPN_W + 1)'(1) << QPN_BITS;
   localparam logic [31:0] TPB_RESET = (BUILD == BUILD_LARGE) ? 32'd12583 : 32'd50332;
-  localparam logic [31:0] ID_VALUE = 32'h4756_4343;
   localparam int CNT_COUNT = $bits(cnt_ev_t);
   localparam logic [5:0] CNT_LAST = 6'(CNT_COUNT - 1);
-  localparam int CTX_WORDS = (CTX_W + 31) / 32;
-  localparam logic [2:0] DATA_LAST = 3'(CTX_WORDS - 1);
 
-  // Interrupt bits
-  localparam int IRQ_FATAL = 0;
-  localparam int IRQ_CMD_DONE = 1;
-  localparam int IRQ_SWEEP_LATE = 2;
-  localparam int IRQ_W = 3;
 
   function automatic cfg_t cfg_reset();
     cfg_t cfg;
@@ -164,10 +155,7 @@ module gv_regs
   logic [11:0] addr;
   logic in_quantum;
   logic in_quota;
-  logic in_counters;
-  logic in_cmd_data;
   logic [2:0] tc_index;
-  logic [2:0] data_index;
   logic mapped;
   logic read_only;
   logic is_static;
@@ -181,10 +169,6 @@ module gv_regs
   logic write_fail;
   logic static_locked;
   logic write_wait;
-  logic [CTX_WORDS-1:0][31:0] cmd_ctx_words;
-  logic [15:0] quantum_value;
-  logic [12:0] quota_value;
-  logic [31:0] cmd_data_value;
 
   // Candidates for the sweep rule
   logic [QPN_W:0] cand_qp_count;
@@ -225,196 +209,38 @@ module gv_regs
 
   assign access = i_psel && i_penable && !pready_r && (apb_state_r == APB_IDLE);
   assign addr = {req_addr_r, 2'b00};
-  assign in_quantum = (addr[11:5] == ADDR_QUANTUM[11:5]);
-  assign in_quota = (addr[11:5] == ADDR_NODE_QUOTA[11:5]);
-  assign in_counters = (addr[11:8] == ADDR_COUNTERS[11:8]) && (addr[7:2] <= CNT_LAST);
-  assign in_cmd_data = (addr[11:5] == ADDR_CMD_DATA[11:5]) && (addr[4:2] <= DATA_LAST);
   assign tc_index = addr[4:2];
-  assign data_index = addr[4:2];
-  assign cmd_ctx_words = (CTX_WORDS * 32)'(i_cmd_ctx);
 
-  // Read of the indexed groups, as AND-OR trees
-  always_comb begin
-    quantum_value = '0;
-    quota_value   = '0;
-    for (int tc = 0; tc < TC_COUNT; tc++) begin
-      if (tc_index == 3'(tc)) begin
-        quantum_value = quantum_value | cfg_r.quantum[tc];
-        quota_value   = quota_value | cfg_r.node_quota[tc];
-      end
-    end
-  end
-
-  always_comb begin
-    cmd_data_value = '0;
-    for (int word = 0; word < CTX_WORDS; word++) begin
-      if (i_cmd_ctx_valid && (data_index == 3'(word))) begin
-        cmd_data_value = cmd_data_value | cmd_ctx_words[word];
-      end
-    end
-  end
-
-  // Configuration registers, which are also the old value for the write rules
-  always_comb begin
-    stored_value = '0;
-    case (addr)
-      ADDR_TB_SHIFT: stored_value[3:0] = cfg_r.tb_shift;
-      ADDR_TIMER: stored_value[15:0] = cfg_r.timer;
-      ADDR_ALPHA_GAIN: stored_value[3:0] = cfg_r.alpha_gain;
-      ADDR_STAGE_F: stored_value[TSTAGE_W-1:0] = cfg_r.stage_f;
-      ADDR_RATE_AI: stored_value[RATE_W-1:0] = cfg_r.rate_ai;
-      ADDR_RATE_HAI: stored_value[RATE_W-1:0] = cfg_r.rate_hai;
-      ADDR_RATE_MIN: stored_value[RATE_W-1:0] = cfg_r.rate_min;
-      ADDR_RATE_MAX: stored_value[RATE_W-1:0] = cfg_r.rate_max;
-      ADDR_QP_COUNT: stored_value[QPN_W:0] = cfg_r.qp_count;
-      ADDR_CTX_BASE_LO: stored_value = cfg_r.ctx_base[31:0];
-      ADDR_CTX_BASE_HI: stored_value[7:0] = cfg_r.ctx_base[39:32];
-      ADDR_NP_INTERVAL: stored_value[15:0] = cfg_r.np_interval;
-      ADDR_HOLDOFF: stored_value[15:0] = cfg_r.holdoff;
-      ADDR_RATE_INIT: stored_value[RATE_W-1:0] = cfg_r.rate_init;
-      ADDR_ALPHA_INIT: stored_value[ALPHA_W-1:0] = cfg_r.alpha_init;
-      ADDR_BYTE_THRESH: stored_value[BYTES_W-1:0] = cfg_r.byte_thresh;
-      ADDR_TPB: stored_value = cfg_r.tpb;
-      ADDR_SLACK: stored_value[15:0] = cfg_r.slack;
-      ADDR_GRANT_BYTES: stored_value[15:0] = cfg_r.grant_bytes;
-      ADDR_ALLOW_MIN: stored_value[ALLOW_W-1:0] = cfg_r.allow_min;
-      ADDR_CNP_TC: stored_value[TC_W-1:0] = cfg_r.cnp_tc;
-      ADDR_SWEEP_INTERVAL: stored_value[23:0] = cfg_r.sweep_interval;
-      default: begin
-        if (in_quantum) stored_value[15:0] = quantum_value;
-        if (in_quota) stored_value[12:0] = quota_value;
-      end
-    endcase
-  end
-
-  // Read values and register classes
-  always_comb begin
-    read_value = '0;
-    mapped = 1'b1;
-    read_only = 1'b0;
-    is_static = 1'b0;
-    case (addr)
-      ADDR_ID: begin
-        read_value = ID_VALUE;
-        read_only  = 1'b1;
-      end
-      ADDR_BUILD: begin
-        read_value[4:0] = 5'(QPN_BITS);
-        read_value[8] = (BUILD == BUILD_LARGE);
-        read_value[23:16] = 8'(LINE_BITS);
-        read_only = 1'b1;
-      end
-      ADDR_CTRL: read_value[0] = cfg_r.enable;
-      ADDR_STATUS: begin
-        read_value[5:0] = {
-          sweep_late_r, i_scrub_busy, i_qp_valid_any, cmd_busy, fatal_r, i_init_busy
-        };
-        read_only = 1'b1;
-      end
-      ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_r;
-      ADDR_ERR_ADDR_LO: begin
-        read_value = err_addr[31:0];
-        read_only  = 1'b1;
-      end
-      ADDR_ERR_ADDR_HI: begin
-        read_value[7:0] = err_addr[39:32];
-        read_only = 1'b1;
-      end
-      ADDR_ERR_INFO: begin
-        read_value[QPN_W-1:0] = err_qpn;
-        read_value[24] = err_write;
-        read_value[26:25] = err_resp;
-        read_only = 1'b1;
-      end
-      ADDR_TB_SHIFT: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_TIMER: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_ALPHA_GAIN: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_STAGE_F: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_RATE_AI: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_RATE_HAI: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_RATE_MIN: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_RATE_MAX: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_QP_COUNT: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_CTX_BASE_LO: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_CTX_BASE_HI: begin
-        read_value = stored_value;
-        is_static  = 1'b1;
-      end
-      ADDR_NP_INTERVAL: read_value = stored_value;
-      ADDR_HOLDOFF: read_value = stored_value;
-      ADDR_RATE_INIT: read_value = stored_value;
-      ADDR_ALPHA_INIT: read_value = stored_value;
-      ADDR_BYTE_THRESH: read_value = stored_value;
-      ADDR_TPB: read_value = stored_value;
-      ADDR_SLACK: read_value = stored_value;
-      ADDR_GRANT_BYTES: read_value = stored_value;
-      ADDR_ALLOW_MIN: read_value = stored_value;
-      ADDR_CNP_TC: read_value = stored_value;
-      ADDR_SWEEP_INTERVAL: read_value = stored_value;
-      ADDR_CMD_QPN: read_value[QPN_W-1:0] = cmd_qpn_r;
-      ADDR_CMD_ARG: begin
-        read_value[TC_W-1:0] = cmd_arg_r.tc;
-        read_value[8] = cmd_arg_r.set_tc;
-        read_value[9] = cmd_arg_r.set_rate;
-      end
-      ADDR_CMD_RATE: read_value[RATE_W-1:0] = cmd_arg_r.rate;
-      ADDR_CMD: ;
-      ADDR_CMD_STATUS: begin
-        read_value[0] = cmd_busy;
-        read_value[1] = cmd_done_r || i_cmd_done;
-        read_value[7:4] = i_cmd_err;
-        read_only = 1'b1;
-      end
-      ADDR_CMD_STAMP: begin
-        read_value = i_cmd_stamp;
-        read_only  = 1'b1;
-      end
-      default: begin
-        if (in_quantum || in_quota) begin
-          read_value = stored_value;
-        end else if (in_counters) begin
-          read_value = counter_value;
-          read_only  = 1'b1;
-        end else if (in_cmd_data) begin
-          read_value = cmd_data_value;
-          read_only  = 1'b1;
-        end else begin
-          mapped = 1'b0;
-        end
-      end
-    endcase
-  end
+  // Read map and register classes
+  gv_reg_map #(
+      .BUILD(BUILD)
+  ) u_map (
+      .i_addr         (addr),
+      .i_cfg          (cfg_r),
+      .i_status       ({sweep_late_r, i_scrub_busy, i_qp_valid_any, cmd_busy, fatal_r, i_init_busy}),
+      .i_irq_status   (irq_status_r),
+      .i_irq_enable   (irq_enable_r),
+      .i_err_addr     (err_addr),
+      .i_err_qpn      (err_qpn),
+      .i_err_write    (err_write),
+      .i_err_resp     (err_resp),
+      .i_cmd_qpn      (cmd_qpn_r),
+      .i_cmd_arg      (cmd_arg_r),
+      .i_cmd_busy     (cmd_busy),
+      .i_cmd_done     (cmd_done_r || i_cmd_done),
+      .i_cmd_err      (i_cmd_err),
+      .i_cmd_stamp    (i_cmd_stamp),
+      .i_cmd_ctx      (i_cmd_ctx),
+      .i_cmd_ctx_valid(i_cmd_ctx_valid),
+      .i_counter_value(counter_value),
+      .o_stored_value (stored_value),
+      .o_read_value   (read_value),
+      .o_mapped       (mapped),
+      .o_read_only    (read_only),
+      .o_static       (is_static),
+      .o_in_quantum   (in_quantum),
+      .o_in_quota     (in_quota)
+  );
 
   // Byte lanes. An unstrobed byte keeps its value, except where a write acts rather than stores
   // (W1C and CMD), where it counts as zero.
@@ -742,6 +568,10 @@ module gv_regs
   // Protection attributes are accepted and ignored
   logic pprot_unused;
   assign pprot_unused = ^i_pprot;
+
+  // The write rules look at no stored bit above 23
+  logic stored_unused;
+  assign stored_unused = ^stored_value[31:24];
 
 `ifndef SYNTHESIS
   typedef struct packed {

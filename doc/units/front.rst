@@ -34,7 +34,8 @@ bound on the written field. For example, a write of ``RATE_INIT`` must lie betwe
 ``RATE_MAX``, and a write of ``TIMER`` between the larger of 1 and ``HOLDOFF`` and 2^15. One pair of
 24-bit comparators then serves every register. The old value for the unstrobed bytes comes from the
 part of the read multiplexer that covers the configuration registers, so the counters and
-``CMD_DATA`` stay off the path to PSLVERR. The reset
+``CMD_DATA`` stay off the path to PSLVERR. The read multiplexer, the address decode and the class of
+each address (unmapped, read-only, static) sit in ``gv_reg_map``, a combinational unit of their own. The reset
 configuration breaks the sweep rule (``QP_COUNT * SWEEP_INTERVAL`` is far above the limit at
 ``TB_SHIFT`` 4), and checking every rule on every write would lock out all writes until software had
 fixed it.

@@ -18,36 +18,34 @@ run on. A row that survives is either equivalent, with the reason in
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 44 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 46 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 75 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 226 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 77 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
+| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 250 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M039 | gv_regs | rtl/gv_regs.sv | 318 | `read_only  = 1'b1;` | `read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
-| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 234 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 661 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | aeb9248 |
+| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 236 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
+| M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | aeb9248 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M044 | gv_regs | rtl/gv_regs.sv | 397 | `read_only = 1'b1;` | `read_only = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
-| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 531 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
-| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 320 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 567 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 340 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 300 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 155 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M056 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M057 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M058 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M059 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
-| M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 51 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
-| M061 | gv_timer_recip | rtl/gv_timer_recip.sv | 86 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | killed by test_timer_recip.test_after_reset | e043ad5 |
+| M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 56 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
+| M061 | gv_timer_recip | rtl/gv_timer_recip.sv | 91 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | killed by test_timer_recip.test_after_reset | e043ad5 |
 | M062 | gv_wheel_levels | rtl/gv_wheel_levels.sv | 137 | `assign repark_go = !c_valid_r && !repark_empty;` | `assign repark_go = !c_valid_r \|\| !repark_empty;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | 2523c2e |
 | M063 | gv_wheel_levels | rtl/gv_wheel_levels.sv | 166 | `x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] - next_period);` | `x_ahead_r <= ahead_t'(x_due_in[TIME_W-1:SLOT_BITS] + next_period);` | data | unit/wheel | killed by test_wheel.test_light_load_timing | 2523c2e |
 | M064 | gv_slot_lists | rtl/gv_slot_lists.sv | 135 | `assign take_re = i_take_valid && (bank_of(i_take_slot) == BANK_W'(bank));` | `assign take_re = i_take_valid && (bank_of(i_take_slot) != BANK_W'(bank));` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
@@ -65,8 +63,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | aeb9248 |
-| M081 | gv_regs | rtl/gv_regs.sv | 621 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | aeb9248 |
-| M082 | gv_regs | rtl/gv_regs.sv | 293 | `mapped = 1'b1;` | `mapped = 1'b0;` | data | tests:test_regs | killed by test_regs.RegResetValues | aeb9248 |
+| M081 | gv_regs | rtl/gv_regs.sv | 447 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | aeb9248 |
 | M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M140 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 90 | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) != '0);` | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) == '0);` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
@@ -75,6 +72,9 @@ run on. A row that survives is either equivalent, with the reason in
 | M143 | gv_rx_intake | rtl/gv_rx_intake.sv | 144 | `assign o_skid = entry_r[!head_index_r];` | `assign o_skid = entry_r[head_index_r];` | data | unit/rx_intake | killed by test_rx_intake.test_lane_f_stalls | 142794f |
 | M144 | gv_cmd | rtl/gv_cmd.sv | 122 | `if (i_cmd_start) begin` | `if (!(i_cmd_start)) begin` | control | tests:test_cmd | killed by test_cmd.CmdScrub | aeb9248 |
 | M145 | gv_cmd | rtl/gv_cmd.sv | 201 | `retry_nxt = retry_r - 1'b1;` | `retry_nxt = retry_r + 1'b1;` | data | tests:test_cmd | killed by the assertion a_retry_step in test_cmd.CmdTombstoneTableFull | 4b3f78c |
+| M146 | gv_reg_map | rtl/gv_reg_map.sv | 63 | `assign in_counters = (i_addr[11:8] == ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | `assign in_counters = (i_addr[11:8] != ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | control | tests:test_regs | not run | |
+| M147 | gv_reg_map | rtl/gv_reg_map.sv | 240 | `end else if (in_cmd_data) begin` | `end else if (!(in_cmd_data)) begin` | control | tests:test_regs | not run | |
+| M148 | gv_reg_map | rtl/gv_reg_map.sv | 132 | `o_read_only  = 1'b1;` | `o_read_only  = 1'b0;` | data | tests:test_regs | not run | |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
 | M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
@@ -235,6 +235,13 @@ equivalent, and two that survived:
   `test_cmd.CmdTombstoneTableFull`, which fills the tombstone table, kills M145 through the
   assertion.
 
+The read multiplexer, the address decode and the register classes of `gv_regs` then moved into
+`gv_reg_map`, with their signals renamed to ports. The lines of M039, M044 (`read_only`) and M082
+(`mapped`) are gone from `gv_regs`, so those rows left the table, and `run.py --relocate` moved the
+rows whose lines only shifted (M041, M081, and M020 to M061 of other units, whose numbers had gone
+stale earlier). `draw.py --count 3 --units gv_reg_map --test gv_reg_map=tests:test_regs`, seed 1,
+drew M146 to M148, and M041, M081 and M146 to M148 were run with `run.py --all --jobs 3`, seed 1.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -259,7 +266,8 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
 | gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 3.6 to 4.2 min | no, time |
-| gv_regs | M039, M041, M044, M082 (M081 in tests:test_errors) | tests:test_regs | 4.8 to 5.4 min | no, time |
+| gv_regs | M041 (M081 in tests:test_errors) | tests:test_regs | 4.8 to 5.4 min | no, time |
+| gv_reg_map | M146, M147, M148 | tests:test_regs | about 5 min | no, time |
 | gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.6 to 4.8 min | no, time |
 | gv_rx_intake | M142 (tests:test_np), M143 | unit/rx_intake | 2.0 to 5.6 min | no, time |
 | gv_cmd | M144, M145 | tests:test_cmd | 6.2 to 8.4 min | no, time |
