@@ -31,7 +31,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 236 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | aeb9248 |
+| M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
@@ -63,7 +63,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | aeb9248 |
-| M081 | gv_regs | rtl/gv_regs.sv | 447 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | aeb9248 |
+| M081 | gv_regs | rtl/gv_regs.sv | 447 | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b1;` | `if (i_fatal && !fatal_r) irq_status_nxt[IRQ_FATAL] = 1'b0;` | control | tests:test_errors | killed by test_errors.ErrFillResponse | 57f03b7 |
 | M083 | gv_reg_rules | rtl/gv_reg_rules.sv | 36 | `assign in_quota   = (i_addr[11:5] == ADDR_NODE_QUOTA[11:5]);` | `assign in_quota   = (i_addr[11:5] != ADDR_NODE_QUOTA[11:5]);` | control | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M140 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 90 | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) != '0);` | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) == '0);` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
@@ -72,9 +72,9 @@ run on. A row that survives is either equivalent, with the reason in
 | M143 | gv_rx_intake | rtl/gv_rx_intake.sv | 144 | `assign o_skid = entry_r[!head_index_r];` | `assign o_skid = entry_r[head_index_r];` | data | unit/rx_intake | killed by test_rx_intake.test_lane_f_stalls | 142794f |
 | M144 | gv_cmd | rtl/gv_cmd.sv | 122 | `if (i_cmd_start) begin` | `if (!(i_cmd_start)) begin` | control | tests:test_cmd | killed by test_cmd.CmdScrub | aeb9248 |
 | M145 | gv_cmd | rtl/gv_cmd.sv | 201 | `retry_nxt = retry_r - 1'b1;` | `retry_nxt = retry_r + 1'b1;` | data | tests:test_cmd | killed by the assertion a_retry_step in test_cmd.CmdTombstoneTableFull | 4b3f78c |
-| M146 | gv_reg_map | rtl/gv_reg_map.sv | 63 | `assign in_counters = (i_addr[11:8] == ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | `assign in_counters = (i_addr[11:8] != ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | control | tests:test_regs | not run | |
-| M147 | gv_reg_map | rtl/gv_reg_map.sv | 240 | `end else if (in_cmd_data) begin` | `end else if (!(in_cmd_data)) begin` | control | tests:test_regs | not run | |
-| M148 | gv_reg_map | rtl/gv_reg_map.sv | 132 | `o_read_only  = 1'b1;` | `o_read_only  = 1'b0;` | data | tests:test_regs | not run | |
+| M146 | gv_reg_map | rtl/gv_reg_map.sv | 63 | `assign in_counters = (i_addr[11:8] == ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | `assign in_counters = (i_addr[11:8] != ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
+| M147 | gv_reg_map | rtl/gv_reg_map.sv | 240 | `end else if (in_cmd_data) begin` | `end else if (!(in_cmd_data)) begin` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
+| M148 | gv_reg_map | rtl/gv_reg_map.sv | 132 | `o_read_only  = 1'b1;` | `o_read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 57f03b7 |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
 | M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
@@ -240,7 +240,9 @@ The read multiplexer, the address decode and the register classes of `gv_regs` t
 (`mapped`) are gone from `gv_regs`, so those rows left the table, and `run.py --relocate` moved the
 rows whose lines only shifted (M041, M081, and M020 to M061 of other units, whose numbers had gone
 stale earlier). `draw.py --count 3 --units gv_reg_map --test gv_reg_map=tests:test_regs`, seed 1,
-drew M146 to M148, and M041, M081 and M146 to M148 were run with `run.py --all --jobs 3`, seed 1.
+drew M146 to M148, and M041, M081 and M146 to M148 were run with `run.py --all --jobs 3`, seed 1,
+on 57f03b7. All five are killed, M148 (a read-only register made writable) by `RegAccess` and the
+others by the reset values and the fill error.
 
 ## Units in CI
 
