@@ -20,6 +20,7 @@ gv_catchup.sv
 gv_cut_path.sv
 gv_rp_cut.sv
 gv_timer_recip.sv
+gv_cfg_apply.sv
 gv_ctx_tags.sv
 gv_ctx_ram.sv
 gv_ctx_arrays.sv
@@ -47,5 +48,7 @@ gv_tombstones.sv
 gv_wheel_levels.sv
 gv_wheel.sv
 gv_tc_arb.sv
+gv_scheduler.sv
 gv_sweeper.sv
+gv_cnt_sources.sv
 gv_top.sv

@@ -109,11 +109,6 @@ module gv_top
 );
 
   localparam int CNT_SRC = 5;
-  localparam int CNT_INTAKE = 0;
-  localparam int CNT_LANE_F = 1;
-  localparam int CNT_LANE_T = 2;
-  localparam int CNT_LIGHT = 3;
-  localparam int CNT_ARB = 4;
 
   // The context must fit its 160-bit budget
   if (CTX_W > 160) begin : g_ctx_budget
@@ -123,13 +118,11 @@ module gv_top
   // Time base and configuration
   cfg_t                                                            cfg;
   cfg_t                                                            cfg_written;
-  tick_t                                                           timer_applied;
   stamp_t                                                          stamp;
   seq_t                                                            seq;
   logic                                                            rebuild;
   logic                                                            timer_written;
   logic        [                              31:0]                timer_recip;
-  logic                                                            recip_busy;
   logic                                                            cache_init_busy;
   logic                                                            init_busy;
 
@@ -206,7 +199,7 @@ module gv_top
   qpn_t                                                            sweep_qpn;
   logic                                                            sweep_late;
 
-  // Wheel, tombstones and arbiter
+  // Scheduler and tombstones
   logic                                                            alloc_valid;
   tc_t                                                             alloc_tc;
   logic                                                            alloc_ok;
@@ -221,21 +214,6 @@ module gv_top
   tc_t                                                             corr_in_tc;
   logic        [                     NODE_BITS-1:0]                corr_in_tag;
   bytes_t                                                          corr_in_bytes;
-  logic                                                            corr_valid;
-  tc_t                                                             corr_tc;
-  logic signed [                         BYTES_W:0]                corr_delta;
-  logic        [                      TC_COUNT-1:0]                head_valid;
-  qpn_t        [                      TC_COUNT-1:0]                head_qpn;
-  logic        [                      TC_COUNT-1:0]                head_incarnation;
-  allow_t      [                      TC_COUNT-1:0]                head_allowance;
-  logic        [                      TC_COUNT-1:0][NODE_BITS-1:0] head_tag;
-  logic        [                      TC_COUNT-1:0]                class_backlog;
-  logic        [                      TC_COUNT-1:0]                head_dead;
-  logic                                                            grant_pop;
-  tc_t                                                             grant_tc;
-  logic                                                            discard_pop;
-  tc_t                                                             discard_tc;
-  logic                                                            discard_ready;
   logic                                                            tomb_ins_valid;
   qpn_t                                                            tomb_ins_qpn;
   logic                                                            tomb_ins_incarnation;
@@ -243,9 +221,6 @@ module gv_top
   logic        [                               1:0]                tomb_clr_valid;
   qpn_t        [                               1:0]                tomb_clr_qpn;
   logic        [                               1:0]                tomb_clr_incarnation;
-  qpn_t                                                            gnt_qpn;
-  qpn_t                                                            cnp_qpn;
-
   qpn_t                                                            tomb_check_qpn;
   logic                                                            tomb_check_incarnation;
   logic                                                            tomb_check_hit;
@@ -269,24 +244,17 @@ module gv_top
       .o_seq     (cycle_seq)
   );
 
-  // Reciprocal of the recovery timer
-  gv_timer_recip u_timer_recip (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(timer_written),
-      .i_timer(cfg_written.timer),
-      .o_timer(timer_applied),
-      .o_recip(timer_recip),
-      .o_busy (recip_busy)
-  );
-
-  assign init_busy = cache_init_busy || recip_busy;
-
   // The lanes run on the last TIMER whose reciprocal is ready
-  always_comb begin
-    cfg = cfg_written;
-    cfg.timer = timer_applied;
-  end
+  gv_cfg_apply u_cfg_apply (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg_written    (cfg_written),
+      .i_timer_written  (timer_written),
+      .o_timer_recip    (timer_recip),
+      .i_cache_init_busy(cache_init_busy),
+      .o_init_busy      (init_busy),
+      .o_cfg            (cfg)
+  );
 
   // Register file
   gv_regs #(
@@ -564,15 +532,16 @@ module gv_top
       .o_sweep_late (sweep_late)
   );
 
-  // Timing wheel and ready lists
-  gv_wheel #(
+  // Timing wheel and arbiter
+  gv_scheduler #(
       .BUILD(BUILD)
-  ) u_wheel (
+  ) u_scheduler (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .i_cfg                   (cfg),
       .i_now                   (stamp),
       .i_xoff                  (i_xoff),
+      .i_fatal                 (fatal),
       .i_alloc_valid           (alloc_valid),
       .i_alloc_tc              (alloc_tc),
       .o_alloc_ok              (alloc_ok),
@@ -587,27 +556,30 @@ module gv_top
       .i_cpl_tc                (corr_in_tc),
       .i_cpl_tag               (corr_in_tag),
       .i_cpl_bytes             (corr_in_bytes),
-      .o_corr_valid            (corr_valid),
-      .o_corr_tc               (corr_tc),
-      .o_corr_delta            (corr_delta),
-      .o_head_valid            (head_valid),
-      .o_head_qpn              (head_qpn),
-      .o_head_incarnation      (head_incarnation),
-      .o_head_allowance        (head_allowance),
-      .o_head_tag              (head_tag),
-      .o_class_backlog         (class_backlog),
-      .i_grant_pop             (grant_pop),
-      .i_grant_tc              (grant_tc),
-      .i_discard_pop           (discard_pop),
-      .i_discard_tc            (discard_tc),
-      .o_discard_ready         (discard_ready),
-      .o_head_dead             (head_dead),
       .i_tomb_ins_valid        (tomb_ins_valid),
       .i_tomb_ins_qpn          (tomb_ins_qpn),
       .i_tomb_ins_incarnation  (tomb_ins_incarnation),
       .o_tomb_check_qpn        (tomb_check_qpn),
       .o_tomb_check_incarnation(tomb_check_incarnation),
-      .i_tomb_check_hit        (tomb_check_hit)
+      .i_tomb_check_hit        (tomb_check_hit),
+      .o_tomb_clr_valid        (tomb_clr_valid[1]),
+      .o_tomb_clr_qpn          (tomb_clr_qpn[1]),
+      .o_tomb_clr_incarnation  (tomb_clr_incarnation[1]),
+      .i_cnp_req_valid         (cnp_req_valid),
+      .i_cnp_req_qpn           (cnp_req_qpn),
+      .o_cnp_req_ready         (cnp_req_ready),
+      .o_gnt_valid             (o_gnt_valid),
+      .i_gnt_ready             (i_gnt_ready),
+      .o_gnt_qpn               (o_gnt_qpn),
+      .o_gnt_tag               (o_gnt_tag),
+      .o_gnt_incarnation       (o_gnt_incarnation),
+      .o_gnt_tc                (o_gnt_tc),
+      .o_gnt_allowance         (o_gnt_allowance),
+      .o_cnp_valid             (o_cnp_valid),
+      .i_cnp_ready             (i_cnp_ready),
+      .o_cnp_qpn               (o_cnp_qpn),
+      .o_cnt_grant             (cnt_grant),
+      .o_cnt_cnp_sent          (cnt_cnp_sent)
   );
 
   // Tombstones of destroyed busy QPs
@@ -628,71 +600,21 @@ module gv_top
       .o_check_hit        (tomb_check_hit)
   );
 
-  // Traffic-class arbiter
-  gv_tc_arb #(
-      .NODE_BITS(NODE_BITS)
-  ) u_tc_arb (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_cfg                 (cfg),
-      .i_xoff                (i_xoff),
-      .i_fatal               (fatal),
-      .i_cnp_req_valid       (cnp_req_valid),
-      .i_cnp_req_qpn         (cnp_req_qpn),
-      .o_cnp_req_ready       (cnp_req_ready),
-      .i_head_valid          (head_valid),
-      .i_head_qpn            (head_qpn),
-      .i_head_incarnation    (head_incarnation),
-      .i_head_allowance      (head_allowance),
-      .i_head_tag            (head_tag),
-      .i_class_backlog       (class_backlog),
-      .i_head_dead           (head_dead),
-      .o_grant_pop           (grant_pop),
-      .o_grant_tc            (grant_tc),
-      .o_discard_pop         (discard_pop),
-      .o_discard_tc          (discard_tc),
-      .i_discard_ready       (discard_ready),
-      .o_tomb_clr_valid      (tomb_clr_valid[1]),
-      .o_tomb_clr_qpn        (tomb_clr_qpn[1]),
-      .o_tomb_clr_incarnation(tomb_clr_incarnation[1]),
-      .i_corr_valid          (corr_valid),
-      .i_corr_tc             (corr_tc),
-      .i_corr_delta          (corr_delta),
-      .o_gnt_valid           (o_gnt_valid),
-      .i_gnt_ready           (i_gnt_ready),
-      .o_gnt_qpn             (gnt_qpn),
-      .o_gnt_tag             (o_gnt_tag),
-      .o_gnt_incarnation     (o_gnt_incarnation),
-      .o_gnt_tc              (o_gnt_tc),
-      .o_gnt_allowance       (o_gnt_allowance),
-      .o_cnp_valid           (o_cnp_valid),
-      .i_cnp_ready           (i_cnp_ready),
-      .o_cnp_qpn             (cnp_qpn),
-      .o_cnt_grant           (cnt_grant),
-      .o_cnt_cnp_sent        (cnt_cnp_sent)
-  );
-
-  assign o_gnt_qpn = gnt_qpn[QPN_BITS-1:0];
-  assign o_cnp_qpn = cnp_qpn[QPN_BITS-1:0];
-
   // Counter sources
-  always_comb begin
-    cnt_ev[CNT_INTAKE] = '0;
-    cnt_ev[CNT_INTAKE].ce_rx = cnt_ce_rx;
-    cnt_ev[CNT_INTAKE].cnp_rx = cnt_cnp_rx;
-    cnt_ev[CNT_INTAKE].rx_range_drop = cnt_range_drop;
-    cnt_ev[CNT_INTAKE].rx_other = cnt_other;
-    cnt_ev[CNT_INTAKE].completion = cpl_drop;
-    cnt_ev[CNT_INTAKE].cpl_stray = cpl_drop;
-    cnt_ev[CNT_INTAKE].doorbell = db_drop;
-    cnt_ev[CNT_INTAKE].db_invalid = db_drop;
-    cnt_ev[CNT_LANE_F] = cnt_lane_f;
-    cnt_ev[CNT_LANE_T] = cnt_lane_t;
-    cnt_ev[CNT_LIGHT] = cnt_light;
-    cnt_ev[CNT_ARB] = '0;
-    cnt_ev[CNT_ARB].grant = cnt_grant;
-    cnt_ev[CNT_ARB].cnp_sent = cnt_cnp_sent;
-  end
+  gv_cnt_sources u_cnt_sources (
+      .i_ce_rx        (cnt_ce_rx),
+      .i_cnp_rx       (cnt_cnp_rx),
+      .i_rx_range_drop(cnt_range_drop),
+      .i_rx_other     (cnt_other),
+      .i_cpl_drop     (cpl_drop),
+      .i_db_drop      (db_drop),
+      .i_lane_f       (cnt_lane_f),
+      .i_lane_t       (cnt_lane_t),
+      .i_light        (cnt_light),
+      .i_grant        (cnt_grant),
+      .i_cnp_sent     (cnt_cnp_sent),
+      .o_cnt_ev       (cnt_ev)
+  );
 
 `ifndef SYNTHESIS
   // Port rules
@@ -702,22 +624,6 @@ module gv_top
   assert property (@(posedge i_clk) !i_rst_n |=> !o_db_ready);
   a_cpl_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_cpl_ready);
-  a_one_transfer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_gnt_valid && o_cnp_valid));
-  a_gnt_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gnt_valid && !i_gnt_ready |=> o_gnt_valid && $stable(
-      o_gnt_qpn
-  ) && $stable(
-      o_gnt_tag
-  ) && $stable(
-      o_gnt_allowance
-  ));
-  a_cnp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cnp_valid && !i_cnp_ready |=> o_cnp_valid && $stable(
-      o_cnp_qpn
-  ));
   a_dbr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dbr_valid && !i_dbr_ready |=> o_dbr_valid && $stable(
@@ -726,14 +632,8 @@ module gv_top
   a_unused_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cnp_count) <= CNP_QUEUE_DEPTH);
 
-  // Queue pairs above the build's range never leave the block
+  // Queue pairs above the build's range are never handed back
   if (QPN_BITS < QPN_W) begin : g_qpn_range
-    a_gnt_qpn_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_gnt_valid |-> gnt_qpn[QPN_W-1:QPN_BITS] == '0);
-    a_cnp_qpn_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_cnp_valid |-> cnp_qpn[QPN_W-1:QPN_BITS] == '0);
     a_dbr_qpn_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_dbr_valid |-> dbr_qpn[QPN_W-1:QPN_BITS] == '0);
