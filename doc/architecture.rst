@@ -101,6 +101,36 @@ idle. The grant carries the node's tag and the completion echoes it, so a comple
 node and never waits for a free one. A doorbell that finds no node for its class is handed back to the
 transmit engine, which retries it. This keeps a paused class from holding any QP but its own.
 
+Top level
+---------
+
+``gv_top`` instantiates the units and connects them by name. The glue that belongs to no single
+unit sits in three small modules, so the top itself holds only the port conditions of the
+transmit side and the receive intake, the scrub start pulse and the QPN widths of the handed-back
+doorbells.
+
+.. list-table:: Glue modules of ``gv_top``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``gv_cfg_apply``
+     - The configuration that every unit runs on. It is the register file's configuration with
+       ``TIMER`` and ``timer_recip`` replaced by the last pair that ``gv_timer_recip`` finished, so
+       a written ``TIMER`` reaches the lanes in the cycle its reciprocal is ready. It also raises
+       ``init_busy`` while the cache initialises or the reciprocal is being computed.
+   * - ``gv_scheduler``
+     - ``gv_wheel`` and ``gv_tc_arb`` with the ready heads, pops and completion corrections between
+       them. The QPNs of grants and CNP requests leave it cut to the build's width.
+   * - ``gv_cnt_sources``
+     - One counter strobe vector per source for the register file: the intake with the dropped
+       completions and doorbells, lane F, the main and light slots of lane T, and the arbiter.
+
+A completion or doorbell for a QPN at or above ``QP_COUNT`` is taken with its port's own ready and
+dropped in the top, so it never reaches the cache or the backing store. It is counted as taken and
+as stray (``COMPLETIONS`` and ``CPL_STRAY``, or ``DOORBELLS`` and ``DB_INVALID``).
+
 Protocol models
 ---------------
 
