@@ -248,6 +248,43 @@ large build also the wheel's own logic, which the flow flattened into the top. T
 ``u_wheel`` whole, and there the top's row is 1,559 cells. The wheel alone has 1,127 cells of its
 own logic outside its parts.
 
+Since that run the glue of the top sits in three modules (see :doc:`architecture`), with the same
+logic. ``gv_cfg_apply`` holds the timer reciprocal and ``gv_cnt_sources`` only wires and constants.
+Both stay far below the 1,000 gate equivalents (``SYNTH_MINIMUM_KEEP_SIZE`` of the platform) above
+which the flow keeps a module, so they are flattened into the top's row as the reciprocal was.
+``gv_scheduler`` holds the wheel and the arbiter and has no logic of its own, so the flow should
+flatten it as well, and the rows of its parts will then carry its name in front
+(``u_scheduler.u_tc_arb``, and in the large build ``u_scheduler.u_wheel.u_levels``). Alone, the two
+modules with logic give the figures below. The 658 buffers of ``gv_cfg_apply`` carry the configuration from its input ports to
+its output ports and disappear in the block.
+
+.. list-table:: New modules of the top alone, slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 20 16 16 16 32
+
+   * - Module
+     - Cells
+     - Flops
+     - Worst slack (ps)
+     - Violating endpoints
+   * - ``gv_cfg_apply``
+     - 1,178
+     - 78
+     - 432
+     - 0
+   * - ``gv_scheduler``
+     - 40,741 and 576 macros
+     - 3,670
+     - -70
+     - 32 (13 in the ready lists, 19 at output ports, among them ``o_tomb_clr_qpn``)
+
+The paths that miss in ``gv_scheduler`` alone were in the block before, where the wheel and the
+arbiter met in the top, and the move changed none of their logic. The worst one starts at
+``walk_tc_r`` in the ready lists, whose fanout alone takes about 550 ps of buffers, and runs through
+a head flag into the arbiter's choice and back into ``buffer_count_r`` of the ready lists. In the
+full run ``u_wheel.u_ready`` had 43 ps of slack. The clear QPN to the tombstones misses only against
+the output delay of the alone run. In the block it ends in ``u_tombstones``.
+
 .. list-table:: Parts of the large build against their shares of the cell budget
    :header-rows: 1
    :widths: 30 14 14 42
@@ -278,7 +315,8 @@ own logic outside its parts.
      - 14,000
      - 14,851, or about 13,700 without the wheel's logic
      - ``u_regs``, ``u_cmd``, ``u_sweeper``, ``u_rx_intake`` and the top's own row of the full run;
-       the top's row less the wheel's own logic alone gives the second figure
+       the top's row less the wheel's own logic alone gives the second figure. The glue modules
+       ``gv_cfg_apply`` and ``gv_cnt_sources`` count with the top's row
    * - Total
      - 120,000
      - 237,535
