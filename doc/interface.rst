@@ -70,8 +70,9 @@ transfer, and a source driving an input stream must do the same. The block never
 valid before raising an input ready, and an input ready may be high while valid is low.
 
 ``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
-cleared, a fatal error, a command entering the pipeline or a full ordering-queue share), it falls one
-cycle after the cause, and an event accepted in that cycle is handled like any other. The order hold
+cleared, a fatal error, a command entering the pipeline, a full ordering-queue share or a nearly full
+queue behind the context lookup), it falls one cycle after the cause, and an event accepted in that
+cycle is handled like any other. The order hold
 (see Time and event order) is the exception: ``o_rx_ready`` is low in every cycle of the hold,
 including its first.
 

@@ -17,16 +17,12 @@ module gv_ctx_cache
     output seq_t   o_seq,
     output logic   o_order_hold,
     input  logic   i_rx_accept,
-    input  logic   i_rx_accept_ce,
-    input  qpn_t   i_rx_accept_qpn,
     input  logic   i_rebuild,
 
     // Lane F
     input  logic     i_rx_ev_valid,
     output logic     o_rx_ev_ready,
     input  fev_t     i_rx_ev,
-    input  logic     i_rx_skid_valid,
-    input  fev_t     i_rx_skid,
     output logic     o_rx_hold,
     input  logic     i_cmd_ev_valid,
     output logic     o_cmd_ev_ready,
@@ -132,7 +128,7 @@ module gv_ctx_cache
     output logic                    o_axi_rready
 );
 
-  localparam int CUT_DEPTH = 8;
+  localparam int CUT_DEPTH = 16;
   localparam int MAIN_WINDOW = 4;
   localparam int LIGHT_WINDOW = 4;
   localparam int CUT_LOOKAHEAD = 4;
@@ -154,8 +150,6 @@ module gv_ctx_cache
   logic block;
   logic fill_block;
 
-  assign o_init_busy = (tags_busy && !scrub_closed) || tables_busy;
-  assign block = tags_busy || tables_busy || scrub_closed || o_fatal;
 
   // Tags
   logic [2:0] look_en;
@@ -374,140 +368,10 @@ module gv_ctx_cache
   logic [3:0] query_hit;
   order_view_t [2:0] compare_views;
   logic [2:0] compare_busy;
-  order_view_t rx_head;
-  order_view_t rx_skid;
-  logic [1:0] rx_ce;
-  order_view_t [1:0] main_skid_views;
-  order_view_t [1:0] light_skid_views;
-
-  always_comb begin
-    rx_head.valid = i_rx_ev_valid;
-    rx_head.qpn   = i_rx_ev.qpn;
-    rx_head.key   = fev_key(i_rx_ev.kind, i_rx_ev.seq);
-    rx_skid.valid = i_rx_skid_valid;
-    rx_skid.qpn   = i_rx_skid.qpn;
-    rx_skid.key   = fev_key(i_rx_skid.kind, i_rx_skid.seq);
-    rx_ce[0]      = (i_rx_ev.kind == FEV_CE);
-    rx_ce[1]      = (i_rx_skid.kind == FEV_CE);
-  end
 
   assign fill_done = fill_valid && fill_ready;
 
-  // Entry to the lanes
-  // A new event enters its lane only once no older event of its QP waits at
-  // another input: the intake, a lane T skid, or a port taking one this cycle.
-  // Nothing past the inputs then waits for an event still in front of them,
-  // so the lanes, fills and replays never wait for the park room the inputs
-  // need. Events of one cycle at different ports are ordered by rank.
-  // Completions and doorbells never touch the NP word, so they need not wait
-  // for a CE mark. A sweep ages the NP word and still waits for one.
-  function automatic logic older_waiting(order_view_t view, order_view_t self);
-    return self.valid && view.valid && (view.qpn == self.qpn) && key_older(view.key, self.key);
-  endfunction
-
-  function automatic logic any_waiting(logic valid, qpn_t waiting, qpn_t qpn);
-    return valid && (waiting == qpn);
-  endfunction
-
-  // Inputs: 0 and 1 the intake, 2 and 3 the main skid, 4 and 5 the light skid
-  order_view_t [5:0] waiting;
-  logic cpl_port_take;
-  logic db_port_take;
-  logic rx_clear;
-  logic cmd_clear;
-  logic main_clear;
-  logic light_clear;
-  logic [2:0] main_room;
-  logic [5:0] waiting_ce;
-
-  assign waiting = {light_skid_views, main_skid_views, rx_skid, rx_head};
-  assign waiting_ce = {4'b0000, rx_ce};
-  assign cpl_port_take = i_cpl_valid && o_cpl_ready;
-  assign db_port_take = i_db_valid && o_db_ready;
-
-  // A completion that the main slot surely takes straight from the port enters
-  // its lane in the same cycle as a command, so the command need not wait for it
-  logic cpl_direct;
-
-  assign cpl_direct = !main_skid_views[0].valid && !block && !compare_busy[SLOT_MAIN]
-      && (main_room >= 3'd2) && !(rpl_valid[1] && !replay_is_db);
-
-  // A light skid head that enters its slot in this cycle counts as entered
-  // for the receive head, as both then enter their lanes together. The main
-  // slot's take depends on the bank grant, so its skid gets no such pass.
   logic [2:0] enter_valid;
-  logic light_skid_leaves;
-
-  assign light_skid_leaves = light_skid_views[0].valid && enter_valid[SLOT_LIGHT];
-
-  // Lane F: the receive head against the skids, a command against all of them.
-  // A CE mark does not wait: it changes only the NP word, which completions
-  // and doorbells never touch, so its place among them cannot be seen.
-  always_comb begin
-    rx_clear = 1'b1;
-    cmd_clear = !(cpl_port_take && !cpl_direct && (i_cpl_qpn == i_cmd_ev.qpn))
-        && !(db_port_take && (i_db_qpn == i_cmd_ev.qpn));
-    for (int entry = 2; entry < 6; entry++) begin
-      if (older_waiting(waiting[entry], rx_head) && (i_rx_ev.kind != FEV_CE)
-          && !((entry == 4) && light_skid_leaves)) begin
-        rx_clear = 1'b0;
-      end
-      if (any_waiting(waiting[entry].valid, waiting[entry].qpn, i_cmd_ev.qpn)) cmd_clear = 1'b0;
-    end
-  end
-
-  // Main slot: skid head, else a completion at the port, else a sweep
-  qpn_t main_qpn;
-
-  assign main_qpn = cpl_port_take ? i_cpl_qpn : i_sweep_qpn;
-
-  always_comb begin
-    if (main_skid_views[0].valid) begin
-      main_clear = 1'b1;
-      for (int entry = 0; entry < 6; entry++) begin
-        if (((entry < 2) || (entry >= 4)) && !waiting_ce[entry]
-            && older_waiting(waiting[entry], main_skid_views[0])) begin
-          main_clear = 1'b0;
-        end
-      end
-    end else begin
-      main_clear = !(i_rx_accept && !(cpl_port_take && i_rx_accept_ce)
-          && (i_rx_accept_qpn == main_qpn))
-          && !(!cpl_port_take && db_port_take && (i_db_qpn == main_qpn));
-      for (int entry = 0; entry < 6; entry++) begin
-        if (((entry < 2) || (entry >= 4)) && !(cpl_port_take && waiting_ce[entry])
-            && any_waiting(waiting[entry].valid, waiting[entry].qpn, main_qpn)) begin
-          main_clear = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Light slot: skid head, else a doorbell at the port
-  always_comb begin
-    if (light_skid_views[0].valid) begin
-      light_clear = 1'b1;
-      for (int entry = 0; entry < 4; entry++) begin
-        if (!waiting_ce[entry] && older_waiting(waiting[entry], light_skid_views[0])) begin
-          light_clear = 1'b0;
-        end
-      end
-    end else begin
-      light_clear = !(i_rx_accept && !i_rx_accept_ce && (i_rx_accept_qpn == i_db_qpn))
-          && !(cpl_port_take && (i_cpl_qpn == i_db_qpn));
-      for (int entry = 0; entry < 4; entry++) begin
-        if (!waiting_ce[entry]
-            && any_waiting(waiting[entry].valid, waiting[entry].qpn, i_db_qpn)) begin
-          light_clear = 1'b0;
-        end
-      end
-    end
-  end
-
-  // The main slot lets new events in on park room alone, so the room is
-  // withheld while its candidate must wait. One entry is still shown, because
-  // the compare stage may be parking an event that entered earlier.
-  assign main_room = (main_clear || (park_free[SLOT_MAIN] == '0)) ? park_free[SLOT_MAIN] : 3'd1;
 
   gv_park_arb #(
       .SLOTS  (3),
@@ -524,10 +388,6 @@ module gv_ctx_cache
       .i_fill_done    (fill_done),
       .i_fill_qpn     (fill_qpn),
       .i_compare_views(compare_views),
-      .i_rx_head      (rx_head),
-      .i_rx_skid      (rx_skid),
-      .i_rx_ce        (rx_ce),
-      .i_port_skids   ({light_skid_views, main_skid_views}),
       .o_park_valid   (park_valid),
       .i_park_ready   (park_ready),
       .o_park_lane    (park_lane),
@@ -572,7 +432,6 @@ module gv_ctx_cache
   logic [MAIN_WINDOW-1:0] main_window_sweep;
   line_view_t [MAIN_STAGES:0] main_lines;
   order_view_t [LIGHT_WINDOW:0] light_issue_views;
-  order_view_t light_issue_view;
   line_t [LIGHT_WINDOW-1:0] light_line;
   line_view_t [LIGHT_STAGES:0] light_lines;
   order_view_t victim_view;
@@ -612,8 +471,6 @@ module gv_ctx_cache
       .i_main_window_lines(main_window_lines),
       .i_main_window_sweep(main_window_sweep),
       .i_main_lines       (main_lines),
-      .i_main_skid_views  (main_skid_views),
-      .i_light_skid_views (light_skid_views),
       .i_light_views       (light_issue_views),
       .i_light_window_lines(light_line),
       .i_light_lines       (light_lines),
@@ -631,97 +488,53 @@ module gv_ctx_cache
       .o_light_ok         (light_ok)
   );
 
-  // Acceptance sequence and the order hold
+  // Dispatch control: gating, sequence, order hold, sweep admission, scrub
   localparam int LEAVE_CUT = 3;
 
   seq_t [2:0] enter_seq;
   logic [3:0] leave_valid;
   seq_t [3:0] leave_seq;
-  logic [5:0] waiting_valid;
-  seq_t [5:0] waiting_seq;
-  logic accept;
   logic sweep_room;
-  logic seq_step;
+  logic sweep_hit;
   logic lanes_empty;
 
-  assign accept = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
-      || (i_sweep_valid && o_sweep_ready) || (i_cmd_ev_valid && o_cmd_ev_ready);
+  assign sweep_hit = o_cnt_t.cache_hit && compare_views[SLOT_MAIN].valid
+      && (compare_views[SLOT_MAIN].key.rank == RANK_SWEEP);
 
-  // Lane T decides on a sweeper visit after the bank grant, so the sequence
-  // steps on every visit offered outside a hold, taken or not. Steps without
-  // an event only age the keys a little sooner.
-  assign seq_step = i_rx_accept || (i_cpl_valid && o_cpl_ready) || (i_db_valid && o_db_ready)
-      || (i_sweep_valid && sweep_room && !o_order_hold && !block)
-      || (i_cmd_ev_valid && o_cmd_ev_ready);
-
-  always_comb begin
-    waiting_valid[0] = i_rx_ev_valid;
-    waiting_seq[0]   = i_rx_ev.seq;
-    waiting_valid[1] = i_rx_skid_valid;
-    waiting_seq[1]   = i_rx_skid.seq;
-    for (int entry = 0; entry < 2; entry++) begin
-      waiting_valid[2+entry] = main_skid_views[entry].valid;
-      waiting_seq[2+entry]   = main_skid_views[entry].key.seq;
-      waiting_valid[4+entry] = light_skid_views[entry].valid;
-      waiting_seq[4+entry]   = light_skid_views[entry].key.seq;
-    end
-  end
-
-  gv_ctx_order #(
-      .ENTERS (3),
-      .LEAVES (4),
-      .WAITING(6)
-  ) u_order (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_accept       (seq_step),
-      .i_enter_valid  (enter_valid),
-      .i_enter_seq    (enter_seq),
-      .i_leave_valid  (leave_valid),
-      .i_leave_seq    (leave_seq),
-      .i_waiting_valid(waiting_valid),
-      .i_waiting_seq  (waiting_seq),
-      .i_mem_idle     (o_mem_idle),
-      .o_seq          (o_seq),
-      .o_hold         (o_order_hold),
-      .o_empty        (lanes_empty)
+  gv_ctx_dispatch #(
+      .ENTERS(3),
+      .LEAVES(4)
+  ) u_dispatch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rx_accept   (i_rx_accept),
+      .i_cpl_take    (i_cpl_valid && o_cpl_ready),
+      .i_db_take     (i_db_valid && o_db_ready),
+      .i_sweep_take  (i_sweep_valid && o_sweep_ready),
+      .i_cmd_take    (i_cmd_ev_valid && o_cmd_ev_ready),
+      .i_enter_valid (enter_valid),
+      .i_enter_seq   (enter_seq),
+      .i_leave_valid (leave_valid),
+      .i_leave_seq   (leave_seq),
+      .i_sweep_free  (sweep_free),
+      .i_sweep_hit   (sweep_hit),
+      .i_sweep_parked(sweep_parked),
+      .o_sweep_room  (sweep_room),
+      .i_tags_busy   (tags_busy),
+      .i_tables_busy (tables_busy),
+      .i_fatal       (o_fatal),
+      .i_mem_idle    (o_mem_idle),
+      .o_block       (block),
+      .o_init_busy   (o_init_busy),
+      .o_seq         (o_seq),
+      .o_order_hold  (o_order_hold),
+      .o_empty       (lanes_empty),
+      .i_scrub_req   (i_scrub_req),
+      .i_scrub_done  (o_scrub_done),
+      .o_tag_clear   (tag_clear),
+      .o_scrub_write (scrub_write),
+      .o_scrub_closed(scrub_closed)
   );
-
-  // Scrub sequence
-  // Lines are written back on eviction whether they changed or not, so a line left in the cache
-  // would later overwrite its zeroed slot. We therefore let every event taken so far issue and the
-  // miss unit go idle, with its write-backs answered, then clear the tags with the reset walk, and
-  // only then start the zero writes. The lanes stay closed from the walk until the last write.
-  typedef enum logic [1:0] {
-    SCRUB_IDLE,
-    SCRUB_DRAIN,
-    SCRUB_WALK,
-    SCRUB_WRITE
-  } scrub_state_e;
-
-  scrub_state_e scrub_state_r;
-  logic drained;
-
-  assign drained = o_mem_idle && lanes_empty && (waiting_valid == '0) && !accept;
-  assign tag_clear = (scrub_state_r == SCRUB_DRAIN) && drained && !o_fatal;
-  assign scrub_write = (scrub_state_r == SCRUB_WALK) && !tags_busy && !o_fatal;
-  assign scrub_closed = (scrub_state_r == SCRUB_WALK) || (scrub_state_r == SCRUB_WRITE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_state_r <= SCRUB_IDLE;
-    end else begin
-      case (scrub_state_r)
-        SCRUB_IDLE: if (i_scrub_req) scrub_state_r <= SCRUB_DRAIN;
-        SCRUB_DRAIN: begin
-          if (o_fatal) scrub_state_r <= SCRUB_IDLE;
-          else if (tag_clear) scrub_state_r <= SCRUB_WALK;
-        end
-        SCRUB_WALK: if (scrub_write) scrub_state_r <= SCRUB_WRITE;
-        default: if (o_scrub_done) scrub_state_r <= SCRUB_IDLE;
-      endcase
-    end
-  end
 
   // Lane F front
   logic [CUT_FREE_W-1:0] cut_free;
@@ -739,8 +552,6 @@ module gv_ctx_cache
       .i_block         (block),
       .i_fill_block    (fill_block),
       .i_order_hold    (o_order_hold),
-      .i_rx_clear      (rx_clear),
-      .i_cmd_clear     (cmd_clear),
       .i_rx_ev_valid   (i_rx_ev_valid),
       .o_rx_ev_ready   (o_rx_ev_ready),
       .i_rx_ev         (i_rx_ev),
@@ -877,28 +688,10 @@ module gv_ctx_cache
       .i_rebuild(i_rebuild)
   );
 
-  // Sweeper visits
-  // A visit is taken only while more sweep slots are free than visits taken
-  // that may still need one (taken, neither a hit at lookup nor out of the
-  // park stage). A parked visit then always finds its slot, and cannot hold
-  // the lane T park stage, and with it the park port, for a whole read.
-  logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_flight_r;
-  logic sweep_hit;
+  // Sweeper visits are taken only with a sweep slot sure to be free
   logic main_sweep_ready;
 
-  assign sweep_room = (sweep_flight_r < sweep_free);
   assign o_sweep_ready = main_sweep_ready && sweep_room;
-  assign sweep_hit = o_cnt_t.cache_hit && compare_views[SLOT_MAIN].valid
-      && (compare_views[SLOT_MAIN].key.rank == RANK_SWEEP);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_flight_r <= '0;
-    end else begin
-      sweep_flight_r <= sweep_flight_r + $bits(sweep_flight_r)'(i_sweep_valid && o_sweep_ready)
-          - $bits(sweep_flight_r)'(sweep_hit) - $bits(sweep_flight_r)'(sweep_parked);
-    end
-  end
 
   // Lane T main slot with gv_catchup and gv_pacer
   gv_main_slot #(
@@ -935,7 +728,7 @@ module gv_ctx_cache
       .i_cam_hit(cam_hit[SLOT_MAIN]),
       .i_must_park(query_hit[SLOT_MAIN]),
       .i_victim_wait(victim_wait[SLOT_MAIN]),
-      .i_park_free(main_room),
+      .i_park_free(park_free[SLOT_MAIN]),
       .o_park_push(park_push[SLOT_MAIN]),
       .o_park(park_record[SLOT_MAIN]),
       .o_window_views(main_window_views),
@@ -981,7 +774,6 @@ module gv_ctx_cache
       .o_compare_busy(compare_busy[SLOT_MAIN]),
       .o_compare_view(compare_views[SLOT_MAIN]),
       .o_issue_views(main_views),
-      .o_skid_views(main_skid_views),
       .o_line_views(main_lines),
       .o_enter_valid(enter_valid[SLOT_MAIN]),
       .o_enter_seq(enter_seq[SLOT_MAIN]),
@@ -1008,7 +800,6 @@ module gv_ctx_cache
       .i_fill_block      (fill_block),
       .i_order_hold      (o_order_hold),
       .o_fill_waiting    (fill_waiting),
-      .i_db_clear        (light_clear),
       .i_db_valid        (i_db_valid),
       .o_db_ready        (o_db_ready),
       .i_db_qpn          (i_db_qpn),
@@ -1046,7 +837,6 @@ module gv_ctx_cache
       .i_park_free       (park_free[SLOT_LIGHT]),
       .o_park_push       (park_push[SLOT_LIGHT]),
       .o_park            (park_record[SLOT_LIGHT]),
-      .o_issue_view      (light_issue_view),
       .o_issue_line      (light_line),
       .i_order_ok        (light_ok),
       .o_bank_req        (bank_req[SLOT_LIGHT]),
@@ -1084,7 +874,6 @@ module gv_ctx_cache
       .o_compare_busy    (compare_busy[SLOT_LIGHT]),
       .o_compare_view    (compare_views[SLOT_LIGHT]),
       .o_issue_views     (light_issue_views),
-      .o_skid_views      (light_skid_views),
       .o_line_views      (light_lines),
       .o_enter_valid     (enter_valid[SLOT_LIGHT]),
       .o_enter_seq       (enter_seq[SLOT_LIGHT]),
@@ -1095,7 +884,7 @@ module gv_ctx_cache
 
   // Outputs of the units that the cache does not use
   logic unused_signals;
-  assign unused_signals = ^{i_rx_skid.stamp, i_rx_skid.arg, cut_out_alpha, fill_sweep, main_window_views, light_issue_view,
+  assign unused_signals = ^{cut_out_alpha, fill_sweep, main_window_views,
                             victim_view.key};
 
 `ifndef SYNTHESIS
@@ -1165,55 +954,13 @@ module gv_ctx_cache
   a_np2_single_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(main_np2_re && light_np2_re));
 
-  // Every parked sweeper visit finds a sweep slot
-  a_sweep_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_flight_r <= sweep_free);
-
-  // Entry rule: nothing past the inputs has an older event of its QP in front
-  // of them, apart from CE marks ahead of completions and doorbells.
-  // gv_ctx_hazard relies on it and does not compare lane T with the inputs.
-  function automatic logic behind_input(order_view_t self);
-    logic found;
-    logic passes_ce;
-    found = 1'b0;
-    passes_ce = (self.key.rank == RANK_CPL) || (self.key.rank == RANK_DB);
-    for (int entry = 0; entry < 6; entry++) begin
-      if (older_waiting(waiting[entry], self) && !(passes_ce && waiting_ce[entry])) found = 1'b1;
-    end
-    return found;
-  endfunction
-
-  logic entry_broken;
-
-  always_comb begin
-    entry_broken = 1'b0;
-    for (int slot = 0; slot < 3; slot++) begin
-      if ((slot != SLOT_F) && behind_input(compare_views[slot])) entry_broken = 1'b1;
-      if (behind_input(f_issue_views[slot])) entry_broken = 1'b1;
-    end
-    for (int view = 0; view <= MAIN_WINDOW; view++) begin
-      if (behind_input(main_views[view])) entry_broken = 1'b1;
-    end
-    for (int view = 0; view <= LIGHT_WINDOW; view++) begin
-      if (behind_input(light_issue_views[view])) entry_broken = 1'b1;
-    end
-  end
-
-  a_entry_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !entry_broken)
-  else $error("an event in a lane has an older event of its QP at the inputs");
-
   // Nothing enters while the tags are cleared
   a_quiet_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_init_busy |-> !o_rx_ev_ready && !o_cmd_ev_ready && !o_cpl_ready && !o_db_ready
       && !o_sweep_ready);
 
-  // A scrub starts from idle, and nothing enters from its tag walk to its last write
-  a_scrub_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_scrub_req |-> scrub_state_r == SCRUB_IDLE);
-
+  // Nothing enters from the tag walk of a scrub to its last write
   a_quiet_in_scrub :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_closed |-> !o_rx_ev_ready && !o_cmd_ev_ready && !o_cpl_ready && !o_db_ready

@@ -1,10 +1,9 @@
 // Cross-slot order and hazard checks of the context cache. An operation may
 // issue when no older event of its QP is still ahead of issue in another
 // slot and no older write to its line is pending; the victim of a fill must
-// not be held by any operation or parked event. Lane T operations are not
-// compared with the events still at the inputs (intake and port skids),
-// because the entry rule of gv_ctx_cache never lets an event into lane T
-// ahead of an older one there.
+// not be held by any operation or parked event. Every event reaches its
+// compare stage in the cycle after its acceptance, so the views from the
+// compare stages on hold every event that can be older.
 module gv_ctx_hazard
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -35,10 +34,6 @@ module gv_ctx_hazard
     input logic [MAIN_WINDOW-1:0] i_main_window_sweep,
     input line_view_t [MAIN_STAGES:0] i_main_lines,
 
-    // Port skids of both lane T slots, not yet looked up
-    input order_view_t [1:0] i_main_skid_views,
-    input order_view_t [1:0] i_light_skid_views,
-
     // Lane T light slot: compare stage and issue window
     input order_view_t [LIGHT_WINDOW:0] i_light_views,
     input line_t [LIGHT_WINDOW-1:0] i_light_window_lines,
@@ -52,7 +47,7 @@ module gv_ctx_hazard
     output logic  o_victim_busy,
     output logic  o_victim_held,
 
-    // Compare stages: a replay there holds its line, the others wait for the install
+    // Compare stages: a replay there holds its line, the others park at the install
     input  logic [2:0] i_compare_busy,
     input  qpn_t [2:0] i_compare_qpn,
     output logic [2:0] o_victim_wait,
@@ -86,10 +81,6 @@ module gv_ctx_hazard
       end
       for (int view = 0; view <= LIGHT_WINDOW; view++) begin
         if (older_same_qp(i_light_views[view], head)) o_cut_ok[slot] = 1'b0;
-      end
-      for (int view = 0; view < 2; view++) begin
-        if (older_same_qp(i_main_skid_views[view], head)) o_cut_ok[slot] = 1'b0;
-        if (older_same_qp(i_light_skid_views[view], head)) o_cut_ok[slot] = 1'b0;
       end
       for (int stage = 0; stage < CUT_STAGES; stage++) begin
         if (pending_on(i_cut_pipe_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
@@ -153,6 +144,14 @@ module gv_ctx_hazard
       for (int view = 0; view < 3; view++) begin
         if (i_main_window_sweep[entry] && older_same_qp(i_f_ce_views[view], i_main_views[entry+1]))
           o_main_ok[entry] = 1'b0;
+      end
+
+      // A lane F event in its NP read would decide in the cycle the sweep
+      // posts its NP update, without seeing it, and its write would drop the
+      // update. The sweep therefore issues a cycle later.
+      if (i_main_window_sweep[entry] && i_f_line_views[0].valid
+          && (i_f_line_views[0].line == i_main_window_lines[entry])) begin
+        o_main_ok[entry] = 1'b0;
       end
       for (int view = 0; view <= LIGHT_WINDOW; view++) begin
         if (older_same_qp(i_light_views[view], i_main_views[entry+1])) begin

@@ -8,7 +8,6 @@ module gv_ctx_order
 #(
     parameter  int ENTERS    = 3,
     parameter  int LEAVES    = 4,
-    parameter  int WAITING   = 6,
     parameter  int COUNT_W   = 10,
     // Longest hold once the backing store has answered every read
     parameter  int DRAIN_MAX = 2048,
@@ -27,10 +26,6 @@ module gv_ctx_order
     input seq_t [ENTERS-1:0] i_enter_seq,
     input logic [LEAVES-1:0] i_leave_valid,
     input seq_t [LEAVES-1:0] i_leave_seq,
-
-    // Accepted events in front of the lanes: the intake and the lane T skids
-    input logic [WAITING-1:0] i_waiting_valid,
-    input seq_t [WAITING-1:0] i_waiting_seq,
 
     // No read or fill outstanding in the miss unit
     input logic i_mem_idle,
@@ -106,13 +101,12 @@ module gv_ctx_order
 
   // Hold: the next key starts a quarter while the quarter two back is busy.
   // With the registered enters and issues, the counts are those of the last
-  // cycle, which errs toward holding, and the entries in front of the lanes
-  // are those of this cycle, including one being taken. The counts include
-  // every registered issue, so a quarter is busy when an event enters it or
-  // its count exceeds its issues.
+  // cycle, which errs toward holding. Every event enters its lane in its
+  // acceptance cycle, with a key of the current quarter, so nothing older is
+  // outside the counts. The counts include every registered issue, so a
+  // quarter is busy when an event enters it or its count exceeds its issues.
   logic [QUARTER_W-1:0] two_back;
   logic [QUARTERS-1:0] busy;
-  logic old_waiting;
 
   assign two_back = quarter_of(seq_nxt) ^ QUARTER_W'(2);
 
@@ -120,15 +114,9 @@ module gv_ctx_order
     for (int quarter = 0; quarter < QUARTERS; quarter++) begin
       busy[quarter] = entering[quarter] || (count_r[quarter] != leaving[quarter]);
     end
-    old_waiting = busy[two_back];
-    for (int entry = 0; entry < WAITING; entry++) begin
-      if (i_waiting_valid[entry] && (quarter_of(i_waiting_seq[entry]) == two_back)) begin
-        old_waiting = 1'b1;
-      end
-    end
   end
 
-  assign hold_nxt = (seq_nxt[OFFSET_W-1:0] == '0) && old_waiting;
+  assign hold_nxt = (seq_nxt[OFFSET_W-1:0] == '0) && busy[two_back];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,13 +163,6 @@ module gv_ctx_order
         i_leave_seq[port]
     ))
     else $error("event of key %0h issues at sequence %0h", i_leave_seq[port], seq_r);
-  end
-
-  for (genvar entry = 0; entry < WAITING; entry++) begin : g_waiting
-    a_waiting_recent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting_valid[entry] |-> recent(
-        i_waiting_seq[entry]
-    ));
   end
 
   // Each event leaves its quarter once, and the counts never wrap
@@ -233,7 +214,7 @@ module gv_ctx_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy == direct_busy)
   else $error("quarter counts %h disagree with the direct counts %h", busy, direct_busy);
 
-  // With the store idle, the waiting events only need the lanes, so a hold
+  // With the store idle, the outstanding events only need the lanes, so a hold
   // must end within a bound
   logic [$clog2(DRAIN_MAX+1)-1:0] drain_r;
 

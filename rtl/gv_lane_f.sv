@@ -1,8 +1,8 @@
 // Lane F front: takes one receive event, command or replay per cycle, looks
 // its QPN up, reads the NP line and decides CE and CNP events in a one-cycle
 // read-decide-write loop closed by forwarding. Handled CNPs and commands
-// continue into the cut path. Nothing stalls past the compare stage, which
-// waits only while a fill is about to evict the event's line.
+// continue into the cut path. Nothing stalls: the port readies are credits
+// that keep park and cut queue room for every event already taken.
 module gv_lane_f
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -17,8 +17,6 @@ module gv_lane_f
     input logic i_block,
     input logic i_fill_block,
     input logic i_order_hold,
-    input logic i_rx_clear,
-    input logic i_cmd_clear,
 
     // Receive events, commands and replays
     input  logic i_rx_ev_valid,
@@ -102,7 +100,6 @@ module gv_lane_f
   logic   read_valid_r;
   logic   decide_valid_r;
   logic   cmd_block_r;
-  logic   rx_hold_r;
   logic   cmd_parked_r;
 
   function automatic logic uses_cut(fev_kind_e kind);
@@ -113,44 +110,27 @@ module gv_lane_f
     return (kind != FEV_CE) && (kind != FEV_CNP);
   endfunction
 
-  // Compare stage decision
-  logic compare_hold;
+  // Compare stage. Nothing waits here: a replay always hits, and a new event
+  // hits or parks. An event that looked up the victim of the fill committing
+  // now parks as a miss, because its line changes hands in this cycle.
   logic compare_park;
   logic compare_pass;
-  logic need_park;
 
-  assign need_park = !i_hit || i_cam_hit || i_must_park;
+  assign compare_park = compare_valid_r && !compare_r.replay
+      && (!i_hit || i_cam_hit || i_must_park || i_victim_wait);
+  assign compare_pass = compare_valid_r && !compare_park;
 
-  always_comb begin
-    compare_hold = 1'b0;
-    compare_park = 1'b0;
-    compare_pass = 1'b0;
-    if (compare_valid_r) begin
-      if (compare_r.replay) begin
-        compare_pass = 1'b1;
-      end else if (i_victim_wait) begin
-        compare_hold = 1'b1;
-      end else if (need_park) begin
-        compare_park = 1'b1;
-      end else begin
-        compare_pass = 1'b1;
-      end
-    end
-  end
-
-  // Input selection: replays first, then commands unless the receive head
-  // belongs to the same QP (it is older, so it goes first)
-  logic can_take;
+  // Dispatch input: a receive event, else a command, else a replay. The
+  // intake presents a receive event only in its acceptance cycle, under our
+  // ready, so it is always taken.
+  logic rx_ready_r;
+  logic cmd_ready_r;
+  logic rx_take;
+  logic cmd_take;
+  logic rpl_take;
   logic cut_room;
-  logic rx_room;
-  logic park_room;
-  logic new_ok;
-  logic replay_ok;
   logic [FREE_W-1:0] stages_busy;
 
-  // Only CNPs and commands take cut queue entries, so a CE is never held for
-  // room. Counting every CNP ahead of the decision is conservative because
-  // some of them will be ignored.
   assign stages_busy = FREE_W'(compare_valid_r && uses_cut(
       compare_r.ev.kind
   )) + FREE_W'(read_valid_r && uses_cut(
@@ -159,51 +139,67 @@ module gv_lane_f
       decide_r.ev.kind
   ));
   assign cut_room = (i_cut_free > stages_busy);
-  assign rx_room = cut_room || !uses_cut(i_rx_ev.kind);
-  assign can_take = !compare_valid_r || !compare_hold;
-  assign park_room = (i_park_free >= 3'd2);
-  // Receive events are not held for a starving fill: lane F holds a line for
-  // three cycles only, and a lane T wait on a held receive event would keep
-  // the light slot, and with it the fill, from moving.
-  assign new_ok = !i_block && can_take && !cmd_block_r && park_room;
-  assign replay_ok = !i_block && can_take && (cut_room || !uses_cut(
+
+  assign o_rx_ev_ready = rx_ready_r && !i_block && !i_order_hold;
+  assign rx_take = i_rx_ev_valid;
+  assign o_cmd_ev_ready = cmd_ready_r && !i_block && !i_fill_block && !i_order_hold;
+  assign cmd_take = i_cmd_ev_valid && o_cmd_ev_ready;
+  // A replay always hits, so it needs no park room. While a command runs,
+  // replays wait for its answer, unless the command itself parked, so that
+  // its own list can drain.
+  assign o_rpl_ready = !i_block && !rx_take && !cmd_take && (cut_room || !uses_cut(
       i_rpl_ev.kind
   )) && (!cmd_block_r || cmd_parked_r);
-  // A command is stamped when it is taken, so it waits until the intake has
-  // handed over every receive event it holds; those are older. It also waits
-  // a cycle after raising the intake hold, because the receive port's ready
-  // is a register and may still take an event in the cycle of the raise.
-  assign o_rx_hold = i_cmd_ev_valid || cmd_block_r;
-  assign o_rpl_ready = replay_ok;
-  assign o_cmd_ev_ready = new_ok && cut_room && !i_fill_block && !i_rpl_valid && !i_rx_ev_valid
-      && rx_hold_r && !i_order_hold && i_cmd_clear;
-  assign o_rx_ev_ready = new_ok && rx_room && !i_rpl_valid && i_rx_clear;
+  assign rpl_take = i_rpl_valid && o_rpl_ready;
+
+  // A command is stamped when it is taken, so the receive port closes a
+  // cycle before, and stays closed until its answer. It opens for a cycle
+  // after every answer, so that back-to-back commands cannot starve it.
+  logic cmd_gap_r;
+
+  assign o_rx_hold = (i_cmd_ev_valid && !cmd_gap_r) || cmd_block_r;
 
   always_comb begin
     incoming = '0;
-    if (i_rpl_valid && o_rpl_ready) begin
+    if (rx_take) begin
+      incoming.valid = 1'b1;
+      incoming.ev = i_rx_ev;
+    end else if (cmd_take) begin
+      incoming.valid = 1'b1;
+      incoming.ev = i_cmd_ev;
+    end else if (rpl_take) begin
       incoming.valid = 1'b1;
       incoming.replay = 1'b1;
       incoming.ev = i_rpl_ev;
-    end else if (i_cmd_ev_valid && o_cmd_ev_ready) begin
-      incoming.valid = 1'b1;
-      incoming.ev = i_cmd_ev;
-    end else if (i_rx_ev_valid && o_rx_ev_ready) begin
-      incoming.valid = 1'b1;
-      incoming.ev = i_rx_ev;
     end
   end
 
+  // Credits for the next cycle. An event taken then may park a cycle later
+  // and, as a CNP or command, push the cut queue three cycles later, so we
+  // count every event that can still do either, and one more. A receive
+  // event counts as a CNP, because its kind is not known before it arrives.
+  // A replay refused for a port event gets the next cycle.
+  logic [2:0] park_need;
+  logic [FREE_W-1:0] cut_need;
+  logic room;
+  logic reserve;
+
+  assign park_need = 3'(compare_valid_r && !compare_r.replay)
+      + 3'(incoming.valid && !incoming.replay);
+  assign cut_need = stages_busy + FREE_W'(incoming.valid && uses_cut(incoming.ev.kind));
+  assign room = (i_park_free > park_need) && (i_cut_free > cut_need);
+  assign reserve = i_rpl_valid && (rx_take || cmd_take);
+
   // Tag read for the event that sits in the compare stage next cycle
-  assign o_look_en  = compare_hold || incoming.valid;
-  assign o_look_qpn = compare_hold ? compare_r.ev.qpn : incoming.ev.qpn;
+  assign o_look_en  = incoming.valid;
+  assign o_look_qpn = incoming.ev.qpn;
   assign o_cam_qpn  = compare_r.ev.qpn;
 
   // Park record
   always_comb begin
     o_park = '0;
     o_park.lane = 1'b0;
-    o_park.resident = i_hit;
+    o_park.resident = i_hit && !i_victim_wait;
     o_park.sweep = 1'b0;
     o_park.qpn = compare_r.ev.qpn;
     o_park.key = fev_key(compare_r.ev.kind, compare_r.ev.seq);
@@ -220,33 +216,36 @@ module gv_lane_f
       decide_valid_r <= 1'b0;
       cmd_block_r <= 1'b0;
       cmd_parked_r <= 1'b0;
-      rx_hold_r <= 1'b0;
+      rx_ready_r <= 1'b0;
+      cmd_ready_r <= 1'b0;
+      cmd_gap_r <= 1'b0;
     end else begin
-      rx_hold_r <= o_rx_hold;
-      if (!compare_hold) compare_valid_r <= incoming.valid;
-      read_valid_r   <= compare_pass;
+      compare_valid_r <= incoming.valid;
+      read_valid_r <= compare_pass;
       decide_valid_r <= read_valid_r;
+      rx_ready_r <= room && !reserve && !o_rx_hold;
+      cmd_ready_r <= room && !reserve && o_rx_hold && !cmd_take && !cmd_block_r;
+      cmd_gap_r <= i_cmd_done;
 
-      if (incoming.valid && !incoming.replay && is_command(incoming.ev.kind)) begin
+      if (cmd_take) begin
         cmd_block_r <= 1'b1;
       end else if (i_cmd_done) begin
         cmd_block_r <= 1'b0;
       end
       if (compare_park && is_command(compare_r.ev.kind)) begin
         cmd_parked_r <= 1'b1;
-      end else if (incoming.valid && incoming.replay && is_command(incoming.ev.kind)) begin
+      end else if (rpl_take && is_command(i_rpl_ev.kind)) begin
         cmd_parked_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!compare_hold) compare_r <= incoming;
+    compare_r <= incoming;
     read_r <= compare_r;
     read_r.line <= i_line;
     decide_r <= read_r;
   end
-
   // NP read
   assign o_np_re   = read_valid_r;
   assign o_np_line = read_r.line;
@@ -384,17 +383,26 @@ module gv_lane_f
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_ev_valid && o_cmd_ev_ready |-> {1'b0, i_cmd_ev.qpn} < i_cfg.qp_count);
 
-  a_rx_hold :
+  // Credits: every event taken finds its park and cut queue room, so
+  // nothing waits in front of the compare stage
+  a_rx_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_ev_valid |-> o_rx_ev_ready)
+  else $error("receive event presented without a credit");
+
+  a_dispatch_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx_ev_valid && !o_rx_ev_ready |=> i_rx_ev_valid && $stable(
-      i_rx_ev
-  ));
+      rx_take || cmd_take |=> compare_valid_r && !compare_r.replay
+      && (compare_r.ev == $past(rx_take ? i_rx_ev : i_cmd_ev)))
+  else $error("a lane F event missed its compare cycle");
+
+  a_port_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rx_ev_ready && o_cmd_ev_ready));
 
   // Replays are never refused for park space, only while the slot holds, the
   // cut queue is short or an unparked command runs
   a_replay_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rpl_valid && !o_rpl_ready |-> i_block || compare_hold
+      i_rpl_valid && !o_rpl_ready |-> i_block || rx_take || cmd_take
       || (uses_cut(
       i_rpl_ev.kind
   ) && !cut_room) || (cmd_block_r && !cmd_parked_r));

@@ -131,7 +131,6 @@ module gv_lane_t
     output logic                     o_compare_busy,
     output order_view_t              o_compare_view,
     output order_view_t [  WINDOW:0] o_issue_views,
-    output order_view_t [       1:0] o_skid_views,
     output line_view_t  [TX_WRITE:0] o_line_views,
 
     // Events entering the slot and leaving its order checks
@@ -166,81 +165,93 @@ module gv_lane_t
   front_t compare_r;
   front_t incoming;
   logic compare_valid_r;
-  front_t [WINDOW-1:0] window_r;
-  logic [WINDOW-1:0] window_valid_r;
   logic [TX_WRITE:1] stage_valid_r;
   stage_t [TX_WRITE:1] stage_r;
   logic issue;
-  logic [PICK_W-1:0] pick;
-  logic [PICK_W-1:0] alt_pick;
-  logic [PICK_W-1:0] taken;
-  front_t chosen;
 
-  // Compare stage
-  logic compare_hold;
+  // Compare stage. The credits keep a window entry free for every event that
+  // reaches it, so it never waits: a hit goes on to the window and anything
+  // else parks. An event that looked up the victim of the fill committing in
+  // this cycle parks as a miss, since its line is about to change hands.
   logic compare_park;
   logic compare_pass;
-  logic issue_free;
 
-  // The window takes a new entry when one is free after this cycle's issue
-  assign issue_free = !window_valid_r[WINDOW-1] || issue;
+  assign compare_park = compare_valid_r && !compare_r.replay
+      && (!i_hit || i_cam_hit || i_must_park || i_victim_wait);
+  assign compare_pass = compare_valid_r && !compare_park;
+
+  // Dispatch input: a completion, else a sweeper visit, else a replay
+  logic cpl_ready_r;
+  logic sweep_ready_r;
+  logic cpl_take;
+  logic sweep_take;
+  logic rpl_take;
+  logic sweep_due;
+  logic admit;
+  tev_t cpl_ev;
+  tev_t sweep_ev;
+  logic [PICK_W:0] window_count;
+  logic [PICK_W+1:0] occupied;
+
+  assign occupied = (PICK_W + 2)'(window_count) + (PICK_W + 2)'(compare_valid_r);
+
+  assign o_cpl_ready = cpl_ready_r && !i_block && !i_fill_block && !i_order_hold;
+  assign cpl_take = i_cpl_valid && o_cpl_ready;
+  assign o_sweep_ready = sweep_ready_r && !cpl_take && !i_block && !i_fill_block && !i_order_hold;
+  assign sweep_take = i_sweep_valid && o_sweep_ready;
+  assign o_rpl_ready = !i_block && !cpl_take && !sweep_take && (occupied < (PICK_W + 2)'(WINDOW));
+  assign rpl_take = i_rpl_valid && o_rpl_ready;
 
   always_comb begin
-    compare_hold = 1'b0;
-    compare_park = 1'b0;
-    compare_pass = 1'b0;
-    if (compare_valid_r) begin
-      if (compare_r.replay) begin
-        compare_pass = issue_free;
-        compare_hold = !issue_free;
-      end else if (i_victim_wait) begin
-        compare_hold = 1'b1;
-      end else if (!i_hit || i_cam_hit || i_must_park) begin
-        compare_park = 1'b1;
-      end else begin
-        compare_pass = issue_free;
-        compare_hold = !issue_free;
-      end
+    cpl_ev = '0;
+    cpl_ev.kind = TEV_CPL;
+    cpl_ev.qpn = i_cpl_qpn;
+    cpl_ev.stamp = i_stamp;
+    cpl_ev.seq = i_seq;
+    cpl_ev.tag = 12'(i_cpl_tag);
+    cpl_ev.bytes = i_cpl_bytes;
+    cpl_ev.more = i_cpl_more;
+    cpl_ev.incarnation = i_cpl_incarnation;
+    cpl_ev.tc = i_cpl_tc;
+    sweep_ev = '0;
+    sweep_ev.kind = TEV_SWEEP;
+    sweep_ev.qpn = i_sweep_qpn;
+    sweep_ev.stamp = i_stamp;
+    sweep_ev.seq = i_seq;
+
+    incoming = '0;
+    if (cpl_take) begin
+      incoming.valid = 1'b1;
+      incoming.ev = cpl_ev;
+    end else if (sweep_take) begin
+      incoming.valid = 1'b1;
+      incoming.ev = sweep_ev;
+    end else if (rpl_take) begin
+      incoming.valid = 1'b1;
+      incoming.replay = 1'b1;
+      incoming.ev = i_rpl_ev;
     end
   end
 
-  // Completion skid. The port ready is a register, so a completion taken
-  // in a cycle the lane cannot use waits here, in acceptance order.
-  localparam int SKID_DEPTH = 2;
+  // Credits for the next cycle. An event taken then looks up a cycle later,
+  // so the window must have room for the events already in it, the one in
+  // the compare stage, the one taken now and one more, less the one issued
+  // now. The grant reaches only the ready flops, not the lookup. Only new
+  // events can park. A replay refused for a port event gets the next cycle.
+  logic window_credit;
+  logic park_credit;
+  logic reserve;
+  logic [2:0] park_need;
 
-  tev_t [SKID_DEPTH-1:0] skid_r;
-  logic [SKID_DEPTH-1:0] skid_valid_r;
-  logic cpl_ready_r;
-  logic admit;
-  logic sweep_due;
-  logic port_take;
-  logic cpl_source;
-  tev_t cpl_source_ev;
-  logic take_cpl;
-
-  assign o_cpl_ready = cpl_ready_r && !i_block && !i_fill_block && !i_order_hold;
-  assign port_take   = i_cpl_valid && o_cpl_ready;
-  assign cpl_source  = skid_valid_r[0] || port_take;
-
-  // Input: replays first, then completions, then sweeper visits
-  logic can_take;
-  logic new_ok;
-  logic skid_ok;
-  tev_t cpl_ev;
-  tev_t sweep_ev;
-
-  assign can_take = !compare_valid_r || !compare_hold;
-  assign new_ok = !i_block && !i_fill_block && can_take && (i_park_free >= 3'd2);
-  // An accepted event is never held for a starving fill: a park queue head
-  // may be waiting for it, and the fill for that head's line.
-  assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
-  assign o_rpl_ready = !i_block && can_take;
-  assign take_cpl = cpl_source && skid_ok && !i_rpl_valid;
-  assign o_sweep_ready = new_ok && !i_rpl_valid && !cpl_source && !i_order_hold;
+  assign window_credit = (occupied + (PICK_W + 2)'(incoming.valid))
+      < ((PICK_W + 2)'(WINDOW) + (PICK_W + 2)'(issue));
+  assign park_need = 3'(compare_valid_r && !compare_r.replay)
+      + 3'(incoming.valid && !incoming.replay);
+  assign park_credit = i_park_free > park_need;
+  assign reserve = i_rpl_valid && (cpl_take || sweep_take);
 
   // A sweeper visit that has waited SWEEP_WAIT cycles closes the completion
-  // port until it is taken. It enters only once the skid is empty, because
-  // the skid may hold an older event of its QP.
+  // port until it is taken
   localparam int SWEEP_WAIT = 4;
   localparam int SWEEP_WAIT_W = $clog2(SWEEP_WAIT + 1);
 
@@ -260,89 +271,19 @@ module gv_lane_t
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_wait_r <= '0;
+      sweep_wait_r  <= '0;
+      cpl_ready_r   <= 1'b0;
+      sweep_ready_r <= 1'b0;
     end else begin
-      sweep_wait_r <= sweep_wait_nxt;
+      sweep_wait_r  <= sweep_wait_nxt;
+      cpl_ready_r   <= window_credit && park_credit && admit && !sweep_due && !reserve;
+      sweep_ready_r <= window_credit && park_credit && !reserve;
     end
   end
 
-  always_comb begin
-    cpl_ev = '0;
-    cpl_ev.kind = TEV_CPL;
-    cpl_ev.qpn = i_cpl_qpn;
-    cpl_ev.stamp = i_stamp;
-    cpl_ev.seq = i_seq;
-    cpl_ev.tag = 12'(i_cpl_tag);
-    cpl_ev.bytes = i_cpl_bytes;
-    cpl_ev.more = i_cpl_more;
-    cpl_ev.incarnation = i_cpl_incarnation;
-    cpl_ev.tc = i_cpl_tc;
-    cpl_source_ev = skid_valid_r[0] ? skid_r[0] : cpl_ev;
-    sweep_ev = '0;
-    sweep_ev.kind = TEV_SWEEP;
-    sweep_ev.qpn = i_sweep_qpn;
-    sweep_ev.stamp = i_stamp;
-    sweep_ev.seq = i_seq;
-
-    incoming = '0;
-    if (i_rpl_valid && o_rpl_ready) begin
-      incoming.valid = 1'b1;
-      incoming.replay = 1'b1;
-      incoming.ev = i_rpl_ev;
-    end else if (take_cpl) begin
-      incoming.valid = 1'b1;
-      incoming.ev = cpl_source_ev;
-    end else if (i_sweep_valid && o_sweep_ready) begin
-      incoming.valid = 1'b1;
-      incoming.ev = sweep_ev;
-    end
-  end
-
-  // Skid update: the head leaves when the lane takes it, a port completion
-  // the lane did not take joins behind
-  logic skid_pop;
-  logic skid_push;
-  logic [SKID_DEPTH-1:0] skid_valid_nxt;
-  tev_t [SKID_DEPTH-1:0] skid_nxt;
-
-  assign skid_pop  = take_cpl && skid_valid_r[0];
-  assign skid_push = port_take && !(take_cpl && !skid_valid_r[0]);
-
-  always_comb begin
-    skid_valid_nxt = skid_valid_r;
-    skid_nxt = skid_r;
-    if (skid_pop) begin
-      skid_valid_nxt = {1'b0, skid_valid_r[SKID_DEPTH-1:1]};
-      skid_nxt[0] = skid_r[1];
-    end
-    if (skid_push) begin
-      if (!skid_valid_nxt[0]) begin
-        skid_valid_nxt[0] = 1'b1;
-        skid_nxt[0] = cpl_ev;
-      end else begin
-        skid_valid_nxt[1] = 1'b1;
-        skid_nxt[1] = cpl_ev;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skid_valid_r <= '0;
-      cpl_ready_r  <= 1'b0;
-    end else begin
-      skid_valid_r <= skid_valid_nxt;
-      cpl_ready_r  <= !skid_valid_nxt[SKID_DEPTH-1] && admit && !sweep_due;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    skid_r <= skid_nxt;
-  end
-
-  assign o_look_en = compare_hold || incoming.valid;
-  assign o_look_qpn = compare_hold ? compare_r.ev.qpn : incoming.ev.qpn;
-  assign o_cam_qpn = compare_r.ev.qpn;
+  assign o_look_en  = incoming.valid;
+  assign o_look_qpn = incoming.ev.qpn;
+  assign o_cam_qpn  = compare_r.ev.qpn;
 
   // Class correction for every completion taken at the port
   assign o_cpl_corr_valid = i_cpl_valid && o_cpl_ready;
@@ -353,7 +294,7 @@ module gv_lane_t
   always_comb begin
     o_park = '0;
     o_park.lane = 1'b1;
-    o_park.resident = i_hit;
+    o_park.resident = i_hit && !i_victim_wait;
     o_park.sweep = (compare_r.ev.kind == TEV_SWEEP);
     o_park.qpn = compare_r.ev.qpn;
     o_park.key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
@@ -362,185 +303,116 @@ module gv_lane_t
 
   assign o_park_push = compare_park;
 
-  // Issue window: the oldest ready entry goes first, and an entry never
-  // passes an older one of its own QP. Entries of other QPs may pass.
-  logic [WINDOW-1:0] is_sweep;
-  logic [WINDOW-1:0] ready;
+  // Issue window
+  logic [WINDOW-1:0] window_valid;
+  logic [WINDOW-1:0] entry_ready;
   logic insert_room;
-  logic [WINDOW-1:0] sweep_room;
+  logic sweep_room;
   logic [INSERT_COUNT_W-1:0] insert_count;
   logic [INSERT_COUNT_W-1:0] in_flight;
+  logic pick_valid;
+  line_t pick_line;
+  tev_t pick_ev;
+  logic alt_valid;
+  line_t alt_line;
+  logic alt_sweep;
+  tev_t issue_ev;
+  line_t issue_line;
 
   always_comb begin
-    in_flight = '0;
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      in_flight = in_flight + INSERT_COUNT_W'(window_valid_r[entry]);
-    end
+    in_flight = INSERT_COUNT_W'(window_count);
     for (int stage = 1; stage <= TX_WRITE; stage++) begin
       in_flight = in_flight + INSERT_COUNT_W'(stage_valid_r[stage]);
     end
   end
 
-  assign insert_room = ({1'b0, insert_count} + {1'b0, in_flight}) < (INSERT_COUNT_W + 1)'(INSERT_DEPTH);
+  assign insert_room = ({1'b0, insert_count} + {1'b0, in_flight})
+      < (INSERT_COUNT_W + 1)'(INSERT_DEPTH);
 
   // We take a completion only while fewer than QUEUE_LIMIT operations wait
-  // in the skid, the window and the insert queue. Its node must be granted
-  // within 40 cycles of the acceptance and the fixed stages use about 35, so
-  // a longer queue is left outside the port.
+  // in the window and the insert queue. Its node must be granted within 40
+  // cycles of the acceptance and the fixed stages use about 35, so a longer
+  // queue is left outside the port.
   localparam int QUEUE_LIMIT = 6;
 
-  logic [INSERT_COUNT_W:0] queued;
+  assign admit = ({1'b0, insert_count} + (INSERT_COUNT_W + 1)'(window_count))
+      < (INSERT_COUNT_W + 1)'(QUEUE_LIMIT);
 
-  always_comb begin
-    queued = {1'b0, insert_count};
-    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
-      queued = queued + (INSERT_COUNT_W + 1)'(skid_valid_r[entry]);
-    end
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      queued = queued + (INSERT_COUNT_W + 1)'(window_valid_r[entry]);
-    end
-  end
-
-  assign admit = queued < (INSERT_COUNT_W + 1)'(QUEUE_LIMIT);
+  // One sweep NP update at a time
+  assign sweep_room = !i_np_sweep_entry.valid && !(stage_valid_r[1] && stage_r[1].sweep);
 
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
-      is_sweep[entry] = (window_r[entry].ev.kind == TEV_SWEEP);
-      sweep_room[entry] = !is_sweep[entry]
-          || (!i_np_sweep_entry.valid && !(stage_valid_r[1] && stage_r[1].sweep));
-      ready[entry] = window_valid_r[entry] && i_order_ok[entry] && insert_room && sweep_room[entry];
-      for (int older = 0; older < entry; older++) begin
-        if (window_valid_r[older] && (window_r[older].ev.qpn == window_r[entry].ev.qpn)) begin
-          ready[entry] = 1'b0;
-        end
-      end
-      o_window_views[entry].valid = window_valid_r[entry];
-      o_window_views[entry].qpn = window_r[entry].ev.qpn;
-      o_window_views[entry].key = tev_key(window_r[entry].ev.kind, window_r[entry].ev.seq);
-      o_window_lines[entry] = window_r[entry].line;
-      o_window_sweep[entry] = is_sweep[entry];
+      entry_ready[entry] = i_order_ok[entry] && insert_room
+          && (!o_window_sweep[entry] || sweep_room);
     end
   end
 
-  // Oldest ready entry, and the oldest ready one on another bank. The first
-  // entry with an older ready entry on another bank is that one, because
-  // every ready entry before it shares the oldest one's bank.
-  logic [WINDOW-1:0] alt_ready;
-
-  always_comb begin
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      alt_ready[entry] = 1'b0;
-      for (int older = 0; older < entry; older++) begin
-        if (ready[older] && (window_r[older].line.way != window_r[entry].line.way)) begin
-          alt_ready[entry] = ready[entry];
-        end
-      end
-    end
-    pick = '0;
-    alt_pick = '0;
-    for (int entry = WINDOW - 1; entry >= 0; entry--) begin
-      if (ready[entry]) pick = PICK_W'(entry);
-      if (alt_ready[entry]) alt_pick = PICK_W'(entry);
-    end
-  end
-
-  // The issued entry is an AND-OR of one-hot picks, to keep the read
-  // address short after the grant
-  logic [WINDOW-1:0] pick_onehot;
-  logic [WINDOW-1:0] alt_onehot;
-  front_t primary;
-  front_t alternate;
-
-  always_comb begin
-    logic ready_seen;
-    logic alt_seen;
-    ready_seen = 1'b0;
-    alt_seen = 1'b0;
-    primary = '0;
-    alternate = '0;
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      pick_onehot[entry] = ready[entry] && !ready_seen;
-      alt_onehot[entry] = alt_ready[entry] && !alt_seen;
-      ready_seen = ready_seen || ready[entry];
-      alt_seen = alt_seen || alt_ready[entry];
-      primary = primary | (window_r[entry] & {$bits(front_t){pick_onehot[entry]}});
-      alternate = alternate | (window_r[entry] & {$bits(front_t){alt_onehot[entry]}});
-    end
-  end
+  gv_issue_window #(
+      .WINDOW   (WINDOW),
+      .ALTERNATE(1'b1)
+  ) u_window (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (compare_pass),
+      .i_push_ev   (compare_r.ev),
+      .i_push_line (i_line),
+      .o_valid     (window_valid),
+      .o_count     (window_count),
+      .o_views     (o_window_views),
+      .o_lines     (o_window_lines),
+      .o_sweep     (o_window_sweep),
+      .i_ready     (entry_ready),
+      .o_pick_valid(pick_valid),
+      .o_pick_line (pick_line),
+      .o_pick_ev   (pick_ev),
+      .o_alt_valid (alt_valid),
+      .o_alt_line  (alt_line),
+      .o_alt_sweep (alt_sweep),
+      .i_take_pick (i_grant),
+      .i_take_alt  (i_alt_grant),
+      .o_issue_ev  (issue_ev),
+      .o_issue_line(issue_line)
+  );
 
   always_comb begin
     o_bank_req = '0;
-    o_bank_req.valid = |ready;
-    o_bank_req.bank = window_r[pick].line.way;
+    o_bank_req.valid = pick_valid;
+    o_bank_req.bank = pick_line.way;
     o_bank_req.rp_read = 1'b1;
     o_bank_req.tx_read = 1'b1;
-    o_bank_req.np2_read = is_sweep[pick];
+    o_bank_req.np2_read = (pick_ev.kind == TEV_SWEEP);
     o_bank_req.rp_write = 1'b1;
     o_bank_req.rp_offset = OFFSET_W'(RP_WRITE);
     o_bank_req.tx_write = 1'b1;
     o_bank_req.tx_offset = OFFSET_W'(TX_WRITE);
     o_alt_req = o_bank_req;
-    o_alt_req.valid = |alt_ready;
-    o_alt_req.bank = window_r[alt_pick].line.way;
-    o_alt_req.np2_read = is_sweep[alt_pick];
+    o_alt_req.valid = alt_valid;
+    o_alt_req.bank = alt_line.way;
+    o_alt_req.np2_read = alt_sweep;
   end
 
   // The scheduler grants only valid requests, and the alternate only when it
   // refuses the oldest entry. The valids stay out of issue, which feeds the
   // compare stage and the port.
   assign issue = i_grant || i_alt_grant;
-  assign taken = i_grant ? pick : alt_pick;
-  assign chosen = i_grant ? primary : alternate;
   assign o_rp_re = issue;
-  assign o_rp_rline = chosen.line;
+  assign o_rp_rline = issue_line;
   assign o_tx_re = issue;
-  assign o_tx_rline = chosen.line;
-  assign o_np2_re = issue && (chosen.ev.kind == TEV_SWEEP);
-  assign o_np2_line = chosen.line;
-
-  // Window update: drop the issued entry, keep the age order, append behind
-  front_t arriving;
-  logic [WINDOW-1:0] kept_valid;
-  front_t [WINDOW-1:0] kept;
-  logic [PICK_W:0] kept_count;
-
-  always_comb begin
-    arriving = compare_r;
-    arriving.line = i_line;
-    kept_valid = window_valid_r;
-    kept = window_r;
-    if (issue) begin
-      for (int entry = 0; entry < WINDOW - 1; entry++) begin
-        if (entry >= int'(taken)) begin
-          kept_valid[entry] = window_valid_r[entry+1];
-          kept[entry] = window_r[entry+1];
-        end
-      end
-      kept_valid[WINDOW-1] = 1'b0;
-    end
-    kept_count = '0;
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      kept_count = kept_count + (PICK_W + 1)'(kept_valid[entry]);
-    end
-  end
+  assign o_tx_rline = issue_line;
+  assign o_np2_re = issue && (issue_ev.kind == TEV_SWEEP);
+  assign o_np2_line = issue_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       compare_valid_r <= 1'b0;
-      window_valid_r  <= '0;
     end else begin
-      if (!compare_hold) compare_valid_r <= incoming.valid;
-      window_valid_r <= kept_valid;
-      if (compare_pass) window_valid_r[kept_count[PICK_W-1:0]] <= 1'b1;
+      compare_valid_r <= incoming.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!compare_hold) begin
-      compare_r <= incoming;
-    end
-    window_r <= kept;
-    if (compare_pass) window_r[kept_count[PICK_W-1:0]] <= arriving;
+    compare_r <= incoming;
   end
 
   // Fixed-latency stages
@@ -579,10 +451,10 @@ module gv_lane_t
   assign floor_raise = (floor_distance != '0) && !floor_distance[31];
 
   always_ff @(posedge i_clk) begin
-    stage_r[1].sweep <= (chosen.ev.kind == TEV_SWEEP);
+    stage_r[1].sweep <= (issue_ev.kind == TEV_SWEEP);
     stage_r[1].live <= 1'b0;
-    stage_r[1].line <= chosen.line;
-    stage_r[1].ev <= chosen.ev;
+    stage_r[1].line <= issue_line;
+    stage_r[1].ev <= issue_ev;
     stage_r[1].tx <= '0;
     stage_r[2] <= first;
     for (int stage = 3; stage <= TX_WRITE; stage++) stage_r[stage] <= stage_r[stage-1];
@@ -727,7 +599,7 @@ module gv_lane_t
   assign o_enter_valid = incoming.valid && !incoming.replay;
   assign o_enter_seq = incoming.ev.seq;
   assign o_leave_valid = issue;
-  assign o_leave_seq = chosen.ev.seq;
+  assign o_leave_seq = issue_ev.seq;
 
   // Views
   assign o_compare_busy = compare_valid_r;
@@ -740,12 +612,7 @@ module gv_lane_t
     o_issue_views[0].qpn = compare_r.ev.qpn;
     o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
     o_issue_views[WINDOW:1] = o_window_views;
-    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
-      o_skid_views[entry].valid = skid_valid_r[entry];
-      o_skid_views[entry].qpn   = skid_r[entry].qpn;
-      o_skid_views[entry].key   = tev_key(TEV_CPL, skid_r[entry].seq);
-    end
-    o_line_views[0] = line_view(1'b0, window_r[0].line, 1'b0, 1'b0);
+    o_line_views[0] = line_view(1'b0, o_window_lines[0], 1'b0, 1'b0);
     for (int stage = 1; stage <= TX_WRITE; stage++) begin
       o_line_views[stage] =
           line_view(stage_valid_r[stage], stage_r[stage].line, stage <= RP_WRITE, 1'b1);
@@ -753,21 +620,13 @@ module gv_lane_t
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, chosen.valid, chosen.replay, compare_r.valid};
+  assign unused_fields = ^{i_cfg, compare_r.valid, compare_r.line, pick_line.set, pick_ev,
+                           alt_line.set, window_valid[WINDOW-2:0]};
 
 `ifndef SYNTHESIS
-  // Window entries stay packed at the low indexes
-  a_alt_other_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alt_req.valid |-> o_bank_req.valid && (o_alt_req.bank != o_bank_req.bank) && (alt_pick > pick));
-
   a_grants_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_grant |-> o_bank_req.valid) and (i_alt_grant |-> o_alt_req.valid && !i_grant));
-
-  a_window_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((window_valid_r + 1'b1) & window_valid_r) == '0);
 
   a_replay_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -825,12 +684,22 @@ module gv_lane_t
   )-1:0])
   else $error("main slot insert waits %0d cycles for the wheel", INSERT_WAIT_MAX);
 
-  a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_valid_r[SKID_DEPTH-1])
-  else $error("completion skid overflow");
+  // Credits: the window has room for every event that reaches it, so
+  // nothing waits between a port and the compare stage
+  a_window_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compare_pass |-> !window_valid[WINDOW-1])
+  else $error("main window overrun");
 
-  a_skid_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r != 2'b10);
+  a_dispatch_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cpl_take || sweep_take |=> compare_valid_r && !compare_r.replay
+      && (compare_r.ev.seq == $past(i_seq)))
+  else $error("a main slot event missed its compare cycle");
+
+  a_one_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({cpl_take, sweep_take, rpl_take}));
 
   a_cpl_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,7 +28,6 @@ module gv_lane_t_light
     input  logic i_fill_block,
     input  logic i_order_hold,
     output logic o_fill_waiting,
-    input  logic i_db_clear,
 
     // Doorbells and replays
     input  logic i_db_valid,
@@ -78,7 +77,6 @@ module gv_lane_t_light
     output park_t       o_park,
 
     // Issue
-    output order_view_t              o_issue_view,
     output line_t       [WINDOW-1:0] o_issue_line,
     input  logic        [WINDOW-1:0] i_order_ok,
     output bank_req_t                o_bank_req,
@@ -122,7 +120,6 @@ module gv_lane_t_light
     output logic                     o_compare_busy,
     output order_view_t              o_compare_view,
     output order_view_t [  WINDOW:0] o_issue_views,
-    output order_view_t [       1:0] o_skid_views,
     output logic                     o_enter_valid,
     output seq_t                     o_enter_seq,
     output logic                     o_leave_valid,
@@ -145,90 +142,57 @@ module gv_lane_t_light
     line_t line;
   } front_t;
 
-  typedef struct packed {
-    tev_t    ev;
-    line_t   line;
-    tx_ctx_t tx;
-    rate_t   rc;
-  } ring_t;
-
-  localparam int INSERT_W = $bits(node_t) + NODE_BITS;
-  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int STARVE_LIMIT = 16;
-  localparam int PRODUCT_W = RATE_W + 16;
 
   front_t compare_r;
   front_t issue_r;
   front_t incoming;
   logic compare_valid_r;
   logic issue_valid_r;
-  front_t [WINDOW-1:0] window_r;
-  logic [WINDOW-1:0] window_valid_r;
-  logic [WINDOW-1:0] ready;
-  logic [WINDOW-1:0] pick_onehot;
-  logic [PICK_W-1:0] taken;
-  front_t picked;
+  logic [WINDOW-1:0] window_valid;
+  logic [WINDOW-1:0] entry_ready;
+  logic pick_valid;
+  line_t pick_line;
+  tev_t pick_ev;
   logic fill_in_pipe_r;
   fill_state_e fill_state_r;
 
-  // Compare stage
-  logic compare_hold;
+  // Compare stage. A doorbell or replay finds a window entry free, because
+  // the credits count it, and a fill finds the window and the issue register
+  // empty, because it is taken only then, so nothing here waits. An event
+  // that looked up the victim of the fill committing now parks as a miss.
   logic compare_park;
   logic compare_pass;
-  logic window_free;
-  logic fill_free;
   logic fill_enter;
   logic db_issue;
   logic fill_done;
   logic fill_give_up;
 
-  // A doorbell enters the window only when an entry was free at the start of
-  // the cycle. Counting this cycle's issue as well would put the bank grant
-  // on the path into the compare hold, the lookup and the port. A fill takes
-  // the issue register only with the window empty, and no doorbell issues
-  // while it holds the register.
-  assign window_free = !window_valid_r[WINDOW-1];
-  assign fill_free = !issue_valid_r && (window_valid_r == '0);
-
-  always_comb begin
-    compare_hold = 1'b0;
-    compare_park = 1'b0;
-    compare_pass = 1'b0;
-    if (compare_valid_r) begin
-      if (compare_r.fill) begin
-        compare_pass = fill_free;
-        compare_hold = !fill_free;
-      end else if (compare_r.replay) begin
-        compare_pass = window_free;
-        compare_hold = !window_free;
-      end else if (i_victim_wait) begin
-        compare_hold = 1'b1;
-      end else if (!i_hit || i_cam_hit || i_must_park) begin
-        compare_park = 1'b1;
-      end else begin
-        compare_pass = window_free;
-        compare_hold = !window_free;
-      end
-    end
-  end
-
+  assign compare_park = compare_valid_r && !compare_r.fill && !compare_r.replay
+      && (!i_hit || i_cam_hit || i_must_park || i_victim_wait);
+  assign compare_pass = compare_valid_r && !compare_park;
   assign fill_enter = compare_pass && compare_r.fill;
 
-  // Doorbell skid. The port ready is a register, so a doorbell taken in a
-  // cycle the slot cannot use waits here, in acceptance order.
-  localparam int SKID_DEPTH = 2;
-
-  tev_t [SKID_DEPTH-1:0] skid_r;
-  logic [SKID_DEPTH-1:0] skid_valid_r;
+  // Dispatch input: a doorbell, else a replay, else a fill
   logic db_ready_r;
-  logic port_take;
-  logic db_source;
+  logic db_take;
+  logic rpl_take;
+  logic take_fill;
+  logic incoming_valid;
+  logic [PICK_W:0] window_count;
+  logic [PICK_W+1:0] occupied;
   tev_t port_ev;
-  logic take_db;
+
+  assign occupied = (PICK_W + 2)'(window_count)
+      + (PICK_W + 2)'(compare_valid_r && !compare_r.fill);
 
   assign o_db_ready = db_ready_r && !i_block && !i_fill_block && !i_order_hold;
-  assign port_take  = i_db_valid && o_db_ready;
-  assign db_source  = skid_valid_r[0] || port_take;
+  assign db_take = i_db_valid && o_db_ready;
+  assign o_rpl_ready = !i_block && !db_take && (occupied < (PICK_W + 2)'(WINDOW));
+  assign rpl_take = i_rpl_valid && o_rpl_ready;
+  assign take_fill = !i_block && !db_take && !i_rpl_valid && i_fill_valid && !fill_in_pipe_r
+      && (occupied == '0);
+  assign incoming_valid = db_take || rpl_take || take_fill;
 
   always_comb begin
     port_ev = '0;
@@ -236,86 +200,45 @@ module gv_lane_t_light
     port_ev.qpn = i_db_qpn;
     port_ev.stamp = i_stamp;
     port_ev.seq = i_seq;
-  end
 
-  // Input: replays, then a fill, then doorbells
-  logic can_take;
-  logic skid_ok;
-  logic take_fill;
-
-  assign can_take = !compare_valid_r || !compare_hold;
-  // An accepted event is never held for a starving fill: a park queue head
-  // may be waiting for it, and the fill for that head's line.
-  assign skid_ok = !i_block && can_take && (i_park_free >= 3'd2);
-  assign o_rpl_ready = !i_block && can_take;
-  assign take_fill = !i_block && can_take && !i_rpl_valid && i_fill_valid && !fill_in_pipe_r;
-  assign take_db = db_source && skid_ok && i_db_clear && !i_rpl_valid && !take_fill;
-
-  always_comb begin
     incoming = '0;
-    if (i_rpl_valid && o_rpl_ready) begin
+    if (db_take) begin
+      incoming.ev = port_ev;
+    end else if (rpl_take) begin
       incoming.replay = 1'b1;
       incoming.ev = i_rpl_ev;
     end else if (take_fill) begin
       incoming.fill   = 1'b1;
       incoming.ev.qpn = i_fill_qpn;
-    end else begin
-      incoming.ev = skid_valid_r[0] ? skid_r[0] : port_ev;
     end
   end
 
-  logic incoming_valid;
-  assign incoming_valid = (i_rpl_valid && o_rpl_ready) || take_fill || take_db;
+  // Credit for the next cycle, counted as in the main slot: the window must
+  // hold what is in it, in the compare stage, taken now and one more
+  logic reserve;
+  logic [2:0] park_need;
 
-  // Skid update
-  logic skid_pop;
-  logic skid_push;
-  logic [SKID_DEPTH-1:0] skid_valid_nxt;
-  tev_t [SKID_DEPTH-1:0] skid_nxt;
-
-  assign skid_pop  = take_db && skid_valid_r[0];
-  assign skid_push = port_take && !(take_db && !skid_valid_r[0]);
-
-  always_comb begin
-    skid_valid_nxt = skid_valid_r;
-    skid_nxt = skid_r;
-    if (skid_pop) begin
-      skid_valid_nxt = {1'b0, skid_valid_r[SKID_DEPTH-1:1]};
-      skid_nxt[0] = skid_r[1];
-    end
-    if (skid_push) begin
-      if (!skid_valid_nxt[0]) begin
-        skid_valid_nxt[0] = 1'b1;
-        skid_nxt[0] = port_ev;
-      end else begin
-        skid_valid_nxt[1] = 1'b1;
-        skid_nxt[1] = port_ev;
-      end
-    end
-  end
+  assign park_need = 3'(compare_valid_r && !compare_r.replay && !compare_r.fill) + 3'(db_take);
+  assign reserve = i_rpl_valid && db_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      skid_valid_r <= '0;
-      db_ready_r   <= 1'b0;
+      db_ready_r <= 1'b0;
     end else begin
-      skid_valid_r <= skid_valid_nxt;
-      db_ready_r   <= !skid_valid_nxt[SKID_DEPTH-1];
+      db_ready_r <= ((occupied + (PICK_W + 2)'(db_take || rpl_take))
+          < ((PICK_W + 2)'(WINDOW) + (PICK_W + 2)'(db_issue)))
+          && (i_park_free > park_need) && !reserve;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    skid_r <= skid_nxt;
-  end
-
-  assign o_look_en  = compare_hold || incoming_valid;
-  assign o_look_qpn = compare_hold ? compare_r.ev.qpn : incoming.ev.qpn;
+  assign o_look_en  = incoming_valid;
+  assign o_look_qpn = incoming.ev.qpn;
   assign o_cam_qpn  = compare_r.ev.qpn;
 
   always_comb begin
     o_park = '0;
     o_park.lane = 1'b1;
-    o_park.resident = i_hit;
+    o_park.resident = i_hit && !i_victim_wait;
     o_park.qpn = compare_r.ev.qpn;
     o_park.key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
     o_park.ev = PARK_W'(compare_r.ev);
@@ -323,64 +246,26 @@ module gv_lane_t_light
 
   assign o_park_push = compare_park;
 
-  // Window update: drop the issued entry, keep the age order, append behind
-  front_t arriving;
-  logic [WINDOW-1:0] kept_valid;
-  front_t [WINDOW-1:0] kept;
-  logic [PICK_W:0] kept_count;
-  logic window_push;
-
-  assign window_push = compare_pass && !compare_r.fill;
-
-  always_comb begin
-    arriving = compare_r;
-    arriving.line = i_line;
-    kept_valid = window_valid_r;
-    kept = window_r;
-    if (db_issue) begin
-      for (int entry = 0; entry < WINDOW - 1; entry++) begin
-        if (entry >= int'(taken)) begin
-          kept_valid[entry] = window_valid_r[entry+1];
-          kept[entry] = window_r[entry+1];
-        end
-      end
-      kept_valid[WINDOW-1] = 1'b0;
-    end
-    kept_count = '0;
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      kept_count = kept_count + (PICK_W + 1)'(kept_valid[entry]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      window_valid_r <= '0;
-    end else begin
-      window_valid_r <= kept_valid;
-      if (window_push) window_valid_r[kept_count[PICK_W-1:0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    window_r <= kept;
-    if (window_push) window_r[kept_count[PICK_W-1:0]] <= arriving;
-  end
-
   // Fill victim choice: a free way first, else rotate over ways not yet refused
   logic [WAYS-1:0] snap_valid_r;
   qpn_t [WAYS-1:0] snap_qpn_r;
   logic [WAYS-1:0] tried_r;
   logic [WAY_W-1:0] victim_r;
   logic [WAY_W-1:0] rotate_r;
+  logic [WAY_W-1:0] evict_rotate_r;
   ctx_t fill_ctx_r;
   logic [$clog2(STARVE_LIMIT+1)-1:0] starve_r;
   logic [1:0] retry_gap_r;
 
+  // Victims rotate on their own count of evictions. With one count for all
+  // fills, the fills into free ways of other sets can keep the rotation in
+  // step with the misses of one set, so one of its lines is never chosen.
   function automatic logic [WAY_W-1:0] pick_way(logic [WAYS-1:0] valid, logic [WAYS-1:0] tried,
-                                                logic [WAY_W-1:0] start);
+                                                logic [WAY_W-1:0] start,
+                                                logic [WAY_W-1:0] evict_start);
     logic [WAY_W-1:0] choice;
     logic found;
-    choice = start;
+    choice = evict_start;
     found  = 1'b0;
     // Free ways are searched from the rotation too, so a lightly used cache
     // spreads its QPs over the banks. With the lowest free way first they all
@@ -392,8 +277,8 @@ module gv_lane_t_light
       end
     end
     for (int step = 0; step < WAYS; step++) begin
-      if (!found && !tried[WAY_W'(start+WAY_W'(step))]) begin
-        choice = WAY_W'(start + WAY_W'(step));
+      if (!found && !tried[WAY_W'(evict_start+WAY_W'(step))]) begin
+        choice = WAY_W'(evict_start + WAY_W'(step));
         found  = 1'b1;
       end
     end
@@ -414,57 +299,65 @@ module gv_lane_t_light
   assign fill_np_room = !i_np_fill_entry.valid || (i_np_fill_entry.line == victim_line);
 
   always_comb begin
-    o_victim_view.valid = issue_valid_r && issue_r.fill && victim_valid
-        && (fill_state_r != FILL_IDLE);
+    o_victim_view.valid = fill_done && victim_valid;
     o_victim_view.qpn = snap_qpn_r[victim_r];
     o_victim_view.key = '0;
     o_victim_line = victim_line;
   end
 
   // Issue
-  logic [COUNT_W-1:0] insert_count;
-  logic [COUNT_W-1:0] dbr_count;
-  logic [COUNT_W-1:0] in_flight;
-  logic [TX_WRITE+1:1] db_valid_r;
+  logic [TX_WRITE:1] db_valid;
+  line_t [TX_WRITE:1] db_line;
   logic db_room;
 
-  assign in_flight = COUNT_W'(db_valid_r[1]) + COUNT_W'(db_valid_r[2]) + COUNT_W'(db_valid_r[3]);
-  assign db_room = (insert_count + in_flight < COUNT_W'(QUEUE_DEPTH))
-      && (dbr_count + in_flight < COUNT_W'(QUEUE_DEPTH));
-
   // Doorbell window: the oldest ready entry issues, and an entry never passes
-  // an older one of its own QP
+  // an older one of its own QP. No doorbell issues while a fill holds the
+  // issue register.
+  logic [WINDOW-1:0] window_sweep;
+  logic alt_valid;
+  line_t alt_line;
+  logic alt_sweep;
+  tev_t issue_ev;
+  line_t issue_line;
+
   always_comb begin
-    logic ready_seen;
     for (int entry = 0; entry < WINDOW; entry++) begin
-      ready[entry] = window_valid_r[entry] && i_order_ok[entry] && db_room && !issue_valid_r;
-      for (int older = 0; older < entry; older++) begin
-        if (window_valid_r[older] && (window_r[older].ev.qpn == window_r[entry].ev.qpn)) begin
-          ready[entry] = 1'b0;
-        end
-      end
-    end
-    ready_seen = 1'b0;
-    picked = '0;
-    taken = '0;
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      pick_onehot[entry] = ready[entry] && !ready_seen;
-      ready_seen = ready_seen || ready[entry];
-      picked = picked | (window_r[entry] & {$bits(front_t){pick_onehot[entry]}});
-      if (pick_onehot[entry]) taken = PICK_W'(entry);
+      entry_ready[entry] = i_order_ok[entry] && db_room && !issue_valid_r;
     end
   end
 
-  always_comb begin
-    o_issue_view.valid = window_valid_r[0];
-    o_issue_view.qpn = window_r[0].ev.qpn;
-    o_issue_view.key = tev_key(window_r[0].ev.kind, window_r[0].ev.seq);
-    for (int entry = 0; entry < WINDOW; entry++) o_issue_line[entry] = window_r[entry].line;
+  gv_issue_window #(
+      .WINDOW   (WINDOW),
+      .ALTERNATE(1'b0)
+  ) u_window (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (compare_pass && !compare_r.fill),
+      .i_push_ev   (compare_r.ev),
+      .i_push_line (i_line),
+      .o_valid     (window_valid),
+      .o_count     (window_count),
+      .o_views     (o_issue_views[WINDOW:1]),
+      .o_lines     (o_issue_line),
+      .o_sweep     (window_sweep),
+      .i_ready     (entry_ready),
+      .o_pick_valid(pick_valid),
+      .o_pick_line (pick_line),
+      .o_pick_ev   (pick_ev),
+      .o_alt_valid (alt_valid),
+      .o_alt_line  (alt_line),
+      .o_alt_sweep (alt_sweep),
+      .i_take_pick (db_issue),
+      .i_take_alt  (1'b0),
+      .o_issue_ev  (issue_ev),
+      .o_issue_line(issue_line)
+  );
 
+  always_comb begin
     o_bank_req = '0;
     if (!issue_valid_r) begin
-      o_bank_req.valid = |ready;
-      o_bank_req.bank = picked.line.way;
+      o_bank_req.valid = pick_valid;
+      o_bank_req.bank = pick_line.way;
       o_bank_req.rp_read = 1'b1;
       o_bank_req.tx_read = 1'b1;
       o_bank_req.tx_write = 1'b1;
@@ -472,7 +365,7 @@ module gv_lane_t_light
     end else if (issue_valid_r && (fill_state_r == FILL_READ)) begin
       // The commit shares the slot's write port with a doorbell in its
       // second stage, so it waits for that write to pass.
-      o_bank_req.valid = !victim_refused && fill_np_room && !db_valid_r[1];
+      o_bank_req.valid = !victim_refused && fill_np_room && !db_valid[1];
       o_bank_req.bank = victim_r;
       o_bank_req.rp_read = victim_valid;
       o_bank_req.tx_read = victim_valid;
@@ -486,7 +379,7 @@ module gv_lane_t_light
 
   // Each issue takes its own request terms, so the fill's victim checks stay
   // off the doorbell's path into the compare hold and the lookup
-  assign db_issue = (|ready) && i_grant;
+  assign db_issue = pick_valid && i_grant;
   assign fill_issue = issue_valid_r && issue_r.fill && (fill_state_r == FILL_READ)
       && o_bank_req.valid && i_grant;
   assign fill_done = issue_valid_r && issue_r.fill && (fill_state_r == FILL_COMMIT);
@@ -497,7 +390,7 @@ module gv_lane_t_light
       && victim_refused && ((tried_r | (WAYS'(1) << victim_r)) == '1);
 
   assign o_rp_re = db_issue || (fill_issue && victim_valid);
-  assign o_rp_rline = issue_valid_r ? victim_line : picked.line;
+  assign o_rp_rline = issue_valid_r ? victim_line : pick_line;
   assign o_tx_re = o_rp_re;
   assign o_tx_rline = o_rp_rline;
   assign o_np2_re = fill_issue && victim_valid;
@@ -511,10 +404,11 @@ module gv_lane_t_light
       fill_state_r <= FILL_IDLE;
       tried_r <= '0;
       rotate_r <= '0;
+      evict_rotate_r <= '0;
       starve_r <= '0;
       retry_gap_r <= '0;
     end else begin
-      if (!compare_hold) compare_valid_r <= incoming_valid;
+      compare_valid_r <= incoming_valid;
       if (fill_enter) issue_valid_r <= 1'b1;
       else if (fill_done || fill_give_up) issue_valid_r <= 1'b0;
       if (take_fill) begin
@@ -535,12 +429,14 @@ module gv_lane_t_light
             fill_state_r <= FILL_IDLE;
           end else if (victim_refused) begin
             tried_r[victim_r] <= 1'b1;
-            victim_r <= pick_way(snap_valid_r, tried_r | (WAYS'(1) << victim_r), rotate_r);
+            victim_r <= pick_way(snap_valid_r, tried_r | (WAYS'(1) << victim_r), rotate_r,
+                                 evict_rotate_r);
           end
         end
         default: begin
           fill_state_r <= FILL_IDLE;
           rotate_r <= rotate_r + 1'b1;
+          if (victim_valid) evict_rotate_r <= evict_rotate_r + 1'b1;
           tried_r <= '0;
         end
       endcase
@@ -553,12 +449,12 @@ module gv_lane_t_light
         starve_r <= starve_r + 1'b1;
       end
 
-      if (fill_enter) victim_r <= pick_way(i_way_valid, '0, rotate_r);
+      if (fill_enter) victim_r <= pick_way(i_way_valid, '0, rotate_r, evict_rotate_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!compare_hold) compare_r <= incoming;
+    compare_r <= incoming;
     if (fill_enter) begin
       issue_r <= compare_r;
       issue_r.line <= i_line;
@@ -600,158 +496,53 @@ module gv_lane_t_light
     o_np_fill.entry.line.hold = hold_from_rp(fill_ctx_r.rp);
   end
 
-  // Doorbell stages 1 to 3 after the issue
-  ring_t [TX_WRITE:1] db_r;
-  logic [1:0] db_action_r;
-  logic [NODE_BITS-1:0] db_node_r;
-  stamp_t db_due_r;
-  logic [31:0] product_high_r;
-  logic [19:0] product_low_r;
-  logic [PRODUCT_W-1:0] product_r;
-  node_t node_r;
-  logic [NODE_BITS-1:0] node_tag_r;
+  // Doorbell stages after the issue. The fill commit shares the slot's TX
+  // write port, which it never needs in a cycle with a doorbell write.
+  logic db_tx_we;
+  line_t db_tx_wline;
+  tx_ctx_t db_tx_wdata;
+  logic [2:0] db_cnt;
 
-  localparam logic [1:0] ACT_NONE = 2'd0;
-  localparam logic [1:0] ACT_BUSY = 2'd1;
-  localparam logic [1:0] ACT_MERGE = 2'd2;
-  localparam logic [1:0] ACT_RETURN = 2'd3;
+  gv_db_stages #(
+      .NODE_BITS  (NODE_BITS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_db (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_issue       (db_issue),
+      .i_ev          (pick_ev),
+      .i_line        (pick_line),
+      .i_tx_rdata    (i_tx_rdata),
+      .i_rp_rdata    (i_rp_rdata),
+      .o_room        (db_room),
+      .o_stage_valid (db_valid),
+      .o_stage_line  (db_line),
+      .o_alloc_valid (o_alloc_valid),
+      .o_alloc_tc    (o_alloc_tc),
+      .i_alloc_ok    (i_alloc_ok),
+      .i_alloc_tag   (i_alloc_tag),
+      .o_tx_we       (db_tx_we),
+      .o_tx_wline    (db_tx_wline),
+      .o_tx_wdata    (db_tx_wdata),
+      .o_ins_valid   (o_ins_valid),
+      .i_ins_ready   (i_ins_ready),
+      .o_ins_node    (o_ins_node),
+      .o_ins_tag     (o_ins_tag),
+      .o_dbr_valid   (o_dbr_valid),
+      .i_dbr_ready   (i_dbr_ready),
+      .o_dbr_qpn     (o_dbr_qpn),
+      .o_cnt_invalid (db_cnt[0]),
+      .o_cnt_merged  (db_cnt[1]),
+      .o_cnt_returned(db_cnt[2])
+  );
 
-  tx_ctx_t db_tx;
-  logic [1:0] db_action;
-
-  // Modular order of two stamps: first strictly before second
-  function automatic logic stamp_before(stamp_t first, stamp_t second);
-    logic [31:0] distance;
-    distance = second - first;
-    return (distance != '0) && !distance[31];
-  endfunction
-  logic   db_idle;
-  stamp_t db_now;
-
-  assign db_tx = i_tx_rdata;
-  assign db_now = db_r[1].ev.stamp;
-  assign db_idle = db_valid_r[1] && (db_tx.state == QP_IDLE);
-  assign o_alloc_valid = db_idle;
-  assign o_alloc_tc = db_tx.tc;
-
-  always_comb begin
-    db_action = ACT_NONE;
-    case (db_tx.state)
-      QP_IDLE: db_action = i_alloc_ok ? ACT_BUSY : ACT_RETURN;
-      QP_BUSY: db_action = ACT_MERGE;
-      default: db_action = ACT_NONE;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      db_valid_r <= '0;
-    end else begin
-      db_valid_r <= {db_valid_r[TX_WRITE:1], db_issue};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    db_r[1].ev <= picked.ev;
-    db_r[1].line <= picked.line;
-    db_r[1].tx <= '0;
-    db_r[1].rc <= '0;
-    db_r[2].ev <= db_r[1].ev;
-    db_r[2].line <= db_r[1].line;
-    db_r[2].tx <= db_tx;
-    db_r[2].rc <= i_rp_rdata.rc;
-    db_action_r <= db_action;
-    db_node_r <= i_alloc_tag;
-    db_due_r <= stamp_before(db_now, db_tx.t_next) ? db_tx.t_next : db_now;
-    product_high_r <= i_rp_rdata.rc[RATE_W-1:4] * i_cfg.grant_bytes;
-    product_low_r <= i_rp_rdata.rc[3:0] * i_cfg.grant_bytes;
-    product_r <= {product_high_r, 4'b0} + PRODUCT_W'(product_low_r);
-    node_r.qpn <= db_r[2].ev.qpn;
-    node_r.tc <= db_r[2].tx.tc;
-    node_r.incarnation <= db_r[2].tx.incarnation;
-    node_r.due <= db_due_r;
-    node_r.allowance <= '0;
-    node_tag_r <= db_node_r;
-  end
-
-  // Write the new state two cycles after the issue
-  logic [1:0] action3_r;
-
-  always_ff @(posedge i_clk) begin
-    action3_r <= db_action_r;
-  end
-
-  assign o_tx_we = (db_valid_r[2] && ((db_action_r == ACT_BUSY) || (db_action_r == ACT_MERGE)))
-      || fill_done;
-  assign o_tx_wline = fill_done ? victim_line : db_r[2].line;
-
-  always_comb begin
-    o_tx_wdata = db_r[2].tx;
-    o_tx_wdata.state = (db_action_r == ACT_BUSY) ? QP_BUSY : QP_BUSY_DB;
-    if (fill_done) o_tx_wdata = fill_ctx_r.tx;
-  end
-
+  assign o_tx_we = db_tx_we || fill_done;
+  assign o_tx_wline = fill_done ? victim_line : db_tx_wline;
+  assign o_tx_wdata = fill_done ? fill_ctx_r.tx : db_tx_wdata;
   assign o_rp_we = fill_done;
   assign o_rp_wline = victim_line;
   assign o_rp_wdata = fill_ctx_r.rp;
-
-  // Insert and return queues
-  logic insert_push;
-  logic insert_empty;
-  logic insert_full;
-  logic [INSERT_W-1:0] insert_head;
-  logic dbr_push;
-  logic dbr_empty;
-  logic dbr_full;
-  node_t node_out;
-
-  // Allowance: rc * GRANT_BYTES >> 20, at least ALLOW_MIN
-  allow_t allowance;
-
-  assign allowance = allow_t'(product_r >> 20);
-
-  always_comb begin
-    node_out = node_r;
-    node_out.allowance = (allowance > i_cfg.allow_min) ? allowance : i_cfg.allow_min;
-  end
-
-  assign insert_push = db_valid_r[3] && (action3_r == ACT_BUSY);
-  assign dbr_push = db_valid_r[2] && (db_action_r == ACT_RETURN);
-
-  gv_fifo #(
-      .WIDTH(INSERT_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_insert (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (insert_push),
-      .i_wdata({node_out, node_tag_r}),
-      .o_full (insert_full),
-      .i_pop  (o_ins_valid && i_ins_ready),
-      .o_rdata(insert_head),
-      .o_empty(insert_empty),
-      .o_count(insert_count)
-  );
-
-  assign o_ins_valid = !insert_empty;
-  assign {o_ins_node, o_ins_tag} = insert_head;
-
-  gv_fifo #(
-      .WIDTH($bits(qpn_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_return (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (dbr_push),
-      .i_wdata(db_r[2].ev.qpn),
-      .o_full (dbr_full),
-      .i_pop  (o_dbr_valid && i_dbr_ready),
-      .o_rdata(o_dbr_qpn),
-      .o_empty(dbr_empty),
-      .o_count(dbr_count)
-  );
-
-  assign o_dbr_valid = !dbr_empty;
 
   // Counters
   always_comb begin
@@ -759,17 +550,17 @@ module gv_lane_t_light
     o_cnt.doorbell = i_db_valid && o_db_ready;
     o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;
     o_cnt.cache_miss = compare_park;
-    o_cnt.db_invalid = db_valid_r[1] && (db_tx.state == QP_INVALID);
-    o_cnt.db_merged = db_valid_r[1] && ((db_tx.state == QP_BUSY) || (db_tx.state == QP_BUSY_DB));
-    o_cnt.db_returned = db_valid_r[1] && (db_tx.state == QP_IDLE) && !i_alloc_ok;
+    o_cnt.db_invalid = db_cnt[0];
+    o_cnt.db_merged = db_cnt[1];
+    o_cnt.db_returned = db_cnt[2];
     o_cnt.eviction = o_evict_valid;
   end
 
   // Order counts
-  assign o_enter_valid = take_db;
+  assign o_enter_valid = db_take;
   assign o_enter_seq = incoming.ev.seq;
   assign o_leave_valid = db_issue;
-  assign o_leave_seq = picked.ev.seq;
+  assign o_leave_seq = pick_ev.seq;
 
   // Views
   assign o_compare_busy = compare_valid_r && !compare_r.fill;
@@ -781,23 +572,14 @@ module gv_lane_t_light
     o_issue_views[0].valid = compare_valid_r && !compare_r.fill;
     o_issue_views[0].qpn = compare_r.ev.qpn;
     o_issue_views[0].key = tev_key(compare_r.ev.kind, compare_r.ev.seq);
-    for (int entry = 0; entry < WINDOW; entry++) begin
-      o_issue_views[entry+1].valid = window_valid_r[entry];
-      o_issue_views[entry+1].qpn = window_r[entry].ev.qpn;
-      o_issue_views[entry+1].key = tev_key(window_r[entry].ev.kind, window_r[entry].ev.seq);
-    end
-    for (int entry = 0; entry < SKID_DEPTH; entry++) begin
-      o_skid_views[entry].valid = skid_valid_r[entry];
-      o_skid_views[entry].qpn   = skid_r[entry].qpn;
-      o_skid_views[entry].key   = tev_key(TEV_DB, skid_r[entry].seq);
-    end
-    o_line_views[0] = line_view(window_valid_r[0], window_r[0].line, 1'b0, 1'b0);
-    o_line_views[1] = line_view(db_valid_r[1], db_r[1].line, 1'b0, 1'b1);
-    o_line_views[2] = line_view(db_valid_r[2], db_r[2].line, 1'b0, 1'b1);
+    o_line_views[0] = line_view(window_valid[0], o_issue_line[0], 1'b0, 1'b0);
+    o_line_views[1] = line_view(db_valid[1], db_line[1], 1'b0, 1'b1);
+    o_line_views[2] = line_view(db_valid[2], db_line[2], 1'b0, 1'b1);
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid};
+  assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, window_sweep, alt_valid,
+                           alt_line, alt_sweep, issue_ev, issue_line};
 
 `ifndef SYNTHESIS
   a_replay_hits :
@@ -817,15 +599,11 @@ module gv_lane_t_light
       fill_done && victim_valid |-> !i_victim_held)
   else $error("victim line in use at install");
 
-  a_window_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((window_valid_r + 1'b1) & window_valid_r) == '0);
-
   a_fill_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_valid_r && db_issue));
 
   a_one_tx_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_done && db_valid_r[TX_WRITE]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_done && db_tx_we))
   else $error("doorbell and fill write in one cycle");
 
   a_fill_stable :
@@ -833,27 +611,29 @@ module gv_lane_t_light
       fill_in_pipe_r |-> i_fill_valid
       && (i_fill_qpn == (issue_valid_r ? issue_r.ev.qpn : compare_r.ev.qpn)));
 
-  a_insert_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_push |-> !insert_full);
-
-  a_return_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dbr_push |-> !dbr_full);
-
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) compare_park |-> i_park_free != '0);
 
-  a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_valid_r[SKID_DEPTH-1])
-  else $error("doorbell skid overflow");
-
-  a_skid_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r != 2'b10);
-
-  a_dbr_hold :
+  // Credits: a doorbell or replay in compare finds a window entry, a fill
+  // an empty window, so nothing waits between the port and the compare stage
+  a_window_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dbr_valid && !i_dbr_ready |=> o_dbr_valid && $stable(
-      o_dbr_qpn
-  ));
+      compare_pass && !compare_r.fill |-> !window_valid[WINDOW-1])
+  else $error("light window overrun");
+
+  a_fill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_enter |-> !issue_valid_r && (window_valid == '0));
+
+  a_dispatch_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      db_take |=> compare_valid_r && !compare_r.replay && !compare_r.fill
+      && (compare_r.ev.seq == $past(i_seq)))
+  else $error("a doorbell missed its compare cycle");
+
+  a_one_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({db_take, rpl_take, take_fill}));
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

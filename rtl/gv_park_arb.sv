@@ -27,12 +27,8 @@ module gv_park_arb
     input logic i_fill_done,
     input qpn_t i_fill_qpn,
 
-    // Events still ahead of their lookup
+    // Events in the compare stages
     input order_view_t [SLOTS-1:0] i_compare_views,
-    input order_view_t             i_rx_head,
-    input order_view_t             i_rx_skid,
-    input logic        [      1:0] i_rx_ce,
-    input order_view_t [      3:0] i_port_skids,
 
     // Park port of the miss unit
     output logic              o_park_valid,
@@ -202,30 +198,6 @@ module gv_park_arb
       o_park_qpn
   )) || o_park_resident)
   else $error("parked event of QPN %0h not resident after its fill", o_park_qpn);
-
-  // Events enter the lanes only behind every older event of their QP at the
-  // inputs, so a head never has to wait for the intake or a port skid. A CE
-  // mark may pass completions and doorbells, which never touch its NP word,
-  // and they may pass it.
-  function automatic logic older_input(order_view_t view);
-    return view.valid && (view.qpn == head_qpn) && key_older(view.key, head_key);
-  endfunction
-
-  fev_kind_e head_kind;
-  logic head_ce;
-  logic head_passes_ce;
-
-  // The kind is the top field of a lane F event
-  assign head_kind = fev_kind_e'(queue_r[oldest][0].ev[$bits(fev_t)-1-:$bits(fev_kind_e)]);
-  assign head_ce = !queue_r[oldest][0].lane && (head_kind == FEV_CE);
-  assign head_passes_ce = queue_r[oldest][0].lane && !queue_r[oldest][0].sweep;
-
-  a_head_after_inputs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      any_head |-> !(older_input(i_rx_head) && !(head_passes_ce && i_rx_ce[0]))
-      && !(older_input(i_rx_skid) && !(head_passes_ce && i_rx_ce[1])) && (head_ce
-      || (!older_input(i_port_skids[0]) && !older_input(i_port_skids[1])
-      && !older_input(i_port_skids[2]) && !older_input(i_port_skids[3]))));
 
   a_park_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

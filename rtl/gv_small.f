@@ -25,10 +25,13 @@ gv_ctx_ram.sv
 gv_ctx_arrays.sv
 gv_ctx_hazard.sv
 gv_ctx_order.sv
+gv_ctx_dispatch.sv
 gv_bank_sched.sv
 gv_lane_f.sv
+gv_db_stages.sv
 gv_lane_t_light.sv
 gv_byte_step.sv
+gv_issue_window.sv
 gv_lane_t.sv
 gv_main_slot.sv
 gv_park_arb.sv

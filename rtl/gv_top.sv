@@ -159,9 +159,6 @@ module gv_top
   logic                                                            scrub_err;
 
   // Receive path
-  logic                                                            rx_skid_valid;
-  fev_t                                                            rx_skid;
-  logic                                                            rx_accept_ce;
   logic                                                            rx_hold;
   logic                                                            rx_ev_valid;
   logic                                                            rx_ev_ready;
@@ -401,9 +398,6 @@ module gv_top
       .o_ev_valid      (rx_ev_valid),
       .i_ev_ready      (rx_ev_ready),
       .o_ev            (rx_ev),
-      .o_skid_valid    (rx_skid_valid),
-      .o_skid          (rx_skid),
-      .o_accept_ce     (rx_accept_ce),
       .o_cnt_ce_rx     (cnt_ce_rx),
       .o_cnt_cnp_rx    (cnt_cnp_rx),
       .o_cnt_range_drop(cnt_range_drop),
@@ -448,14 +442,10 @@ module gv_top
       .o_seq            (seq),
       .o_order_hold     (order_hold),
       .i_rx_accept      (i_rx_valid && o_rx_ready),
-      .i_rx_accept_ce   (rx_accept_ce),
-      .i_rx_accept_qpn  (qpn_t'(i_rx_qpn)),
       .i_rebuild        (rebuild),
       .i_rx_ev_valid    (rx_ev_valid),
       .o_rx_ev_ready    (rx_ev_ready),
       .i_rx_ev          (rx_ev),
-      .i_rx_skid_valid  (rx_skid_valid),
-      .i_rx_skid        (rx_skid),
       .o_rx_hold        (rx_hold),
       .i_cmd_ev_valid   (cmd_ev_valid),
       .o_cmd_ev_ready   (cmd_ev_ready),

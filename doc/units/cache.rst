@@ -28,6 +28,8 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
      - Read and write ports of the RP and TX banks, reserved at issue
    * - ``gv_ctx_hazard``
      - Order and scoreboard checks for every issuing slot, victim checks for fills
+   * - ``gv_ctx_dispatch``
+     - Port gating, sweep admission and the scrub drain, around ``gv_ctx_order``
    * - ``gv_ctx_order``
      - Sequence counter, outstanding events per quarter of the key space, order hold
    * - ``gv_park_arb``
@@ -39,11 +41,15 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
    * - ``gv_main_slot``
      - Lane T main slot with ``gv_catchup`` and ``gv_pacer``
    * - ``gv_lane_t``
-     - Main slot control: completions and sweeper visits, issue window, wheel outputs
+     - Main slot control: completions and sweeper visits, credits, wheel outputs
+   * - ``gv_issue_window``
+     - Issue window of either lane T slot, with the main slot's alternate pick
    * - ``gv_byte_step``
      - Byte counter step of a completion after its catch-up
    * - ``gv_lane_t_light``
      - Lane T light slot: doorbells, fills and evictions
+   * - ``gv_db_stages``
+     - Doorbell stages after the issue, insert and return queues
 
 Lines, tags and arrays
 ----------------------
@@ -131,8 +137,9 @@ matches one write register at most (an assertion checks both).
 Lane F
 ------
 
-Lane F takes one event per cycle: a replay from the miss unit first, then a command, then a receive
-event. Past its compare stage nothing in lane F stalls.
+Lane F takes one event per cycle: a receive event first, then a command, then a replay from the
+miss unit. Nothing in lane F stalls, and its compare stage is part of the dispatch stage described
+below.
 
 .. list-table:: Lane F stages (cycle 0 is the cycle the event is taken)
    :header-rows: 1
@@ -141,7 +148,7 @@ event. Past its compare stage nothing in lane F stalls.
    * - Cycle
      - Work
    * - 0
-     - Input choice, tag read of the event's set
+     - Acceptance at the port, input choice, tag read of the event's set
    * - 1
      - Compare with the tags (and the installs of cycles 0 and 1), CAM and park-queue check. A hit
        continues, anything else is parked.
@@ -156,11 +163,9 @@ already sees the cut in flight. Forwarding closes the one-cycle loop: the value 
 replaced by the NP write of cycle 2 when it hits the same line, and pending side entries win over
 both. A QP can take a CE in every cycle.
 
-Lane F waits in its compare stage in one case only: while a fill is about to evict the event's
-line. It refuses a new CNP when fewer cut queue entries are free than CNPs and commands are ahead of
-cycle 3 (a CE never needs one), and it refuses every new event while a command runs, while its park
-queue has fewer than two free entries, during an order hold, and during reset and the alpha table
-build. Replays are exempt from the park-space refusal, because a replay always hits (its line is
+The receive and command readies are credits (see Dispatch). A replay takes a cycle in which no
+port event arrives, and a replay refused for a port event has the next cycle to itself, because
+both readies are low for it. Replays need no park room, because a replay always hits (its line is
 pinned by the miss unit until the list has drained). While a command runs they wait for its answer,
 unless the command itself parked, in which case they are taken so that the command's own list can
 drain. An assertion checks both rules.
@@ -197,7 +202,7 @@ a write register that its read could match, so it issues in the cycle after, lik
 reader. Commands never take this path, since they also wait for the main slot's TX write.
 
 The requirement allows 20 cycles from the receive handshake to the RP write of the new rate on a
-hit. The intake adds one or two cycles in front of lane F, and we count two. On a busy line a
+hit. Lane F takes the CNP in the cycle of the handshake, so the intake adds nothing. On a busy line a
 completion of the same QP is ahead of the cut in lane T, and the worst case has lane F take the CNP
 one cycle after the completion port took the completion. Counting from the cycle lane F takes the
 CNP, the completion issues in cycle 1 and the main slot writes its RP word in cycle 11, so the cut
@@ -205,12 +210,10 @@ issues in cycle 10 and writes in cycle 18. The sum is an upper bound, because a 
 F one cycle after a completion was taken at the receive port no later than that completion, and is
 therefore the older event, which the cut never waits for.
 
-The bound holds only while the older completion enters lane T as soon as it is taken. An older
-doorbell or completion of the QP can instead wait in its lane T skid, for example behind doorbells
-that wait for the main slot's TX write to their line. The CNP then waits at the receive head until
-that event has entered its lane, and in the cut queue until it has issued. ``dv/unit/cache_skid``
-measures 37 cycles from the handshake to the new rate behind a held doorbell and 38 behind a held
-completion, against the target of 20, and the test is listed in ``dv/known_issues.txt``.
+The bound holds for a completion or doorbell that is still queued behind dispatch as well, because
+every event reaches its compare stage in the cycle after its acceptance. ``dv/unit/cache_skid``
+queues completions of three other QPs of one bank ahead of the QP's own, or doorbells of other QPs
+ahead of its doorbell, and then takes a CNP of the QP one cycle later (see Verification).
 
 .. list-table:: CNP to new rate on a hit, in cycles (``make test``: ``dv/unit/cache`` idle, ``dv/unit/cache_latency`` busy)
    :header-rows: 1
@@ -220,8 +223,8 @@ completion, against the target of 20, and the test is listed in ``dv/known_issue
      - Idle line
      - Busy line
    * - Receive intake, handshake to lane F
-     - 2
-     - 2
+     - 0
+     - 0
    * - Lane F: tag read, compare, NP read, decision and cut queue push
      - 4
      - 4
@@ -238,8 +241,8 @@ completion, against the target of 20, and the test is listed in ``dv/known_issue
      - 1
      - 1
    * - Total
-     - 14
-     - 20
+     - 12
+     - 18
 
 Without the forwarded word the cut would wait two more cycles, and a register at the output of
 ``gv_rp_cut`` would add one to both figures. ``test_cut_beside_completion`` moves the CNP from three
@@ -247,11 +250,10 @@ cycles before to 14 cycles after the completion. From lane F it measures 12 cycl
 of 0, 18 at 1, one less for every further cycle down to 12 at 7, 13 at 8, where the cut meets the
 main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 
-A command is stamped in the cycle lane F takes it, so it is taken only once the intake has handed
-over every receive event it holds (they are older), and ``o_rx_hold`` keeps the intake from taking
-new ones until the answer. Lane F also waits for a cycle after raising ``o_rx_hold``, because the
-receive port's ready may be a register that still takes an event in the cycle of the raise, and
-that event would carry the command's own key with the lower rank. The command reads the NP line in cycle 3, follows any sweep update to
+A command is stamped in the cycle lane F takes it, so it must not share that cycle with a receive
+event. ``o_rx_hold`` rises with the command's valid and closes the receive credit a cycle later,
+and the command ready rises in that cycle, so the two readies are never high together. After every
+answer the hold drops for one cycle, which opens the receive port between back-to-back commands. The command reads the NP line in cycle 3, follows any sweep update to
 that line while it waits, and applies create, modify, destroy or read at the result stage. A
 destroy of a busy QP inserts a tombstone in the same cycle, and answers ``CMD_ERR_STATE`` without
 any change when the table is full. A modify of a valid QP whose ``SET_RATE`` rate lies outside
@@ -261,26 +263,23 @@ registered in the cycle after the command is taken, well before its result stage
 Lane T main slot
 ----------------
 
-Completions and sweeper visits enter the main slot, replays first. A completion taken at the port in
-a cycle the slot cannot use waits in a two-entry skid, so ``o_cpl_ready`` comes from a register
-(doorbells have the same skid in the light slot). A skid entry is an accepted event, so it is never
-held for a starving fill, and the order checks see it like the intake's entries. After the lookup an
-operation waits in a four-entry issue window. The oldest entry that passes its checks issues, but
-never ahead of an older entry of its own QP. When the bank scheduler refuses it, the oldest ready
-entry on another bank issues instead, so that a cut on one RP bank does not cost the slot its cycle.
-Only entries without an older entry of their QP in the window may pass, and events of different QPs
-may take effect in any order. After the issue every stage is fixed.
+Completions and sweeper visits enter the main slot, completions first, then visits, then replays.
+After the lookup an operation waits in a four-entry issue window (``gv_issue_window``). The oldest
+entry that passes its checks issues, but never ahead of an older entry of its own QP. When the bank
+scheduler refuses it, the oldest ready entry on another bank issues instead, so that a cut on one RP
+bank does not cost the slot its cycle. Only entries without an older entry of their QP in the
+window may pass, and events of different QPs may take effect in any order. After the issue every
+stage is fixed.
 
-``o_cpl_ready`` also goes low while six or more operations wait in the skid, the window and the
-insert queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
+``o_cpl_ready`` also goes low while six or more operations wait in the window and the insert
+queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
 wants its grant 16 cycles later when nothing competes, 40 in all. The fixed path from the port to a
 grant takes 33 cycles (two to the window, 17 stages, one in the insert queue and 13 in the wheel), so
 we keep longer queues outside the port.
 
-A sweeper visit enters only in a cycle without a completion to take. So that a full completion load
-cannot starve it, a visit that has waited four cycles holds ``o_cpl_ready`` low until it is taken.
-It enters once the skid has drained, because a completion in the skid may be an older event of its
-QP.
+A sweeper visit is taken only in a cycle without a completion at the port, so ``o_sweep_ready``
+follows ``i_cpl_valid``. So that a full completion load cannot starve it, a visit that has waited
+four cycles holds ``o_cpl_ready`` low until it is taken.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
@@ -309,15 +308,14 @@ Lane T light slot
 -----------------
 
 Doorbells enter the light slot, and so do fills, which the miss unit offers on the fill port.
-After the lookup a doorbell waits in a four-entry issue window, like the main slot's. The oldest
-entry that passes its checks issues, but never ahead of an older entry of its own QP. A doorbell
-whose line still has a write pending, most often the main slot's TX write 17 cycles after a
-completion of its QP issued, therefore waits inside the window while the doorbells of other QPs
-pass it, and the doorbell skid keeps draining. Without the window such a doorbell held the skid,
-and the entry rule then held a CNP of its QP at the receive head. The compare stage hands a
-doorbell to the window only if an entry was free at the start of the cycle, so the bank grant does
-not reach the lookup, the skid or the doorbell port. A fill takes the slot's issue register only
-once the window is empty, and no doorbell issues while a fill holds it.
+A doorbell goes first, then a replay, then a fill. After the lookup a doorbell waits in a four-entry
+issue window, like the main slot's. The oldest entry that passes its checks issues, but never ahead
+of an older entry of its own QP. A doorbell whose line still has a write pending, most often the
+main slot's TX write 17 cycles after a completion of its QP issued, therefore waits inside the
+window while the doorbells of other QPs pass it. A fill is taken only while the window, the compare
+stage and the issue register are empty, so it never waits in the compare stage, and no doorbell
+issues while a fill holds the issue register. A fill that cannot get in for 16 cycles closes the
+doorbell, completion and command readies until it commits.
 
 The window has a cost when doorbells arrive faster than the slot can issue them. Up to four accepted
 doorbells then wait inside the lane, and the node of each is due 8 cycles after its acceptance.
@@ -354,9 +352,10 @@ replays which release pinned lines can pass it and the fills behind it can insta
 Once a victim passes, its NP, RP and TX words are read in the same cycle, and one cycle later the
 fill commits. The tag changes, the victim context goes to the miss unit on ``i_evict_*``, the new
 RP and TX words are written and the NP word is posted as a side entry. While a fill holds a
-candidate, every compare stage with that QPN waits, so no new operation can start on the line. A
-fill that has waited 16 cycles stops new lane T events and commands until it commits. Receive
-events are never stopped for a fill.
+candidate, a compare stage with that QPN refuses the way, and the fill tries the next one. An event
+that looked the victim up in the cycle of the fill's grant compares in the commit cycle, where the
+tag install already shows, so it misses and parks like any other miss. No compare stage waits for a
+fill. Receive events are never stopped for a fill.
 
 Bank ports
 ----------
@@ -407,50 +406,71 @@ slot (bank, slot index and the grant itself), and a lookup checks the tables and
 registers together, so each grant drives a few flops rather than every table bit.
 ``o_rp_write_due`` and ``o_tx_write_due`` include the pending writes.
 
-Entry to the lanes
-------------------
+Dispatch
+--------
 
-Accepted events wait in front of the lanes in three places: the intake's two entries, the main
-slot's completion skid and the light slot's doorbell skid. Sweeper visits and commands have no skid
-and enter their lane straight from the port. An event may leave for its lane only when no older
-event of its QP waits in any of these places and none is being accepted at another port in the same
-cycle (events of one cycle are ordered by port rank). A doorbell of QP 114, for example, stays in
-the light skid while a completion of QP 114 accepted two cycles earlier is still in the main skid,
-even when the light slot is idle. CE marks are the exception. A CE mark changes only the NP word,
-which completions and doorbells never touch, so either may pass the other. The receive head does
-not wait for the skids when it is a CE mark, a completion or doorbell does not wait for a CE mark in
-the intake or one accepted in the same cycle (``i_rx_accept_ce``), and a parked CE mark and a parked
-completion or doorbell of one QP may reach the QP's list in either order.
+Every port hands its event to a lookup slot in the cycle it accepts it. Receive events (through
+``gv_rx_intake``) and commands go to lane F, completions and sweeper visits to the main slot and
+doorbells to the light slot. The tag read happens in the acceptance cycle and the compare in the
+next, in all three slots, so every event reaches its compare stage exactly one cycle after its
+acceptance, whatever its port. The three compare stages together are the dispatch stage. Each reads
+its own tag copy and sends its event to exactly one place: lane F's NP path (and from there the cut
+queue), the main or light issue window, or a park queue and from there its line's list in the
+ordering queue. Nothing in front of the compare stages waits, and they never wait either, so events
+reach dispatch in acceptance order, and events of one cycle are ordered by port rank.
 
-Sweeper visits still wait for every older receive event, CE marks included. A sweep sets
-``np_stale`` when the CNP age at its own stamp has reached ``NP_INTERVAL``, and a CE mark that is
-older than the sweep but handled after the sweep's update has landed would then request a CNP that
-its own stamp does not justify. The sweep leaves the NP fields alone only when lane F writes the
-line between its read and its write, which does not cover this case.
+Ports that share a slot never need it in the same cycle. A sweeper visit is taken only in a cycle
+without a completion, a command only while the receive port is closed for it, and a replay only in
+a cycle without a port event. A replay refused for a port event gets the next cycle, because the
+slot's readies are low for it.
 
-Without the exception a completion taken in the same cycle as a CE mark of its QP would wait a cycle
-in the main skid. A CNP of that QP accepted in the next cycle would then wait at the receive head
-for the completion, and a third event would fill the intake's second entry and close the receive
-port for a cycle.
+Every port ready is a credit, formed in the cycle before from the registers of the places behind
+dispatch and from what was taken in that cycle, so that every event already accepted has room. The
+order hold, the block gating (reset, tag walk, alpha table build, scrub, fatal error) and a fill
+that has starved for 16 cycles close the readies as well. They are registers too.
 
-A command is stamped when lane F takes it, so every event at the inputs is older than it. It waits
-for each of them, except for a completion that the main slot takes straight from the port in the
-same cycle, because both then enter their lanes together.
+.. list-table:: Port credits
+   :header-rows: 1
+   :widths: 22 78
 
-For the same reason a doorbell that leaves the light skid for its slot in a cycle counts as entered
-for the receive head in that cycle. The main slot decides on its skid head only after the bank
-grant, so a completion that leaves the main skid still holds the receive head for that cycle, which
-keeps the grant out of lane F's ready and tag read.
+   * - Ready
+     - High in the next cycle when
+   * - ``o_rx_ev_ready``
+     - Park queue F has room for the events in the compare stage and taken now, and one more. The
+       cut queue has room for every CNP and command in the compare, read and decide stages and taken
+       now, and one more. No command holds the port.
+   * - ``o_cmd_ev_ready``
+     - The same room, and the command raised ``o_rx_hold`` in this cycle.
+   * - ``o_cpl_ready``
+     - The window holds fewer than four entries counting those in it, the compare stage and taken
+       now, less the one issued now. Park queue T has room as for lane F. Fewer than six operations
+       wait in the window and the insert queue, and no visit has waited four cycles.
+   * - ``o_sweep_ready``
+     - The same window and park room, and a sweep slot is sure to be free (``gv_ctx_dispatch``).
+   * - ``o_db_ready``
+     - Window and park room in the light slot, counted as in the main slot.
 
-``gv_ctx_cache`` evaluates the rule for the next candidate of every lane and passes the result to
-lane F as ``i_rx_clear`` (receive head) and ``i_cmd_clear``, and to the light slot as
-``i_db_clear``. The main slot takes new events on park room alone, so the wrapper shows it at most
-one free park queue entry while its candidate has to wait, which stops new completions and sweeps
-but leaves replays and an event already in compare alone. ``a_entry_in_order`` checks that no lane
-stage, window entry or issue register holds an event with an older event of its QP at the inputs.
-An order check of a lane T operation against the intake or a skid could therefore never fail, so
-``gv_ctx_hazard`` has none, and ``gv_park_arb`` has none either. Only the cut queue heads are still
-compared with the lane T skids.
+A receive event counts as a CNP, because its kind is not known when the ready is formed, so a CE
+mark can be refused while the cut queue is nearly full. The cut queue therefore has 16 entries.
+With a completion of QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
+(``CacheCnpBehindCompletionEveryQp``), each cut waits about ten cycles for the completion's RP
+write, so about twelve cuts are queued at a time, and the receive port still closes in 238 of
+6,000 cycles there, when bank clashes with the main slot let the queue fill (listed in
+``dv/known_issues.txt``). The grant reaches only the inputs of the ready
+flops, never a lookup, so the window credit may count this cycle's issue.
+
+The dispatch stage replaced an entry rule, under which an accepted event waited in front of the
+lanes (the intake's two entries, the main slot's completion skid and the light slot's doorbell skid)
+until no older event of its QP waited in any of them. A CNP then waited at the receive head behind
+a completion or doorbell of its QP held in a skid, and the receive port closed with every context
+resident. The intake buffer, both skids, the rule's clear signals to the lanes, the CE-mark
+exemption, the cut heads' checks against the skids and the order unit's waiting entries are gone.
+
+Each lane checks its part with assertions. ``a_dispatch_latency`` requires every event a port
+handed over to be in its compare stage in the next cycle with its own key, ``a_rx_taken`` that
+every receive event finds its credit, ``a_window_credit``, ``a_cut_room`` and ``a_park_room`` that
+no credit overruns its queue, and ``a_one_input`` that a slot takes one event per cycle.
+``gv_ctx_dispatch`` checks that nothing is taken while the inputs are closed.
 
 Order and the scoreboard
 ------------------------
@@ -460,14 +480,16 @@ port rank (receive < completion < doorbell < sweep < command). Keys are compared
 which is correct as long as no two events still being compared are half a wrap apart (see
 Ordering under slow memory below). An operation issues only when all of these hold.
 
-* No older event of its QP is still before its issue in another slot. For a lane T operation the
-  intake and the lane T skids need no check, because the entry rule keeps it behind them. A cut or
-  command is checked against the skids as well.
+* No older event of its QP is still before its issue in another slot. Every older event is in a
+  compare stage or past it, so the compare stages, windows and issue registers are all there is to
+  check.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
   scoreboard, and a stage stays pending until the cycle after its write. The one exception is the
   main slot's RP write in the cycle after a cut's issue, which the cut path forwards.
-* A sweep also waits for older CEs of its QP, because its NP update must not reach them.
+* A sweep also waits for older CEs of its QP, because its NP update must not reach them. It also
+  waits while a lane F event of its line is in its NP read, because that event would decide in the
+  cycle the sweep posts its NP update, without seeing it, and its NP write would drop the update.
 
 The parks follow the same order. The oldest park queue head goes first, and only after every older
 event of its QP in another slot has passed its own lookup. An event whose QP has a parked event
@@ -489,7 +511,7 @@ Keys are compared in these places, always between events of one QP that have not
      - Compared
      - Why
    * - ``gv_ctx_hazard``, cut queue heads
-     - Lane T compare stage, issue window, light slot and skids
+     - Lane T compare stage, issue window and light slot
      - A cut or command waits for older completions, sweeps and doorbells of its QP
    * - ``gv_ctx_hazard``, lane T issue
      - Lane F compare, read and decide stages
@@ -543,11 +565,9 @@ stages), and an assertion checks that no count overflows or underflows.
 
 Every event that gets a key issues exactly once. A parked event keeps counting through the park
 queue, the miss unit and its replay. Receive events the intake drops never get a key, and neither
-does a command that ends before lane F takes it. The accepted events in front of the lanes, the
-intake's two entries and the two entries of each lane T skid, are not counted. Their keys are
-checked directly, in every cycle in which they are present, including the cycle in which a lane
-takes one, so an event is always seen either there or in the counts. The testbench checks that all
-counts are zero once the lanes have drained.
+does a command that ends before lane F takes it. Every accepted event enters its lane in its
+acceptance cycle, so no key waits outside the counts. The testbench checks that all counts are zero
+once the lanes have drained.
 
 The rule is simple. When the counter is about to enter quarter ``q + 1`` while quarter ``q - 1``
 still has outstanding events, it stops on the first value of ``q + 1`` and the order hold is raised.
@@ -559,10 +579,9 @@ only. For example, a CE whose context read takes 5,000 cycles parks with a key i
 ``q`` between 1,025 and 2,048 cycles later. It waits there until the CE has been replayed and
 decided, about 3,000 to 4,000 cycles, and then runs on.
 
-The hold is a register. It is computed from the counter value of the next cycle, the quarter counts
-of the current one and the entries in front of the lanes in the current cycle. The counts can be a
-cycle stale, but only in the safe direction: taken together with the waiting entries, the quarter
-two back gains nothing while the counter is in the quarters after it.
+The hold is a register. It is computed from the counter value of the next cycle and the quarter
+counts of the current one. The counts can be a cycle stale, but only in the safe direction, because
+the quarter two back gains nothing while the counter is in the quarters after it.
 
 The lanes decide their enters and issues late in the cycle, after the bank grant, so we keep them
 off the count adders. Each enter and issue waits a cycle in a register before it changes its
@@ -573,9 +592,8 @@ event issues no earlier than two cycles after it entered, so a count never falls
 registered issues.
 
 While the hold is set, ``o_order_hold`` closes the receive port in ``gv_rx_intake``, and
-``o_cpl_ready``, ``o_db_ready``, ``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Lane F still takes
-the intake's entries and lane T still drains its skids, because those events already carry their
-keys.
+``o_cpl_ready``, ``o_db_ready``, ``o_sweep_ready`` and ``o_cmd_ev_ready`` are low. Nothing waits
+in front of the lanes, so the hold stops every new key at once.
 
 A hold ends once its old events have issued, and none of them waits for a new event: fills,
 replays and issue need no input from the ports. Two outside conditions are needed for this. The
@@ -592,8 +610,8 @@ correctly by its keys and that events issue in acceptance order. Its liveness pr
 that from every state a state without the hold can be reached, since a checked "eventually" would
 need fairness the model does not have. Without the hold, or with the hold testing the quarter three
 back instead of two, a completion stalled at lookup is overtaken by a receive event accepted four
-accepting cycles later. The model counts events from acceptance and leaves out the intake and the
-skids, the cache states (covered by ``gv_cache.m``), the data, the park queues and the count widths.
+accepting cycles later. The model counts events from acceptance, as the RTL now does, and leaves out
+the cache states (covered by ``gv_cache.m``), the data, the park queues and the count widths.
 The unit tests ``test_slow_memory_5k`` and ``test_slow_memory_40k`` replay that counterexample in
 the RTL with reads of 5,000 and 40,000 cycles.
 
@@ -601,32 +619,24 @@ Progress under slow memory
 --------------------------
 
 The cache waits for two reasons. An event waits for order, that is for older events of its QP, and
-it waits for room: a compare stage, two free park queue entries before it enters a lane, a miss slot
-for its park, a free light slot and an unpinned victim way for a fill. Order waits always point to
+it waits for room: a credit at its port, a miss slot for its park, a window entry's checks at issue,
+and for a fill an empty light slot and an unpinned victim way. Order waits always point to
 an older event, so they cannot close a loop by themselves. A deadlock needs a room wait, and the
 long ones all lead to memory. A lane takes a new event only with park room, the park queues drain
 only into miss slots, and a miss slot frees only once its fill is installed and its list has
 replayed.
 
-Without the entry rule, a lane T event can enter its slot while an older event of its QP still waits
-at another input, and then hold the light slot or a window entry until that event moves.
-``SlowRandomJitter`` (seed 1) hung like this before the rule was added. The fill of QP 526 waited in
-front of the light slot, whose compare stage held a doorbell of QP 195 behind a doorbell of QP 114
-at issue. That doorbell waited for an older completion of QP 114 in the main skid, which needed two
-free main park queue entries. The main park queue waited for the park port, which held a lane F head
-for a park stage. That stage waited behind a sweeper visit of QP 181 in the other park stage, and
-the visit needed a sweep slot. All eight sweep slots waited for fills, and the fill queue was full
-behind QP 526, so RREADY stayed low.
-
-With the rule, nothing in the lanes, the park queues or the miss unit ever waits for an event that
-is still at the inputs, and every wait there ends without new input. A lane T issue waits only for
-older events in the lanes, the cut queue and the bank ports, so the light slot frees and every fill
-reaches its victim choice. A replay needs only a compare stage that is not held, so every list
-drains once its fill is in, and its miss slot frees. The park stages then find slots, the park
-queues drain and the lanes regain park room. At the inputs an event waits only for older events of
-its QP and for room in its own lane, so the oldest one enters as soon as its lane has room, and the
-next one after it. The order hold, finally, only needs the outstanding events to issue, which the
-above guarantees once the backing store answers.
+An event waits at its port only, before its acceptance, and from then on it is in a lane, a park
+queue or a list, so nothing in the lanes, the park queues or the miss unit ever waits for an event
+that has not reached dispatch. Before the entry rule this was not so, and ``SlowRandomJitter``
+(seed 1) hung: a doorbell at issue waited for an older completion still in the main skid, and the
+chain through the park port and the sweep slots ended at a full fill queue. With dispatch a lane T
+issue waits only for older events in the lanes, the cut queue and the bank ports, so the light slot
+frees and every fill reaches its victim choice. A replay needs only a cycle without a port event,
+which the readies give it, so every list drains once its fill is in, and its miss slot frees. The
+park stages then find slots, the park queues drain and the credits come back. The order hold,
+finally, only needs the outstanding events to issue, which the above guarantees once the backing
+store answers.
 
 Three waits need a word more. A sweeper visit that misses needs one of the eight sweep slots.
 Waiting for one in the lane T park stage, it would hold the park port for every lane for a whole
@@ -635,14 +645,14 @@ read, so the cache takes a visit only when a sweep slot is sure to be free for i
 its set pinned goes back behind the other fills. The pins are lines with a parked event or a live
 list, and a parked event of a resident QP may need a free miss slot, which may in turn wait for a
 later fill. Taking the later fills first breaks that loop. An unparked command holds lane F replays,
-but only while it waits in the cut queue for older lane T events of its QP, which the entry rule
-keeps inside the lanes. ``a_cmd_bounded`` in ``gv_lane_f`` checks that this lasts less than 1,024
+but only while it waits in the cut queue for older lane T events of its QP, which are all past
+dispatch. ``a_cmd_bounded`` in ``gv_lane_f`` checks that this lasts less than 1,024
 cycles.
 
-``dv/model/gv_cache.m`` does not model the inputs, the park queue room or the light slot that fills
-share with doorbells, so it does not cover the entry rule. The rule rests on ``a_entry_in_order``
-and on the slow-memory tests ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder``
-and ``HoldRandomSlowJitter``.
+``dv/model/gv_cache.m`` does not model the ports, the credits or the light slot that fills share
+with doorbells. Progress at the ports rests on the assertions of the Dispatch section and on the
+slow-memory tests ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder`` and
+``HoldRandomSlowJitter``.
 
 Reset and scrub
 ---------------
@@ -654,7 +664,7 @@ cache is low meanwhile. After ``o_fatal`` the inputs stay closed as well.
 A scrub must empty the cache too. A line is written back whenever it is evicted, changed or not, so
 a line left valid would later overwrite its zeroed slot, and the next create of its QP would toggle
 the old incarnation. On ``i_scrub_req`` the cache therefore first waits until every event a lane has
-taken has issued, nothing waits at the intake or in a lane T skid, and the miss unit is idle with
+taken has issued and the miss unit is idle with
 every write-back answered. The taken events are the quarter counts of ``gv_ctx_order``, which are
 all zero with no enter registered (``o_empty``) from the second cycle after the last issue. Since ``CTRL.ENABLE`` is clear, this
 takes only as long as the outstanding reads and writes. The cache then runs the same walk as after
@@ -669,7 +679,7 @@ Verification
 
 The unit testbench in ``dv/unit/cache`` runs every test on the small build and the miss, command and
 thrash tests again on the large build. It plays the intake
-(with its skid entry), ``gv_cmd``, the wheel and the transmit engine, and keeps the backing store in
+(an event only under the receive credit), ``gv_cmd``, the wheel and the transmit engine, and keeps the backing store in
 a cocotbext-axi RAM, with random stalls in one test. A Python model in ``cache_model.py`` applies the
 accepted events of every QP in key order, one timer or byte firing at a time, and predicts the CNP
 requests, the wheel inserts, frees and returns, the tombstone traffic, the command answers and the
@@ -711,13 +721,8 @@ Known limitations
 * Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
   holds its line for eight cycles against that QP's completions.
-* A CNP whose QP has an older doorbell or completion held in a lane T skid misses the 20-cycle
-  target for its new rate (37 and 38 cycles in ``dv/unit/cache_skid``), and it holds the receive
-  port's intake head meanwhile, so the port closes even with every context resident.
+* A receive event counts as a CNP for the cut queue credit, so a CE mark is refused while the cut
+  queue is nearly full, which a CE mark never was before the dispatch stage.
 * Every victim is written back; there is no dirty bit.
-* A command drains lane F for about 20 cycles, and receive events are refused meanwhile.
-* Lane F waits for a fill only when the fill has chosen the event's own line as victim.
-* A completion that waits in the main skid for an older receive event of its QP holds up the
-  completions behind it, because the skid is in order. Under the CNP flood of ``PerfGrantRate``
-  (``make -C dv/tests large SUITE_LARGE=test_perf``) the grant rate is 0.936 per cycle with 180
-  completion stalls, against 0.953 and 151 in a run of the RTL before the entry rule.
+* A command closes the receive port for about 20 cycles, from the cycle after its valid until its
+  answer, with one open cycle between back-to-back commands.

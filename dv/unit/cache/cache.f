@@ -19,10 +19,13 @@
 ../../../rtl/gv_park_arb.sv
 ../../../rtl/gv_ctx_hazard.sv
 ../../../rtl/gv_ctx_order.sv
+../../../rtl/gv_ctx_dispatch.sv
 ../../../rtl/gv_lane_f.sv
 ../../../rtl/gv_cut_path.sv
 ../../../rtl/gv_byte_step.sv
+../../../rtl/gv_issue_window.sv
 ../../../rtl/gv_lane_t.sv
 ../../../rtl/gv_main_slot.sv
+../../../rtl/gv_db_stages.sv
 ../../../rtl/gv_lane_t_light.sv
 ../../../rtl/gv_ctx_cache.sv

@@ -47,11 +47,8 @@ class CacheTb:
         self.events = []
         self.rx_queue = []
         self.rx_head = None
-        self.rx_skid = None
-        self.rx_lag = False
         self.rx_intake = False
         self.rx_ready_low = 0
-        self.rx_arriving = None
         self.cmd_queue = []
         self.cmd_head = None
         self.cpl_queue = []
@@ -90,8 +87,8 @@ class CacheTb:
         packed, width = self.cfg.packed()
         assert width == len(dut.i_cfg), f"cfg width {width} != {len(dut.i_cfg)}"
         dut.i_cfg.value = packed
-        for name in ("i_rx_ev_valid", "i_rx_accept", "i_rx_accept_ce", "i_rx_skid_valid", "i_rx_skid", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
-                     "i_rx_accept_qpn", "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
+        for name in ("i_rx_ev_valid", "i_rx_accept", "i_cmd_ev_valid", "i_cpl_valid", "i_db_valid",
+                     "i_sweep_valid", "i_cnp_full", "i_tomb_full", "i_scrub_req", "i_rebuild",
                      "i_rx_ev", "i_cmd_ev", "i_cpl_qpn", "i_cpl_tag", "i_cpl_incarnation",
                      "i_cpl_tc", "i_cpl_bytes", "i_cpl_more", "i_db_qpn", "i_sweep_qpn",
                      "i_alloc_tag"):
@@ -142,48 +139,24 @@ class CacheTb:
     def drive(self):
         dut = self.dut
         rng = self.rng
-        # The intake: a head and a skid entry, each stamped when it was taken
-        if self.rx_head is None and self.rx_skid is not None:
-            self.rx_head, self.rx_skid = self.rx_skid, None
-        # With rx_lag an event reaches lane F a cycle after the port took it,
-        # as behind the real intake
-        if self.rx_arriving is not None:
-            if self.rx_head is None:
-                self.rx_head = self.rx_arriving
-            else:
-                self.rx_skid = self.rx_arriving
-            self.rx_arriving = None
-        # and keyed with the block's sequence; it takes nothing during an order hold
+        # The intake hands an event to lane F in the cycle the port takes it, stamped and
+        # keyed with the block's sequence. The port follows the cache's registered credit, and
+        # it takes nothing during an order hold or in the cycle after a command raised its hold.
         seq = int(dut.o_seq.value)
         order_hold = int(dut.o_order_hold.value)
         self.order_hold_cycles += order_hold
+        ready = int(dut.o_rx_ev_ready.value) and not self.hold_seen and not order_hold
+        if self.rx_intake and not self.hold_seen and not order_hold:
+            self.rx_ready_low += int(not ready)
         dut.i_rx_accept.value = 0
-        dut.i_rx_accept_ce.value = 0
-        # With rx_intake the port takes an event whenever the skid entry is free, as
-        # gv_rx_intake does, so a held head costs a refused cycle only once the skid fills
-        if self.rx_intake:
-            room = self.rx_skid is None
-            self.rx_ready_low += int(not room)
-        else:
-            room = self.rx_skid is None and not (self.rx_lag and self.rx_head is not None)
-        if room and self.rx_queue and not self.hold_seen and not order_hold:
+        self.rx_head = None
+        if ready and self.rx_queue:
             kind, qpn = self.rx_queue.pop(0)
-            if self.rx_lag or self.rx_intake:
-                self.rx_arriving = (kind, qpn, self.cycle, seq)
-            elif self.rx_head is None:
-                self.rx_head = (kind, qpn, self.cycle, seq)
-            else:
-                self.rx_skid = (kind, qpn, self.cycle, seq)
+            self.rx_head = (kind, qpn, self.cycle, seq)
             dut.i_rx_accept.value = 1
-            dut.i_rx_accept_ce.value = int(kind == FEV_CE)
-            dut.i_rx_accept_qpn.value = qpn
-        for entry, data, valid in ((self.rx_head, dut.i_rx_ev, dut.i_rx_ev_valid),
-                                   (self.rx_skid, dut.i_rx_skid, dut.i_rx_skid_valid)):
-            if entry is not None:
-                kind, qpn, cycle, key = entry
-                data.value = FEV.pack({"kind": kind, "qpn": qpn, "stamp": self.stamp(cycle),
-                                       "seq": key})
-            valid.value = int(entry is not None)
+            dut.i_rx_ev.value = FEV.pack({"kind": kind, "qpn": qpn, "stamp": self.stamp(),
+                                          "seq": seq})
+        dut.i_rx_ev_valid.value = int(self.rx_head is not None)
 
         # Commands are stamped in the cycle they are taken
         if self.cmd_head is None and self.cmd_queue:
@@ -346,7 +319,7 @@ class CacheTb:
                 self.granted.add(tag)
                 self.cpl_queue.append((node["qpn"], tag, node["incarnation"], node["tc"],
                                        self.rng.randint(0, node["allowance"]), 0))
-            busy = (self.rx_queue or self.rx_head or self.rx_skid or self.rx_arriving
+            busy = (self.rx_queue or self.rx_head
                     or self.cpl_queue or self.db_queue
                     or self.sweep_queue or self.cmd_queue or self.cmd_head or self.node_of_tag)
             if not busy:
@@ -355,7 +328,7 @@ class CacheTb:
                     return
         cache = self.dut.u_cache
         state = {
-            "rx": (len(self.rx_queue), self.rx_head, self.rx_skid), "cpl": self.cpl_queue[:3],
+            "rx": (len(self.rx_queue), self.rx_head), "cpl": self.cpl_queue[:3],
             "db": self.db_queue[:3], "sweep": self.sweep_queue[:3],
             "cmd": (self.cmd_queue[:2], self.cmd_head), "nodes": len(self.node_of_tag),
             "f_compare": int(cache.u_lane_f.compare_valid_r.value),
@@ -418,7 +391,7 @@ class CacheTb:
             errors.append(f"hits {self.counts['cache_hit']} + misses "
                           f"{self.counts['cache_miss']} != {lookups} events")
         # Every accepted event has left its quarter count
-        counts = int(self.dut.u_cache.u_order.count_r.value)
+        counts = int(self.dut.u_cache.u_dispatch.u_order.count_r.value)
         if counts:
             errors.append(f"order counts not empty after the drain: {counts:#x}")
         for error in errors[:40]:
@@ -882,7 +855,6 @@ async def test_command_beside_receive(dut):
     tb = await setup(dut, Config(holdoff=2, np_interval=1), seed=13)
     qpn = qpn_in_set(9, 2)
     await tb.command(FEV_CREATE, qpn, tc=2)
-    tb.rx_lag = True
     ops = [FEV_DESTROY, FEV_CREATE, FEV_MODIFY, FEV_DESTROY, FEV_CREATE, FEV_READ]
     for op in ops:
         before = len(tb.responses)
@@ -992,7 +964,7 @@ async def test_command_passes_waiting_cut(dut):
                 issues.append((tb.cycle, op))
 
     watcher = cocotb.start_soon(watch())
-    for _ in range(60):
+    for _ in range(80):
         for _ in range(200):
             if tb.grantable:
                 break

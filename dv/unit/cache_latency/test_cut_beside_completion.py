@@ -7,8 +7,9 @@ from cache_model import FEV_CNP, FEV_CREATE, FEV_READ, Config
 from test_cache import setup
 
 # CNP acceptance to the new rate, and the cycles the receive intake adds in front of lane F
+# (none, since lane F takes an event in the cycle the port accepts it)
 TARGET = 20
-INTAKE = 2
+INTAKE = 0
 
 # CNP acceptance minus completion acceptance, in cycles
 OFFSETS = range(-3, 15)

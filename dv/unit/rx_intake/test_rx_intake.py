@@ -1,4 +1,4 @@
-"""gv_rx_intake: classification, strobes, the input ready and both buffer entries, cycle by cycle."""
+"""gv_rx_intake: classification, strobes, the input ready and the event to lane F, cycle by cycle."""
 
 import random
 
@@ -32,7 +32,7 @@ def fev(kind, qpn, stamp, seq):
     return (((kind << 18 | qpn) << 32 | stamp) << 12 | seq) << 25
 
 
-async def run(dut, rng, cycles, ready_chance, block_chance):
+async def run(dut, rng, cycles, credit_chance, block_chance):
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
     dut.i_rst_n.value = 0
     dut.i_rx_valid.value = 0
@@ -47,11 +47,10 @@ async def run(dut, rng, cycles, ready_chance, block_chance):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
 
-    queue = []
     ready_r = False
     strobes = (0, 0, 0, 0)
     payload = None
-    counts = {"forwarded": 0, "taken": 0, "both": 0, "refused": 0}
+    counts = {"forwarded": 0, "refused": 0, "no_credit": 0}
     for cycle in range(cycles):
         # Inputs for this cycle. A parser event holds until it is taken.
         if payload is None and rng.random() < 0.7:
@@ -64,23 +63,18 @@ async def run(dut, rng, cycles, ready_chance, block_chance):
         seq = cycle % 4096
         dut.i_stamp.value = stamp
         dut.i_seq.value = seq
-        ev_ready = rng.random() < ready_chance
+        # Lane F's credit is a register of its own, drawn here at random
+        credit = rng.random() < credit_chance
         block_ready = rng.random() < block_chance
         hold = rng.random() < 0.03
-        dut.i_ev_ready.value = int(ev_ready)
+        dut.i_ev_ready.value = int(credit)
         dut.i_block_ready.value = int(block_ready)
         dut.i_order_hold.value = int(hold)
         await ReadOnly()
 
         # Outputs against the model
-        rx_ready = ready_r and not hold
+        rx_ready = ready_r and credit and not hold
         assert int(dut.o_rx_ready.value) == rx_ready, f"cycle {cycle}: o_rx_ready"
-        assert int(dut.o_ev_valid.value) == (len(queue) >= 1), f"cycle {cycle}: o_ev_valid"
-        assert int(dut.o_skid_valid.value) == (len(queue) == 2), f"cycle {cycle}: o_skid_valid"
-        if queue:
-            assert int(dut.o_ev.value) == queue[0], f"cycle {cycle}: o_ev"
-        if len(queue) == 2:
-            assert int(dut.o_skid.value) == queue[1], f"cycle {cycle}: o_skid"
         got = tuple(int(getattr(dut, name).value) for name in
                     ("o_cnt_ce_rx", "o_cnt_cnp_rx", "o_cnt_range_drop", "o_cnt_other"))
         assert got == strobes, f"cycle {cycle}: strobes {got}, expected {strobes}"
@@ -90,22 +84,20 @@ async def run(dut, rng, cycles, ready_chance, block_chance):
         in_range = accept and payload[0] < QP_COUNT
         is_cnp = accept and payload[2] == 1
         is_ce = accept and not is_cnp and payload[1] == 3
-        assert int(dut.o_accept_ce.value) == (in_range and is_ce), f"cycle {cycle}: o_accept_ce"
         strobes = (int(in_range and is_ce), int(in_range and is_cnp), int(accept and not in_range),
                    int(in_range and not is_cnp and not is_ce))
         if payload is not None and not rx_ready:
             counts["refused"] += 1
+            counts["no_credit"] += int(ready_r and not hold and not credit)
 
-        # Buffer update at the edge
-        if queue and ev_ready:
-            queue.pop(0)
-            counts["taken"] += 1
-        if in_range and (is_cnp or is_ce):
-            queue.append(fev(FEV_CNP if is_cnp else FEV_CE, payload[0], stamp, seq))
+        # The event reaches lane F in its acceptance cycle, stamped and keyed now
+        forward = in_range and (is_cnp or is_ce)
+        assert int(dut.o_ev_valid.value) == forward, f"cycle {cycle}: o_ev_valid"
+        if forward:
+            want = fev(FEV_CNP if is_cnp else FEV_CE, payload[0], stamp, seq)
+            assert int(dut.o_ev.value) == want, f"cycle {cycle}: o_ev"
             counts["forwarded"] += 1
-        assert len(queue) <= 2
-        counts["both"] += len(queue) == 2
-        ready_r = len(queue) < 2 and block_ready
+        ready_r = block_ready
         if accept:
             payload = None
         await RisingEdge(dut.i_clk)
@@ -113,14 +105,14 @@ async def run(dut, rng, cycles, ready_chance, block_chance):
 
 
 @cocotb.test()
-async def test_lane_f_stalls(dut):
-    """Lane F takes an event in 40% of cycles, so both entries are often full."""
+async def test_credit_scarce(dut):
+    """Lane F gives a credit in 40% of cycles, so the port is often closed for it."""
     counts = await run(dut, random.Random(1), 6000, 0.4, 0.95)
-    assert counts["both"] > 500 and counts["taken"] > 1000 and counts["refused"] > 500, counts
+    assert counts["forwarded"] > 800 and counts["no_credit"] > 1000, counts
 
 
 @cocotb.test()
-async def test_lane_f_ready(dut):
-    """Lane F takes an event in 95% of cycles and the port closes only on block or hold."""
+async def test_credit_open(dut):
+    """Lane F gives a credit in 95% of cycles and the port closes mostly on block or hold."""
     counts = await run(dut, random.Random(2), 6000, 0.95, 0.9)
-    assert counts["forwarded"] > 1500 and counts["both"] > 10, counts
+    assert counts["forwarded"] > 1500 and counts["refused"] > 200, counts
