@@ -71,9 +71,7 @@ the TX bank after the pacer. A lane T operation whose line has an older write pe
 The stall is bounded by the length of the cut path. Meanwhile a younger operation of another QP may
 issue, and it also issues when a cut holds the older one's bank. The light slot keeps up to four
 doorbells in an issue window for the same reason, so a doorbell that waits for its line does not
-hold the doorbells behind it in the skid. A stall can still reach the receive side, because a CNP
-waits at the receive head while an older completion or doorbell of its QP has not yet entered lane
-T (the entry rule, see the cache page). That is a known miss of the receive target.
+hold the doorbells behind it.
 
 Ordering
 --------
@@ -87,11 +85,12 @@ missing QPN has a list in arrival order. While the list is not empty, later even
 to it, so a replay is never overtaken. The queue holds only events that wait for a fill. There are no
 lists for busy lines or for scheduler nodes, so a paused class or a long computation can never fill it.
 
-Accepted events wait in front of the lanes in the intake and in two lane T skids. An event enters its
-lane only once no older event of its QP waits at another input, so nothing inside the cache ever
-waits for an event that has not entered. The inputs in turn wait only for park room, which the fills
-and replays inside always free again. This is what keeps the cache moving behind slow memory, and
-:doc:`units/cache` gives the whole argument.
+Every port hands its event to a lookup slot in the cycle it accepts it, and every event reaches its
+compare stage one cycle later, so events reach this dispatch stage in acceptance order and nothing
+waits in front of it. The port readies are registered credits of the places behind dispatch (park
+queues, cut queue, issue windows), so nothing inside the cache ever waits for an event that has not
+entered, and the credits come back as the fills and replays inside drain. This is what keeps the
+cache moving behind slow memory, and :doc:`units/cache` gives the whole argument.
 
 Scheduling
 ----------
@@ -147,8 +146,8 @@ getting a counterexample, and the RTL keeps every one of them.
   the main slot's write port. If it read the array instead, it would miss the completion's write.
 * Lane F takes a CE whatever the cut-queue credits, so queued cuts never hold CE marks.
 
-None of the models has the inputs in front of the lanes, the park room they wait for or the light
-slot that fills share with doorbells, so the entry rule of the lanes is checked in simulation only.
+None of the models has the port credits or the light slot that fills share with doorbells, so the
+dispatch stage is checked in simulation only.
 * Writes of different distances to one bank are booked at issue. Otherwise a completion and a
   doorbell three cycles apart write the same TX bank in one cycle.
 * A read waits for the BRESP of its QPN, a victim has no operation in a lane, no MSHR and no queued

@@ -32,7 +32,7 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | Reaction point: hold-off, 20-by-10 cut, alpha update, k-fold alpha decay tables | In the top level, tested (`test_rp`, `dv/unit/rp`) |
 | Exact lazy catch-up over all three recovery phases | In the top level, tested bit for bit (`test_rp`, `dv/unit/rp`) |
 | Context cache with two lanes, banked arrays, misses, write-back, ordering queue | In the top level, tested (`test_miss`, `test_errors`, `test_slow`, `dv/unit/cache`, `dv/unit/order_queue`, `dv/unit/ctx_miss`) |
-| Per-QP order and progress for any memory latency (order hold, entry rule) | In the top level, tested with directed slow fills and random traffic behind slow and jittered memory (`test_slow`, `test_hold`, `dv/unit/cache`) |
+| Per-QP order and progress for any memory latency (order hold, dispatch stage) | In the top level, tested with directed slow fills and random traffic behind slow and jittered memory (`test_slow`, `test_hold`, `dv/unit/cache`) |
 | Pacer with a seeded reciprocal and remainder carry, byte allowances | In the top level, tested (`test_tx`, `test_perf`, `dv/unit/pacer`) |
 | Two-level timing wheel, per-class quotas, tombstones, dead nodes freed in paused classes | In the top level, tested (`test_tx`, `dv/unit/wheel`) |
 | CNP priority, DWRR over eight classes, PFC pause | In the top level, tested (`test_tx`) |
@@ -119,7 +119,7 @@ The Murphi models pass (`make model`, last run on the current models with the ma
 idle): the cache model explores 1.4 million states in 55 s, the lanes model (with the cut's forward of
 the main slot's RP word) 0.9 million in 31 s and the order-hold model 17,580 states in under a
 second. On a machine loaded by other simulations the lanes model ran past the 300 s limit. The
-models do not encode the entry rule or the light slot's issue window.
+models do not encode the port credits of the dispatch stage or the light slot's issue window.
 
 ## Known issues
 
@@ -145,21 +145,10 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   counter strobes and visit ready (about 2.2 ns) and lane F's ready (about 1.6 ns), so their fix lies
   in the lanes. Every other unit meets the clock in the full chip, and every unit outside the cache
   meets it alone with its ports at the default budgets. `make pnr` has not been run.
-- The receive port still closes with every context resident when a CNP follows a completion or
-  doorbell of its own QP within a few cycles. The CNP waits at the receive head until that older
-  event has entered lane T (the entry rule). `test_mix` over four QPs gives `o_rx_ready` low in
-  1,128 of about 24,000 cycles in random mixes, 3 of 6,000 in `MixCompletionMarkCnp` and 1 of 6,000
-  in `MixTransmitThenCnp`, and over 64 QPs with CNPs one to four cycles behind completions and
-  doorbells of their QP it is low in 201 cycles (`MixManyQpsCnpBehind`). With a completion of QP
-  k mod 64 in every cycle k and a CNP of that QP in the next, it is low in 1,854 of 6,000 cycles
-  (`CacheCnpBehindCompletionEveryQp`). A change of the entry rule
-  that let the CNP pass was reviewed and rejected (it opened a deadlock through the cut queue and
-  the replays). The dispatch-order cache of the revised plan removes the entry rule and is not built.
-- A CNP whose QP has an older doorbell or completion held in a lane T skid gets its new rate later
-  than 20 cycles after acceptance (31 cycles behind a held doorbell and 39 behind a held completion,
-  measured before the light window). `dv/unit/cache_skid` fails as listed. Its
-  `test_cut_behind_held_skid` no longer finds a doorbell held in the skid with the light window, so
-  that case has to be built another way.
+- With a completion of QP k mod 64 in every cycle k and a CNP of that QP in the next, the receive
+  port closes in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`), because the receive
+  credit counts every receive event as a CNP and the 16-entry cut queue fills when bank clashes
+  with the main slot delay the cuts. In the random mixes over 4 and 64 QPs it no longer closes.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and

@@ -26,10 +26,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 77 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
-| M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 250 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
-| M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 236 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
@@ -68,8 +65,6 @@ run on. A row that survives is either equivalent, with the reason in
 | M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M140 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 90 | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) != '0);` | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) == '0);` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
 | M141 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 84 | `assign low_mask   = SUM_W'({shift_above, {LIMIT_SHIFT{1'b1}}});` | `assign low_mask   = SUM_W'({shift_above, {LIMIT_SHIFT{1'b0}}});` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
-| M142 | gv_rx_intake | rtl/gv_rx_intake.sv | 104 | `assign write_index = head_valid_r ? !head_index_r : head_index_r;` | `assign write_index = head_valid_r ? head_index_r : head_index_r;` | control | tests:test_np | killed by test_np.NpStormOneQp | aeb9248 |
-| M143 | gv_rx_intake | rtl/gv_rx_intake.sv | 144 | `assign o_skid = entry_r[!head_index_r];` | `assign o_skid = entry_r[head_index_r];` | data | unit/rx_intake | killed by test_rx_intake.test_lane_f_stalls | 142794f |
 | M144 | gv_cmd | rtl/gv_cmd.sv | 122 | `if (i_cmd_start) begin` | `if (!(i_cmd_start)) begin` | control | tests:test_cmd | killed by test_cmd.CmdScrub | aeb9248 |
 | M145 | gv_cmd | rtl/gv_cmd.sv | 201 | `retry_nxt = retry_r - 1'b1;` | `retry_nxt = retry_r + 1'b1;` | data | tests:test_cmd | killed by the assertion a_retry_step in test_cmd.CmdTombstoneTableFull | 4b3f78c |
 | M146 | gv_reg_map | rtl/gv_reg_map.sv | 63 | `assign in_counters = (i_addr[11:8] == ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | `assign in_counters = (i_addr[11:8] != ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
