@@ -639,10 +639,26 @@ but only while it waits in the cut queue for older lane T events of its QP, whic
 keeps inside the lanes. ``a_cmd_bounded`` in ``gv_lane_f`` checks that this lasts less than 1,024
 cycles.
 
-``dv/model/gv_cache.m`` does not model the inputs, the park queue room or the light slot that fills
-share with doorbells, so it does not cover the entry rule. The rule rests on ``a_entry_in_order``
-and on the slow-memory tests ``SlowRandomInOrder``, ``SlowRandomJitter``, ``HoldRandomSlowInOrder``
-and ``HoldRandomSlowJitter``.
+The Murphi models follow the dispatch stage that replaces the entry rule. In
+``dv/model/gv_cache.m`` accepted events reach dispatch in acceptance order and never wait there. A
+hit goes to its lane's input queue and a miss to its QP's list, which starts its fetch once a miss
+slot is free, and the replays come back through dispatch. A port takes an event only with a credit
+in its lane's queue and in the ordering queue. The model checks that no update is lost, that every
+QP's events apply in acceptance order and that every state can reach the end of the run. It has no
+cycle timing, so the races of a victim with a hit in the same cycle are left to
+``RaceMissHitVictim``, and it leaves out the park queue room and the light slot that fills share with
+doorbells.
+
+``dv/model/gv_lanes.m`` runs dispatch and both lanes cycle by cycle, with the write scoreboard, the
+forwarding and the key checks at issue. Every input reaches dispatch two cycles after its
+acceptance. A replay takes the dispatch slot of its own port, whose ready is low in that cycle, and
+every ready is decided from the state at the start of the cycle. Besides the versions every write
+must see, the model checks that no queue or credit overruns, that no state is stuck, and that with
+no list open the receive port closes only for a CNP or command short of cut queue credit. It is
+cut to three events over two QPs with one eviction per run, queues of two entries that issue in
+order, commands in the receive slot and no sweeper visits. A list must stay open until its last
+replay has passed dispatch. With ``LIST_HOLDS_REPLAYS`` false, a doorbell that reaches dispatch one
+cycle ahead of the replayed completion of its QP hits, and it issues before that completion.
 
 Reset and scrub
 ---------------

@@ -1,17 +1,24 @@
--- Lane F and lane T pipelines of the context cache, one rule firing per clock cycle.
--- Lane F runs CE and CNP decisions through a one-cycle NP loop and sends accepted cuts and
--- commands through a cut queue to a multi-cycle RP read-modify-write. Lane T reads RP and TX
--- at issue and writes RP early and TX late (main slot) or TX only (light slot), stalling at
--- issue while its line has a write pending. Array contents are version counters per QPN.
+-- Dispatch stage, lane F and lane T of the context cache, one rule firing per clock cycle.
+-- Every input reaches dispatch DISPATCH_DELAY cycles after its acceptance and never waits
+-- there. Dispatch sends a hit to lane F's NP path or a lane T input queue and a miss to its
+-- QPN's list in the ordering queue, whose replays come back through dispatch in the slot of
+-- their own port. Array contents are version counters per QPN.
+-- The run is cut to three events over two QPNs with one eviction. Sweeper visits are left
+-- out (here a visit would be a completion of lower rank), commands share the receive slot, the
+-- issue windows and the cut queue issue in order, and misses only route events, because
+-- fills, victims and the data they move are in gv_cache.m.
 
 const
   QP_COUNT : 2;
-  EVENT_LIMIT : 4;
+  EVENT_LIMIT : 3;
   STALL_LIMIT : 2;
+  MISS_LIMIT : 1;
 
+  DISPATCH_DELAY : 2;
   CUT_QUEUE_DEPTH : 2;
   MAIN_QUEUE_DEPTH : 2;
   LIGHT_QUEUE_DEPTH : 2;
+  ORDER_DEPTH : 4;
 
   -- Write distances in cycles after issue
   CUT_DIST : 3;
@@ -21,7 +28,7 @@ const
 
   BANK_WAIT_LIMIT : 2;
 
-  -- Lane F takes a CE whatever room the cut queue has
+  -- The receive port takes a CE whatever room the cut queue has
   READY_BY_KIND : true;
 
   -- Lane T waits for older lane F ops of its QPN on a shared array: 0 never,
@@ -37,15 +44,21 @@ const
   -- A cut may issue a cycle before a main slot RP write to its QPN and takes that word
   FORWARD_RP : true;
 
+  -- A list stays open while a replay of its QPN is still on the way to dispatch. Set false
+  -- to see a younger event hit and overtake that replay.
+  LIST_HOLDS_REPLAYS : true;
+
 type
   qp_t : 0..QP_COUNT - 1;
   seq_t : 0..EVENT_LIMIT - 1;
   ver_t : 0..EVENT_LIMIT;
   array_t : enum { NP, RP, TX };
-  kind_t : enum { K_CE, K_CUT, K_CMD, K_CPL, K_SWEEP, K_DB };
+  kind_t : enum { K_CE, K_CUT, K_CMD, K_CPL, K_DB };
   f_in_t : enum { F_NONE, F_CE, F_CNP_CUT, F_CMD };
-  m_in_t : enum { M_NONE, M_CPL, M_SWEEP };
-  l_in_t : enum { L_NONE, L_DB };
+
+  -- Dispatch slots: receive and commands, completions, doorbells
+  slot_t : enum { S_F, S_M, S_L };
+  place_t : enum { P_CUT, P_MAIN, P_LIGHT, P_ORDER };
 
   op_t : record
     valid : boolean;
@@ -63,6 +76,13 @@ type
     read : array [array_t] of ver_t;
   end;
 
+  carried_t : record
+    op : op_t;
+    replay : boolean;
+  end;
+
+  stage_t : array [slot_t] of carried_t;
+
   cut_queue_t : record
     count : 0..CUT_QUEUE_DEPTH;
     entry : array [0..CUT_QUEUE_DEPTH - 1] of op_t;
@@ -78,8 +98,24 @@ type
     entry : array [0..LIGHT_QUEUE_DEPTH - 1] of op_t;
   end;
 
+  list_t : record
+    count : 0..ORDER_DEPTH;
+    entry : array [0..ORDER_DEPTH - 1] of op_t;
+  end;
+
 var
   ctx : array [array_t] of array [qp_t] of ver_t;
+
+  -- Inputs to dispatch and the credits of their places
+  dispatch_pipe : array [1..DISPATCH_DELAY] of stage_t;
+  used : array [place_t] of 0..EVENT_LIMIT;
+  main_may_stall : boolean;
+
+  -- Lines and the ordering queue
+  resident : array [qp_t] of boolean;
+  fetching : array [qp_t] of boolean;
+  order_list : array [qp_t] of list_t;
+  misses_left : 0..MISS_LIMIT;
 
   -- Lane F
   np_read : op_t;
@@ -108,9 +144,9 @@ begin
   case NP:
     return kind = K_CE | kind = K_CUT | kind = K_CMD;
   case RP:
-    return kind = K_CUT | kind = K_CMD | kind = K_CPL | kind = K_SWEEP;
+    return kind = K_CUT | kind = K_CMD | kind = K_CPL;
   case TX:
-    return kind = K_CMD | kind = K_CPL | kind = K_SWEEP | kind = K_DB;
+    return kind = K_CMD | kind = K_CPL | kind = K_DB;
   end;
   return false;
 end;
@@ -218,13 +254,17 @@ begin
           & (np_write.kind = K_CMD | (np_write.kind = K_CUT & op.kind != K_DB)));
 end;
 
-function older_lane_t(seq : seq_t) : boolean;
+-- Replays enter the lane T queues behind younger events of other QPNs, so a cut waits for
+-- older lane T events of its own QPN only
+function older_lane_t(op : op_t) : boolean;
 begin
   return (exists i : 0..MAIN_QUEUE_DEPTH - 1 do
-            i < main_queue.count & main_queue.entry[i].seq < seq
+            i < main_queue.count & main_queue.entry[i].q = op.q
+            & main_queue.entry[i].seq < op.seq
           endexists)
        | (exists i : 0..LIGHT_QUEUE_DEPTH - 1 do
-            i < light_queue.count & light_queue.entry[i].seq < seq
+            i < light_queue.count & light_queue.entry[i].q = op.q
+            & light_queue.entry[i].seq < op.seq
           endexists);
 end;
 
@@ -251,7 +291,7 @@ begin
   if cut_queue.count = 0 then
     return false;
   end;
-  return !older_lane_t(cut_queue.entry[0].seq)
+  return !older_lane_t(cut_queue.entry[0])
        & !line_pending(cut_queue.entry[0].kind, cut_queue.entry[0].q)
        & writes_free(cut_queue.entry[0].kind);
 end;
@@ -278,27 +318,182 @@ begin
        & writes_free(K_DB);
 end;
 
--- Lane F input credits: every cut-capable event in flight holds a cut queue entry
-function cut_credits_used() : 0..CUT_QUEUE_DEPTH + 2;
+-- Dispatch places and credits
+
+function slot_of(kind : kind_t) : slot_t;
+begin
+  if kind = K_CPL then
+    return S_M;
+  end;
+  if kind = K_DB then
+    return S_L;
+  end;
+  return S_F;
+end;
+
+-- Cut queue entries held by cuts and commands between acceptance and the queue
+function cut_used() : 0..EVENT_LIMIT;
 var
-  n : 0..CUT_QUEUE_DEPTH + 2;
+  n : 0..EVENT_LIMIT;
 begin
   n := cut_queue.count;
-  if np_read.valid & np_read.kind != K_CE then
+  if np_read.valid & uses_cut_queue(np_read.kind) then
     n := n + 1;
   end;
   if np_write.valid & uses_cut_queue(np_write.kind) then
     n := n + 1;
   end;
+  for i : 1..DISPATCH_DELAY do
+    if dispatch_pipe[i][S_F].op.valid & uses_cut_queue(dispatch_pipe[i][S_F].op.kind) then
+      n := n + 1;
+    end;
+  end;
   return n;
 end;
 
-function f_ready(f_in : f_in_t) : boolean;
+function main_used() : 0..EVENT_LIMIT;
+var
+  n : 0..EVENT_LIMIT;
 begin
+  n := main_queue.count;
+  for i : 1..DISPATCH_DELAY do
+    if dispatch_pipe[i][S_M].op.valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function light_used() : 0..EVENT_LIMIT;
+var
+  n : 0..EVENT_LIMIT;
+begin
+  n := light_queue.count;
+  for i : 1..DISPATCH_DELAY do
+    if dispatch_pipe[i][S_L].op.valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Every new event on its way to dispatch may miss, so it holds an ordering queue entry
+function order_used() : 0..EVENT_LIMIT;
+var
+  n : 0..EVENT_LIMIT;
+begin
+  n := 0;
+  for q : qp_t do
+    n := n + order_list[q].count;
+  end;
+  for i : 1..DISPATCH_DELAY do
+    for s : slot_t do
+      if dispatch_pipe[i][s].op.valid & !dispatch_pipe[i][s].replay then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+function replay_on_the_way(q : qp_t) : boolean;
+begin
+  return exists i : 1..DISPATCH_DELAY do
+           exists s : slot_t do
+             dispatch_pipe[i][s].op.valid & dispatch_pipe[i][s].replay
+             & dispatch_pipe[i][s].op.q = q
+           endexists
+         endexists;
+end;
+
+-- Dispatch routes every event of the QPN to its list
+function list_open(q : qp_t) : boolean;
+begin
+  return !resident[q] | fetching[q] | order_list[q].count > 0
+       | (LIST_HOLDS_REPLAYS & replay_on_the_way(q));
+end;
+
+-- The credit counters, registered at the end of every cycle
+procedure count_credits();
+begin
+  used[P_CUT] := cut_used();
+  used[P_MAIN] := main_used();
+  used[P_LIGHT] := light_used();
+  used[P_ORDER] := order_used();
+  main_may_stall := main_wants(false);
+end;
+
+function room_for(kind : kind_t) : boolean;
+begin
+  switch slot_of(kind)
+  case S_F:
+    return !uses_cut_queue(kind) | used[P_CUT] < CUT_QUEUE_DEPTH;
+  case S_M:
+    return used[P_MAIN] < MAIN_QUEUE_DEPTH;
+  case S_L:
+    return used[P_LIGHT] < LIGHT_QUEUE_DEPTH;
+  end;
+  return false;
+end;
+
+function replay_ready(q : qp_t) : boolean;
+begin
+  return order_list[q].count > 0 & resident[q] & !fetching[q]
+       & room_for(order_list[q].entry[0].kind);
+end;
+
+-- Port readies, all from the state at the start of the cycle. A replay closes the port of
+-- its own slot, and the ordering queue's credits go to the ports in rank order, each one
+-- counting an event from every open port ranked above it.
+function f_open(closed : boolean) : boolean;
+begin
+  return !closed & used[P_ORDER] < ORDER_DEPTH;
+end;
+
+function f_ready(f_in : f_in_t; closed : boolean) : boolean;
+begin
+  if !f_open(closed) then
+    return false;
+  end;
   if READY_BY_KIND & f_in = F_CE then
     return true;
   end;
-  return cut_credits_used() < CUT_QUEUE_DEPTH;
+  return used[P_CUT] < CUT_QUEUE_DEPTH;
+end;
+
+function m_ready(closed : boolean; f_closed : boolean) : boolean;
+begin
+  return !closed & used[P_MAIN] < MAIN_QUEUE_DEPTH
+       & used[P_ORDER] + (f_open(f_closed) ? 1 : 0) < ORDER_DEPTH;
+end;
+
+function l_ready(closed : boolean; m_closed : boolean; f_closed : boolean) : boolean;
+begin
+  return !closed & used[P_LIGHT] < LIGHT_QUEUE_DEPTH
+       & used[P_ORDER] + (f_open(f_closed) ? 1 : 0)
+         + (m_ready(m_closed, f_closed) ? 1 : 0) < ORDER_DEPTH;
+end;
+
+function no_miss_open() : boolean;
+begin
+  return forall q : qp_t do !list_open(q) endforall;
+end;
+
+function lanes_hold(q : qp_t) : boolean;
+begin
+  return (np_read.valid & np_read.q = q) | (np_write.valid & np_write.q = q)
+       | (exists i : 0..CUT_QUEUE_DEPTH - 1 do
+            i < cut_queue.count & cut_queue.entry[i].q = q
+          endexists)
+       | (exists i : 0..MAIN_QUEUE_DEPTH - 1 do
+            i < main_queue.count & main_queue.entry[i].q = q
+          endexists)
+       | (exists i : 0..LIGHT_QUEUE_DEPTH - 1 do
+            i < light_queue.count & light_queue.entry[i].q = q
+          endexists)
+       | (exists i : 1..CUT_DIST do cut_pipe[i].valid & cut_pipe[i].q = q endexists)
+       | (exists i : 1..TX_DIST do main_pipe[i].valid & main_pipe[i].q = q endexists)
+       | (exists i : 1..DB_DIST do light_pipe[i].valid & light_pipe[i].q = q endexists);
 end;
 
 function quiescent() : boolean;
@@ -307,7 +502,11 @@ begin
        & cut_queue.count = 0 & main_queue.count = 0 & light_queue.count = 0
        & (forall i : 1..CUT_DIST do !cut_pipe[i].valid endforall)
        & (forall i : 1..TX_DIST do !main_pipe[i].valid endforall)
-       & (forall i : 1..DB_DIST do !light_pipe[i].valid endforall);
+       & (forall i : 1..DB_DIST do !light_pipe[i].valid endforall)
+       & (forall i : 1..DISPATCH_DELAY do
+            forall s : slot_t do !dispatch_pipe[i][s].op.valid endforall
+          endforall)
+       & (forall q : qp_t do order_list[q].count = 0 & !fetching[q] endforall);
 end;
 
 -- Helpers
@@ -327,6 +526,14 @@ begin
   undefine f.q;
   undefine f.kind;
   undefine f.read;
+end;
+
+procedure clear_stage(var st : stage_t);
+begin
+  for s : slot_t do
+    clear_op(st[s].op);
+    st[s].replay := false;
+  end;
 end;
 
 procedure stamp(var op : op_t; q : qp_t; kind : kind_t);
@@ -398,6 +605,80 @@ begin
   light_pipe[DB_DIST] := f;
 end;
 
+procedure shift_dispatch(st : stage_t);
+var
+  i : 0..DISPATCH_DELAY;
+begin
+  i := DISPATCH_DELAY;
+  while i > 1 do
+    dispatch_pipe[i] := dispatch_pipe[i - 1];
+    i := i - 1;
+  end;
+  dispatch_pipe[1] := st;
+end;
+
+-- Hand a hit to its place in the lanes
+procedure place(op : op_t);
+begin
+  switch slot_of(op.kind)
+  case S_F:
+    assert !np_read.valid "two events for the NP path in one cycle";
+    np_read := op;
+  case S_M:
+    assert main_queue.count < MAIN_QUEUE_DEPTH "main queue overflow";
+    main_queue.entry[main_queue.count] := op;
+    main_queue.count := main_queue.count + 1;
+  case S_L:
+    assert light_queue.count < LIGHT_QUEUE_DEPTH "light queue overflow";
+    light_queue.entry[light_queue.count] := op;
+    light_queue.count := light_queue.count + 1;
+  end;
+end;
+
+-- Dispatch reads the line state of the start of the cycle, so an event that meets the last
+-- replay of its QPN still goes to the list
+procedure route(c : carried_t);
+var
+  q : qp_t;
+  n : 0..ORDER_DEPTH;
+  total : 0..EVENT_LIMIT;
+begin
+  q := c.op.q;
+  if c.replay then
+    assert resident[q] & !fetching[q] "replay without its line";
+    place(c.op);
+  elsif list_open(q) then
+    total := 0;
+    for p : qp_t do
+      total := total + order_list[p].count;
+    end;
+    assert total < ORDER_DEPTH "ordering queue overflow";
+    n := order_list[q].count;
+    order_list[q].entry[n] := c.op;
+    order_list[q].count := n + 1;
+    if !resident[q] & !fetching[q] then
+      fetching[q] := true;
+    end;
+  else
+    place(c.op);
+  end;
+end;
+
+procedure pop_list(q : qp_t; var op : op_t);
+var
+  n : 0..ORDER_DEPTH;
+begin
+  n := order_list[q].count;
+  op := order_list[q].entry[0];
+  for i : 0..ORDER_DEPTH - 2 do
+    if i + 1 < n then
+      order_list[q].entry[i] := order_list[q].entry[i + 1];
+    end;
+  end;
+  clear_op(order_list[q].entry[n - 1]);
+  order_list[q].count := n - 1;
+end;
+
 -- Reset
 
 procedure reset_all();
@@ -408,6 +689,18 @@ begin
       write_count[a][q] := 0;
     end;
   end;
+  for i : 1..DISPATCH_DELAY do
+    clear_stage(dispatch_pipe[i]);
+  end;
+  for q : qp_t do
+    resident[q] := true;
+    fetching[q] := false;
+    order_list[q].count := 0;
+    for i : 0..ORDER_DEPTH - 1 do
+      clear_op(order_list[q].entry[i]);
+    end;
+  end;
+  misses_left := MISS_LIMIT;
   clear_op(np_read);
   clear_op(np_write);
   undefine np_write_ver;
@@ -429,6 +722,7 @@ begin
   main_wait := 0;
   stalls_left := STALL_LIMIT;
   next_seq := 0;
+  count_credits();
 end;
 
 startstate "reset"
@@ -436,39 +730,70 @@ begin
   reset_all();
 end;
 
--- One clock cycle; the ruleset picks the inputs
+-- Inputs of a cycle: the receive slot picks a kind and a QPN (0 for none), the completion and
+-- doorbell slots a QPN plus one (0 for none), and replay_q the list to replay (QP_COUNT for none)
 
-ruleset f_in : f_in_t; f_qp : qp_t; m_in : m_in_t; m_qp : qp_t; l_in : l_in_t;
-        l_qp : qp_t; stall : boolean do
+function f_in_of(sel : 0..3 * QP_COUNT) : f_in_t;
+begin
+  if sel = 0 then
+    return F_NONE;
+  end;
+  switch (sel - 1) / QP_COUNT
+  case 0:
+    return F_CE;
+  case 1:
+    return F_CNP_CUT;
+  end;
+  return F_CMD;
+end;
+
+function f_qp_of(sel : 0..3 * QP_COUNT) : qp_t;
+begin
+  if sel = 0 then
+    return 0;
+  end;
+  return (sel - 1) % QP_COUNT;
+end;
+
+function replays_into(replay_q : 0..QP_COUNT; s : slot_t) : boolean;
+begin
+  return replay_q < QP_COUNT & slot_of(order_list[replay_q].entry[0].kind) = s;
+end;
+
+-- One clock cycle. An input is offered only when its port is ready, since a refused offer
+-- changes nothing.
+
+ruleset f_sel : 0..3 * QP_COUNT; m_sel : 0..QP_COUNT; l_sel : 0..QP_COUNT; stall : boolean;
+        replay_q : 0..QP_COUNT do
   rule "cycle"
-    (f_in = F_NONE -> f_qp = 0) & (m_in = M_NONE -> m_qp = 0) & (l_in = L_NONE -> l_qp = 0)
-    & (stall -> (stalls_left > 0 & main_wants(false)))
-    & next_seq + (f_in != F_NONE ? 1 : 0) + (m_in != M_NONE ? 1 : 0)
-        + (l_in != L_NONE ? 1 : 0) <= EVENT_LIMIT
+    (stall -> (stalls_left > 0 & main_may_stall))
+    & next_seq + (f_sel != 0 ? 1 : 0) + (m_sel != 0 ? 1 : 0) + (l_sel != 0 ? 1 : 0)
+      <= EVENT_LIMIT
+    & (replay_q < QP_COUNT -> replay_ready(replay_q))
+    & (f_sel != 0 -> f_ready(f_in_of(f_sel), replays_into(replay_q, S_F)))
+    & (m_sel != 0 -> m_ready(replays_into(replay_q, S_M), replays_into(replay_q, S_F)))
+    & (l_sel != 0
+       -> l_ready(replays_into(replay_q, S_L), replays_into(replay_q, S_M),
+                  replays_into(replay_q, S_F)))
   ==>
   var
     cut_go : boolean;
     main_go : boolean;
     light_go : boolean;
-    f_take : boolean;
     np_seen : ver_t;
-    cut_in : op_t;
-    main_in : op_t;
-    light_in : op_t;
-    f_op : op_t;
-    m_op : op_t;
-    l_op : op_t;
     new_cut : flight_t;
     new_main : flight_t;
     new_light : flight_t;
     writes_rp : 0..3;
     writes_tx : 0..3;
+    arriving : stage_t;
+    replayed : op_t;
+    routed : array [slot_t] of boolean;
+    f_in : f_in_t;
+    f_qp : qp_t;
   begin
-    -- Lane F input
-    f_take := f_in != F_NONE & f_ready(f_in);
-    if f_in = F_CE then
-      assert f_take "lane F refused a CE";
-    end;
+    f_in := f_in_of(f_sel);
+    f_qp := f_qp_of(f_sel);
 
     -- Bank arbitration: the cut wins the RP bank unless the main slot has waited enough
     cut_go := cut_wants();
@@ -494,7 +819,6 @@ ruleset f_in : f_in_t; f_qp : qp_t; m_in : m_in_t; m_qp : qp_t; l_in : l_in_t;
     clear_flight(new_cut);
     clear_flight(new_main);
     clear_flight(new_light);
-    clear_op(cut_in);
     if cut_go then
       issue(new_cut, cut_queue.entry[0]);
       for i : 0..CUT_QUEUE_DEPTH - 2 do
@@ -576,39 +900,78 @@ ruleset f_in : f_in_t; f_qp : qp_t; m_in : m_in_t; m_qp : qp_t; l_in : l_in_t;
     else
       undefine np_write_ver;
     end;
+    clear_op(np_read);
 
-    -- Accept this cycle's events in port order: receive, completion, doorbell, sweep, command
-    clear_op(f_op);
-    clear_op(m_op);
-    clear_op(l_op);
-    if f_take & f_in != F_CMD then
-      stamp(f_op, f_qp, f_in = F_CE ? K_CE : K_CUT);
+    -- Dispatch, oldest first: a replay is older than every new event, and the new events of
+    -- one cycle go in acceptance order (a command in the receive slot ranks last)
+    for s : slot_t do
+      if dispatch_pipe[DISPATCH_DELAY][s].op.valid & dispatch_pipe[DISPATCH_DELAY][s].replay then
+        route(dispatch_pipe[DISPATCH_DELAY][s]);
+      end;
     end;
-    if m_in = M_CPL & main_queue.count < MAIN_QUEUE_DEPTH then
-      stamp(m_op, m_qp, K_CPL);
+    for s : slot_t do
+      routed[s] := !dispatch_pipe[DISPATCH_DELAY][s].op.valid
+                   | dispatch_pipe[DISPATCH_DELAY][s].replay;
     end;
-    if l_in = L_DB & light_queue.count < LIGHT_QUEUE_DEPTH then
-      stamp(l_op, l_qp, K_DB);
+    while exists s : slot_t do !routed[s] endexists do
+      for s : slot_t do
+        if !routed[s]
+           & (forall t : slot_t do
+                routed[t] | dispatch_pipe[DISPATCH_DELAY][s].op.seq
+                            <= dispatch_pipe[DISPATCH_DELAY][t].op.seq
+              endforall) then
+          route(dispatch_pipe[DISPATCH_DELAY][s]);
+          routed[s] := true;
+        end;
+      end;
     end;
-    if m_in = M_SWEEP & main_queue.count < MAIN_QUEUE_DEPTH then
-      stamp(m_op, m_qp, K_SWEEP);
+
+    -- Accept in port order: receive, completion, doorbell, command. The replay
+    -- leaves its list here and takes the slot of its port.
+    clear_stage(arriving);
+    if replay_q < QP_COUNT then
+      pop_list(replay_q, replayed);
+      arriving[slot_of(replayed.kind)].op := replayed;
+      arriving[slot_of(replayed.kind)].replay := true;
     end;
-    if f_take & f_in = F_CMD then
-      stamp(f_op, f_qp, K_CMD);
+    if f_in = F_CE | f_in = F_CNP_CUT then
+      stamp(arriving[S_F].op, f_qp, f_in = F_CE ? K_CE : K_CUT);
     end;
-    np_read := f_op;
-    if m_op.valid then
-      main_queue.entry[main_queue.count] := m_op;
-      main_queue.count := main_queue.count + 1;
+    if m_sel != 0 then
+      stamp(arriving[S_M].op, m_sel - 1, K_CPL);
     end;
-    if l_op.valid then
-      light_queue.entry[light_queue.count] := l_op;
-      light_queue.count := light_queue.count + 1;
+    if l_sel != 0 then
+      stamp(arriving[S_L].op, l_sel - 1, K_DB);
     end;
+    if f_in = F_CMD then
+      stamp(arriving[S_F].op, f_qp, K_CMD);
+    end;
+    shift_dispatch(arriving);
 
     if stall then
       stalls_left := stalls_left - 1;
     end;
+    count_credits();
+  end;
+end;
+
+-- Miss unit: a fill lands after any delay, and an idle line may be evicted
+
+ruleset q : qp_t do
+  rule "fill"
+    fetching[q]
+  ==>
+  begin
+    fetching[q] := false;
+    resident[q] := true;
+  end;
+
+  rule "evict"
+    resident[q] & misses_left > 0 & !list_open(q) & !lanes_hold(q)
+  ==>
+  begin
+    resident[q] := false;
+    misses_left := misses_left - 1;
   end;
 end;
 
@@ -629,13 +992,30 @@ end;
 
 -- Properties
 
-invariant "cut queue entries in acceptance order"
+invariant "cut queue entries of a QPN in acceptance order"
   forall i : 0..CUT_QUEUE_DEPTH - 2 do
-    i + 1 < cut_queue.count -> cut_queue.entry[i].seq < cut_queue.entry[i + 1].seq
+    i + 1 < cut_queue.count & cut_queue.entry[i].q = cut_queue.entry[i + 1].q
+    -> cut_queue.entry[i].seq < cut_queue.entry[i + 1].seq
   endforall;
 
-invariant "cut credits cover every cut in flight"
-  cut_credits_used() <= CUT_QUEUE_DEPTH;
+invariant "lists in acceptance order"
+  forall q : qp_t do
+    forall i : 0..ORDER_DEPTH - 2 do
+      i + 1 < order_list[q].count -> order_list[q].entry[i].seq < order_list[q].entry[i + 1].seq
+    endforall
+  endforall;
+
+invariant "credit counters follow the state"
+  used[P_CUT] = cut_used() & used[P_MAIN] = main_used() & used[P_LIGHT] = light_used()
+  & used[P_ORDER] = order_used() & main_may_stall = main_wants(false);
+
+invariant "credits cover every event on its way"
+  cut_used() <= CUT_QUEUE_DEPTH & main_used() <= MAIN_QUEUE_DEPTH
+  & light_used() <= LIGHT_QUEUE_DEPTH & order_used() <= ORDER_DEPTH;
+
+invariant "with no miss open only a short cut queue closes the receive port"
+  no_miss_open()
+  -> (f_ready(F_CE, false) & (cut_used() < CUT_QUEUE_DEPTH -> f_ready(F_CNP_CUT, false)));
 
 -- Collisions the run must reach
 
@@ -649,7 +1029,7 @@ cover "light slot stalls on a pending write"
   light_queue.count > 0 & line_pending(K_DB, light_queue.entry[0].q);
 
 cover "cut waits for an older lane T event"
-  cut_queue.count > 0 & older_lane_t(cut_queue.entry[0].seq);
+  cut_queue.count > 0 & older_lane_t(cut_queue.entry[0]);
 
 cover "cut takes the main slot's RP word from its write port"
   cut_wants() & main_pipe[RP_DIST - 1].valid & main_pipe[RP_DIST - 1].q = cut_queue.entry[0].q
@@ -672,3 +1052,21 @@ cover "write reservation holds an issue back"
 
 cover "cut queue full"
   cut_queue.count = CUT_QUEUE_DEPTH;
+
+cover "a lane T queue full"
+  main_queue.count = MAIN_QUEUE_DEPTH | light_queue.count = LIGHT_QUEUE_DEPTH;
+
+cover "a list holds two events after its fill"
+  exists q : qp_t do order_list[q].count >= 2 & !fetching[q] & resident[q] endexists;
+
+cover "a new event meets a replay of its QPN at dispatch"
+  exists s : slot_t do
+    exists t : slot_t do
+      s != t & dispatch_pipe[DISPATCH_DELAY][s].op.valid & dispatch_pipe[DISPATCH_DELAY][s].replay
+      & dispatch_pipe[DISPATCH_DELAY][t].op.valid & !dispatch_pipe[DISPATCH_DELAY][t].replay
+      & dispatch_pipe[DISPATCH_DELAY][s].op.q = dispatch_pipe[DISPATCH_DELAY][t].op.q
+    endexists
+  endexists;
+
+cover "ordering queue credits close the doorbell port"
+  order_used() > 0 & !l_ready(false, false, false) & light_used() < LIGHT_QUEUE_DEPTH;
