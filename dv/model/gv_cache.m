@@ -1,22 +1,21 @@
--- Context cache messages: misses, fills, write-back and replay of parked events.
--- Every QPN maps to one set of one way, so each fill evicts another QPN. Events from lane F
--- and lane T park in per-QPN lists while their context is missing and replay in acceptance
--- order after the fill. The context is a version counter per QPN, one step per applied event.
+-- Context cache messages: dispatch, misses, fills, write-back and replay of parked events.
+-- Every QPN maps to one set of one way, so each fill evicts another QPN. Accepted events reach
+-- dispatch in acceptance order and never wait there. Dispatch sends a hit to its lane's input
+-- queue and a miss to its QPN's list, and the list replays through dispatch after the fill. The
+-- context is a version counter per QPN, one step per applied event. The run has four events
+-- over three QPNs and no cycle timing, so same-cycle races of a victim with a hit are left out.
 
 const
   QP_COUNT : 3;
-  EVENT_LIMIT : 5;
+  EVENT_LIMIT : 4;
   MSHR_COUNT : 2;
-  SHARE : 2;
+  ORDER_DEPTH : 3;
+  DISPATCH_DEPTH : 2;
 
-  -- Set false to see the counterexample of a younger event overtaking a stalled older one
-  LOOKUP_IN_SEQ_ORDER : true;
-
-  -- Set false to see the deadlock of a miss that only finds its QPN in the write-back buffer
-  WB_HIT_ALLOCATES : true;
+  -- Set false to see a younger event overtake the last replay of its QPN on its way to dispatch
+  LIST_HOLDS_REPLAYS : true;
 
   SWEEP_SLOT : MSHR_COUNT;
-  LIST_MAX : 2 * SHARE;
 
 type
   qp_t : scalarset(QP_COUNT);
@@ -31,6 +30,12 @@ type
     idx : idx_t;
   end;
 
+  carried_t : record
+    qp : qp_t;
+    ev : event_t;
+    replay : boolean;
+  end;
+
   stage_t : record
     valid : boolean;
     qp : qp_t;
@@ -38,9 +43,8 @@ type
   end;
 
   lane_state_t : record
-    lookup : stage_t;
+    queue : stage_t;
     execute : stage_t;
-    parked : 0..SHARE;
   end;
 
   line_t : record
@@ -67,8 +71,13 @@ type
   end;
 
   list_t : record
-    count : 0..LIST_MAX;
-    entry : array [0..LIST_MAX - 1] of event_t;
+    count : 0..ORDER_DEPTH;
+    entry : array [0..ORDER_DEPTH - 1] of event_t;
+  end;
+
+  dispatch_t : record
+    count : 0..DISPATCH_DEPTH;
+    entry : array [0..DISPATCH_DEPTH - 1] of carried_t;
   end;
 
   ar_msg_t : record
@@ -88,6 +97,7 @@ type
   end;
 
 var
+  inbox : dispatch_t;
   lane : array [lane_t] of lane_state_t;
   line : line_t;
   mshr : array [slot_t] of mshr_t;
@@ -169,47 +179,66 @@ begin
   return exists s : 0..MSHR_COUNT - 1 do mshr[s].state = M_FREE endexists;
 end;
 
-function lookup_pending(q : qp_t) : boolean;
+function replay_on_the_way(q : qp_t) : boolean;
 begin
-  if WB_HIT_ALLOCATES then
-    return fetch_active(q) | order_list[q].count > 0;
-  end;
-  return fetch_active(q) | order_list[q].count > 0 | in_wb(q);
+  return exists i : 0..DISPATCH_DEPTH - 1 do
+           i < inbox.count & inbox.entry[i].replay & inbox.entry[i].qp = q
+         endexists;
 end;
 
--- The lookup of lane l can finish this step (hit, append or miss)
-function lookup_can_finish(l : lane_t) : boolean;
+-- Dispatch routes every event of the QPN to its list
+function list_open(q : qp_t) : boolean;
+begin
+  return !resident(q) | fetch_active(q) | order_list[q].count > 0
+       | (LIST_HOLDS_REPLAYS & replay_on_the_way(q));
+end;
+
+function listed_total() : 0..ORDER_DEPTH;
 var
-  q : qp_t;
-  ev : event_t;
+  n : 0..ORDER_DEPTH;
 begin
-  q := lane[l].lookup.qp;
-  ev := lane[l].lookup.ev;
-  if resident(q) & !lookup_pending(q) then
-    return may_execute(l, q, ev);
+  n := 0;
+  for q : qp_t do
+    n := n + order_list[q].count;
   end;
-  if lane[l].parked = SHARE then
-    return false;
-  end;
-  if lookup_pending(q) then
-    return true;
-  end;
-  if ev.kind = EV_SWEEP then
-    return mshr[SWEEP_SLOT].state = M_FREE;
-  end;
-  return free_mshr_exists();
+  return n;
 end;
 
--- An older event of the same QPN in the other lane's lookup goes first. Without the rule
--- it still does, unless it is stalled.
-function older_waits(l : lane_t) : boolean;
+-- Credits: a lane's input queue holds its entry and every event on its way there, and the
+-- ordering queue every new event on its way to dispatch, since any of them may miss
+function lane_used(l : lane_t) : 0..DISPATCH_DEPTH + 1;
+var
+  n : 0..DISPATCH_DEPTH + 1;
 begin
-  if !(lane[other(l)].lookup.valid
-       & lane[other(l)].lookup.qp = lane[l].lookup.qp
-       & lane[other(l)].lookup.ev.idx < lane[l].lookup.ev.idx) then
-    return false;
+  n := lane[l].queue.valid ? 1 : 0;
+  for i : 0..DISPATCH_DEPTH - 1 do
+    if i < inbox.count & lane_of(inbox.entry[i].ev.kind) = l then
+      n := n + 1;
+    end;
   end;
-  return LOOKUP_IN_SEQ_ORDER | lookup_can_finish(other(l));
+  return n;
+end;
+
+function order_used() : 0..ORDER_DEPTH + DISPATCH_DEPTH;
+var
+  n : 0..ORDER_DEPTH + DISPATCH_DEPTH;
+begin
+  n := listed_total();
+  for i : 0..DISPATCH_DEPTH - 1 do
+    if i < inbox.count & !inbox.entry[i].replay then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- An op issues from its lane's queue only after every older event of its QPN in the other
+-- lane's queue
+function older_queued(l : lane_t) : boolean;
+begin
+  return lane[other(l)].queue.valid
+       & lane[other(l)].queue.qp = lane[l].queue.qp
+       & lane[other(l)].queue.ev.idx < lane[l].queue.ev.idx;
 end;
 
 procedure allocate_fetch(q : qp_t; kind : kind_t);
@@ -233,15 +262,31 @@ begin
   end;
 end;
 
-procedure park(l : lane_t; q : qp_t; ev : event_t);
+procedure park(q : qp_t; ev : event_t);
 var
-  n : 0..LIST_MAX;
+  n : 0..ORDER_DEPTH;
 begin
+  assert listed_total() < ORDER_DEPTH "ordering queue overflow";
   n := order_list[q].count;
-  assert n < LIST_MAX "list overflow";
   order_list[q].entry[n] := ev;
   order_list[q].count := n + 1;
-  lane[l].parked := lane[l].parked + 1;
+end;
+
+procedure enqueue(l : lane_t; q : qp_t; ev : event_t);
+begin
+  assert !lane[l].queue.valid "lane queue overflow";
+  lane[l].queue.valid := true;
+  lane[l].queue.qp := q;
+  lane[l].queue.ev := ev;
+end;
+
+procedure push_inbox(q : qp_t; ev : event_t; replay : boolean);
+begin
+  assert inbox.count < DISPATCH_DEPTH "dispatch input overflow";
+  inbox.entry[inbox.count].qp := q;
+  inbox.entry[inbox.count].ev := ev;
+  inbox.entry[inbox.count].replay := replay;
+  inbox.count := inbox.count + 1;
 end;
 
 procedure clear_stage(var st : stage_t);
@@ -254,21 +299,11 @@ end;
 function quiescent() : boolean;
 begin
   return accepted_total = EVENT_LIMIT
-       & (forall l : lane_t do !lane[l].lookup.valid & !lane[l].execute.valid endforall)
+       & inbox.count = 0
+       & (forall l : lane_t do !lane[l].queue.valid & !lane[l].execute.valid endforall)
        & (forall q : qp_t do order_list[q].count = 0 endforall)
        & (forall s : slot_t do mshr[s].state = M_FREE & !ar_chan[s].valid & !r_chan[s].valid endforall)
        & wb.state = WB_FREE & !w_chan.valid & !b_chan;
-end;
-
-function listed_total() : 0..QP_COUNT * LIST_MAX;
-var
-  n : 0..QP_COUNT * LIST_MAX;
-begin
-  n := 0;
-  for q : qp_t do
-    n := n + order_list[q].count;
-  end;
-  return n;
 end;
 
 -- Version held by the current copy of q
@@ -295,10 +330,11 @@ end;
 
 startstate "reset"
 begin
+  inbox.count := 0;
+  undefine inbox.entry;
   for l : lane_t do
-    clear_stage(lane[l].lookup);
+    clear_stage(lane[l].queue);
     clear_stage(lane[l].execute);
-    lane[l].parked := 0;
   end;
   line.valid := false;
   undefine line.qp;
@@ -330,45 +366,76 @@ begin
   accepted_total := 0;
 end;
 
--- Port acceptance
+-- Port acceptance, with a credit for each place the event can go
 
 ruleset q : qp_t; k : kind_t do
   rule "accept"
-    accepted_total < EVENT_LIMIT & !lane[lane_of(k)].lookup.valid
+    accepted_total < EVENT_LIMIT & inbox.count < DISPATCH_DEPTH
+    & lane_used(lane_of(k)) < 1 & order_used() < ORDER_DEPTH
   ==>
+  var
+    ev : event_t;
   begin
-    alias st : lane[lane_of(k)].lookup do
-      st.valid := true;
-      st.qp := q;
-      st.ev.kind := k;
-      st.ev.idx := accepted[q];
-    end;
+    ev.kind := k;
+    ev.idx := accepted[q];
+    push_inbox(q, ev, false);
     accepted[q] := accepted[q] + 1;
     accepted_total := accepted_total + 1;
   end;
 end;
 
--- Lookup: hit, append to the list, or miss
+-- Dispatch: a hit goes to its lane's queue, anything else to its QPN's list
+
+rule "dispatch"
+  inbox.count > 0
+==>
+var
+  c : carried_t;
+begin
+  c := inbox.entry[0];
+  for i : 0..DISPATCH_DEPTH - 2 do
+    if i + 1 < inbox.count then
+      inbox.entry[i] := inbox.entry[i + 1];
+    end;
+  end;
+  undefine inbox.entry[inbox.count - 1];
+  inbox.count := inbox.count - 1;
+  if c.replay then
+    assert resident(c.qp) & !fetch_active(c.qp) "replay without its line";
+    enqueue(lane_of(c.ev.kind), c.qp, c.ev);
+  elsif list_open(c.qp) then
+    park(c.qp, c.ev);
+  else
+    enqueue(lane_of(c.ev.kind), c.qp, c.ev);
+  end;
+end;
+
+-- A list whose line is missing starts its fetch once a miss slot is free; a list led by a
+-- sweep takes the sweep slot
+
+ruleset q : qp_t do
+  rule "start fetch"
+    order_list[q].count > 0 & !resident(q) & !fetch_active(q)
+    & (order_list[q].entry[0].kind = EV_SWEEP
+       ? mshr[SWEEP_SLOT].state = M_FREE
+       : free_mshr_exists())
+  ==>
+  begin
+    allocate_fetch(q, order_list[q].entry[0].kind);
+  end;
+end;
+
+-- Issue from a lane's queue
 
 ruleset l : lane_t do
-  rule "lookup"
-    lane[l].lookup.valid & !older_waits(l) & lookup_can_finish(l)
+  rule "issue"
+    lane[l].queue.valid & !older_queued(l)
+    & may_execute(l, lane[l].queue.qp, lane[l].queue.ev)
   ==>
-  var
-    q : qp_t;
-    ev : event_t;
   begin
-    q := lane[l].lookup.qp;
-    ev := lane[l].lookup.ev;
-    if resident(q) & !lookup_pending(q) then
-      lane[l].execute := lane[l].lookup;
-    else
-      if !lookup_pending(q) then
-        allocate_fetch(q, ev.kind);
-      end;
-      park(l, q, ev);
-    end;
-    clear_stage(lane[l].lookup);
+    assert resident(lane[l].queue.qp) "queued op lost its line";
+    lane[l].execute := lane[l].queue;
+    clear_stage(lane[l].queue);
   end;
 end;
 
@@ -395,31 +462,26 @@ ruleset l : lane_t do
   end;
 end;
 
--- Replay the list head into its own lane
+-- Replay the list head through dispatch, with a credit for its lane's queue
 
 ruleset q : qp_t do
   rule "replay"
-    order_list[q].count > 0 & resident(q)
-    & may_execute(lane_of(order_list[q].entry[0].kind), q, order_list[q].entry[0])
+    order_list[q].count > 0 & resident(q) & inbox.count < DISPATCH_DEPTH
+    & lane_used(lane_of(order_list[q].entry[0].kind)) < 1
   ==>
   var
-    l : lane_t;
-    n : 0..LIST_MAX;
+    n : 0..ORDER_DEPTH;
   begin
     assert !fetch_active(q) "replay with a fetch still active";
-    l := lane_of(order_list[q].entry[0].kind);
-    lane[l].execute.valid := true;
-    lane[l].execute.qp := q;
-    lane[l].execute.ev := order_list[q].entry[0];
+    push_inbox(q, order_list[q].entry[0], true);
     n := order_list[q].count;
-    for i : 0..LIST_MAX - 2 do
+    for i : 0..ORDER_DEPTH - 2 do
       if i + 1 < n then
         order_list[q].entry[i] := order_list[q].entry[i + 1];
       end;
     end;
     undefine order_list[q].entry[n - 1];
     order_list[q].count := n - 1;
-    lane[l].parked := lane[l].parked - 1;
   end;
 end;
 
@@ -459,12 +521,14 @@ ruleset s : slot_t do
     undefine r_chan[s].ver;
   end;
 
-  -- Install: the victim has no op in a lane, no fetch and no queued replays
+  -- Install: the victim has no op in a lane, no fetch and no list or replay
   rule "install"
     mshr[s].state = M_FILL
     & (line.valid ->
          (!executing(LANE_F, line.qp) & !executing(LANE_T, line.qp)
+          & !(exists l : lane_t do lane[l].queue.valid & lane[l].queue.qp = line.qp endexists)
           & !fetch_active(line.qp) & order_list[line.qp].count = 0
+          & !replay_on_the_way(line.qp)
           & (line.dirty -> wb.state = WB_FREE)))
   ==>
   var
@@ -561,8 +625,15 @@ invariant "one fetch per QPN"
     endforall
   endforall;
 
-invariant "parked count matches the lists"
-  lane[LANE_F].parked + lane[LANE_T].parked = listed_total();
+invariant "credits cover every event on its way"
+  lane_used(LANE_F) <= 1 & lane_used(LANE_T) <= 1 & order_used() <= ORDER_DEPTH;
+
+invariant "lists in acceptance order"
+  forall q : qp_t do
+    forall i : 0..ORDER_DEPTH - 2 do
+      i + 1 < order_list[q].count -> order_list[q].entry[i].idx < order_list[q].entry[i + 1].idx
+    endforall
+  endforall;
 
 liveness "every accepted event is eventually applied"
   quiescent();
@@ -585,20 +656,18 @@ cover "install waits for an op on the victim"
     & (executing(LANE_F, line.qp) | executing(LANE_T, line.qp))
   endexists;
 
-cover "lookup stalls with every MSHR busy"
-  exists l : lane_t do
-    lane[l].lookup.valid & lane[l].lookup.ev.kind != EV_SWEEP
-    & !resident(lane[l].lookup.qp) & !lookup_pending(lane[l].lookup.qp)
-    & !free_mshr_exists()
+cover "list waits for a miss slot"
+  exists q : qp_t do
+    order_list[q].count > 0 & !resident(q) & !fetch_active(q) & !free_mshr_exists()
   endexists;
 
-cover "lookup stalls on a full share"
-  exists l : lane_t do
-    lane[l].lookup.valid & lane[l].parked = SHARE & !resident(lane[l].lookup.qp)
+cover "event joins a list behind a replay on its way"
+  exists q : qp_t do
+    order_list[q].count > 0 & resident(q) & replay_on_the_way(q)
   endexists;
 
-cover "older event stalled in the other lane's lookup"
-  exists l : lane_t do lane[l].lookup.valid & older_waits(l) endexists;
+cover "ordering queue credits close the ports"
+  order_used() = ORDER_DEPTH;
 
 cover "two RDATA beats outstanding"
   exists s : slot_t do
@@ -607,8 +676,8 @@ cover "two RDATA beats outstanding"
 
 cover "one list holds events of both lanes"
   exists q : qp_t do
-    exists i : 0..LIST_MAX - 1 do
-      exists j : 0..LIST_MAX - 1 do
+    exists i : 0..ORDER_DEPTH - 1 do
+      exists j : 0..ORDER_DEPTH - 1 do
         i < order_list[q].count & j < order_list[q].count
         & lane_of(order_list[q].entry[i].kind) = LANE_F
         & lane_of(order_list[q].entry[j].kind) = LANE_T
@@ -617,5 +686,4 @@ cover "one list holds events of both lanes"
   endexists;
 
 cover "command holds back lane T"
-  lane[LANE_T].lookup.valid & cmd_executing(lane[LANE_T].lookup.qp)
-  & resident(lane[LANE_T].lookup.qp) & !lookup_pending(lane[LANE_T].lookup.qp);
+  lane[LANE_T].queue.valid & cmd_executing(lane[LANE_T].queue.qp);
