@@ -646,8 +646,9 @@ slot is free, and the replays come back through dispatch. A port takes an event 
 in its lane's queue and in the ordering queue. The model checks that no update is lost, that every
 QP's events apply in acceptance order and that every state can reach the end of the run. It has no
 cycle timing, so the races of a victim with a hit in the same cycle are left to
-``RaceMissHitVictim``, and it leaves out the park queue room and the light slot that fills share with
-doorbells.
+``RaceMissHitVictim``, and it leaves out the light slot that fills share with doorbells. With
+``LIST_HOLDS_REPLAYS`` false, a sweeper visit accepted behind a missing command of its QP reaches
+dispatch ahead of the command's replay, hits and applies first.
 
 ``dv/model/gv_lanes.m`` runs dispatch and both lanes cycle by cycle, with the write scoreboard, the
 forwarding and the key checks at issue. Every input reaches dispatch two cycles after its
