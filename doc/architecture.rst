@@ -145,12 +145,14 @@ five-minute limit, outside CI.
      - States
    * - ``dv/model/gv_cache.m``: misses, fills, evictions, write-back with the BRESP wait, the ordering
        queue and its replays, create and destroy
-     - 3 QPNs in one set of one way, 2 MSHRs and a sweep slot, a write-back buffer of one, 5 events
-     - 1.4 million
-   * - ``dv/model/gv_lanes.m``: lane F and lane T cycle by cycle, with the write scoreboard, forwarding,
-       the cut queue and bank booking
-     - 2 QPNs in one bank, cut queue of 2, write distances shortened to 3, 2, 4 and 1 cycles, 4 events
-     - 0.9 million
+     - 3 QPNs in one set of one way, 2 MSHRs and a sweep slot, a write-back buffer of one, a
+       dispatch input of 2, lane queues of 1, an ordering queue of 3, 4 events
+     - 324,094
+   * - ``dv/model/gv_lanes.m``: dispatch with its credits, then lane F and lane T cycle by cycle, with
+       the write scoreboard, forwarding, the cut queue and bank booking
+     - 2 QPNs in one bank, queues of 2, an ordering queue of 4, one eviction, write distances
+       shortened to 3, 2, 4 and 1 cycles, 3 events
+     - 507,287
    * - ``dv/model/gv_order.m``: keys compared modulo the wrap, quarter counts and the order hold
      - 1 QPN, a 3-bit sequence, 3 outstanding events, a miss list of any latency
      - 17,580
