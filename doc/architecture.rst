@@ -161,25 +161,21 @@ The first two check ownership (one current copy of a context), data (a version c
 no copy may lose), per-QP order and deadlock. They order events by unbounded counts, so the wrap of
 the sequence number is left to the third, which checks key order and issue order. Its liveness
 property is reachability only (from every state a state without the hold can be reached), so the
-bound on a hold rests on an RTL assertion instead. Each rule below was confirmed by switching it off in the model and
+bound on a hold rests on an RTL assertion instead. Each rule below was confirmed by switching it off in a version of the models and
 getting a counterexample, and the RTL keeps every one of them.
 
-* A lookup waits while the other lane's lookup holds an older event of the same QPN. Otherwise a
-  sweep visit held at lookup for a free fetch slot is overtaken by a CE of its QP. In the RTL the
-  wait happens in the park queue, not in the lookup: the younger event parks and goes to the miss
-  unit only after the older one has passed its lookup, so lane F itself keeps flowing.
-* A QPN found only in the write-back buffer allocates an MSHR that waits for the BRESP. Appending
-  it to a list instead deadlocks, because nothing would ever fetch it.
+* Dispatch takes events in acceptance order, and a port takes an event only with a credit for every
+  place it can go. Leaving a replay's slot open to a port event loses that event.
+* A list stays open until its last replay has passed dispatch. Otherwise a doorbell that reaches
+  dispatch a cycle ahead of the replayed completion of its QP hits and issues before it.
 * A lane T operation waits for older cuts and commands of its QP from the moment they are accepted,
-  not only while they sit in the cut queue.
+  not only while they sit in the cut queue. The cut queue's wait for lane T events is per QP; a wait
+  for older lane T events of any QP deadlocks against replays in the main queue.
 * The NP loop forwards the write of the previous cycle. Without it, the second of two back-to-back
   CE marks reads a stale ``t_last_cnp``.
 * A cut may issue a cycle before the main slot's RP write of its QPN because it takes that word from
   the main slot's write port. If it read the array instead, it would miss the completion's write.
 * Lane F takes a CE whatever the cut-queue credits, so queued cuts never hold CE marks.
-
-None of the models has the port credits or the light slot that fills share with doorbells, so the
-dispatch stage is checked in simulation only.
 * Writes of different distances to one bank are booked at issue. Otherwise a completion and a
   doorbell three cycles apart write the same TX bank in one cycle.
 * A read waits for the BRESP of its QPN, a victim has no operation in a lane, no MSHR and no queued
