@@ -34,6 +34,9 @@ gv_main_slot.sv
 gv_park_arb.sv
 gv_ctx_wb.sv
 gv_ctx_miss.sv
+gv_order_alloc.sv
+gv_order_lists.sv
+gv_order_pick.sv
 gv_order_queue.sv
 gv_ctx_cache.sv
 gv_allowance.sv

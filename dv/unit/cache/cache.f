@@ -10,6 +10,9 @@
 ../../../rtl/gv_rp_cut.sv
 ../../../rtl/gv_pacer.sv
 ../../../rtl/gv_ctx_wb.sv
+../../../rtl/gv_order_alloc.sv
+../../../rtl/gv_order_lists.sv
+../../../rtl/gv_order_pick.sv
 ../../../rtl/gv_order_queue.sv
 ../../../rtl/gv_ctx_miss.sv
 ../../../rtl/gv_ctx_tags.sv

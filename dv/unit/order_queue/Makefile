@@ -19,6 +19,6 @@ else
 endif
 export OQ_LISTS OQ_ENTRIES OQ_RESERVE OQ_OUT_DEPTH
 PARAMS := PARK_W=105 LISTS=$(OQ_LISTS) ENTRIES=$(OQ_ENTRIES) RESERVE=$(OQ_RESERVE) OUT_DEPTH=$(OQ_OUT_DEPTH)
-RTL_SOURCES := gv_pkg.sv gv_ram_1r1w.sv gv_fifo.sv gv_order_queue.sv
+RTL_SOURCES := gv_pkg.sv gv_ram_1r1w.sv gv_fifo.sv gv_order_alloc.sv gv_order_lists.sv gv_order_pick.sv gv_order_queue.sv
 include ../../common.mk
 endif
