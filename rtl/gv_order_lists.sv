@@ -1,7 +1,7 @@
 // Per-list flags of the ordering queue, kept in flops because the pick looks at every list in
-// every cycle. A list is started by i_go, holds a head while it has unpicked entries, and counts
-// the replays it has outstanding on the one stream it last used. It is done once it is started,
-// holds nothing and has nothing outstanding.
+// every cycle. A list is started by i_go, holds a head while it has unpicked entries, and has
+// replays outstanding from its pick until its stream takes the last of them. It is done once it is
+// started, holds nothing and has nothing outstanding.
 module gv_order_lists #(
     parameter int LISTS = 72,
     parameter int OUT_DEPTH = 4,
@@ -33,6 +33,7 @@ module gv_order_lists #(
     // Stream pops
     input logic [1:0]             i_pop,
     input logic [1:0][LIST_W-1:0] i_pop_list,
+    input logic [1:0]             i_pop_last,
 
     output logic [LISTS-1:0] o_go,
     output logic [LISTS-1:0] o_has,
@@ -46,24 +47,22 @@ module gv_order_lists #(
 );
 
   localparam int LANES = 2;
-  localparam int OUT_W = $clog2(OUT_DEPTH + 1);
 
   typedef logic [LIST_W-1:0] list_t;
-  typedef logic [OUT_W-1:0] out_count_t;
 
   logic [LISTS-1:0] go_r;
   logic [LISTS-1:0] has_r;
   logic [LISTS-1:0] sel_r;
   logic [LISTS-1:0] head_lane_r;
   logic [LISTS-1:0] out_lane_r;
-  out_count_t out_r[LISTS];
+  logic [LISTS-1:0] out_busy_r;
 
   logic [LISTS-1:0] append_hit;
   logic [LISTS-1:0] a1_hit;
   logic [LISTS-1:0] s1_hit;
   logic [LISTS-1:0] s2_hit;
   logic [LANES-1:0][LISTS-1:0] pop_hit;
-  logic [LISTS-1:0] out_taken;
+  logic [LISTS-1:0] out_cleared;
   logic a1_first;
 
   // List decodes
@@ -75,9 +74,7 @@ module gv_order_lists #(
       s2_hit[s] = i_s2_valid && (i_s2_list == list_t'(s));
       for (int l = 0; l < LANES; l++) pop_hit[l][s] = i_pop[l] && (i_pop_list[l] == list_t'(s));
     end
-    // A list only moves to the other stream once nothing is outstanding, so only pops from the
-    // stream of its last pick count against it
-    out_taken = (pop_hit[1] & out_lane_r) | (pop_hit[0] & ~out_lane_r);
+    out_cleared = (pop_hit[0] & {LISTS{i_pop_last[0]}}) | (pop_hit[1] & {LISTS{i_pop_last[1]}});
   end
 
   // Link behind the tail, or become the head of an empty list
@@ -86,7 +83,7 @@ module gv_order_lists #(
 
   always_comb begin
     for (int s = 0; s < LISTS; s++) begin
-      o_out_idle[s] = (out_r[s] == '0);
+      o_out_idle[s] = !out_busy_r[s];
       o_drained[s] = go_r[s] && !has_r[s] && o_out_idle[s] && !a1_hit[s];
       o_done[s] = o_drained[s] && !append_hit[s];
     end
@@ -101,7 +98,7 @@ module gv_order_lists #(
       sel_r <= '0;
       head_lane_r <= '0;
       out_lane_r <= '0;
-      for (int s = 0; s < LISTS; s++) out_r[s] <= '0;
+      out_busy_r <= '0;
     end else begin
       for (int s = 0; s < LISTS; s++) begin
         if (i_go[s]) go_r[s] <= 1'b1;
@@ -118,8 +115,13 @@ module gv_order_lists #(
           head_lane_r[s] <= i_s2_next_lane;
         end
 
-        out_r[s] <= out_r[s] + out_count_t'(i_grant[s]) - out_count_t'(out_taken[s]);
-        if (i_grant[s]) out_lane_r[s] <= head_lane_r[s];
+        // A pick in the cycle of the last pop keeps the list busy
+        if (i_grant[s]) begin
+          out_busy_r[s] <= 1'b1;
+          out_lane_r[s] <= head_lane_r[s];
+        end else if (out_cleared[s]) begin
+          out_busy_r[s] <= 1'b0;
+        end
       end
     end
   end
@@ -132,15 +134,22 @@ module gv_order_lists #(
   assign o_in_flight = s1_hit | s2_hit;
 
 `ifndef SYNTHESIS
-  // Unpicked entries of every list, from the appends and the picks
+  // Unpicked entries of every list, from the appends and the picks, and its replays outstanding,
+  // from the picks and the pops
   logic [31:0] unpicked_q[LISTS];
+  logic [31:0] outstanding_q[LISTS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < LISTS; s++) unpicked_q[s] <= '0;
+      for (int s = 0; s < LISTS; s++) begin
+        unpicked_q[s] <= '0;
+        outstanding_q[s] <= '0;
+      end
     end else begin
       for (int s = 0; s < LISTS; s++) begin
         unpicked_q[s] <= unpicked_q[s] + 32'(a1_hit[s]) - 32'(i_grant[s]);
+        outstanding_q[s] <= outstanding_q[s] + 32'(i_grant[s]) - 32'(pop_hit[0][s]) -
+            32'(pop_hit[1][s]);
       end
     end
   end
@@ -154,16 +163,19 @@ module gv_order_lists #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((pop_hit[0] & out_lane_r) | (pop_hit[1] & ~out_lane_r)) == '0);
 
-  // A list holds a head while it has unpicked entries, up to the stage 1 of its last pick, and
-  // its outstanding count stays within one stream's depth
+  // A list holds a head while it has unpicked entries, up to the stage 1 of its last pick, and it
+  // is busy exactly while it has replays outstanding, never more than one stream holds
   for (genvar s = 0; s < LISTS; s++) begin : g_head_check
     a_has_unpicked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (unpicked_q[s] != 0) |-> has_r[s]);
     a_has_only_unpicked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         has_r[s] |-> (unpicked_q[s] != 0) || s1_hit[s]);
-    a_out_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r[s]) <= OUT_DEPTH);
+    a_busy_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_busy_r[s] == (outstanding_q[s] != 0));
+    a_outstanding_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_q[s] <= OUT_DEPTH);
   end
 `endif
 

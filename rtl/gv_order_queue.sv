@@ -41,7 +41,6 @@ module gv_order_queue
 
   localparam int LANES = 2;
   localparam int FIFO_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int OUT_FIFO_W = LIST_W + PARK_W;
   localparam int LINK_W = ENTRY_W + 1;
   localparam int ENDS_W = 2 * ENTRY_W;
   localparam int LIST_SPAN = 1 << LIST_W;
@@ -138,9 +137,10 @@ module gv_order_queue
   logic [LANES-1:0] out_pop;
   logic [LANES-1:0] out_full;
   logic [LANES-1:0] out_empty;
-  logic [LANES-1:0][OUT_FIFO_W-1:0] out_rdata;
   logic [FIFO_COUNT_W-1:0] out_count[LANES];
   logic [LANES-1:0][LIST_W-1:0] out_list;
+  logic [LANES-1:0] out_behind;
+  logic [LANES-1:0] out_last;
   logic [LANES-1:0] credit;
 
   // Allocation and shares
@@ -272,6 +272,7 @@ module gv_order_queue
       .i_grant       (grant),
       .i_pop         (out_pop),
       .i_pop_list    (out_list),
+      .i_pop_last    (out_last),
       .o_go          (list_go),
       .o_has         (list_has),
       .o_sel         (list_sel),
@@ -376,29 +377,34 @@ module gv_order_queue
     s2_forward_link_r.entry <= a1_entry_r;
   end
 
-  // Replay streams
+  // Replay streams. A pop takes the last outstanding event of its list unless another one is
+  // behind it in the stream or still in the replay pipeline.
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign out_push[l] = s2_valid_r && (s2_lane_r == 1'(l));
     assign out_pop[l]  = !out_empty[l] && i_rpl_ready[l];
 
-    gv_fifo #(
-        .WIDTH(OUT_FIFO_W),
-        .DEPTH(OUT_DEPTH)
-    ) u_out_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (out_push[l]),
-        .i_wdata({s2_list_r, payload_rdata}),
-        .o_full (out_full[l]),
-        .i_pop  (out_pop[l]),
-        .o_rdata(out_rdata[l]),
-        .o_empty(out_empty[l]),
-        .o_count(out_count[l])
+    gv_order_stream #(
+        .PARK_W(PARK_W),
+        .LIST_W(LIST_W),
+        .DEPTH (OUT_DEPTH)
+    ) u_stream (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push       (out_push[l]),
+        .i_push_list  (s2_list_r),
+        .i_push_ev    (payload_rdata),
+        .i_pop        (out_pop[l]),
+        .o_valid      (o_rpl_valid[l]),
+        .o_full       (out_full[l]),
+        .o_count      (out_count[l]),
+        .o_list       (out_list[l]),
+        .o_ev         (o_rpl_ev[l]),
+        .o_list_behind(out_behind[l])
     );
 
-    assign out_list[l] = out_rdata[l][OUT_FIFO_W-1-:LIST_W];
-    assign o_rpl_valid[l] = !out_empty[l];
-    assign o_rpl_ev[l] = out_rdata[l][PARK_W-1:0];
+    assign out_empty[l] = !o_rpl_valid[l];
+    assign out_last[l] = !out_behind[l] && !(s1_valid_r && (s1_list_r == out_list[l])) &&
+        !(s2_valid_r && (s2_list_r == out_list[l]));
   end
 
   assign o_empty = store_unused && !s2_valid_r && (&out_empty);

@@ -37,6 +37,7 @@ gv_ctx_miss.sv
 gv_order_alloc.sv
 gv_order_lists.sv
 gv_order_pick.sv
+gv_order_stream.sv
 gv_order_queue.sv
 gv_ctx_cache.sv
 gv_allowance.sv

@@ -1,13 +1,13 @@
 // Ordering queue proof harness: numbered events per list, checked as they replay
 module gv_order_queue_formal #(
-    parameter int LISTS = 2,
-    parameter int ENTRIES = 4,
-    parameter int RESERVE = 1,
-    parameter int OUT_DEPTH = 1,
-    localparam int LIST_W = $clog2(LISTS),
-    localparam int SERIAL_W = 4,
-    localparam int PARK_W = SERIAL_W + LIST_W + 1,
-    localparam int PENDING_W = $clog2(ENTRIES + 1)
+    parameter  int LISTS     = 2,
+    parameter  int ENTRIES   = 4,
+    parameter  int RESERVE   = 1,
+    parameter  int OUT_DEPTH = 1,
+    localparam int LIST_W    = $clog2(LISTS),
+    localparam int SERIAL_W  = $clog2(ENTRIES + 1) + 1,
+    localparam int PARK_W    = SERIAL_W + LIST_W + 1,
+    localparam int PENDING_W = $clog2(ENTRIES + 2 * OUT_DEPTH + 4)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,7 +16,13 @@ module gv_order_queue_formal #(
     input logic [LIST_W-1:0] i_append_list,
     input logic i_append_new,
     input logic [LISTS-1:0] i_go,
-    input logic [1:0] i_rpl_ready
+    input logic [1:0] i_rpl_ready,
+
+    // Ghost state for a simulation driver
+    output logic [      1:0] o_share_ok,
+    output logic [LISTS-1:0] o_live,
+    output logic [LISTS-1:0] o_started,
+    output logic [      1:0] o_taken
 );
 
   typedef struct packed {
@@ -110,50 +116,66 @@ module gv_order_queue_formal #(
     end
   end
 
+  assign o_share_ok = share_ok;
+  assign o_live = live_r;
+  assign o_started = go_r;
+  assign o_taken = taken;
+
   // Environment: the miss unit's side of the protocol
+  logic append_legal;
+  logic [LISTS-1:0] go_legal;
+
   always_comb begin
-    if (!started_r) assume (!i_rst_n);
-    if (i_append_valid) begin
-      assume (int'(i_append_list) < LISTS);
-      assume (share_ok[i_append_lane]);
-      assume (i_append_new == !live_r[i_append_list]);
-    end
+    append_legal = !i_append_valid || ((int'(i_append_list) < LISTS) &&
+        share_ok[i_append_lane] && (i_append_new == !live_r[i_append_list]));
     for (int s = 0; s < LISTS; s++) begin
-      if (i_go[s]) begin
-        assume ((live_r[s] && !go_r[s]) ||
-                (i_append_valid && i_append_new && (i_append_list == LIST_W'(s))));
-      end
+      go_legal[s] = !i_go[s] || (live_r[s] && !go_r[s]) ||
+          (i_append_valid && i_append_new && (i_append_list == LIST_W'(s)));
     end
   end
 
   // Properties
+  logic [1:0] replay_ok;
+  logic streams_apart;
+  logic [LISTS-1:0] drain_ok;
+  logic [1:0] reserve_ok;
+  logic empty_ok;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      // Replays leave in append order on their own lane, only after the fill is in
+      replay_ok[l] = !rpl_valid[l] || ((head[l].lane == 1'(l)) && (int'(head[l].list) < LISTS) &&
+          go_r[head[l].list] && (head[l].serial == replayed_r[head[l].list]) &&
+          (replayed_r[head[l].list] != appended_r[head[l].list]));
+      // Each lane keeps its reserve
+      reserve_ok[l] = (int'(pending_r[l]) >= RESERVE) || share_ok[l];
+    end
+    // A list never has events out on both streams
+    streams_apart = (rpl_valid != 2'b11) || (head[0].list != head[1].list);
+    for (int s = 0; s < LISTS; s++) begin
+      // Nothing lost: a list drains only when every event was replayed, and the drain flag only
+      // differs from done by this cycle's append
+      drain_ok[s] = (!done[s] || ((appended_r[s] == replayed_r[s]) && go_r[s])) &&
+          (!drained[s] || (appended_r[s] == replayed_r[s])) &&
+          (done[s] == (drained[s] && !(i_append_valid && (i_append_list == LIST_W'(s)))));
+    end
+    empty_ok = !empty || ((pending_r[0] == '0) && (pending_r[1] == '0));
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    assume (append_legal);
+    assume (go_legal == '1);
+  end
+
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      for (int l = 0; l < 2; l++) begin
-        if (rpl_valid[l]) begin
-          // Replays leave in append order on their own lane, only after the fill is in
-          assert (head[l].lane == 1'(l));
-          assert (int'(head[l].list) < LISTS);
-          assert (go_r[head[l].list]);
-          assert (head[l].serial == replayed_r[head[l].list]);
-          assert (replayed_r[head[l].list] != appended_r[head[l].list]);
-        end
-      end
-      // A list never has events out on both streams
-      if (rpl_valid == 2'b11) assert (head[0].list != head[1].list);
-      for (int s = 0; s < LISTS; s++) begin
-        // Nothing lost: a list drains only when every event was replayed
-        if (done[s]) assert (appended_r[s] == replayed_r[s]);
-        if (done[s]) assert (go_r[s]);
-        if (drained[s]) assert (appended_r[s] == replayed_r[s]);
-        // The drain flag only differs from done by this cycle's append
-        assert (done[s] == (drained[s] && !(i_append_valid && (i_append_list == LIST_W'(s)))));
-      end
-      // Each lane keeps its reserve
-      for (int l = 0; l < 2; l++) begin
-        if (int'(pending_r[l]) < RESERVE) assert (share_ok[l]);
-      end
-      if (empty) assert ((pending_r[0] == '0) && (pending_r[1] == '0));
+      assert (replay_ok == 2'b11);
+      assert (streams_apart);
+      assert (drain_ok == '1);
+      assert (reserve_ok == 2'b11);
+      assert (empty_ok);
 
       // Reachability: a list drains after two replays, both streams move at once, both lanes
       // are full, and an entry is reused
@@ -163,5 +185,27 @@ module gv_order_queue_formal #(
       cover (taken[1] && (int'(appended_r[0]) + int'(appended_r[1]) > ENTRIES));
     end
   end
+`else
+  for (genvar l = 0; l < 2; l++) begin : g_stream_check
+    a_replay_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_ok[l]);
+    a_reserve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_ok[l]);
+  end
+  a_streams_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) streams_apart);
+  for (genvar s = 0; s < LISTS; s++) begin : g_list_check
+    a_drain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_ok[s]);
+  end
+  a_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_ok);
+
+  // The driver keeps to the environment rules
+  a_append_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) append_legal);
+  a_go_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_legal == '1);
+`endif
 
 endmodule

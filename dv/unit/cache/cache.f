@@ -13,6 +13,7 @@
 ../../../rtl/gv_order_alloc.sv
 ../../../rtl/gv_order_lists.sv
 ../../../rtl/gv_order_pick.sv
+../../../rtl/gv_order_stream.sv
 ../../../rtl/gv_order_queue.sv
 ../../../rtl/gv_ctx_miss.sv
 ../../../rtl/gv_ctx_tags.sv
