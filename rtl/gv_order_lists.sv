@@ -47,6 +47,9 @@ module gv_order_lists #(
 );
 
   localparam int LANES = 2;
+  localparam int LOW_W = (LIST_W < 3) ? LIST_W : 3;
+  localparam int LOWS = 1 << LOW_W;
+  localparam int HIGHS = (LISTS + LOWS - 1) / LOWS;
 
   typedef logic [LIST_W-1:0] list_t;
 
@@ -63,21 +66,31 @@ module gv_order_lists #(
   logic [LISTS-1:0] s2_hit;
   logic [LANES-1:0][LISTS-1:0] pop_hit;
   logic [LISTS-1:0] out_cleared;
+  logic [LISTS-1:0] first_hit;
   logic a1_first;
 
-  // List decodes
+  // One-hot list decode in two halves, so the six decoders share short AND terms
+  function automatic logic [LISTS-1:0] decode(logic valid, list_t list);
+    logic [HIGHS-1:0] high;
+    logic [ LOWS-1:0] low;
+    logic [LISTS-1:0] hit;
+    for (int h = 0; h < HIGHS; h++) high[h] = valid && ((int'(list) >> LOW_W) == h);
+    for (int i = 0; i < LOWS; i++) low[i] = (int'(list[LOW_W-1:0]) == i);
+    for (int s = 0; s < LISTS; s++) hit[s] = high[s/LOWS] && low[s%LOWS];
+    return hit;
+  endfunction
+
   always_comb begin
-    for (int s = 0; s < LISTS; s++) begin
-      append_hit[s] = i_append_valid && (i_append_list == list_t'(s));
-      a1_hit[s] = i_a1_valid && (i_a1_list == list_t'(s));
-      s1_hit[s] = i_s1_valid && (i_s1_list == list_t'(s));
-      s2_hit[s] = i_s2_valid && (i_s2_list == list_t'(s));
-      for (int l = 0; l < LANES; l++) pop_hit[l][s] = i_pop[l] && (i_pop_list[l] == list_t'(s));
-    end
+    append_hit = decode(i_append_valid, i_append_list);
+    a1_hit = decode(i_a1_valid, i_a1_list);
+    s1_hit = decode(i_s1_valid, i_s1_list);
+    s2_hit = decode(i_s2_valid, i_s2_list);
+    for (int l = 0; l < LANES; l++) pop_hit[l] = decode(i_pop[l], i_pop_list[l]);
     out_cleared = (pop_hit[0] & {LISTS{i_pop_last[0]}}) | (pop_hit[1] & {LISTS{i_pop_last[1]}});
   end
 
   // Link behind the tail, or become the head of an empty list
+  assign first_hit = a1_hit & ~has_r;
   assign o_a1_link = |(a1_hit & has_r);
   assign a1_first  = i_a1_valid && !o_a1_link;
 
@@ -95,34 +108,34 @@ module gv_order_lists #(
     if (!i_rst_n) begin
       go_r <= '0;
       has_r <= '0;
-      sel_r <= '0;
-      head_lane_r <= '0;
-      out_lane_r <= '0;
       out_busy_r <= '0;
     end else begin
       for (int s = 0; s < LISTS; s++) begin
         if (i_go[s]) go_r[s] <= 1'b1;
         else if (o_done[s]) go_r[s] <= 1'b0;
 
-        if (a1_hit[s] && a1_first) has_r[s] <= 1'b1;
+        if (first_hit[s]) has_r[s] <= 1'b1;
         else if (s1_hit[s] && i_s1_last) has_r[s] <= 1'b0;
 
-        if (a1_hit[s] && a1_first) begin
-          sel_r[s] <= 1'b1;
-          head_lane_r[s] <= i_a1_lane;
-        end else if (s2_hit[s] && i_s2_more) begin
-          sel_r[s] <= 1'b0;
-          head_lane_r[s] <= i_s2_next_lane;
-        end
-
         // A pick in the cycle of the last pop keeps the list busy
-        if (i_grant[s]) begin
-          out_busy_r[s] <= 1'b1;
-          out_lane_r[s] <= head_lane_r[s];
-        end else if (out_cleared[s]) begin
-          out_busy_r[s] <= 1'b0;
-        end
+        if (i_grant[s]) out_busy_r[s] <= 1'b1;
+        else if (out_cleared[s]) out_busy_r[s] <= 1'b0;
       end
+    end
+  end
+
+  // The head's RAM and lane are set with the head flag and the stream with the busy flag, and
+  // are only looked at while those are set, so they need no reset
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < LISTS; s++) begin
+      if (first_hit[s]) begin
+        sel_r[s] <= 1'b1;
+        head_lane_r[s] <= i_a1_lane;
+      end else if (s2_hit[s] && i_s2_more) begin
+        sel_r[s] <= 1'b0;
+        head_lane_r[s] <= i_s2_next_lane;
+      end
+      if (i_grant[s]) out_lane_r[s] <= head_lane_r[s];
     end
   end
 

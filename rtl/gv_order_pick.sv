@@ -129,11 +129,14 @@ module gv_order_pick #(
   assign o_lane  = |(o_grant & i_head_lane);
   assign o_sel   = |(o_grant & i_sel);
 
+  // The list index is the winning group's index above its member index
   always_comb begin
-    o_list = '0;
-    for (int s = 0; s < LISTS; s++) begin
-      if (o_grant[s]) o_list |= LIST_W'(s);
+    member_t member;
+    member = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_grant[g]) member |= member_index[g];
     end
+    o_list = LIST_W'((int'(group_index) << MEMBER_W) | int'(member));
   end
 
 `ifndef SYNTHESIS
@@ -143,6 +146,8 @@ module gv_order_pick #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~eligible[LISTS-1:0]) == '0);
   a_grant_when_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (eligible != '0));
+  a_list_of_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_grant[o_list]);
 `endif
 
 endmodule

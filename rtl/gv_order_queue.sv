@@ -40,7 +40,6 @@ module gv_order_queue
 );
 
   localparam int LANES = 2;
-  localparam int FIFO_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int LINK_W = ENTRY_W + 1;
   localparam int ENDS_W = 2 * ENTRY_W;
   localparam int LIST_SPAN = 1 << LIST_W;
@@ -72,8 +71,9 @@ module gv_order_queue
   list_t s1_list_r;
   logic s1_lane_r;
   logic s1_sel_r;
-  logic s1_tail_forward_r;
-  entry_t s1_tail_forward_entry_r;
+  logic s1_tail_written_r;
+  list_t s1_tail_list_r;
+  entry_t s1_tail_entry_r;
   logic s2_valid_r;
   list_t s2_list_r;
   logic s2_lane_r;
@@ -97,6 +97,7 @@ module gv_order_queue
   ends_t a1_ends;
 
   // Replay decisions
+  logic s1_tail_forward;
   entry_t s1_tail_entry;
   logic s1_tail;
   logic s1_behind;
@@ -137,7 +138,7 @@ module gv_order_queue
   logic [LANES-1:0] out_pop;
   logic [LANES-1:0] out_full;
   logic [LANES-1:0] out_empty;
-  logic [FIFO_COUNT_W-1:0] out_count[LANES];
+  logic [LANES-1:0][OUT_DEPTH-1:0] out_fill;
   logic [LANES-1:0][LIST_W-1:0] out_list;
   logic [LANES-1:0] out_behind;
   logic [LANES-1:0] out_last;
@@ -284,11 +285,17 @@ module gv_order_queue
       .o_drained     (o_drained)
   );
 
-  // Replay credit per lane
+  // Replay credit per lane: room in the stream for one more event after those in the pipeline.
+  // The fill is a run of ones from slot 0, so no count is needed.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      credit[l] = (32'(out_count[l]) + 32'(s1_valid_r && (s1_lane_r == 1'(l))) +
-                   32'(s2_valid_r && (s2_lane_r == 1'(l)))) < OUT_DEPTH;
+      logic [1:0] piped;
+      piped = 2'(s1_valid_r && (s1_lane_r == 1'(l))) + 2'(s2_valid_r && (s2_lane_r == 1'(l)));
+      credit[l] = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        if ((int'(piped) == k) && (k < OUT_DEPTH))
+          credit[l] = !out_fill[l][(OUT_DEPTH-1-k+OUT_DEPTH)%OUT_DEPTH];
+      end
     end
   end
 
@@ -341,10 +348,11 @@ module gv_order_queue
   );
 
   // Replay stage 1: the head entry is known, its payload and link are read. It was the last
-  // unpicked entry when it is the tail, and the tail written by append stage 1 in the pick cycle
-  // is not in the RAM read, so it is forwarded. An append linking behind the head in this same
-  // cycle is not in the link read either, so its entry is forwarded to stage 2.
-  assign s1_tail_entry = s1_tail_forward_r ? s1_tail_forward_entry_r : pick_ends_rdata.tail;
+  // unpicked entry when it is the tail. The tail that append stage 1 wrote in the pick cycle is not
+  // in the RAM read, so that write is kept for one cycle and forwarded. An append linking behind
+  // the head in this same cycle is not in the link read either, so its entry goes to stage 2.
+  assign s1_tail_forward = s1_tail_written_r && (s1_tail_list_r == s1_list_r);
+  assign s1_tail_entry = s1_tail_forward ? s1_tail_entry_r : pick_ends_rdata.tail;
   assign s1_tail = (release_entry == s1_tail_entry);
   assign s1_behind = a1_link && (a1_list_r == s1_list_r);
   assign s1_last = s1_tail && !s1_behind;
@@ -356,9 +364,11 @@ module gv_order_queue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
+      s1_tail_written_r <= 1'b0;
       s2_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= pick_valid;
+      s1_tail_written_r <= a1_valid_r;
       s2_valid_r <= s1_valid_r;
     end
   end
@@ -367,8 +377,8 @@ module gv_order_queue
     s1_list_r <= pick_list;
     s1_lane_r <= pick_lane;
     s1_sel_r <= pick_sel;
-    s1_tail_forward_r <= a1_valid_r && (a1_list_r == pick_list);
-    s1_tail_forward_entry_r <= a1_entry_r;
+    s1_tail_list_r <= a1_list_r;
+    s1_tail_entry_r <= a1_entry_r;
     s2_list_r <= s1_list_r;
     s2_lane_r <= s1_lane_r;
     s2_more_r <= !s1_last;
@@ -395,14 +405,14 @@ module gv_order_queue
         .i_push_ev    (payload_rdata),
         .i_pop        (out_pop[l]),
         .o_valid      (o_rpl_valid[l]),
-        .o_full       (out_full[l]),
-        .o_count      (out_count[l]),
+        .o_fill       (out_fill[l]),
         .o_list       (out_list[l]),
         .o_ev         (o_rpl_ev[l]),
         .o_list_behind(out_behind[l])
     );
 
     assign out_empty[l] = !o_rpl_valid[l];
+    assign out_full[l] = out_fill[l][OUT_DEPTH-1];
     assign out_last[l] = !out_behind[l] && !(s1_valid_r && (s1_list_r == out_list[l])) &&
         !(s2_valid_r && (s2_list_r == out_list[l]));
   end
