@@ -125,9 +125,11 @@ module gv_ctx_wb
   // Responses
   logic b_fire;
   wb_index_t b_index;
+  wb_set_t b_onehot;
+  wb_set_t b_done;
   wb_set_t lookup_set;
   logic lookup_match;
-  wb_index_t lookup_index;
+  wb_set_t wait_set;
   logic lookup_on_evict;
 
   // Scrub
@@ -232,23 +234,37 @@ module gv_ctx_wb
   assign b_fire = i_axi_bvalid && run_r;
   assign b_index = wb_index_t'(i_axi_bid - AXI_ID_W'(ID_BASE));
 
-  assign o_release_valid = b_fire && waiter_valid_r[b_index];
-  assign o_release_slot = waiter_r[b_index];
+  // The BID is decoded once, and every table read by it is an AND-OR over the decoded slots. A
+  // binary select would put the BID bits on the select of every mux, and the long buffer chains
+  // behind them would not fit between the BID input and the outputs that depend on it.
+  always_comb begin
+    for (int w = 0; w < WB_SLOTS; w++) b_onehot[w] = (i_axi_bid == AXI_ID_W'(ID_BASE + w));
+    b_done = b_fire ? b_onehot : '0;
+  end
+
+  always_comb begin
+    o_release_slot = '0;
+    o_err_qpn = '0;
+    for (int w = 0; w < WB_SLOTS; w++) begin
+      o_release_slot |= b_onehot[w] ? waiter_r[w] : '0;
+      o_err_qpn |= b_onehot[w] ? qpn_r[w] : '0;
+    end
+  end
+
+  assign o_release_valid = b_fire && ((b_onehot & waiter_valid_r) != '0);
   assign o_err_valid = b_fire && (i_axi_bresp != RESP_OKAY);
-  assign o_err_qpn = qpn_r[b_index];
   assign o_err_resp = i_axi_bresp;
 
   // A write finishing this cycle no longer holds back a read, and a victim arriving this cycle does.
   // A QPN has at most one write in flight that a read can wait for, so the match is one-hot.
   always_comb begin
     for (int w = 0; w < WB_SLOTS; w++) begin
-      lookup_set[w] = busy_r[w] && (qpn_r[w] == i_lookup_qpn) &&
-          !(b_fire && (b_index == wb_index_t'(w)));
+      lookup_set[w] = busy_r[w] && !b_done[w] && (qpn_r[w] == i_lookup_qpn);
     end
     lookup_match = |lookup_set;
-    lookup_index = wb_index(lookup_set);
     lookup_on_evict = i_evict_valid && !halt && (i_evict_qpn == i_lookup_qpn);
     o_lookup_hit = lookup_match || lookup_on_evict;
+    wait_set = i_wait_valid ? (lookup_on_evict ? free_first : lookup_set) : '0;
   end
 
   // Slot table
@@ -257,24 +273,18 @@ module gv_ctx_wb
       busy_r <= '0;
       waiter_valid_r <= '0;
     end else begin
-      if (b_fire) begin
-        busy_r[b_index] <= 1'b0;
-        waiter_valid_r[b_index] <= 1'b0;
-      end
-      if (alloc) busy_r[free_index] <= 1'b1;
-      if (i_wait_valid) begin
-        if (lookup_on_evict) waiter_valid_r[free_index] <= 1'b1;
-        else waiter_valid_r[lookup_index] <= 1'b1;
-      end
+      busy_r <= (busy_r & ~b_done) | (alloc ? free_first : '0);
+      waiter_valid_r <= (waiter_valid_r & ~b_done) | wait_set;
     end
   end
 
-  // The waiter is written on every lookup match without a waiter yet, so that the park decision
-  // only gates waiter_valid_r. A slot that already has a waiter is never given a second one.
+  // A free slot takes the QPN on offer in every cycle, and a slot without a waiter the wait slot on
+  // offer, so each write enable is a flop of the slot. Both values are read only while the slot is
+  // busy or has its waiter, and they hold from the cycle that sets the flag.
   always_ff @(posedge i_clk) begin
-    if (alloc) qpn_r[free_index] <= alloc_qpn;
     for (int w = 0; w < WB_SLOTS; w++) begin
-      if ((lookup_set[w] || free_first[w]) && !waiter_valid_r[w]) waiter_r[w] <= i_wait_slot;
+      if (!busy_r[w]) qpn_r[w] <= alloc_qpn;
+      if (!waiter_valid_r[w]) waiter_r[w] <= i_wait_slot;
     end
   end
 
@@ -350,7 +360,7 @@ module gv_ctx_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wait_valid |-> o_lookup_hit);
   a_wait_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wait_valid && !lookup_on_evict |-> !waiter_valid_r[lookup_index]);
+      i_wait_valid && !lookup_on_evict |-> (lookup_set & waiter_valid_r) == '0);
   a_lookup_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_set));
   a_waiter_busy :

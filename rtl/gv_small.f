@@ -32,6 +32,9 @@ gv_byte_step.sv
 gv_lane_t.sv
 gv_main_slot.sv
 gv_park_arb.sv
+gv_miss_pkg.sv
+gv_miss_table.sv
+gv_miss_read.sv
 gv_ctx_wb.sv
 gv_ctx_miss.sv
 gv_order_queue.sv

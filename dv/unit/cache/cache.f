@@ -9,6 +9,9 @@
 ../../../rtl/gv_catchup.sv
 ../../../rtl/gv_rp_cut.sv
 ../../../rtl/gv_pacer.sv
+../../../rtl/gv_miss_pkg.sv
+../../../rtl/gv_miss_table.sv
+../../../rtl/gv_miss_read.sv
 ../../../rtl/gv_ctx_wb.sv
 ../../../rtl/gv_order_queue.sv
 ../../../rtl/gv_ctx_miss.sv
