@@ -74,7 +74,6 @@ module gv_ram_1r1w #(
     logic [FULL_ADDR_W-1:0] raddr_full;
     logic [ROW_W-1:0] wrow;
     logic [ROW_W-1:0] rrow;
-    logic [ROW_W-1:0] rrow_r;
     logic [PADDED_W-1:0] wdata_padded;
     logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
     logic [PADDED_W-1:0] rdata_padded;
@@ -84,13 +83,6 @@ module gv_ram_1r1w #(
     assign wrow = waddr_full[FULL_ADDR_W-1-:ROW_W];
     assign rrow = raddr_full[FULL_ADDR_W-1-:ROW_W];
     assign wdata_padded = PADDED_W'(i_wdata);
-
-    // Row select follows the read into the output cycle
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rrow_r <= rrow;
-      end
-    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -109,7 +101,29 @@ module gv_ram_1r1w #(
       end
     end
 
-    assign rdata_padded = row_rdata[rrow_r];
+    // The row of a read follows it into the output cycle one-hot, so that the
+    // row multiplexer is one AND-OR level behind flops
+    if (ROWS > 1) begin : g_rows
+      logic [ROWS-1:0] rrow_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          for (int row = 0; row < ROWS; row++) begin
+            rrow_r[row] <= (rrow == ROW_W'(row));
+          end
+        end
+      end
+
+      always_comb begin
+        rdata_padded = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          rdata_padded |= {PADDED_W{rrow_r[row]}} & row_rdata[row];
+        end
+      end
+    end else begin : g_one_row
+      assign rdata_padded = row_rdata[0];
+    end
+
     assign o_rdata = rdata_padded[WIDTH-1:0];
 
     if (PADDED_W > WIDTH) begin : g_pad
