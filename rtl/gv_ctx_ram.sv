@@ -1,8 +1,8 @@
 // Banked context array (RP or TX), one bank per way. Every requester's write
 // is registered before it reaches its bank, so the macros see write pins
-// straight from flops, and a read of a word still held in a write register
-// returns that word a cycle later from a copy of the register. Read data is
-// valid in the cycle after the read only.
+// straight from flops. A read of the word that lands in its own cycle gets
+// that word a cycle later from a copy kept per bank. Read data is valid in
+// the cycle after the read only.
 module gv_ctx_ram
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -27,7 +27,6 @@ module gv_ctx_ram
   logic [REQUESTERS-1:0][WAYS-1:0] wbank_r;
   logic [REQUESTERS-1:0][SET_BITS-1:0] wset_r;
   logic [REQUESTERS-1:0][WIDTH-1:0] wdata_r;
-  logic [REQUESTERS-1:0][WIDTH-1:0] landed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -41,97 +40,86 @@ module gv_ctx_ram
     end
   end
 
-  // The data registers load in every cycle. A word matters only while its
-  // bank bit is set, and landed_r only in the cycle after that.
+  // A word matters only while its bank bit is set
   always_ff @(posedge i_clk) begin
     for (int req = 0; req < REQUESTERS; req++) begin
       wset_r[req] <= i_wline[req].set[SET_BITS-1:0];
     end
-    wdata_r  <= i_wdata;
-    landed_r <= wdata_r;
+    wdata_r <= i_wdata;
   end
 
-  // Read routing
+  // Bank ports. The scheduler lets one requester read and one write a bank in
+  // a cycle, so every port select is a plain AND-OR.
   logic [WAYS-1:0][REQUESTERS-1:0] read_hit;
-  logic [REQUESTERS-1:0][REQUESTERS-1:0] bypass;
-  logic [REQUESTERS-1:0][REQUESTERS-1:0] bypass_r;
-  logic [REQUESTERS-1:0][WAYS-1:0] bank_r;
-  logic [WAYS-1:0][WIDTH-1:0] bank_rdata;
+  logic [WAYS-1:0][REQUESTERS-1:0] write_hit;
+  logic [WAYS-1:0][SET_BITS-1:0] bank_waddr;
+  logic [WAYS-1:0][WIDTH-1:0] bank_wdata;
+  logic [WAYS-1:0][SET_BITS-1:0] bank_raddr;
 
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
+      bank_waddr[bank] = '0;
+      bank_wdata[bank] = '0;
+      bank_raddr[bank] = '0;
       for (int req = 0; req < REQUESTERS; req++) begin
-        read_hit[bank][req] = i_re[req] && (i_rline[req].way == WAY_W'(bank));
+        read_hit[bank][req]  = i_re[req] && (i_rline[req].way == WAY_W'(bank));
+        write_hit[bank][req] = wbank_r[req][bank];
+        bank_waddr[bank] |= {SET_BITS{write_hit[bank][req]}} & wset_r[req];
+        bank_wdata[bank] |= {WIDTH{write_hit[bank][req]}} & wdata_r[req];
+        bank_raddr[bank] |= {SET_BITS{read_hit[bank][req]}} & i_rline[req].set[SET_BITS-1:0];
       end
     end
   end
 
-  // Match against the write registers, so that the read returns the word
-  // landing in its own cycle
+  // Fresh reads: a read of the word that lands in the same cycle returns
+  // the landed copy, because the macro still returns the old word
+  logic [WAYS-1:0] fresh;
+  logic [WAYS-1:0] fresh_r;
+  logic [WAYS-1:0] stale_r;
+  logic [WAYS-1:0][WIDTH-1:0] landed_r;
+  logic [WAYS-1:0][WIDTH-1:0] bank_rdata;
+  logic [WAYS-1:0][WIDTH-1:0] bank_word;
+
   always_comb begin
-    for (int req = 0; req < REQUESTERS; req++) begin
-      for (int writer = 0; writer < REQUESTERS; writer++) begin
-        bypass[req][writer] = wbank_r[writer][i_rline[req].way]
-            && (wset_r[writer] == i_rline[req].set[SET_BITS-1:0]);
-      end
+    for (int bank = 0; bank < WAYS; bank++) begin
+      fresh[bank] = (|write_hit[bank]) && (bank_raddr[bank] == bank_waddr[bank]);
+    end
+  end
+
+  // Both selects of the copy come from flops, so that each data bit is a
+  // single AND-OR
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+      stale_r <= '0;
+    end else begin
+      fresh_r <= fresh;
+      stale_r <= ~fresh;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bypass_r <= '0;
-      bank_r   <= '0;
-    end else begin
-      for (int req = 0; req < REQUESTERS; req++) begin
-        bypass_r[req] <= bypass[req];
-        for (int bank = 0; bank < WAYS; bank++) begin
-          bank_r[req][bank] <= (i_rline[req].way == WAY_W'(bank)) && !(|bypass[req]);
-        end
-      end
-    end
+    landed_r <= bank_wdata;
   end
 
   always_comb begin
-    for (int req = 0; req < REQUESTERS; req++) begin
-      o_rdata[req] = '0;
-      for (int writer = 0; writer < REQUESTERS; writer++) begin
-        o_rdata[req] |= {WIDTH{bypass_r[req][writer]}} & landed_r[writer];
-      end
-      for (int bank = 0; bank < WAYS; bank++) begin
-        o_rdata[req] |= {WIDTH{bank_r[req][bank]}} & bank_rdata[bank];
-      end
+    for (int bank = 0; bank < WAYS; bank++) begin
+      bank_word[bank] = ({WIDTH{fresh_r[bank]}} & landed_r[bank])
+          | ({WIDTH{stale_r[bank]}} & bank_rdata[bank]);
     end
   end
 
-  // Banks
   for (genvar bank = 0; bank < WAYS; bank++) begin : g_bank
-    logic [REQUESTERS-1:0] write_hit;
-    logic [  SET_BITS-1:0] waddr;
-    logic [     WIDTH-1:0] wdata;
-    logic [  SET_BITS-1:0] raddr;
-
-    always_comb begin
-      waddr = '0;
-      wdata = '0;
-      raddr = '0;
-      for (int req = 0; req < REQUESTERS; req++) begin
-        write_hit[req] = wbank_r[req][bank];
-        waddr |= {SET_BITS{write_hit[req]}} & wset_r[req];
-        wdata |= {WIDTH{write_hit[req]}} & wdata_r[req];
-        raddr |= {SET_BITS{read_hit[bank][req]}} & i_rline[req].set[SET_BITS-1:0];
-      end
-    end
-
     gv_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(SETS)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_we   (|write_hit),
-        .i_waddr(waddr),
-        .i_wdata(wdata),
+        .i_we   (|write_hit[bank]),
+        .i_waddr(bank_waddr[bank]),
+        .i_wdata(bank_wdata[bank]),
         .i_re   (|read_hit[bank]),
-        .i_raddr(raddr),
+        .i_raddr(bank_raddr[bank]),
         .o_rdata(bank_rdata[bank])
     );
 
@@ -142,19 +130,40 @@ module gv_ctx_ram
     else $error("two reads of bank %0d", bank);
 
     a_write_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_hit))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_hit[bank]))
     else $error("two writes to bank %0d", bank);
 `endif
   end
 
+  // Read data, from the bank that the read went to
+  logic [REQUESTERS-1:0][WAYS-1:0] bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r <= '0;
+    end else begin
+      for (int req = 0; req < REQUESTERS; req++) begin
+        for (int bank = 0; bank < WAYS; bank++) begin
+          bank_r[req][bank] <= (i_rline[req].way == WAY_W'(bank));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      o_rdata[req] = '0;
+      for (int bank = 0; bank < WAYS; bank++) begin
+        o_rdata[req] |= {WIDTH{bank_r[req][bank]}} & bank_word[bank];
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
-  // Bank bits are one-hot, and a read matches one write register at most
+  // Bank bits are one-hot
   for (genvar req = 0; req < REQUESTERS; req++) begin : g_check
     a_write_bank_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wbank_r[req]));
-
-    a_bypass_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_re[req] |-> $onehot0(bypass[req]));
   end
 
   a_control_known :
