@@ -123,19 +123,31 @@ module gv_ctx_arrays
   assign o_np_sweep_entry = sweep_entry_r;
 
   // NP copies. A read of the line being written takes the word from
-  // landed_r a cycle later.
+  // landed_r a cycle later. Both selects of each output are flops, so that
+  // an output bit is a single AND-OR.
+  logic np1_bypass;
+  logic np2_bypass;
   logic np1_bypass_r;
   logic np2_bypass_r;
+  logic np1_direct_r;
+  logic np2_direct_r;
   np_entry_t np1_ram_data;
   np_entry_t np2_ram_data;
+
+  assign np1_bypass = last_r.valid && (line_index(i_np1_line) == last_index);
+  assign np2_bypass = last_r.valid && (line_index(i_np2_line) == last_index);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       np1_bypass_r <= 1'b0;
       np2_bypass_r <= 1'b0;
+      np1_direct_r <= 1'b0;
+      np2_direct_r <= 1'b0;
     end else begin
-      np1_bypass_r <= last_r.valid && (line_index(i_np1_line) == last_index);
-      np2_bypass_r <= last_r.valid && (line_index(i_np2_line) == last_index);
+      np1_bypass_r <= np1_bypass;
+      np2_bypass_r <= np2_bypass;
+      np1_direct_r <= !np1_bypass;
+      np2_direct_r <= !np2_bypass;
     end
   end
 
@@ -165,8 +177,10 @@ module gv_ctx_arrays
       .o_rdata(np2_ram_data)
   );
 
-  assign o_np1_data = np1_bypass_r ? landed_r : np1_ram_data;
-  assign o_np2_data = np2_bypass_r ? landed_r : np2_ram_data;
+  assign o_np1_data = ({NP_ENTRY_W{np1_bypass_r}} & landed_r)
+      | ({NP_ENTRY_W{np1_direct_r}} & np1_ram_data);
+  assign o_np2_data = ({NP_ENTRY_W{np2_bypass_r}} & landed_r)
+      | ({NP_ENTRY_W{np2_direct_r}} & np2_ram_data);
 
   // RP and TX banks
   gv_ctx_ram #(
