@@ -116,11 +116,13 @@ module gv_ctx_tags
   // One copy per port
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     logic [WORD_W-1:0] rdata;
-    qpn_t look_qpn_r;
-    logic [SET_BITS-1:0] look_set;
-    logic [TAG_BITS-1:0] look_tag;
+    logic [SET_BITS-1:0] read_set;
+    logic [SET_BITS-1:0] look_set_r;
+    logic [TAG_BITS-1:0] look_tag_r;
     tag_word_t word;
     logic [WAYS-1:0] match;
+
+    assign read_set = set_of(i_look_qpn[port][QPN_BITS-1:0]);
 
     gv_ram_1r1w #(
         .WIDTH(WORD_W),
@@ -131,50 +133,50 @@ module gv_ctx_tags
         .i_waddr(wr_set),
         .i_wdata(wr_word),
         .i_re   (i_look_en[port]),
-        .i_raddr(set_of(i_look_qpn[port][QPN_BITS-1:0])),
+        .i_raddr(read_set),
         .o_rdata(rdata)
     );
 
+    // The set and tag of the lookup, not its QPN, so the fold is worked out once
     always_ff @(posedge i_clk) begin
       if (i_look_en[port]) begin
-        look_qpn_r <= i_look_qpn[port];
+        look_set_r <= read_set;
+        look_tag_r <= i_look_qpn[port][QPN_BITS-1:SET_BITS];
       end
     end
 
-    assign look_set = set_of(look_qpn_r[QPN_BITS-1:0]);
-    assign look_tag = look_qpn_r[QPN_BITS-1:SET_BITS];
-
-    // Newest word of the set
+    // Newest word of the set. An install of the compare cycle is taken from
+    // the ports, without the walk's select, because the install set is the
+    // latest input of the lookup. No lookup overlaps the walk.
     always_comb begin
       word = tag_word_t'(rdata);
-      if (wr_valid_r && (wr_set_r == look_set)) word = wr_word_r;
-      if (wr_en && (wr_set == look_set)) word = wr_word;
+      if (wr_valid_r && (wr_set_r == look_set_r)) word = wr_word_r;
+      if (i_wr_valid && (i_wr_set[SET_BITS-1:0] == look_set_r)) word = install_word;
     end
 
     always_comb begin
       o_hit[port] = 1'b0;
       o_line[port].way = '0;
-      o_line[port].set = SET_MAX_W'(look_set);
+      o_line[port].set = SET_MAX_W'(look_set_r);
       for (int way = 0; way < WAYS; way++) begin
-        match[way] = word[way].valid && (word[way].tag == look_tag);
+        match[way] = word[way].valid && (word[way].tag == look_tag_r);
         o_way_valid[port][way] = word[way].valid;
-        o_way_qpn[port][way] = qpn_of(word[way].tag, look_set);
-        if (match[way]) begin
-          o_hit[port] = 1'b1;
-          o_line[port].way = WAY_W'(way);
-        end
+        o_way_qpn[port][way] = qpn_of(word[way].tag, look_set_r);
+        // A QPN is in one way at most, so the way is an OR of the matches
+        o_hit[port] |= match[way];
+        o_line[port].way |= {WAY_W{match[way]}} & WAY_W'(way);
       end
     end
 
     if (QPN_BITS < QPN_W) begin : g_upper
       logic unused_upper;
-      assign unused_upper = ^{i_look_qpn[port][QPN_W-1:QPN_BITS], look_qpn_r[QPN_W-1:QPN_BITS]};
+      assign unused_upper = ^i_look_qpn[port][QPN_W-1:QPN_BITS];
     end
 
 `ifndef SYNTHESIS
     a_one_way :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || init_busy_r) $onehot0(match))
-    else $error("QPN %0h resident in two ways", look_qpn_r);
+    else $error("QPN %0h resident in two ways", qpn_of(look_tag_r, look_set_r));
 `endif
   end
 
