@@ -34,10 +34,14 @@ module gv_bank_sched
   // doorbell waits delays its node and the doorbells behind it
   localparam int LIGHT_AGE_LIMIT = 1;
 
-  logic [WAYS-1:0][HORIZON-1:0] rp_table_r;
-  logic [WAYS-1:0][HORIZON-1:0] rp_table_nxt;
-  logic [WAYS-1:0][HORIZON-1:0] tx_table_r;
-  logic [WAYS-1:0][HORIZON-1:0] tx_table_nxt;
+  // Table bit k of a bank is a write due in k cycles. A write is booked at
+  // most HORIZON - 1 cycles ahead, and a cycle passes before it joins.
+  localparam int SLOTS = HORIZON - 1;
+
+  logic [WAYS-1:0][SLOTS-1:0] rp_table_r;
+  logic [WAYS-1:0][SLOTS-1:0] rp_table_nxt;
+  logic [WAYS-1:0][SLOTS-1:0] tx_table_r;
+  logic [WAYS-1:0][SLOTS-1:0] tx_table_nxt;
   logic [AGE_W-1:0] main_wait_r;
   logic [AGE_W-1:0] light_wait_r;
   logic main_aged;
@@ -60,26 +64,27 @@ module gv_bank_sched
     ahead[REQ_MAIN][REQ_LIGHT] = !light_aged;
   end
 
-  // Pair clashes, leaving out the valids, which come last
+  // Pair clashes, leaving out the valids, which come last. A clash is
+  // symmetric, so each pair is worked out once.
   logic [REQUESTERS-1:0][REQUESTERS-1:0] clash;
 
   always_comb begin
+    clash = '0;
     for (int first = 0; first < REQUESTERS; first++) begin
-      for (int second = 0; second < REQUESTERS; second++) begin
+      for (int second = first + 1; second < REQUESTERS; second++) begin
         logic same_bank;
         same_bank = (i_req[first].bank == i_req[second].bank);
-        clash[first][second] = (first != second) && (
-            (same_bank && i_req[first].rp_read && i_req[second].rp_read)
+        clash[first][second] = (same_bank && i_req[first].rp_read && i_req[second].rp_read)
             || (same_bank && i_req[first].tx_read && i_req[second].tx_read)
             || (i_req[first].np2_read && i_req[second].np2_read)
             || (same_bank && i_req[first].rp_write && i_req[second].rp_write
                 && (i_req[first].rp_offset == i_req[second].rp_offset))
             || (same_bank && i_req[first].tx_write && i_req[second].tx_write
-                && (i_req[first].tx_offset == i_req[second].tx_offset)));
+                && (i_req[first].tx_offset == i_req[second].tx_offset));
+        clash[second][first] = clash[first][second];
       end
     end
   end
-
 
   // Clashes of the alternate, which never goes with the main request
   logic [REQUESTERS-1:0] alt_clash;
@@ -104,8 +109,8 @@ module gv_bank_sched
   logic [REQUESTERS-1:0] pending_r;
   logic [REQUESTERS-1:0][WAYS-1:0] pending_rp_bank_r;
   logic [REQUESTERS-1:0][WAYS-1:0] pending_tx_bank_r;
-  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_rp_slot_r;
-  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_tx_slot_r;
+  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_rp_offset_r;
+  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_tx_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -130,54 +135,54 @@ module gv_bank_sched
         pending_rp_bank_r[req][bank] <= booking[req].rp_write && (booking[req].bank == WAY_W'(bank));
         pending_tx_bank_r[req][bank] <= booking[req].tx_write && (booking[req].bank == WAY_W'(bank));
       end
-      pending_rp_slot_r[req] <= booking[req].rp_offset - 1'b1;
-      pending_tx_slot_r[req] <= booking[req].tx_offset - 1'b1;
+      pending_rp_offset_r[req] <= booking[req].rp_offset;
+      pending_tx_offset_r[req] <= booking[req].tx_offset;
     end
   end
 
-  // Table bits of the pending writes, as the tables would hold them now
-  logic [WAYS-1:0][HORIZON-1:0] rp_pending;
-  logic [WAYS-1:0][HORIZON-1:0] tx_pending;
+  // Table bits of the pending writes, as the tables would hold them now: a
+  // write booked at offset k a cycle ago is due in k - 1 cycles
+  logic [WAYS-1:0][SLOTS-1:0] rp_pending;
+  logic [WAYS-1:0][SLOTS-1:0] tx_pending;
 
   always_comb begin
     rp_pending = '0;
     tx_pending = '0;
     for (int req = 0; req < REQUESTERS; req++) begin
+      logic [SLOTS-1:0] rp_due;
+      logic [SLOTS-1:0] tx_due;
+      rp_due = SLOTS'((HORIZON'(1) << pending_rp_offset_r[req]) >> 1);
+      tx_due = SLOTS'((HORIZON'(1) << pending_tx_offset_r[req]) >> 1);
       for (int bank = 0; bank < WAYS; bank++) begin
-        for (int slot = 0; slot < HORIZON; slot++) begin
-          if (pending_r[req] && pending_rp_bank_r[req][bank]
-              && (pending_rp_slot_r[req] == OFFSET_W'(slot))) begin
-            rp_pending[bank][slot] = 1'b1;
-          end
-          if (pending_r[req] && pending_tx_bank_r[req][bank]
-              && (pending_tx_slot_r[req] == OFFSET_W'(slot))) begin
-            tx_pending[bank][slot] = 1'b1;
-          end
+        if (pending_r[req] && pending_rp_bank_r[req][bank]) begin
+          rp_pending[bank] |= rp_due;
+        end
+        if (pending_r[req] && pending_tx_bank_r[req][bank]) begin
+          tx_pending[bank] |= tx_due;
         end
       end
     end
   end
 
-  // Promised writes, looked up by offset for every bank and then by bank
+  // Promised writes, tables and pending writes together, looked up by offset
+  // for every bank and then by bank
+  logic [WAYS-1:0][SLOTS-1:0] rp_booked;
+  logic [WAYS-1:0][SLOTS-1:0] tx_booked;
   logic [REQUESTERS-1:0][WAYS-1:0] booked;
   logic [REQUESTERS-1:0] able;
 
+  assign rp_booked = rp_table_r | rp_pending;
+  assign tx_booked = tx_table_r | tx_pending;
+
   always_comb begin
     for (int req = 0; req < REQUESTERS; req++) begin
+      logic [SLOTS-1:0] rp_at;
+      logic [SLOTS-1:0] tx_at;
+      rp_at = SLOTS'(HORIZON'(1) << i_req[req].rp_offset);
+      tx_at = SLOTS'(HORIZON'(1) << i_req[req].tx_offset);
       for (int bank = 0; bank < WAYS; bank++) begin
-        logic rp_pending_hit;
-        logic tx_pending_hit;
-        rp_pending_hit = 1'b0;
-        tx_pending_hit = 1'b0;
-        for (int other = 0; other < REQUESTERS; other++) begin
-          rp_pending_hit |= pending_r[other] && pending_rp_bank_r[other][bank]
-              && (pending_rp_slot_r[other] == i_req[req].rp_offset);
-          tx_pending_hit |= pending_r[other] && pending_tx_bank_r[other][bank]
-              && (pending_tx_slot_r[other] == i_req[req].tx_offset);
-        end
-        booked[req][bank] = (i_req[req].rp_write
-            && (rp_table_r[bank][i_req[req].rp_offset] || rp_pending_hit))
-            || (i_req[req].tx_write && (tx_table_r[bank][i_req[req].tx_offset] || tx_pending_hit));
+        booked[req][bank] = (i_req[req].rp_write && (|(rp_booked[bank] & rp_at)))
+            || (i_req[req].tx_write && (|(tx_booked[bank] & tx_at)));
       end
       able[req] = i_req[req].valid && !booked[req][i_req[req].bank];
     end
@@ -213,8 +218,8 @@ module gv_bank_sched
   // Booked writes move a cycle closer
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      rp_table_nxt[bank] = (rp_table_r[bank] | rp_pending[bank]) >> 1;
-      tx_table_nxt[bank] = (tx_table_r[bank] | tx_pending[bank]) >> 1;
+      rp_table_nxt[bank] = rp_booked[bank] >> 1;
+      tx_table_nxt[bank] = tx_booked[bank] >> 1;
     end
   end
 
@@ -242,8 +247,8 @@ module gv_bank_sched
 
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      o_rp_write_due[bank] = rp_table_r[bank][0] || rp_pending[bank][0];
-      o_tx_write_due[bank] = tx_table_r[bank][0] || tx_pending[bank][0];
+      o_rp_write_due[bank] = rp_booked[bank][0];
+      o_tx_write_due[bank] = tx_booked[bank][0];
     end
   end
 
