@@ -106,38 +106,60 @@ module gv_bank_sched
 
   // Grants of the last cycle. Their writes join the tables a cycle late, so
   // that a grant drives a few flops instead of every table bit.
+  typedef struct packed {
+    logic [WAYS-1:0]     rp_bank;
+    logic [OFFSET_W-1:0] rp_offset;
+    logic [WAYS-1:0]     tx_bank;
+    logic [OFFSET_W-1:0] tx_offset;
+  } booking_t;
+
+  // The written banks one-hot, none for an array the request does not write
+  function automatic booking_t booking_of(logic [WAY_W-1:0] bank, logic rp_write,
+                                          logic [OFFSET_W-1:0] rp_offset, logic tx_write,
+                                          logic [OFFSET_W-1:0] tx_offset);
+    booking_t booking;
+    for (int way = 0; way < WAYS; way++) begin
+      booking.rp_bank[way] = rp_write && (bank == WAY_W'(way));
+      booking.tx_bank[way] = tx_write && (bank == WAY_W'(way));
+    end
+    booking.rp_offset = rp_offset;
+    booking.tx_offset = tx_offset;
+    return booking;
+  endfunction
+
   logic [REQUESTERS-1:0] pending_r;
-  logic [REQUESTERS-1:0][WAYS-1:0] pending_rp_bank_r;
-  logic [REQUESTERS-1:0][WAYS-1:0] pending_tx_bank_r;
-  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_rp_offset_r;
-  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_tx_offset_r;
+  booking_t [REQUESTERS-1:0] booking_r;
+  booking_t alt_booking_r;
+  logic alt_booked_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
+      alt_booked_r <= 1'b0;
     end else begin
       pending_r <= o_grant;
       if (o_alt_grant) pending_r[REQ_MAIN] <= 1'b1;
+      alt_booked_r <= o_alt_grant;
     end
   end
 
-  // A granted alternate takes the main slot's pending register
-  bank_req_t [REQUESTERS-1:0] booking;
-
-  always_comb begin
-    booking = i_req;
-    if (!o_grant[REQ_MAIN]) booking[REQ_MAIN] = i_alt_req;
-  end
-
+  // Every request is kept, and the main slot's alternate beside it, so that
+  // no grant selects what the registers load
   always_ff @(posedge i_clk) begin
     for (int req = 0; req < REQUESTERS; req++) begin
-      for (int bank = 0; bank < WAYS; bank++) begin
-        pending_rp_bank_r[req][bank] <= booking[req].rp_write && (booking[req].bank == WAY_W'(bank));
-        pending_tx_bank_r[req][bank] <= booking[req].tx_write && (booking[req].bank == WAY_W'(bank));
-      end
-      pending_rp_offset_r[req] <= booking[req].rp_offset;
-      pending_tx_offset_r[req] <= booking[req].tx_offset;
+      booking_r[req] <= booking_of(i_req[req].bank, i_req[req].rp_write, i_req[req].rp_offset,
+                                   i_req[req].tx_write, i_req[req].tx_offset);
     end
+    alt_booking_r <= booking_of(i_alt_req.bank, i_alt_req.rp_write, i_alt_req.rp_offset,
+                                i_alt_req.tx_write, i_alt_req.tx_offset);
+  end
+
+  // A granted alternate takes the main slot's pending write
+  booking_t [REQUESTERS-1:0] pending;
+
+  always_comb begin
+    pending = booking_r;
+    if (alt_booked_r) pending[REQ_MAIN] = alt_booking_r;
   end
 
   // Table bits of the pending writes, as the tables would hold them now: a
@@ -151,15 +173,11 @@ module gv_bank_sched
     for (int req = 0; req < REQUESTERS; req++) begin
       logic [SLOTS-1:0] rp_due;
       logic [SLOTS-1:0] tx_due;
-      rp_due = SLOTS'((HORIZON'(1) << pending_rp_offset_r[req]) >> 1);
-      tx_due = SLOTS'((HORIZON'(1) << pending_tx_offset_r[req]) >> 1);
+      rp_due = SLOTS'((HORIZON'(1) << pending[req].rp_offset) >> 1);
+      tx_due = SLOTS'((HORIZON'(1) << pending[req].tx_offset) >> 1);
       for (int bank = 0; bank < WAYS; bank++) begin
-        if (pending_r[req] && pending_rp_bank_r[req][bank]) begin
-          rp_pending[bank] |= rp_due;
-        end
-        if (pending_r[req] && pending_tx_bank_r[req][bank]) begin
-          tx_pending[bank] |= tx_due;
-        end
+        if (pending_r[req] && pending[req].rp_bank[bank]) rp_pending[bank] |= rp_due;
+        if (pending_r[req] && pending[req].tx_bank[bank]) tx_pending[bank] |= tx_due;
       end
     end
   end
