@@ -104,32 +104,28 @@ module gv_bank_sched
     end
   end
 
-  // Grants of the last cycle. Their writes join the tables a cycle late, so
-  // that a grant drives a few flops instead of every table bit.
-  typedef struct packed {
-    logic [WAYS-1:0]     rp_bank;
-    logic [OFFSET_W-1:0] rp_offset;
-    logic [WAYS-1:0]     tx_bank;
-    logic [OFFSET_W-1:0] tx_offset;
-  } booking_t;
+  // Write offsets of the requests, one-hot, none for an array a request does
+  // not write. A lookup reads bits 0 to SLOTS - 1, a booking bits 1 and up.
+  logic [REQUESTERS-1:0][HORIZON-1:0] rp_at;
+  logic [REQUESTERS-1:0][HORIZON-1:0] tx_at;
 
-  // The written banks one-hot, none for an array the request does not write
-  function automatic booking_t booking_of(logic [WAY_W-1:0] bank, logic rp_write,
-                                          logic [OFFSET_W-1:0] rp_offset, logic tx_write,
-                                          logic [OFFSET_W-1:0] tx_offset);
-    booking_t booking;
-    for (int way = 0; way < WAYS; way++) begin
-      booking.rp_bank[way] = rp_write && (bank == WAY_W'(way));
-      booking.tx_bank[way] = tx_write && (bank == WAY_W'(way));
+  always_comb begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      rp_at[req] = i_req[req].rp_write ? (HORIZON'(1) << i_req[req].rp_offset) : '0;
+      tx_at[req] = i_req[req].tx_write ? (HORIZON'(1) << i_req[req].tx_offset) : '0;
     end
-    booking.rp_offset = rp_offset;
-    booking.tx_offset = tx_offset;
-    return booking;
-  endfunction
+  end
 
+  // Grants of the last cycle. Their writes join the tables a cycle late, so
+  // that a grant drives a few flops instead of every table bit. The offsets
+  // are kept decoded, so that the pending table bits are two gates behind
+  // flops. The alternate books with the main request's offsets, which are
+  // its own (a_alt_writes), and only its bank is kept beside the main one.
   logic [REQUESTERS-1:0] pending_r;
-  booking_t [REQUESTERS-1:0] booking_r;
-  booking_t alt_booking_r;
+  logic [REQUESTERS-1:0][WAYS-1:0] pending_bank_r;
+  logic [REQUESTERS-1:0][SLOTS-1:0] pending_rp_due_r;
+  logic [REQUESTERS-1:0][SLOTS-1:0] pending_tx_due_r;
+  logic [WAYS-1:0] alt_bank_r;
   logic alt_booked_r;
 
   always_ff @(posedge i_clk) begin
@@ -143,41 +139,36 @@ module gv_bank_sched
     end
   end
 
-  // Every request is kept, and the main slot's alternate beside it, so that
-  // no grant selects what the registers load
   always_ff @(posedge i_clk) begin
     for (int req = 0; req < REQUESTERS; req++) begin
-      booking_r[req] <= booking_of(i_req[req].bank, i_req[req].rp_write, i_req[req].rp_offset,
-                                   i_req[req].tx_write, i_req[req].tx_offset);
+      for (int bank = 0; bank < WAYS; bank++) begin
+        pending_bank_r[req][bank] <= (i_req[req].bank == WAY_W'(bank));
+      end
+      pending_rp_due_r[req] <= rp_at[req][HORIZON-1:1];
+      pending_tx_due_r[req] <= tx_at[req][HORIZON-1:1];
     end
-    alt_booking_r <= booking_of(i_alt_req.bank, i_alt_req.rp_write, i_alt_req.rp_offset,
-                                i_alt_req.tx_write, i_alt_req.tx_offset);
-  end
-
-  // A granted alternate takes the main slot's pending write
-  booking_t [REQUESTERS-1:0] pending;
-
-  always_comb begin
-    pending = booking_r;
-    if (alt_booked_r) pending[REQ_MAIN] = alt_booking_r;
+    for (int bank = 0; bank < WAYS; bank++) begin
+      alt_bank_r[bank] <= (i_alt_req.bank == WAY_W'(bank));
+    end
   end
 
   // Table bits of the pending writes, as the tables would hold them now: a
   // write booked at offset k a cycle ago is due in k - 1 cycles
+  logic [REQUESTERS-1:0][WAYS-1:0] pending_bank;
   logic [WAYS-1:0][SLOTS-1:0] rp_pending;
   logic [WAYS-1:0][SLOTS-1:0] tx_pending;
 
   always_comb begin
+    pending_bank = pending_bank_r;
+    if (alt_booked_r) pending_bank[REQ_MAIN] = alt_bank_r;
     rp_pending = '0;
     tx_pending = '0;
     for (int req = 0; req < REQUESTERS; req++) begin
-      logic [SLOTS-1:0] rp_due;
-      logic [SLOTS-1:0] tx_due;
-      rp_due = SLOTS'((HORIZON'(1) << pending[req].rp_offset) >> 1);
-      tx_due = SLOTS'((HORIZON'(1) << pending[req].tx_offset) >> 1);
       for (int bank = 0; bank < WAYS; bank++) begin
-        if (pending_r[req] && pending[req].rp_bank[bank]) rp_pending[bank] |= rp_due;
-        if (pending_r[req] && pending[req].tx_bank[bank]) tx_pending[bank] |= tx_due;
+        if (pending_r[req] && pending_bank[req][bank]) begin
+          rp_pending[bank] |= pending_rp_due_r[req];
+          tx_pending[bank] |= pending_tx_due_r[req];
+        end
       end
     end
   end
@@ -194,13 +185,9 @@ module gv_bank_sched
 
   always_comb begin
     for (int req = 0; req < REQUESTERS; req++) begin
-      logic [SLOTS-1:0] rp_at;
-      logic [SLOTS-1:0] tx_at;
-      rp_at = SLOTS'(HORIZON'(1) << i_req[req].rp_offset);
-      tx_at = SLOTS'(HORIZON'(1) << i_req[req].tx_offset);
       for (int bank = 0; bank < WAYS; bank++) begin
-        booked[req][bank] = (i_req[req].rp_write && (|(rp_booked[bank] & rp_at)))
-            || (i_req[req].tx_write && (|(tx_booked[bank] & tx_at)));
+        booked[req][bank] = (|(rp_booked[bank] & rp_at[req][SLOTS-1:0]))
+            || (|(tx_booked[bank] & tx_at[req][SLOTS-1:0]));
       end
       able[req] = i_req[req].valid && !booked[req][i_req[req].bank];
     end
