@@ -34,10 +34,14 @@ module gv_bank_sched
   // doorbell waits delays its node and the doorbells behind it
   localparam int LIGHT_AGE_LIMIT = 1;
 
-  logic [WAYS-1:0][HORIZON-1:0] rp_table_r;
-  logic [WAYS-1:0][HORIZON-1:0] rp_table_nxt;
-  logic [WAYS-1:0][HORIZON-1:0] tx_table_r;
-  logic [WAYS-1:0][HORIZON-1:0] tx_table_nxt;
+  // Table bit k of a bank is a write due in k cycles. A write is booked at
+  // most HORIZON - 1 cycles ahead, and a cycle passes before it joins.
+  localparam int SLOTS = HORIZON - 1;
+
+  logic [WAYS-1:0][SLOTS-1:0] rp_table_r;
+  logic [WAYS-1:0][SLOTS-1:0] rp_table_nxt;
+  logic [WAYS-1:0][SLOTS-1:0] tx_table_r;
+  logic [WAYS-1:0][SLOTS-1:0] tx_table_nxt;
   logic [AGE_W-1:0] main_wait_r;
   logic [AGE_W-1:0] light_wait_r;
   logic main_aged;
@@ -60,26 +64,27 @@ module gv_bank_sched
     ahead[REQ_MAIN][REQ_LIGHT] = !light_aged;
   end
 
-  // Pair clashes, leaving out the valids, which come last
+  // Pair clashes, leaving out the valids, which come last. A clash is
+  // symmetric, so each pair is worked out once.
   logic [REQUESTERS-1:0][REQUESTERS-1:0] clash;
 
   always_comb begin
+    clash = '0;
     for (int first = 0; first < REQUESTERS; first++) begin
-      for (int second = 0; second < REQUESTERS; second++) begin
+      for (int second = first + 1; second < REQUESTERS; second++) begin
         logic same_bank;
         same_bank = (i_req[first].bank == i_req[second].bank);
-        clash[first][second] = (first != second) && (
-            (same_bank && i_req[first].rp_read && i_req[second].rp_read)
+        clash[first][second] = (same_bank && i_req[first].rp_read && i_req[second].rp_read)
             || (same_bank && i_req[first].tx_read && i_req[second].tx_read)
             || (i_req[first].np2_read && i_req[second].np2_read)
             || (same_bank && i_req[first].rp_write && i_req[second].rp_write
                 && (i_req[first].rp_offset == i_req[second].rp_offset))
             || (same_bank && i_req[first].tx_write && i_req[second].tx_write
-                && (i_req[first].tx_offset == i_req[second].tx_offset)));
+                && (i_req[first].tx_offset == i_req[second].tx_offset));
+        clash[second][first] = clash[first][second];
       end
     end
   end
-
 
   // Clashes of the alternate, which never goes with the main request
   logic [REQUESTERS-1:0] alt_clash;
@@ -99,85 +104,90 @@ module gv_bank_sched
     end
   end
 
+  // Write offsets of the requests, one-hot, none for an array a request does
+  // not write. A lookup reads bits 0 to SLOTS - 1, a booking bits 1 and up.
+  logic [REQUESTERS-1:0][HORIZON-1:0] rp_at;
+  logic [REQUESTERS-1:0][HORIZON-1:0] tx_at;
+
+  always_comb begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      rp_at[req] = i_req[req].rp_write ? (HORIZON'(1) << i_req[req].rp_offset) : '0;
+      tx_at[req] = i_req[req].tx_write ? (HORIZON'(1) << i_req[req].tx_offset) : '0;
+    end
+  end
+
   // Grants of the last cycle. Their writes join the tables a cycle late, so
-  // that a grant drives a few flops instead of every table bit.
+  // that a grant drives a few flops instead of every table bit. The offsets
+  // are kept decoded, so that the pending table bits are two gates behind
+  // flops. The alternate books with the main request's offsets, which are
+  // its own (a_alt_writes), and only its bank is kept beside the main one.
   logic [REQUESTERS-1:0] pending_r;
-  logic [REQUESTERS-1:0][WAYS-1:0] pending_rp_bank_r;
-  logic [REQUESTERS-1:0][WAYS-1:0] pending_tx_bank_r;
-  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_rp_slot_r;
-  logic [REQUESTERS-1:0][OFFSET_W-1:0] pending_tx_slot_r;
+  logic [REQUESTERS-1:0][WAYS-1:0] pending_bank_r;
+  logic [REQUESTERS-1:0][SLOTS-1:0] pending_rp_due_r;
+  logic [REQUESTERS-1:0][SLOTS-1:0] pending_tx_due_r;
+  logic [WAYS-1:0] alt_bank_r;
+  logic alt_booked_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
+      alt_booked_r <= 1'b0;
     end else begin
       pending_r <= o_grant;
       if (o_alt_grant) pending_r[REQ_MAIN] <= 1'b1;
+      alt_booked_r <= o_alt_grant;
     end
-  end
-
-  // A granted alternate takes the main slot's pending register
-  bank_req_t [REQUESTERS-1:0] booking;
-
-  always_comb begin
-    booking = i_req;
-    if (!o_grant[REQ_MAIN]) booking[REQ_MAIN] = i_alt_req;
   end
 
   always_ff @(posedge i_clk) begin
     for (int req = 0; req < REQUESTERS; req++) begin
       for (int bank = 0; bank < WAYS; bank++) begin
-        pending_rp_bank_r[req][bank] <= booking[req].rp_write && (booking[req].bank == WAY_W'(bank));
-        pending_tx_bank_r[req][bank] <= booking[req].tx_write && (booking[req].bank == WAY_W'(bank));
+        pending_bank_r[req][bank] <= (i_req[req].bank == WAY_W'(bank));
       end
-      pending_rp_slot_r[req] <= booking[req].rp_offset - 1'b1;
-      pending_tx_slot_r[req] <= booking[req].tx_offset - 1'b1;
+      pending_rp_due_r[req] <= rp_at[req][HORIZON-1:1];
+      pending_tx_due_r[req] <= tx_at[req][HORIZON-1:1];
+    end
+    for (int bank = 0; bank < WAYS; bank++) begin
+      alt_bank_r[bank] <= (i_alt_req.bank == WAY_W'(bank));
     end
   end
 
-  // Table bits of the pending writes, as the tables would hold them now
-  logic [WAYS-1:0][HORIZON-1:0] rp_pending;
-  logic [WAYS-1:0][HORIZON-1:0] tx_pending;
+  // Table bits of the pending writes, as the tables would hold them now: a
+  // write booked at offset k a cycle ago is due in k - 1 cycles
+  logic [REQUESTERS-1:0][WAYS-1:0] pending_bank;
+  logic [WAYS-1:0][SLOTS-1:0] rp_pending;
+  logic [WAYS-1:0][SLOTS-1:0] tx_pending;
 
   always_comb begin
+    pending_bank = pending_bank_r;
+    if (alt_booked_r) pending_bank[REQ_MAIN] = alt_bank_r;
     rp_pending = '0;
     tx_pending = '0;
     for (int req = 0; req < REQUESTERS; req++) begin
       for (int bank = 0; bank < WAYS; bank++) begin
-        for (int slot = 0; slot < HORIZON; slot++) begin
-          if (pending_r[req] && pending_rp_bank_r[req][bank]
-              && (pending_rp_slot_r[req] == OFFSET_W'(slot))) begin
-            rp_pending[bank][slot] = 1'b1;
-          end
-          if (pending_r[req] && pending_tx_bank_r[req][bank]
-              && (pending_tx_slot_r[req] == OFFSET_W'(slot))) begin
-            tx_pending[bank][slot] = 1'b1;
-          end
+        if (pending_r[req] && pending_bank[req][bank]) begin
+          rp_pending[bank] |= pending_rp_due_r[req];
+          tx_pending[bank] |= pending_tx_due_r[req];
         end
       end
     end
   end
 
-  // Promised writes, looked up by offset for every bank and then by bank
+  // Promised writes, tables and pending writes together, looked up by offset
+  // for every bank and then by bank
+  logic [WAYS-1:0][SLOTS-1:0] rp_booked;
+  logic [WAYS-1:0][SLOTS-1:0] tx_booked;
   logic [REQUESTERS-1:0][WAYS-1:0] booked;
   logic [REQUESTERS-1:0] able;
+
+  assign rp_booked = rp_table_r | rp_pending;
+  assign tx_booked = tx_table_r | tx_pending;
 
   always_comb begin
     for (int req = 0; req < REQUESTERS; req++) begin
       for (int bank = 0; bank < WAYS; bank++) begin
-        logic rp_pending_hit;
-        logic tx_pending_hit;
-        rp_pending_hit = 1'b0;
-        tx_pending_hit = 1'b0;
-        for (int other = 0; other < REQUESTERS; other++) begin
-          rp_pending_hit |= pending_r[other] && pending_rp_bank_r[other][bank]
-              && (pending_rp_slot_r[other] == i_req[req].rp_offset);
-          tx_pending_hit |= pending_r[other] && pending_tx_bank_r[other][bank]
-              && (pending_tx_slot_r[other] == i_req[req].tx_offset);
-        end
-        booked[req][bank] = (i_req[req].rp_write
-            && (rp_table_r[bank][i_req[req].rp_offset] || rp_pending_hit))
-            || (i_req[req].tx_write && (tx_table_r[bank][i_req[req].tx_offset] || tx_pending_hit));
+        booked[req][bank] = (|(rp_booked[bank] & rp_at[req][SLOTS-1:0]))
+            || (|(tx_booked[bank] & tx_at[req][SLOTS-1:0]));
       end
       able[req] = i_req[req].valid && !booked[req][i_req[req].bank];
     end
@@ -213,8 +223,8 @@ module gv_bank_sched
   // Booked writes move a cycle closer
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      rp_table_nxt[bank] = (rp_table_r[bank] | rp_pending[bank]) >> 1;
-      tx_table_nxt[bank] = (tx_table_r[bank] | tx_pending[bank]) >> 1;
+      rp_table_nxt[bank] = rp_booked[bank] >> 1;
+      tx_table_nxt[bank] = tx_booked[bank] >> 1;
     end
   end
 
@@ -242,8 +252,8 @@ module gv_bank_sched
 
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      o_rp_write_due[bank] = rp_table_r[bank][0] || rp_pending[bank][0];
-      o_tx_write_due[bank] = tx_table_r[bank][0] || tx_pending[bank][0];
+      o_rp_write_due[bank] = rp_booked[bank][0];
+      o_tx_write_due[bank] = tx_booked[bank][0];
     end
   end
 
