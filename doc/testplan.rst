@@ -700,6 +700,47 @@ Tests
        of the completion, and around it. ``o_rx_ready`` must stay high, at least 20 CNPs at each
        offset from 1 to 4 behind each port, and read-backs and counters after each window
      - ``test_mix``
+   * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
+     - 4, 64 or 4,096 resident QPs (``QP_COUNT`` the same, so sweeper visits hit) with
+       ``HOLDOFF * 2^TB_SHIFT`` at 32 cycles. Three fixed seeds, each with a zero ``TPB`` and the line's
+       (4,096 QPs only zero), 1,500 or 2,000 cycles each. A receive event in every cycle (CE marks, CNPs
+       and others), every QP backlogged with completions back 1 to 8 cycles after their grants, a
+       doorbell offered in every cycle, and CNPs planned 0 to 4 cycles behind completions and doorbells
+       of their QP. ``o_rx_ready`` must stay high, at least 10 CNPs at each offset behind each port,
+       no miss, read-backs and counters after each window
+     - ``test_targets``
+   * - ``TargetRxBelowCondition``
+     - The 64-QP traffic of ``TargetRx64Qps`` with ``HOLDOFF * 2^TB_SHIFT`` at 16, 8 and 0 cycles. The
+       cycles with ``o_rx_ready`` low are logged only. At least 20 handled cuts must come closer than 32
+       cycles to the previous cut of their QP, and the model checks hold
+     - ``test_targets``
+   * - ``TargetCnpBehindDoorbell``, ``TargetCnpBehindDoorbellLoaded``
+     - The ``PerfCnpToRate`` measurement with the CNP 1 to 14 cycles behind a doorbell of its QP. The
+       doorbell either takes a node, and the completion of its grant (more work left) is the probe, or
+       merges into a QP whose grant is out, and the held completion is the probe, 0 or 8 cycles after
+       the CNP. 200 QPs, idle line, or 150 of them in class 1 backlogged with a completion offered in
+       every cycle and a doorbell of one of them in every free cycle (loaded). Class 1 is paused
+       around each trial so the probe never waits for a grant slot. A loaded pair whose delay puts the
+       cut past the target runs up to three times, and the smallest delay counts. The cut rate must be
+       usable within 20 cycles
+     - ``test_targets``
+   * - ``TargetCnpBehindCompletionLoaded``
+     - The same loaded ports, with the CNP 3 cycles before to 14 after a completion of its QP. The
+       completion is the probe up to its own edge, a doorbell 0, 4 or 8 cycles after the CNP after it
+     - ``test_targets``
+   * - ``TargetTransmit4096Qps``
+     - 4,096 resident QPs of eight classes, all backlogged with 64-byte grants at a zero ``TPB``,
+       completions back 2 to 8 cycles after their grants, a doorbell offered in every cycle, sweeper
+       visits, no receive traffic. Over 6,000 cycles ``o_cpl_ready`` and ``o_db_ready`` must be high in
+       every cycle, completions must be offered in nine cycles in ten, and no grant slot may be lost.
+       No miss, read-backs and counters after the drain
+     - ``test_targets``
+   * - ``TargetOrderReads40k``, ``TargetOrderReadsJitter40k``
+     - The traffic of ``HoldRandomSlowInOrder`` (280 QPs thrashing 40 sets) behind reads of 40,000
+       cycles, or of 5,000 to 40,000 returning out of order. Counters, equations and 40 read-backs
+       against the model, at least 100 evictions, no hold without a read outstanding or recently
+       returned, and every hold ended within 4,096 cycles of the last read issued before its end
+     - ``test_targets``
 
 Order hold at the ports
 -----------------------
@@ -782,6 +823,11 @@ Requirement targets and corner cases
        ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``
    * - CNP latency
      - ``PerfCnpToRate``, ``PerfCnpToRateDecayed``, ``PerfCnpLatency``
+   * - The same targets with the completion and doorbell ports at full rate, and order behind reads of
+       40,000 cycles
+     - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``, ``TargetRxBelowCondition``,
+       ``TargetTransmit4096Qps``, ``TargetCnpBehindDoorbell``, ``TargetCnpBehindDoorbellLoaded``,
+       ``TargetCnpBehindCompletionLoaded``, ``TargetOrderReads40k``, ``TargetOrderReadsJitter40k``
    * - Pacing accuracy
      - ``PerfPacing*``, ``MeasurePacing``
    * - CNP for a context being written back
@@ -1063,6 +1109,21 @@ top-level test ran.
        whose completion waits in lane T behind a sweeper visit of its QP
    * - ``PerfGrantRateOneSlot``
      - Pass. No lost slot with 2,048 nodes in one level-1 slot
+   * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
+     - Fail. With a doorbell offered in every cycle and every QP backlogged, ``o_rx_ready`` is low in
+       2,821, 2,124 and 1,115 cycles of 9,000, 9,000 and 6,000 over three seeds. About a third of the
+       offered doorbells are taken
+   * - ``TargetTransmit4096Qps``
+     - Fails. ``o_db_ready`` is low in 2,095 of 6,000 cycles and ``o_cpl_ready`` in 73, one every 96
+       cycles. No grant slot is lost (0.988 grants per cycle)
+   * - ``TargetRxBelowCondition``
+     - Pass. At 16, 8 and 0 cycles ``o_rx_ready`` is low in 279, 373 and 356 of 1,500 cycles (logged
+       only)
+   * - ``TargetCnpBehindDoorbell``, ``TargetCnpBehindDoorbellLoaded``, ``TargetCnpBehindCompletionLoaded``
+     - Pass. The cut rate is usable at most 12, 17 and 17 cycles after the CNP. The loaded figures
+       include a few cycles by which the background moves the probe either way
+   * - ``TargetOrderReads40k``, ``TargetOrderReadsJitter40k``
+     - Pass
    * - The other top-level tests, including ``test_cache_cases``
      - Pass
    * - ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``, ``MeasureSinglePacketMessages``

@@ -70,7 +70,6 @@ def full_shape(rng, qp_count, holdoff, tpb):
         "np_interval": rng.choice((0, 4, 16)),
         "holdoff": holdoff,
         "tpb": tpb,
-        "busy": qp_count,
         "group": min(qp_count, 16),
     }
 
@@ -85,6 +84,51 @@ async def full_setup(test, count):
     await env.configure(GRANT_BYTES=512, ALLOW_MIN=64, HOLDOFF=holdoff, NP_INTERVAL=16)
     await create_many(test, sorted(range(count), key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
     return tb_shift, holdoff
+
+
+async def load_window(test, watch, rng, shape, cycles, qpns):
+    """One window of mixed traffic over backlogged QPs, then a drain, read-backs and the counters.
+
+    Every QP holds a node before the window opens, so the completion port runs at the grant rate from
+    the first cycle. The watch is on for the window only. Returns the counter increments.
+    """
+    env = test.env
+    bench = env.bench
+    engine = env.engine
+    model = env.model
+    await env.configure(NP_INTERVAL=shape["np_interval"], HOLDOFF=shape["holdoff"], TPB=shape["tpb"])
+    engine.latency = shape["latency"]
+    for qpn in qpns:
+        engine.configure(qpn, packet=rng.choice((64, 256, 512)))
+        engine.add_work(bench.cycle, qpn, packets=1 << 20)
+    for _ in range(100):
+        if not engine.doorbells and all(model.qps[qpn].node is not None for qpn in qpns):
+            break
+        await env.cycles(200)
+    else:
+        bench.fail("test defect: not every QP got a node within 20,000 cycles")
+        env.check()
+    before = await env.read_counters()
+    watch.active = True
+    mixer = test_mix.Mixer(env, rng, shape, cycles, qpns)
+    while mixer.running():
+        await env.cycles(1)
+    watch.active = False
+    for qpn in qpns:
+        engine.stop(qpn)
+    await env.drain(limit=40000)
+    mixer.detach()
+    for qpn in (qpns if len(qpns) <= 8 else rng.sample(qpns, 8)):
+        await env.read_qp(qpn)
+    seen = await env.check_counters()
+    if seen["CACHE_MISSES"] != before["CACHE_MISSES"]:
+        bench.fail(f"{seen['CACHE_MISSES'] - before['CACHE_MISSES']} misses, so not every context was resident")
+    delta = {name: seen[name] - before[name] for name in ("CE_RX", "CNP_RX", "CNP_HANDLED", "COMPLETIONS",
+                                                          "DOORBELLS")}
+    if not delta["COMPLETIONS"] or not delta["CNP_HANDLED"]:
+        bench.fail(f"no completion or no handled CNP in the window: {delta}")
+    env.check()
+    return delta
 
 
 class RxFullLoad(GvTest):
@@ -105,18 +149,26 @@ class RxFullLoad(GvTest):
         tb_shift, holdoff = await full_setup(self, count)
         qpns = list(range(count))
         watch = test_mix.MixWatch(bench)
+        watched = [0]
+
+        def tally(cycle):
+            watched[0] += watch.active
+
+        bench.listeners.append(tally)
         cuts = record_cuts(env)
         start = bench.cycle
         for seed in self.seeds:
             rng = env.random(seed)
             for tpb in self.tpbs:
                 shape = full_shape(rng, count, holdoff, 0 if tpb == "zero" else tpb_for(env.model.build, tb_shift))
-                offered = bench.db.accepted
                 low = len(watch.rx_low)
-                await test_mix.mix_window(self, watch, rng, shape, self.cycles, qpns)
-                self.logger.info(f"seed {seed}, TPB {tpb}: o_rx_ready low in {len(watch.rx_low) - low} cycles, "
-                                 f"{bench.db.accepted - offered} doorbells")
+                delta = await load_window(self, watch, rng, shape, self.cycles, qpns)
+                self.logger.info(f"seed {seed}, TPB {tpb}: o_rx_ready low in {len(watch.rx_low) - low} of "
+                                 f"{self.cycles} cycles, taken in the window and its drain {delta}")
         # A hold-off in whole ticks lets two cuts of a QP come up to a tick less than 32 cycles apart
+        taken = {port: sum(1 for entry in watch.taken.values() if port in entry) for port in ("cpl", "db")}
+        self.logger.info(f"{watched[0]} cycles watched, o_rx_ready low in {len(watch.rx_low)}, completions taken in "
+                         f"{taken['cpl']} and doorbells in {taken['db']}")
         gaps = closest_cuts(cuts, start)
         near = sum(1 for gap in gaps if gap < CUT_LOOP + (2 << tb_shift))
         self.logger.info(f"{near} handled cuts within two ticks of the cut-loop limit after the last cut of "
@@ -164,7 +216,7 @@ class TargetRxBelowCondition(GvTest):
             rng = env.random(seed)
             start = bench.cycle
             low = len(watch.rx_low)
-            await test_mix.mix_window(self, watch, rng, full_shape(rng, count, holdoff, 0), 1500, qpns)
+            await load_window(self, watch, rng, full_shape(rng, count, holdoff, 0), 1500, qpns)
             gaps = closest_cuts(cuts, start)
             close = sum(1 for gap in gaps if gap < CUT_LOOP)
             report.append((holdoff << tb_shift, len(watch.rx_low) - low, close))
@@ -291,7 +343,7 @@ class CnpLatency(GvTest):
         rerun = 0
         for kind, j, d in self.cases:
             # The background moves the probe's own time by a few cycles either way, so a pair that
-            # shows a delay runs again, and the smallest delay of up to three pairs counts
+            # shows a delay past the target runs again, and the smallest delay of up to three pairs counts
             best = None
             for attempt in range(self.attempts):
                 rerun += attempt > 0
@@ -306,13 +358,13 @@ class CnpLatency(GvTest):
                 late = seen["total"] - base["total"]
                 if best is None or late < best[1]:
                     best = (seen["d"], late, base["total"])
-                if late <= self.noise:
+                if late <= self.noise or seen["d"] + late <= self.target:
                     break
             offset, late, total = best
             table.append((kind, j, offset, total, late))
             if late > self.noise:
                 results.setdefault((kind, j), []).append(offset + late)
-        self.logger.info(f"{rerun} pairs of trials run again after a delay")
+        self.logger.info(f"{rerun} pairs of trials run again after a delay past the target")
         self.logger.info(f"(kind, j, d, probe offer to grant without the CNP, extra cycles with it): {table}")
         report = {case: max(values) for case, values in results.items()}
         self.logger.info(f"CNP to cut rate usable at the ports, cycles by (kind, j): {report or 'no delay seen'}")
@@ -447,7 +499,9 @@ class CnpLatency(GvTest):
                 "load": load}
 
 
-DOORBELL_CASES = [(kind, j, d) for kind in ("db", "merge") for j in range(1, 15) for d in (0, 8)]
+# The db probe can only follow the grant of the doorbell, about 20 cycles after it, so it needs no
+# further offset
+DOORBELL_CASES = [("db", j, 0) for j in range(1, 15)] + [("merge", j, d) for j in range(1, 15) for d in (0, 8)]
 
 
 @pyuvm.test()
