@@ -704,10 +704,11 @@ Tests
      - 4, 64 or 4,096 resident QPs (``QP_COUNT`` the same, so sweeper visits hit) with
        ``HOLDOFF * 2^TB_SHIFT`` at 32 cycles. Three fixed seeds, each with a zero ``TPB`` and the line's
        (4,096 QPs only zero), 1,500 or 2,000 cycles each. A receive event in every cycle (CE marks, CNPs
-       and others), every QP backlogged with completions back 1 to 8 cycles after their grants, a
-       doorbell offered in every cycle, and CNPs planned 0 to 4 cycles behind completions and doorbells
-       of their QP. ``o_rx_ready`` must stay high, at least 10 CNPs at each offset behind each port,
-       no miss, read-backs and counters after each window
+       and others), every QP (1,024 of the 4,096) backlogged with completions back 1 to 8 cycles after
+       their grants and a node held before each window, a doorbell offered in every cycle, and CNPs
+       planned 0 to 4 cycles behind completions and doorbells of their QP. ``o_rx_ready`` must stay
+       high, at least 10 CNPs at each offset behind each port, no miss, read-backs and counters after
+       each window
      - ``test_targets``
    * - ``TargetRxBelowCondition``
      - The 64-QP traffic of ``TargetRx64Qps`` with ``HOLDOFF * 2^TB_SHIFT`` at 16, 8 and 0 cycles. The
@@ -1110,8 +1111,8 @@ top-level test ran.
    * - ``PerfGrantRateOneSlot``
      - Pass. No lost slot with 2,048 nodes in one level-1 slot
    * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
-     - Fail. With a doorbell offered in every cycle and every QP backlogged, ``o_rx_ready`` is low in
-       2,821, 2,124 and 1,115 cycles of 9,000, 9,000 and 6,000 over three seeds. About a third of the
+     - Fail. With a doorbell offered in every cycle and the QPs backlogged, ``o_rx_ready`` is low in
+       2,821, 2,124 and 1,146 cycles of 9,000, 9,000 and 6,000 over three seeds. About a third of the
        offered doorbells are taken
    * - ``TargetTransmit4096Qps``
      - Fails. ``o_db_ready`` is low in 2,095 of 6,000 cycles and ``o_cpl_ready`` in 73, one every 96

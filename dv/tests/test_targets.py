@@ -56,7 +56,7 @@ def closest_cuts(cuts, since):
 
 
 def full_shape(rng, qp_count, holdoff, tpb):
-    """Receive events in every cycle, a doorbell in every cycle, every QP backlogged."""
+    """Receive events in every cycle and a doorbell in every cycle."""
     return {
         "ce": rng.uniform(0.3, 0.5),
         "cnp": rng.uniform(0.2, 0.4),
@@ -86,11 +86,11 @@ async def full_setup(test, count):
     return tb_shift, holdoff
 
 
-async def load_window(test, watch, rng, shape, cycles, qpns):
-    """One window of mixed traffic over backlogged QPs, then a drain, read-backs and the counters.
+async def load_window(test, watch, rng, shape, cycles, qpns, backlog):
+    """One window of mixed traffic over qpns, then a drain, read-backs and the counters.
 
-    Every QP holds a node before the window opens, so the completion port runs at the grant rate from
-    the first cycle. The watch is on for the window only. Returns the counter increments.
+    Every QP of backlog holds a node before the window opens, so the completion port runs at the grant
+    rate from the first cycle. The watch is on for the window only. Returns the counter increments.
     """
     env = test.env
     bench = env.bench
@@ -98,11 +98,11 @@ async def load_window(test, watch, rng, shape, cycles, qpns):
     model = env.model
     await env.configure(NP_INTERVAL=shape["np_interval"], HOLDOFF=shape["holdoff"], TPB=shape["tpb"])
     engine.latency = shape["latency"]
-    for qpn in qpns:
+    for qpn in backlog:
         engine.configure(qpn, packet=rng.choice((64, 256, 512)))
         engine.add_work(bench.cycle, qpn, packets=1 << 20)
     for _ in range(100):
-        if not engine.doorbells and all(model.qps[qpn].node is not None for qpn in qpns):
+        if not engine.doorbells and all(model.qps[qpn].node is not None for qpn in backlog):
             break
         await env.cycles(200)
     else:
@@ -114,7 +114,7 @@ async def load_window(test, watch, rng, shape, cycles, qpns):
     while mixer.running():
         await env.cycles(1)
     watch.active = False
-    for qpn in qpns:
+    for qpn in backlog:
         engine.stop(qpn)
     await env.drain(limit=40000)
     mixer.detach()
@@ -133,14 +133,16 @@ async def load_window(test, watch, rng, shape, cycles, qpns):
 
 class RxFullLoad(GvTest):
     """Receive events in every cycle over resident QPs with HOLDOFF * 2^TB_SHIFT at 32 cycles, every QP
-    backlogged with completions as fast as grants come back, a doorbell offered in every cycle, CNPs
-    right behind completions and doorbells of their QP and sweeper visits. Several fixed seeds, each
-    with a zero TPB and the line's. o_rx_ready must stay high in every cycle."""
+    (1,024 of 4,096) backlogged with completions as fast as grants come back, a doorbell offered in
+    every cycle, CNPs right behind completions and doorbells of their QP and sweeper visits. Several
+    fixed seeds, each with a zero TPB and the line's. o_rx_ready must stay high in every cycle."""
 
     qp_count = 4
     seeds = (201, 202, 203)
     tpbs = ("zero", "line")
     cycles = 1500
+    # QPs kept backlogged, enough for a completion in nearly every cycle
+    backlog = 1024
 
     async def body(self):
         env = self.env
@@ -162,13 +164,16 @@ class RxFullLoad(GvTest):
             for tpb in self.tpbs:
                 shape = full_shape(rng, count, holdoff, 0 if tpb == "zero" else tpb_for(env.model.build, tb_shift))
                 low = len(watch.rx_low)
-                delta = await load_window(self, watch, rng, shape, self.cycles, qpns)
+                backlog = qpns if count <= self.backlog else sorted(rng.sample(qpns, self.backlog))
+                delta = await load_window(self, watch, rng, shape, self.cycles, qpns, backlog)
                 self.logger.info(f"seed {seed}, TPB {tpb}: o_rx_ready low in {len(watch.rx_low) - low} of "
                                  f"{self.cycles} cycles, taken in the window and its drain {delta}")
-        # A hold-off in whole ticks lets two cuts of a QP come up to a tick less than 32 cycles apart
         taken = {port: sum(1 for entry in watch.taken.values() if port in entry) for port in ("cpl", "db")}
         self.logger.info(f"{watched[0]} cycles watched, o_rx_ready low in {len(watch.rx_low)}, completions taken in "
                          f"{taken['cpl']} and doorbells in {taken['db']}")
+        # A hold-off in whole ticks lets two cuts of a QP come up to a tick less than 32 cycles apart.
+        # Over 4,096 QPs the random groups seldom come back to a QP that soon, so only the smaller
+        # runs must reach the limit.
         gaps = closest_cuts(cuts, start)
         near = sum(1 for gap in gaps if gap < CUT_LOOP + (2 << tb_shift))
         self.logger.info(f"{near} handled cuts within two ticks of the cut-loop limit after the last cut of "
@@ -200,8 +205,8 @@ class TargetRx4096Qps(RxFullLoad):
 class TargetRxBelowCondition(GvTest):
     """The traffic of TargetRx64Qps with HOLDOFF * 2^TB_SHIFT at 16, 8 and 0 cycles, below the cut-loop
     condition. The specification promises no receive throughput there, so the cycles with o_rx_ready
-    low are logged only. The model checks hold as everywhere, and cuts of one QP must come closer than
-    32 cycles, or the run did not reach below the condition."""
+    low are logged only. The model checks hold as everywhere, and cuts of one QP must come closer than the
+    condition allows, or the run did not reach below it."""
 
     async def body(self):
         env = self.env
@@ -216,15 +221,16 @@ class TargetRxBelowCondition(GvTest):
             rng = env.random(seed)
             start = bench.cycle
             low = len(watch.rx_low)
-            await load_window(self, watch, rng, full_shape(rng, count, holdoff, 0), 1500, qpns)
+            await load_window(self, watch, rng, full_shape(rng, count, holdoff, 0), 1500, qpns, qpns)
+            # Closer than the condition allows, even with the hold-off rounded to whole ticks
             gaps = closest_cuts(cuts, start)
-            close = sum(1 for gap in gaps if gap < CUT_LOOP)
+            close = sum(1 for gap in gaps if gap <= CUT_LOOP - (1 << tb_shift))
             report.append((holdoff << tb_shift, len(watch.rx_low) - low, close))
             if close < 20:
-                bench.fail(f"only {close} handled cuts closer than {CUT_LOOP} cycles to the last cut of their QP "
-                           f"at HOLDOFF {holdoff}")
+                bench.fail(f"only {close} handled cuts closer than the cut-loop condition allows to the last cut "
+                           f"of their QP at HOLDOFF {holdoff}")
         self.logger.info(f"below the cut-loop condition (HOLDOFF * 2^TB_SHIFT cycles, cycles with o_rx_ready low, "
-                         f"cuts closer than {CUT_LOOP} cycles): {report}")
+                         f"cuts closer than the condition allows): {report}")
         env.check()
 
 
