@@ -712,8 +712,9 @@ Tests
      - ``test_targets``
    * - ``TargetRxBelowCondition``
      - The 64-QP traffic of ``TargetRx64Qps`` with ``HOLDOFF * 2^TB_SHIFT`` at 16, 8 and 0 cycles. The
-       cycles with ``o_rx_ready`` low are logged only. At least 20 handled cuts must come closer than 32
-       cycles to the previous cut of their QP, and the model checks hold
+       cycles with ``o_rx_ready`` low are logged only. At least 20 handled cuts must come closer to the
+       previous cut of their QP than the condition allows (28 cycles at ``TB_SHIFT`` 2, because the
+       hold-off is counted in whole ticks), and the model checks hold
      - ``test_targets``
    * - ``TargetCnpBehindDoorbell``, ``TargetCnpBehindDoorbellLoaded``
      - The ``PerfCnpToRate`` measurement with the CNP 1 to 14 cycles behind a doorbell of its QP. The

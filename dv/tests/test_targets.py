@@ -430,11 +430,13 @@ class CnpLatency(GvTest):
         self.env.check()
 
     async def accepted(self, records, qpn, offer):
-        while True:
+        for _ in range(2000):
             taken = [cycle for cycle, number in records if number == qpn and cycle >= offer]
             if taken:
                 return taken[0]
             await self.env.cycles(1)
+        self.env.bench.fail(f"the probe of QP {qpn} offered at cycle {offer} was not taken within 2,000 cycles")
+        self.env.check()
 
     async def trial(self, kind, j, d, with_cnp):
         env = self.env
