@@ -454,10 +454,13 @@ A receive event counts as a CNP, because its kind is not known when the ready is
 mark can be refused while the cut queue is nearly full. The cut queue therefore has 16 entries.
 With a completion of QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
 (``CacheCnpBehindCompletionEveryQp``), each cut waits about ten cycles for the completion's RP
-write, so about twelve cuts are queued at a time, and the receive port still closes in 238 of
-6,000 cycles there, when bank clashes with the main slot let the queue fill (listed in
-``dv/known_issues.txt``). The grant reaches only the inputs of the ready
-flops, never a lookup, so the window credit may count this cycle's issue.
+write, so about twelve cuts are queued at a time. The receive port still closes there in 238 of
+6,000 cycles (listed in ``dv/known_issues.txt``), because bank clashes with the main slot keep the
+cut path below one issue per cycle and the queue slowly fills. A 24-entry queue only brings this
+down to 95 cycles, so we keep 16.
+
+The grant reaches only the inputs of the ready flops, never a lookup, so the window credit may
+count this cycle's issue.
 
 The dispatch stage replaced an entry rule, under which an accepted event waited in front of the
 lanes (the intake's two entries, the main slot's completion skid and the light slot's doorbell skid)
