@@ -726,6 +726,11 @@ Known limitations
   holds its line for eight cycles against that QP's completions.
 * A receive event counts as a CNP for the cut queue credit, so a CE mark is refused while the cut
   queue is nearly full, which a CE mark never was before the dispatch stage.
+* The completion credit keeps about three events of room in front of the four-entry main window,
+  where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
+  port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and
+  in 2 without the flood (none with the skid). A larger window is the likely cure, at the cost of
+  its hazard checks.
 * Every victim is written back; there is no dirty bit.
 * A command closes the receive port for about 20 cycles, from the cycle after its valid until its
   answer, with one open cycle between back-to-back commands.
