@@ -454,10 +454,13 @@ A receive event counts as a CNP, because its kind is not known when the ready is
 mark can be refused while the cut queue is nearly full. The cut queue therefore has 16 entries.
 With a completion of QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
 (``CacheCnpBehindCompletionEveryQp``), each cut waits about ten cycles for the completion's RP
-write, so about twelve cuts are queued at a time, and the receive port still closes in 238 of
-6,000 cycles there, when bank clashes with the main slot let the queue fill (listed in
-``dv/known_issues.txt``). The grant reaches only the inputs of the ready
-flops, never a lookup, so the window credit may count this cycle's issue.
+write, so about twelve cuts are queued at a time. The receive port still closes there in 238 of
+6,000 cycles (listed in ``dv/known_issues.txt``), because bank clashes with the main slot keep the
+cut path below one issue per cycle and the queue slowly fills. A 24-entry queue only brings this
+down to 95 cycles, so we keep 16.
+
+The grant reaches only the inputs of the ready flops, never a lookup, so the window credit may
+count this cycle's issue.
 
 The dispatch stage replaced an entry rule, under which an accepted event waited in front of the
 lanes (the intake's two entries, the main slot's completion skid and the light slot's doorbell skid)
@@ -746,6 +749,11 @@ Known limitations
   holds its line for eight cycles against that QP's completions.
 * A receive event counts as a CNP for the cut queue credit, so a CE mark is refused while the cut
   queue is nearly full, which a CE mark never was before the dispatch stage.
+* The completion credit keeps about three events of room in front of the four-entry main window,
+  where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
+  port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and
+  in 2 without the flood (none with the skid). A larger window is the likely cure, at the cost of
+  its hazard checks.
 * Every victim is written back; there is no dirty bit.
 * A command closes the receive port for about 20 cycles, from the cycle after its valid until its
   answer, with one open cycle between back-to-back commands.
