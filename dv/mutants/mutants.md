@@ -75,6 +75,10 @@ run on. A row that survives is either equivalent, with the reason in
 | M146 | gv_reg_map | rtl/gv_reg_map.sv | 63 | `assign in_counters = (i_addr[11:8] == ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | `assign in_counters = (i_addr[11:8] != ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M147 | gv_reg_map | rtl/gv_reg_map.sv | 240 | `end else if (in_cmd_data) begin` | `end else if (!(in_cmd_data)) begin` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M148 | gv_reg_map | rtl/gv_reg_map.sv | 132 | `o_read_only  = 1'b1;` | `o_read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 57f03b7 |
+| M149 | gv_order_pick | rtl/gv_order_pick.sv | 128 | `assign o_valid = \|group_request;` | `assign o_valid = &group_request;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
+| M150 | gv_order_lists | rtl/gv_order_lists.sv | 115 | `else if (o_done[s]) go_r[s] <= 1'b0;` | `else if (o_done[s]) go_r[s] <= 1'b1;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
+| M151 | gv_order_alloc | rtl/gv_order_alloc.sv | 90 | `for (int l = 0; l < LANES; l++) begin` | `for (int l = 0; l <= LANES; l++) begin` | data | unit/order_queue | equivalent (waived.txt) | b69bbe3 |
+| M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
 | M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
@@ -244,6 +248,14 @@ drew M146 to M148, and M041, M081 and M146 to M148 were run with `run.py --all -
 on 57f03b7. All five are killed, M148 (a read-only register made writable) by `RegAccess` and the
 others by the reset values and the fill error.
 
+The ordering queue then moved into five modules (`gv_order_queue`, `gv_order_alloc`,
+`gv_order_lists`, `gv_order_pick` and `gv_order_stream`). It had no rows, so no row moved or left
+the table. `draw.py --count 4 --units gv_order_queue gv_order_alloc gv_order_lists gv_order_pick
+gv_order_stream`, seed 1, with `unit/order_queue` as the catching test of each, drew M149 to M152,
+and they were run with `run.py --all --jobs 2`, seed 1, on b69bbe3. M149, M150 and M152 are killed
+by `test_random_light`. M151 only adds a loop iteration outside both lane arrays, so it is
+equivalent (`waived.txt`).
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -270,6 +282,9 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 3.6 to 4.2 min | no, time |
 | gv_regs | M041 (M081 in tests:test_errors) | tests:test_regs | 4.8 to 5.4 min | no, time |
 | gv_reg_map | M146, M147, M148 | tests:test_regs | about 5 min | no, time |
+| gv_order_pick | M149, M152 | unit/order_queue | 3.1 to 5.6 min | no, time |
+| gv_order_lists | M150 | unit/order_queue | 3.2 min | no, time |
+| gv_order_alloc | (M151 equivalent) | unit/order_queue | 10 min | no, time |
 | gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.6 to 4.8 min | no, time |
 | gv_rx_intake | M142 (tests:test_np), M143 | unit/rx_intake | 2.0 to 5.6 min | no, time |
 | gv_cmd | M144, M145 | tests:test_cmd | 6.2 to 8.4 min | no, time |
