@@ -133,6 +133,26 @@ lists at once is kept in flops. The RAMs indexed by list cover the whole 7-bit l
 before the first reset a stage register may hold any index, and the RAM wrapper checks every
 address it is given.
 
+The queue is split into five modules.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``gv_order_queue``
+     - The RAMs, the append and replay pipelines, the replay credit and the checks that span the
+       whole queue
+   * - ``gv_order_alloc``
+     - Entry allocation (released entry, spare, fresh counter, free stack) and the lane shares
+   * - ``gv_order_lists``
+     - The flags of every list, ``o_done`` and ``o_drained``
+   * - ``gv_order_pick``
+     - Eligibility and the two-level round robin
+   * - ``gv_order_stream``
+     - One replay stream, instantiated once per lane
+
 .. list-table:: Storage (large build)
    :header-rows: 1
    :widths: 16 26 29 29
@@ -149,32 +169,36 @@ address it is given.
      - 256 x {lane, next entry}, RAM
      - Append stage 1, free push
      - Replay stage 1, free pop
-   * - Tail
-     - 128 x 8, RAM
+   * - Ends, append copy
+     - 128 x {first head, tail}, RAM
      - Append stage 1
      - Append
+   * - Ends, pick copy
+     - 128 x {first head, tail}, RAM
+     - Append stage 1
+     - Pick
    * - Head A
      - 128 x 8, RAM
      - Replay stage 2
      - Pick
-   * - Head B
-     - 128 x 8, RAM
-     - Append stage 1 to an empty list
-     - Pick
-   * - Tail flag
-     - 256 x 1, flops
-     - Append stage 1
-     - Replay stage 1
    * - List flags
-     - 72 x {started, has a head, head in B, head lane, stream, 3-bit outstanding count}, flops
+     - 72 x {started, has a head, head in the ends, head lane, stream, busy}, flops
      - Append stage 1, pick, replay stage 2, stream pops
      - Pick, ``o_done``
+   * - Streams
+     - 2 x 4 x {list, ``PARK_W``}, flops
+     - Replay stage 2
+     - Lanes
 
 An append takes two cycles. In the cycle of the append the payload is written to a newly allocated
-entry and the tail of the list is read. In the next cycle (append stage 1) the entry is linked behind
-the tail, or, when the list has no head, it is written to head RAM B as the new head. Replays write
-the heads they advance to head RAM A, so each head RAM has one writer, and a flag per list says
-which of the two holds the current head.
+entry and the ends of the list are read from the append copy. In the next cycle (append stage 1)
+the entry is linked behind the tail, or, when the list has no head, it becomes the first head. Both
+copies of the ends are written with the new tail, and their head field only changes for a list
+that had no head, so the two copies always hold the same words. Replays write the heads they
+advance to head RAM A, so each head RAM has one writer, and a flag per list says whether the
+current head is the first head in the ends or the one in head RAM A. The flags for the head's RAM
+and lane and for the stream are set together with the head and busy flags and are only looked at
+while those are set, so only the started, head and busy flags are reset.
 
 Replay is a three-cycle pipeline.
 
@@ -185,22 +209,30 @@ Replay is a three-cycle pipeline.
    * - Stage
      - Work
    * - Pick
-     - Eligibility of every list, two-level round robin, read of both head RAMs
+     - Eligibility of every list, two-level round robin, read of head RAM A and the pick copy of the
+       ends
    * - 1
-     - Head entry known. Its payload and link are read, its tail flag says whether it was the last
-       unpicked entry, and the entry is released.
+     - Head entry known. Its payload and link are read, and the entry is released. It was the last
+       unpicked entry of its list when it equals the list's tail.
    * - 2
-     - Head advances to the link (head RAM A), the payload goes into the four-deep output FIFO of
-       its stream
+     - Head advances to the link (head RAM A), the payload goes into the four-deep stream of its
+       lane
 
 A list is eligible when it has been started, has a head, is in neither stage 1 nor stage 2, has
-nothing outstanding on the other stream, and its head's stream has room for one more event in its
-FIFO after those already in the pipeline. The pick is round robin among the eight lists of each
-group and round robin over the nine groups, with a mask register per group and one for the groups.
-A list that stays eligible is therefore picked at least once in every 72 picks. A list can be
-picked again three cycles after its last pick, and the queue as a whole replays one event per
+nothing outstanding on the other stream, and its head's stream has room for one more event after
+those already in the pipeline. The pick is round robin among the eight lists of each group and
+round robin over the nine groups, with a pointer to the last grant per group and one for the
+groups. A list that stays eligible is therefore picked at least once in every 72 picks. A list can
+be picked again three cycles after its last pick, and the queue as a whole replays one event per
 cycle. A list started by ``i_go`` in cycle t shows its first replay on its stream in cycle t + 4. An
 event appended to a started list that has no head can be picked two cycles after the append.
+
+A stream holds its events in slots whose head is always slot 0. A pop moves every slot down by one
+and a push lands in the first free slot, so the replay output comes straight from flops without a
+read multiplexer. The occupied slots are a run of ones from slot 0, so the credit of a lane is read
+from one of them without a count. A list is busy from its pick until its stream takes the last of
+its events. A pop takes the last one when no event behind the head in that stream and nothing in
+stage 1 or 2 belongs to the same list. A pick in the same cycle keeps the list busy.
 
 Entries are recycled without a search. The entry released in stage 1 goes straight to an append in
 the same cycle, if there is one. Otherwise it waits for one cycle as the spare, and the next append
@@ -211,11 +243,13 @@ follows a cycle without an append, so append stage 1 has no link to write, and a
 a cycle without a replay read. After a pop, the new top is taken straight from the link RAM output in
 the next cycle.
 
-Two hazards are covered by forwarding. An append can link behind the last unpicked entry of a list
-in the very cycle in which that entry is in stage 1. The link read does not see the new link, so
-stage 1 passes the new entry to stage 2 as the next head, and the list keeps its head. An append to
-the list that append stage 1 is working on reads a tail that is not yet written, so that tail is
-forwarded from stage 1.
+Three hazards are covered by forwarding. An append can link behind the last unpicked entry of a
+list in the very cycle in which that entry is in stage 1. The link read does not see the new link,
+so stage 1 passes the new entry to stage 2 as the next head, and the list keeps its head. An append
+to the list that append stage 1 is working on reads ends that are not yet written, so they are
+forwarded from stage 1. And the tail that append stage 1 writes in the cycle of a pick is not in
+the pick's read of the ends, so that write is kept for one cycle and stage 1 compares with it
+instead.
 
 We size the store for the 64 MSHRs with about four events each. Each lane has 64 entries of its own
 and the two lanes share the other 128. A lane whose own entries and the shared part are used up is
@@ -228,6 +262,64 @@ in use from its append until its replay stage 1.
 in the cycle of an append to the list and in the cycle after it. ``o_drained`` is the same flag
 without the append of the current cycle, taken from registers only, for a user that combines it
 with its own view of the append.
+
+The queue was reworked to save cells with its ports and their timing unchanged. The tail flag of
+every entry (256 flops) gave way to the compare with the tail in the pick copy of the ends, which
+shares its RAM with the first heads. The outstanding count of every list became a busy flag, the
+two streams replaced ``gv_fifo`` with ``gv_order_stream``, the round-robin masks became pointers
+and the counters were cut to their range. The figures below are from ``make synth
+SYNTH_TOP=gv_order_queue SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=200`` (large-build
+parameters, slow corner after synthesis, standard cells without the macros). Both runs place the
+same nine ``fakeregfile_128x64`` macros.
+
+.. list-table:: Synthesis of the queue alone
+   :header-rows: 1
+   :widths: 36 16 16 16 16
+
+   * - Part
+     - Cells before
+     - Slack before (ps)
+     - Cells after
+     - Slack after (ps)
+   * - ``gv_order_queue`` (own logic)
+     - 8,563
+     - 338.1
+     - 708
+     - 372.1
+   * - ``gv_order_lists``
+     - in the top
+     -
+     - 2,761
+     - 532.0
+   * - ``gv_order_pick``
+     - in the top
+     -
+     - 1,539
+     - 591.7
+   * - ``gv_order_alloc``
+     - in the top
+     -
+     - 391
+     - 763.6
+   * - Streams, each (``gv_fifo`` before, ``gv_order_stream`` after)
+     - 2,374
+     - 907.8 and 961.2
+     - 1,596
+     - 782.0 and 791.3
+   * - Whole queue
+     - 13,320 (1,932 flops)
+     - 338.1
+     - 8,600 (1,499 flops)
+     - 372.1
+
+In both runs the worst path goes from ``i_append_list`` to ``o_done``, between the input and output
+delays of the ports. Inside the queue the tightest paths now start at the pick and end at the read
+addresses of head RAM A and the pick copy of the ends (493.1 ps and 524.2 ps).
+
+The ``sva`` variant of ``dv/unit/order_queue`` runs the proof harness of ``dv/formal/order_queue``
+in Verilator with random legal stimulus at 2, 4 and 72 lists, so every property of the proof is
+also a concurrent assertion in simulation. The harness checks that the driver keeps to the
+environment rules that the proof assumes.
 
 Errors, scrub and reset
 -----------------------
