@@ -124,9 +124,9 @@ module gv_order_queue_formal_tb #(
     refused = 0;
     resets = 0;
     repeat (CYCLES) @(posedge clk);
-    $display("gv_order_queue_formal_tb: %0d lists, %0d entries, %0d cycles, %0d appends,",
-             LISTS, ENTRIES, CYCLES, appends, " %0d replays, %0d with both streams,", replays,
-             both_taken, " %0d cycles with a lane refused, %0d resets", refused, resets);
+    $display("gv_order_queue_formal_tb: %0d lists, %0d entries, %0d cycles, %0d appends,", LISTS,
+             ENTRIES, CYCLES, appends, " %0d replays, %0d with both streams,", replays, both_taken,
+             " %0d cycles with a lane refused, %0d resets", refused, resets);
     if (replays < CYCLES / 5 || both_taken == 0 || refused == 0) $fatal(1, "stimulus too weak");
     $finish;
   end
