@@ -15,7 +15,7 @@ run on. A row that survives is either equivalent, with the reason in
 | id | unit | file | line | old | new | kind | test | status | run on |
 |----|------|------|------|-----|-----|------|------|--------|--------|
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 269 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 86d9cdc |
-| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 146 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 146 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
 | M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 46 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
@@ -24,16 +24,16 @@ run on. A row that survives is either equivalent, with the reason in
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
-| M031 | gv_miss_table | rtl/gv_miss_table.sv | 154 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M031 | gv_miss_table | rtl/gv_miss_table.sv | 154 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 77 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 250 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
+| M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 236 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | c1c767a |
 | M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
-| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 473 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
+| M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 473 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 3207e61 |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 567 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
@@ -244,6 +244,14 @@ drew M146 to M148, and M041, M081 and M146 to M148 were run with `run.py --all -
 on 57f03b7. All five are killed, M148 (a read-only register made writable) by `RegAccess` and the
 others by the reset values and the fill error.
 
+The miss unit was then split into `gv_ctx_miss`, `gv_miss_table` and `gv_miss_read`. The lines of
+M031 and M037 moved to `gv_miss_table.sv`, so their file and unit columns follow them, and
+`run.py --relocate` moved M010 and M045 to their new lines. The four rows were run with
+`run.py --all --jobs 2` and their ids on 3207e61, seed 1. M010, M031 and M037 were killed by
+`test_random_small_cache` as before, and M045 survived as equivalent. Its reason still holds,
+because the unit now selects the QPN of a read error by `captured_write_r` only once `captured_r`
+is set, and both branches that set `captured_r` also write `captured_write_r`.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -261,7 +269,8 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_tombstones | M024 | unit/wheel | 4.0 min | yes |
 | gv_node_pool | M030 | unit/wheel | 3.7 min | yes |
 | gv_bank_sched | M020, M032, M040 | unit/bank_sched | 1.4 to 1.8 min | yes |
-| gv_ctx_miss | M031, M037 (M045 equivalent) | unit/ctx_miss | 2.7 min | no, time |
+| gv_miss_table | M031, M037 | unit/ctx_miss | 3.5 to 3.9 min | no, time |
+| gv_ctx_miss | (M045 equivalent) | unit/ctx_miss | | no, time |
 | gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
 | gv_cut_path | M011, M043 (M016 equivalent) | unit/cache | 4.4 to 5.7 min | no, time |
 | gv_lane_f | M035 | unit/cache | 4.4 min | no, time |
