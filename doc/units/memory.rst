@@ -6,12 +6,31 @@ wait for one is kept in order by ``gv_order_queue``. The lanes see one unit: ``g
 instantiates ``gv_ctx_miss``, which contains the ordering queue and the write-back path
 (``gv_ctx_wb``). The unit owns the whole AXI4 master port to the backing store.
 
+.. list-table:: Modules of the miss unit
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``gv_ctx_miss``
+     - Park stages, error capture, and the instances below
+   * - ``gv_miss_table``
+     - Slot states, the QPN CAM, free slot picks
+   * - ``gv_miss_read``
+     - Read address pipeline, read data, fill RAM, fill queue and fill offer
+   * - ``gv_ctx_wb``
+     - Write slots, write queue, AW, W and B channels, scrub
+   * - ``gv_order_queue``
+     - Lists of parked events and their replay
+
 We keep 72 miss slots. Slots 0 to 63 are the event MSHRs and slots 64 to 71 are the sweeper fetch
 slots. Both builds have the same 72 slots, because the miss rate they are sized for (one miss every
 10 cycles over 1 us of memory latency) does not depend on the number of QPs. A slot holds a QPN, a
 state and one list in the ordering queue. Only the QPNs and states are flops, because they are
 compared in parallel: the QPNs of all active slots form a CAM, and that CAM is what the lanes query
-on every lookup. The fetched context of a slot waits in a RAM until it is installed.
+on every lookup. Nothing else reads the QPN flops. The read side keeps two RAM copies of the slot
+QPNs, written at every allocation, one for the read address and one for the fill. The fetched
+context of a slot waits in a RAM until it is installed.
 
 Normal operation
 ----------------
@@ -53,21 +72,21 @@ the same cycle. Without a free slot the stage leaves only if its QPN hits, and t
 lane waits. A fill handshake for a staged QPN marks the stage resident, as the park queues do,
 because the list can drain before a blocked stage is looked up.
 
-The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context and
-the slot's QPN are written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot)
-and the slot index goes into a four-entry fill queue. The head of the queue is read from the RAM
-into the fill output one cycle later and offered to the lanes on the fill port, so a fill is
-offered two cycles after its beat at the earliest. The RAM output holds the fill until it is taken,
-or until the light slot gives it back with ``i_fill_retry`` because every way of its set is pinned.
-A fill given back is withdrawn and its slot index is pushed to the end of the fill queue in the next
-cycle, so the fills behind it are offered first. RREADY is high while the queue and the fill output
-together hold fewer than four fills, which keeps one queue entry for a fill given back, and it is
-low in the cycle of the push.
-The lanes install it and, in the same cycle, may hand over the context they replaced. From the
-next cycle on the list replays. A list hands out only its head, one event at a time, on the replay
-stream of the lane the event came from (lane F events on stream 0, lane T events on stream 1). A
-list never has events outstanding on both streams: it moves to the other stream only after the lane
-has taken everything it was given.
+The read is one 256-bit beat with ARID equal to the slot index. When it returns, the context is
+written to the fill RAM (a ``gv_ram_1r1w`` of 72 words, addressed by the slot) and the slot index
+goes into a four-entry fill queue. The head of the queue is read from the fill RAM and from the fill
+copy of the QPNs into the fill output one cycle later and offered to the lanes on the fill port, so
+a fill is offered two cycles after its beat at the earliest. A slot keeps its QPN from its
+allocation until it is free again, so the copy gives the QPN the context was fetched for. The RAM
+output holds the fill until it is taken, or until the light slot gives it back with ``i_fill_retry``
+because every way of its set is pinned. A fill given back is withdrawn and its slot index is pushed
+to the end of the fill queue in the next cycle, so the fills behind it are offered first. RREADY is
+high while the queue and the fill output together hold fewer than four fills, which keeps one queue
+entry for a fill given back, and it is low in the cycle of the push. The lanes install it and, in
+the same cycle, may hand over the context they replaced. From the next cycle on the list replays. A
+list hands out only its head, one event at a time, on the replay stream of the lane the event came
+from (lane F events on stream 0, lane T events on stream 1). A list never has events outstanding on
+both streams: it moves to the other stream only after the lane has taken everything it was given.
 
 The slot and its CAM entry stay active until the list is empty and every replayed event has been
 taken. Until then new events for that QPN keep parking behind the list, so none can overtake a
@@ -109,11 +128,17 @@ Every path of the unit is kept within one 600 MHz cycle at the slow corner by a 
   matches are one-hot because a QPN is in at most one slot, so they are encoded without priority.
 * Parks are staged, so the CAM lookup, the allocation and the append to the ordering queue start
   from registers. The park port's ready depends only on registers and the lane of the request.
-* The free event MSHR is picked one cycle ahead into a register. Two candidates for the next cycle
-  are computed from registers, the lowest free slot and the lowest one other than the current pick,
-  and the park only selects between them.
+* The free event MSHR is picked one cycle ahead into a register, as the lowest free slot other
+  than the one an allocation takes in the current cycle. The park only reads the register.
 * The read address pipeline has a pick stage and an address stage. The pick is round-robin from a
-  pointer over the slots waiting for their AR.
+  pointer over the slots waiting for their AR. The pick reads the address copy of the QPNs, whose
+  output holds the QPN until the address stage takes it.
+* A free miss slot or write slot loads the QPN on offer in every cycle, so the write enable of its
+  QPN flops is its own state and not the decoded allocation. The value of a free slot is never
+  compared. A write slot without a waiter loads the wait slot on offer in the same way.
+* The BID is decoded to one-hot once, and the waiter and QPN of the responding write slot are
+  AND-OR selects over the decoded slots. The outputs that follow the BID in the same cycle
+  (``o_release_slot``, ``o_err_qpn``) then need no long buffer chains.
 * A slot address is ``CTX_BASE + QPN*32``. The adder is as wide as the QPN, and the bits above it
   select between the base and a registered base + 1 by the carry.
 * Slot events (allocation, release, pick, read data, fill, drained list) are one-hot vectors and
@@ -234,7 +259,10 @@ Errors, scrub and reset
 
 Any RRESP or BRESP other than OKAY is fatal. The first one is latched with its QPN, whether it was a
 write, and the response code, and one cycle later ``o_fatal`` rises with the slot address. All five
-fatal outputs are valid from that cycle and stay until reset. The AXI rules that follow are given in
+fatal outputs are valid from that cycle and stay until reset. The QPN of a read error is read from
+the address copy of the QPNs in the error cycle. That port is free then, because the error stops the
+read address pipeline in the same cycle, and nothing reads it again before reset. The QPN of a write
+error comes from its write slot and is kept in a register. The AXI rules that follow are given in
 the interface specification (Errors). Inside the unit they come down to a halt signal, which is the
 latched error or an error response in the current cycle. Halt stops the read address pipeline from
 loading a new address and the write queue from presenting a new beat, so only an address or beat
@@ -324,6 +352,64 @@ The lanes must keep taking replays while their park is refused. The store only f
 through replays, so a lane that stops its replay stream while it waits on the park port can
 deadlock.
 
+Cells and timing
+----------------
+
+The figures below come from ``make synth SYNTH_TOP=gv_ctx_miss SYNTH_HIERARCHICAL=1
+SYNTH_MINIMUM_KEEP_SIZE=200`` and the same run with ``SYNTH_TOP=gv_ctx_wb``, with the large-build
+parameters and the default three lookup ports, at the slow corner after synthesis. The cells are
+standard cells, counted before buffering, and the RAMs are macros. "Before" is the unit as it was
+when the QPN flops were read by the AR address, the fill and the error capture, and the QPN of
+every fill was kept in the fill RAM.
+
+.. list-table:: Standard cells and worst slack
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Module
+     - Before
+     - After
+     - Slack after
+   * - Miss unit without write-back and ordering queue
+     - 23,326, 83.8 ps
+     - 18,924
+     - 46.5 ps
+   * - of which ``gv_ctx_miss`` itself
+     - 23,326
+     - 2,474
+     - 46.5 ps
+   * - of which ``gv_miss_table``
+     - (in ``gv_ctx_miss``)
+     - 14,912
+     - 255.3 ps
+   * - of which ``gv_miss_read``
+     - (in ``gv_ctx_miss``)
+     - 1,538
+     - 362.1 ps
+   * - ``gv_ctx_wb`` in ``gv_ctx_miss``
+     - 13,364
+     - 10,347
+     - 392.1 ps
+   * - ``gv_ctx_wb`` alone
+     - 13,075, -38.4 ps
+     - 9,793
+     - 91.2 ps
+   * - ``gv_order_queue`` (not changed)
+     - 13,179
+     - 13,299
+     - 357.7 ps
+
+Before the split ``gv_ctx_wb`` alone missed the clock by 38.4 ps on the paths from the BID to ``o_release_slot``
+and ``o_err_qpn``. The ``gv_ctx_miss`` run was taken before the last two changes (the single pick
+of the free event MSHR, and free slots loading the QPN and wait slot on offer), which take a few
+hundred more cells off the table and about 500 off the write-back path. The ``gv_ctx_wb`` row
+alone is from the final code.
+
+The CAM is most of what is left. Every slot compares 18 bits for each of the three lookup ports and
+for the staged park, which is about 5,200 XNOR gates with their AND trees in ``gv_miss_table``, and
+the lookup ports must answer in the cycle of the lookup. Inside ``gv_ctx_cache`` the unit has four
+lookup ports, so there the table is about a quarter larger.
+
 Verification
 ------------
 
@@ -373,12 +459,9 @@ add up to the store.
        every cycle for 3,000 cycles with no refusal while both streams replay
    * - ``dv/unit/ctx_miss``
      - 11 tests pass, 64 reads in flight at 1 us latency, scrub of 300 slots with 25 writes in flight
-   * - ``make synth SYNTH_TOP=gv_ctx_miss`` (unit alone, large-build parameters, slow corner after
-       synthesis)
-     - ``gv_ctx_miss`` 23,188 standard cells of its own and 35.3 ps of worst slack, ``gv_ctx_wb``
-       13,260 cells and 367.0 ps, no violating endpoint in the unit. The fill and write-back RAMs
-       are macros. Before the contexts moved to RAMs and the parks were staged, the same run gave
-       35,538 cells at -361.8 ps and 16,640 cells at 134.6 ps.
+   * - ``make synth SYNTH_TOP=gv_ctx_miss`` and ``SYNTH_TOP=gv_ctx_wb``
+     - Cells and slack per module are in the table under Cells and timing. No violating endpoint
+       in either unit.
    * - ``dv/formal/order_queue`` bmc
      - No failure up to depth 14
    * - ``dv/formal/order_queue`` cover
