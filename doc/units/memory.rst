@@ -372,38 +372,35 @@ every fill was kept in the fill RAM.
      - Slack after
    * - Miss unit without write-back and ordering queue
      - 23,326, 83.8 ps
-     - 18,924
-     - 46.5 ps
+     - 18,693
+     - 72.8 ps
    * - of which ``gv_ctx_miss`` itself
      - 23,326
      - 2,474
-     - 46.5 ps
+     - 72.8 ps
    * - of which ``gv_miss_table``
      - (in ``gv_ctx_miss``)
-     - 14,912
-     - 255.3 ps
+     - 14,590
+     - 197.8 ps
    * - of which ``gv_miss_read``
      - (in ``gv_ctx_miss``)
-     - 1,538
-     - 362.1 ps
+     - 1,629
+     - 362.4 ps
    * - ``gv_ctx_wb`` in ``gv_ctx_miss``
-     - 13,364
-     - 10,347
-     - 392.1 ps
+     - 13,364, 315.9 ps
+     - 9,826
+     - 303.0 ps
    * - ``gv_ctx_wb`` alone
      - 13,075, -38.4 ps
      - 9,793
      - 91.2 ps
    * - ``gv_order_queue`` (not changed)
      - 13,179
-     - 13,299
-     - 357.7 ps
+     - 13,016
+     - 238.2 ps
 
-Before the split ``gv_ctx_wb`` alone missed the clock by 38.4 ps on the paths from the BID to ``o_release_slot``
-and ``o_err_qpn``. The ``gv_ctx_miss`` run was taken before the last two changes (the single pick
-of the free event MSHR, and free slots loading the QPN and wait slot on offer), which take a few
-hundred more cells off the table and about 500 off the write-back path. The ``gv_ctx_wb`` row
-alone is from the final code.
+Before the split ``gv_ctx_wb`` alone missed the clock by 38.4 ps, with 8 violating endpoints, on
+the paths from the BID to ``o_release_slot`` and ``o_err_qpn``.
 
 The CAM is most of what is left. Every slot compares 18 bits for each of the three lookup ports and
 for the staged park, which is about 5,200 XNOR gates with their AND trees in ``gv_miss_table``, and
