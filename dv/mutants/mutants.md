@@ -18,19 +18,19 @@ run on. A row that survives is either equivalent, with the reason in
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 144 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 50 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 68b0aba |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 50 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 684 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 82 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 68b0aba |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 82 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M033 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 250 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M035 | gv_lane_f | rtl/gv_lane_f.sv | 169 | `assign replay_ok = !i_block && can_take && (cut_room \|\| !uses_cut(` | `assign replay_ok = !i_block && can_take \|\| (cut_room \|\| !uses_cut(` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
 | M037 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 367 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | c1c767a |
 | M038 | gv_lane_t | rtl/gv_lane_t.sv | 237 | `assign o_rpl_ready = !i_block && can_take;` | `assign o_rpl_ready = i_block && can_take;` | control | unit/cache | killed by test_cache.test_misses_and_evictions | c1c767a |
-| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 259 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 68b0aba |
+| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 246 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 716 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | c1c767a |
@@ -248,9 +248,10 @@ The context arrays, the tags and the bank scheduler were then made smaller. Only
 rows. Its lookups now read the tables and the decoded pending writes together, which moved M020
 and M032 with `run.py --relocate`. M040 is one of two lines of the same text, and `--relocate`
 could not tell them apart from its run-on commit, so it was moved by hand to the line that clears
-`light_wait_r` on a grant, the line it always named. After the pending registers of the main slot
-took its alternate beside it, `--relocate` moved M040 again. The three rows were run with
-`run.py --jobs 2 M020 M032 M040`, seed 1, on 68b0aba, and `test_cache_offsets` kills all three.
+`light_wait_r` on a grant, the line it always named. After the pending registers took their
+offsets decoded and the alternate's bank beside the main one, `--relocate` moved M040 again. The
+three rows were run with `run.py --jobs 2 M020 M032 M040`, seed 1, on 726c7a1, and
+`test_cache_offsets` kills all three.
 
 ## Units in CI
 
