@@ -90,16 +90,17 @@ the line drops a pending entry, because lane F wrote a value that already includ
 Every write is registered before it reaches the macros, so their write pins are driven from flops.
 The NP array has one write register for both copies, which the lanes also read as ``o_np_last``.
 ``gv_ctx_ram`` gives each of the three RP and TX requesters its own write register, which reaches
-its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. A
-read in that cycle compares its line with the write registers, and when one matches, the read data
-of the next cycle comes from a copy of that register (``landed_r``) instead of the macro. The lanes
-thus see the timing of an unregistered write, and the scoreboard and the bank tables need no extra
+its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. The
+scheduler lets one requester read and one write each bank in a cycle, so every bank compares its
+read address with the set of its landing word once. When they match, the read data of the next
+cycle comes from the bank's copy of that word (``landed_r``) instead of the macro. The lanes thus
+see the timing of an unregistered write, and the scoreboard and the bank tables need no extra
 cycle. Read data is valid in the cycle after the read only, which is when every lane takes it.
 
 For example, the main slot writes line (way 2, set 17) in cycle 10 and the cut path reads it in
-cycle 11. In cycle 11 the word sits in the main slot's write register and goes into bank 2, and the
-cut path's read matches that register. In cycle 12 the cut path gets the main slot's ``landed_r``,
-while the macro still returns the old word.
+cycle 11. In cycle 11 the word sits in the main slot's write register and goes into bank 2, so bank
+2 sees a read and a write of set 17. In cycle 12 the cut path gets bank 2's ``landed_r``, while the
+macro still returns the old word.
 
 .. list-table:: ``gv_ctx_ram`` registers (one set for RP, one for TX)
    :header-rows: 1
@@ -115,18 +116,51 @@ while the macro still returns the old word.
      - Requester
      - Set and word of the registered write, loaded in every cycle
    * - ``landed_r``
-     - Requester
-     - ``wdata_r`` of the previous cycle, the word that a matching read returns
-   * - ``bypass_r``
-     - Requester and writer
-     - The read of the previous cycle matched that writer's register (reset)
+     - Bank
+     - The word written to the bank in the previous cycle, which a matching read returns
+   * - ``fresh_r``, ``stale_r``
+     - Bank
+     - The bank's read of the previous cycle met its landing word, or did not (reset)
    * - ``bank_r``
      - Requester and bank
-     - The read of the previous cycle went to that bank and matched no register (reset)
+     - The read of the previous cycle went to that bank (reset)
 
-Read data is an AND-OR of the four bank outputs and the three ``landed_r`` words under these
-registered selects. The scheduler never lets two requesters write one bank in a cycle, so a read
-matches one write register at most (an assertion checks both).
+Read data passes two AND-OR levels under these registered selects. Each bank picks ``landed_r`` or
+its macro word, and each requester picks the word of its bank. Inside ``gv_ram_1r1w`` the row of a
+read is registered one-hot as well, so the tiles of a bank are combined by one more AND-OR level.
+The two NP outputs choose between the NP ``landed_r`` and their macro word in the same way.
+
+A tag lookup compares the set word with the tag in the cycle after its read. An install of the
+read cycle comes from a register and one of the compare cycle straight from the install port. The
+clearing walk is not forwarded in the compare cycle, because no lookup overlaps it, and leaving it
+out keeps its select off the path from the install set to ``o_hit``, the latest path of the unit.
+A QPN is resident in one way at most (an assertion checks this), so the hit way is an OR of the
+matching ways.
+
+The figures below are each module synthesized alone with ``make synth SYNTH_TOP=<module>
+SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=200``, before and after these changes. Most of the
+saving in ``gv_ctx_arrays`` is the row multiplexers of the RAM wrapper, which every other user of
+``gv_ram_1r1w`` over macros gets too.
+
+.. list-table:: Cells without macros and worst slack at the slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Module
+     - Cells before
+     - Slack before (ps)
+     - Cells after
+     - Slack after (ps)
+   * - ``gv_ctx_arrays``
+     - 16,524
+     - 681
+     - 10,938
+     - 717
+   * - ``gv_ctx_tags``
+     - 3,053
+     - 69
+     - 2,211
+     - 135
 
 Lane F
 ------
@@ -403,9 +437,22 @@ main request alone, so an oldest entry that is passed by alternates still goes a
 two cycles. A granted alternate takes the main slot's pending register.
 
 A grant's writes reach the tables a cycle late. For one cycle they wait in a pending register per
-slot (bank, slot index and the grant itself), and a lookup checks the tables and the pending
-registers together, so each grant drives a few flops rather than every table bit.
-``o_rp_write_due`` and ``o_tx_write_due`` include the pending writes.
+slot (bank, offsets and the grant itself), so each grant drives a few flops rather than every table
+bit. Bit k of a bank's table is a write due in k cycles. A pending register keeps its offsets
+decoded one-hot, the same decode that its request was looked up with, so the pending table bits
+are two gates behind flops. The tables ORed with the pending bits form one view. A lookup reads that
+view with its offset decoded one-hot, for every bank and then by bank, and the same view moves a
+cycle closer into the tables. A write booked at offset 31 is due in 30 cycles by the time it joins,
+so a table has 31 bits. ``o_rp_write_due`` and ``o_tx_write_due`` are bit 0 of the view. A granted
+alternate books with the main request's offsets, which are its own (an assertion checks this), so
+the main slot's pending register only keeps the alternate's bank beside the main one. The granted
+one is picked a cycle later, and the main grant selects nothing on its way to the port.
+
+Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler had 3,497 cells and a
+worst slack of 14 ps before these changes, and has 2,523 cells and a worst slack of -10 ps now, with
+one violating endpoint. The worst path runs from lane F's RP offset through its lookup and the
+light slot's refusal to ``o_grant[2]``, between the default input and output delays of 500 ps
+each, so the scheduler alone misses 600 MHz by 10 ps.
 
 Entry to the lanes
 ------------------
