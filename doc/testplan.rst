@@ -939,6 +939,60 @@ interface.
      - Every scheduler node in one level-1 slot
      - ``MeasureGrantRateOneSlot``, and ``PerfGrantRateOneSlot`` with half the nodes
 
+Cases of the dispatch stage
+---------------------------
+
+A review of the dispatch stage raised the cases below. Each has one test in ``test_review`` on the
+large build, checked against the model (read-backs, counters and their identities), and none may
+trip an RTL assertion or hang.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``ReviewReplayIntoFullCutQueue``
+     - 6,144 QPs on 4,096 lines, ``HOLDOFF`` 0. Handled CNPs of resident QP A in 20 consecutive
+       cycles fill the cut queue, while a CNP of QP Z, evicted just before, misses behind a store
+       answering in 4 to 8 cycles. Z's CNP enters at offsets -10 to 14 from the burst, and its fill
+       must land inside the burst in at least four rounds
+   * - ``ReviewReplayIntoFullCplWindow``
+     - The lane T form. CNPs of resident QPs A to D in consecutive cycles, each QP's completion a
+       cycle after its CNP, and the completion of Z (evicted with its grant out) at offsets -4 to 9.
+       Z's completion must miss in at least four rounds
+   * - ``ReviewVisitBehindHeldCompletions``
+     - 64 QPs at ``TB_SHIFT`` 0 and ``SWEEP_INTERVAL`` 96, ``i_cpl_valid`` high in every cycle for
+       20,000 cycles (48 backlogged QPs, and completions with a QPN at or above ``QP_COUNT`` in the
+       gaps). Completions are taken in every 1,000 cycles, the visits taken fall short of those due
+       by no more than 4,096 cycles' worth, and ``SWEEP_LATE`` stays clear
+   * - ``ReviewFillBesideDoorbell``
+     - 6,144 QPs, 200-cycle reads. A fill of X's set lands while doorbells come in every cycle for
+       QPs of the set and others. X has a grant out and gets a doorbell at offsets -6 to 9 from the
+       fill and its completion (more work 0) a cycle later, so the BUSY_DB rule must schedule X again
+       and X must get another grant
+   * - ``ReviewCommandParkedWithReplays``
+     - 6,144 QPs, 300-cycle reads. A create of a QP that was never resident, while CE marks of six
+       untouched QPs and of one evicted valid QP miss from 16 cycles before to 16 after the ``CMD``
+       write. The create ends OK and reads back as the model has it, and every mark is counted as the
+       model decides
+   * - ``ReviewCnpLatencyBehindSameQpCuts``
+     - Measured as in ``PerfCnpToRate`` (``HOLDOFF`` 0, ``TB_SHIFT`` 0, zero ``TPB``). Six CNPs of
+       QP A in consecutive cycles, then a CNP of idle QP Z and a doorbell probe of Z 0 to 23 cycles
+       later. The cut rate of Z must be usable within 20 cycles
+   * - ``ReviewCnpLatencyBehindBankCuts``
+     - The same with CNPs of six other QPs in turn in every cycle, so every bank sees cuts, and Z's
+       completion (more work 0) a cycle before its CNP
+   * - ``ReviewVisitsMissingSlowStore``
+     - 261,120 QPs at ``TB_SHIFT`` 10 and ``SWEEP_INTERVAL`` 96, reads of 1,200 cycles, so most
+       visits miss, and a completion offered in every cycle for 30,000 cycles. The share of cycles
+       with ``o_cpl_ready`` high and the visits taken are logged, because the specification bounds
+       neither with such a store. Completions must be taken in every 2,000 cycles
+   * - ``ReviewCommandAfterRefusal``
+     - 64 QPs, ``HOLDOFF`` 0. Read, modify, destroy and create written 0, 8 and 20 cycles into a
+       burst of CNPs over four QPs in every cycle. Each must be done within 2,000 cycles of the
+       ``CMD`` write, and the receive port must have closed before some write
+
 Protocol-model cases
 --------------------
 
@@ -1126,6 +1180,13 @@ top-level test ran.
        include a few cycles by which the background moves the probe either way
    * - ``TargetOrderReads40k``, ``TargetOrderReadsJitter40k``
      - Pass
+   * - ``ReviewCnpLatencyBehindSameQpCuts``
+     - Fails. Behind six cuts of another QP in consecutive cycles, the cut rate of an idle resident QP
+       is usable only 24 cycles after its CNP (a doorbell probe at the CNP's cycle gets its grant 24
+       cycles later than without the CNP)
+   * - ``ReviewVisitsMissingSlowStore``
+     - Pass. ``o_cpl_ready`` is high in 0.946 of 30,103 cycles and 207 visits are taken against 313
+       due (logged only)
    * - The other top-level tests, including ``test_cache_cases``
      - Pass
    * - ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``, ``MeasureSinglePacketMessages``
@@ -1156,4 +1217,7 @@ Known gaps
 * The CNP latency at the ports counts from the CNP to the acceptance of the QP's next doorbell or
   completion that uses the cut rate without waiting for it. The probe's own pipeline may read the
   rate a few cycles after its acceptance, so the internal figure can be a little higher.
+* In ``ReviewCnpLatencyBehindBankCuts`` the probe's grant without the CNP already comes 36 - d
+  cycles after the probe, so a cut usable later than 20 cycles would stay hidden for probes close
+  to the CNP. That test bounds the latency only from d = 16 on.
 * Hits, misses, evictions and sweep visits are checked for presence, not predicted.
