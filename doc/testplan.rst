@@ -981,8 +981,9 @@ trip an RTL assertion or hang.
        QP A in consecutive cycles, then a CNP of idle QP Z and a doorbell probe of Z 0 to 23 cycles
        later. The cut rate of Z must be usable within 20 cycles
    * - ``ReviewCnpLatencyBehindBankCuts``
-     - The same with CNPs of six other QPs in turn in every cycle, so every bank sees cuts, and Z's
-       completion (more work 0) a cycle before its CNP
+     - The same with CNPs of six other QPs in turn in every cycle from 12 cycles before Z's CNP to 12
+       after it, so every bank sees cuts, and a completion (more work 0) and a CNP of a seventh QP in
+       the two cycles before Z's CNP
    * - ``ReviewVisitsMissingSlowStore``
      - 261,120 QPs at ``TB_SHIFT`` 10 and ``SWEEP_INTERVAL`` 96, reads of 1,200 cycles, so most
        visits miss, and a completion offered in every cycle for 30,000 cycles. The share of cycles
@@ -1183,7 +1184,8 @@ top-level test ran.
    * - ``ReviewCnpLatencyBehindSameQpCuts``
      - Fails. Behind six cuts of another QP in consecutive cycles, the cut rate of an idle resident QP
        is usable only 24 cycles after its CNP (a doorbell probe at the CNP's cycle gets its grant 24
-       cycles later than without the CNP)
+       cycles later than without the CNP). Behind cuts of six QPs in turn (``ReviewCnpLatencyBehindBankCuts``,
+       which passes) the figure is 13 cycles
    * - ``ReviewVisitsMissingSlowStore``
      - Pass. ``o_cpl_ready`` is high in 0.946 of 30,103 cycles and 207 visits are taken against 313
        due (logged only)
@@ -1217,7 +1219,4 @@ Known gaps
 * The CNP latency at the ports counts from the CNP to the acceptance of the QP's next doorbell or
   completion that uses the cut rate without waiting for it. The probe's own pipeline may read the
   rate a few cycles after its acceptance, so the internal figure can be a little higher.
-* In ``ReviewCnpLatencyBehindBankCuts`` the probe's grant without the CNP already comes 36 - d
-  cycles after the probe, so a cut usable later than 20 cycles would stay hidden for probes close
-  to the CNP. That test bounds the latency only from d = 16 on.
 * Hits, misses, evictions and sweep visits are checked for presence, not predicted.

@@ -391,22 +391,21 @@ class ReviewCommandParkedWithReplays(GvTest):
 class CnpBehindCuts(GvTest):
     """CNP of QP Z to its cut rate at the ports, behind a run of cuts, at HOLDOFF 0 and TB_SHIFT 0.
 
-    We follow CnpToRate in test_perf. The probe is a doorbell of Z d cycles after Z's CNP (or, with
-    busy, the doorbell after Z's completion with more=0 and its CNP a cycle later). Each probe runs
+    We follow CnpToRate in test_perf. The probe is a doorbell of Z d cycles after Z's CNP. Each probe runs
     without and with the CNP, and any extra delay of its grant or stall at the port means the cut
     was not usable until d plus that delay after the CNP, which must stay within 20 cycles. The
     grant's allowance must show the cut, because the CNP went in first.
     """
 
     target = 20
-    busy = False
     qp_count = 8
     sweep_interval = 3072
     offsets = range(0, 24)
 
     def background(self, start):
-        """The cuts ahead of Z's CNP: six of QP A in consecutive cycles."""
-        return [(start + k, 0, 1) for k in range(6)], start + 6
+        """The cuts ahead of Z's CNP (six of QP A in consecutive cycles), the cycle of Z's CNP and the
+        completions to release as (QP, cycle)."""
+        return [(start + k, 0, 1) for k in range(6)], start + 6, []
 
     async def body(self):
         env = self.env
@@ -433,13 +432,13 @@ class CnpBehindCuts(GvTest):
             await env.modify(z, rate=0xFFFFF)
             await env.cycles(40)
             begin = bench.cycle
-            if self.busy:
-                await grant_out(env, z, packet=64, packets=1)
-                env.engine.latency = NORMAL_LATENCY
+            for qpn, _ in self.background(0)[2]:
+                await grant_out(env, qpn, packet=64, packets=1)
+            env.engine.latency = NORMAL_LATENCY
             start = bench.cycle + 10
-            events, cnp_at = self.background(start)
-            if self.busy:
-                release_completion(env, z, cnp_at - 1)
+            events, cnp_at, releases = self.background(start)
+            for qpn, cycle in releases:
+                release_completion(env, qpn, cycle)
             if with_cnp:
                 events.append((cnp_at, z, 1))
             send_in_order(env, events)
@@ -449,8 +448,9 @@ class CnpBehindCuts(GvTest):
             taken = [cycle for cycle, item in bench.rx_seen if item["qpn"] == z and item["cnp"] and cycle >= start]
             accept = next(cycle for cycle, qpn in doorbells if qpn == z and cycle >= offer)
             grant = next(g for c, g in bench.grants if g["qpn"] == z and g["first_valid"] >= accept)
-            if self.busy and not any(qpn == z and cycle == cnp_at - 1 for cycle, qpn in completions):
-                self.logger.info(f"d={d}: Z's completion not taken at {cnp_at - 1}")
+            for qpn, cycle in releases:
+                if (cycle, qpn) not in completions:
+                    self.logger.info(f"d={d}: the completion of QP {qpn} was not taken at {cycle}")
             cut = taken[0] if taken else cnp_at
             return {"stall": accept - offer, "delay": grant["first_valid"] - accept, "allow": grant["allow"],
                     "d": offer - cut, "window": (begin, grant["first_valid"])}
@@ -488,17 +488,19 @@ class ReviewCnpLatencyBehindSameQpCuts(CnpBehindCuts):
 
 @pyuvm.test()
 class ReviewCnpLatencyBehindBankCuts(CnpBehindCuts):
-    """Cuts of QPs 0 to 5 in every cycle from 12 cycles before Z's completion to 12 after its CNP,
-    with Z's CNP a cycle after its completion. Which QPs share a bank is not visible at the ports,
-    so six QPs in turn cover every bank of the four."""
+    """Cuts of QPs 0 to 5 in turn in every cycle from 12 cycles before Z's CNP to 12 after it, and
+    QP X (6) with its completion (more work 0) two cycles and its CNP one cycle before Z's CNP.
+    Which QPs share a bank is not visible at the ports, so six QPs in turn cover every bank of the
+    four."""
 
-    busy = True
-    offsets = (0, 1, 2, 4, 8, 12, 16, 20)
+    offsets = (0, 1, 2, 3, 4, 6, 8, 12, 16, 20)
 
     def background(self, start):
-        cnp_at = start + 13
-        events = [(cycle, (cycle - start) % 6, 1) for cycle in range(start, cnp_at + 13) if cycle != cnp_at]
-        return events, cnp_at
+        x = 6
+        cnp_at = start + 12
+        events = [(cycle, (cycle - start) % 6, 1) for cycle in range(start, cnp_at + 13)
+                  if cycle not in (cnp_at - 1, cnp_at)]
+        return events + [(cnp_at - 1, x, 1)], cnp_at, [(x, cnp_at - 2)]
 
 
 # 6. Visits missing with a slow store
