@@ -153,17 +153,24 @@ module gv_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks wait for the first clock edge: before it the
+  // users' enables come from flops that have not yet seen their reset
+  // verilator lint_off PROCASSINIT
+  logic clocked = 1'b0;
+  // verilator lint_on PROCASSINIT
+  always_ff @(posedge i_clk) clocked <= 1'b1;
+
   // Addresses in range
   a_waddr_range :
-  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH))
+  assert property (@(posedge i_clk) clocked && i_we |-> (32'(i_waddr) < DEPTH))
   else $error("write address %0d out of range", i_waddr);
 
   a_raddr_range :
-  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH))
+  assert property (@(posedge i_clk) clocked && i_re |-> (32'(i_raddr) < DEPTH))
   else $error("read address %0d out of range", i_raddr);
 
   a_control_known :
-  assert property (@(posedge i_clk) !$isunknown({i_we, i_re}));
+  assert property (@(posedge i_clk) clocked |-> !$isunknown({i_we, i_re}));
 `endif
 
 endmodule

@@ -143,12 +143,19 @@ module gv_ram_1rw #(
   end
 
 `ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks wait for the first clock edge: before it the
+  // users' enables come from flops that have not yet seen their reset
+  // verilator lint_off PROCASSINIT
+  logic clocked = 1'b0;
+  // verilator lint_on PROCASSINIT
+  always_ff @(posedge i_clk) clocked <= 1'b1;
+
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) clocked && i_en |-> (32'(i_addr) < DEPTH))
   else $error("address %0d out of range", i_addr);
 
   a_control_known :
-  assert property (@(posedge i_clk) !$isunknown(i_en) && !(i_en && $isunknown(i_we)));
+  assert property (@(posedge i_clk) clocked |-> !$isunknown(i_en) && !(i_en && $isunknown(i_we)));
 `endif
 
 endmodule
