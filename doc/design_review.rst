@@ -488,3 +488,139 @@ the dispatch-order cache when it is built.
      - ``test_every_node_one_level1_slot``, ``test_every_node_one_cycle`` and
        ``test_late_nodes_straight_to_ready`` (``dv/unit/wheel``),
        ``PerfGrantRateOneSlot``, ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``
+
+Review of the dispatch stage
+----------------------------
+
+Once the dispatch stage was built, a reviewer who had no part in it went through the cache and
+interface documents alone and reported the cases below. We checked each against the RTL and wrote
+the ``test_review`` tests for most of them. Several did not hold for the design as built, and they
+stay in the table with the reason. Where the text was at fault, the documents are corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 60
+     - Replays have no room check. A replay taken in a cycle without a port event pushes a 17th cut
+       queue entry or a fifth main window entry.
+     - high
+     - None needed. Lane F takes a replayed CNP or command only while the cut queue has room for it
+       beside the CNPs and commands in its stages, and the main slot takes a replay only while its
+       window and compare stage hold fewer than four. The replay then counts in the next cycle's
+       port credits like a port event.
+     - ``ReviewReplayIntoFullCutQueue``, ``ReviewReplayIntoFullCplWindow``
+   * - 61
+     - The cache page said that ``o_sweep_ready`` follows ``i_cpl_valid``. With a completion offered
+       in every cycle a visit would never be taken, and after four cycles it would hold
+       ``o_cpl_ready`` low for good.
+     - high
+     - None in the RTL. A visit is refused only for a completion taken in the same cycle. A visit
+       that has waited four cycles closes the completion credit from the next cycle until it is
+       taken, which is at once unless window or park room is short, and that room comes back without
+       any port input. The page now says so.
+     - ``ReviewVisitBehindHeldCompletions``
+   * - 62
+     - A fill and a doorbell need the light compare stage in the same cycle, and the doorbell credit
+       does not count the fill. The doorbell is delayed, and a later completion (more work 0) of its
+       QP overtakes it.
+     - high
+     - None needed. A fill is taken only in a cycle without a doorbell or replay and with the window
+       and compare stage empty, so the two never meet there. A doorbell taken behind the fill waits
+       in the window while the fill holds the issue register, and a completion of its QP waits at
+       main issue, which checks the light slot's compare stage and window.
+     - ``ReviewFillBesideDoorbell``
+   * - 63
+     - Four fills of one set fill the fill queue, so ``RREADY`` is low. All four ways of the set are
+       pinned by parked events of resident QPs that need event MSHRs, and all 64 are held by misses
+       whose reads cannot return. No MSHR frees and the cache hangs.
+     - high
+     - Open. A refused fill goes back behind the other fills, but with every queued fill in the
+       pinned set the retry only reorders them. Nothing reserves an event MSHR for a parked event of
+       a resident QP, or fill queue room for a fill of another set.
+     - None yet
+   * - 64
+     - A CE incast over 4,096 resident QPs in which every mark requests a CNP has lane F write the NP
+       array in every cycle, so the NP side entries never land, and a third post by a sweep or fill
+       has nowhere to go.
+     - high
+     - Open in part. There is no third post, because a sweep issues only with the sweep side entry
+       free and a fill only with the fill side entry free or holding its own line. But an entry lands
+       only in a cycle without a lane F or command NP write, so sweeps and fills wait for as long as
+       the incast lasts. After 16 cycles the waiting fill closes the doorbell, completion and command
+       readies, and the order hold ends the wait only when it closes the receive port.
+     - None yet
+   * - 65
+     - A parked command's NP write at its result stage meets the NP write of a replayed CE. Also, the
+       receive port is closed for a whole context read while a command is parked, not for about 20
+       cycles as the page said.
+     - high
+     - The clash cannot happen. While a command runs, replays are taken only while the command is
+       parked, so every such CE decides before the command's own replay is taken, and from then on
+       replays and the receive port wait for its answer (``a_np_single_writer``). The long closure is
+       real and open, because ``o_rx_hold`` stays high from the command's valid to its answer. The
+       cache page and the interface now say so.
+     - ``ReviewCommandParkedWithReplays`` for the clash, none yet for the closure
+   * - 66
+     - CNP latency above 20 cycles on a hit. (a) With ``HOLDOFF`` 0, six handled CNPs of QP A just
+       ahead of a CNP of idle QP Z. Only the first four cut queue entries may issue. (b) Cuts of
+       other QPs on every bank around the cut's forwarding cycle.
+     - medium
+     - (a) Open. Z's cut can issue only once it is among the first four entries, behind A's cuts,
+       and its rate is usable 24 cycles after its CNP (not traced further). (b) Not seen. Lane F has
+       bank precedence unless the main slot has waited two cycles or the light slot one, and Z's rate
+       was usable after 13 cycles.
+     - ``ReviewCnpLatencyBehindSameQpCuts`` (fails), ``ReviewCnpLatencyBehindBankCuts``
+   * - 67
+     - A visit waiting for a sweep slot counts toward the four-cycle rule and holds ``o_cpl_ready``
+       low.
+     - medium
+     - None needed. The main slot sees a visit only while a sweep slot is sure to be free, so its
+       wait count stays at zero while the visit waits for one.
+     - ``ReviewVisitsMissingSlowStore`` (``o_cpl_ready`` high in 0.946 of the cycles with reads of
+       1,200 cycles)
+   * - 68
+     - The receive port is refused with every context resident, and since the dispatch stage a CE
+       mark is refused too, because the receive credit counts every receive event as a CNP.
+     - medium
+     - Open. The credit keeps park and cut queue room for one more receive event of unknown kind,
+       so a nearly full cut queue closes the port for CE marks as well. The 16-entry cut queue makes
+       this rare, and the cache page lists it among the known limitations.
+     - ``CacheCnpBehindCompletionEveryQp`` (fails), ``TargetRxFourQps``, ``TargetRx64Qps`` and
+       ``TargetRx4096Qps`` (fail)
+   * - 69
+     - The command ready is high when "the command raised ``o_rx_hold`` in this cycle". Read as an
+       edge, a command refused once is never taken.
+     - low
+     - None in the RTL. The ready follows the level of ``o_rx_hold``, which a waiting command's
+       valid keeps high except in the open cycle after an answer. The credit table now says so.
+     - ``ReviewCommandAfterRefusal``
+   * - 70
+     - Stale text. The cut queue is called 8-entry in one place and 16 in another, the outstanding
+       bound counts 8 in the cut queue, the key table has main and light issue check the other slot's
+       compare and issue stages, and lane T is said to decide on a visit after the bank grant.
+     - low
+     - Text only. The cut queue has 16 entries, main and light issue check the other slot's compare
+       stage and issue window, and the sequence counter steps only after a cycle in which an event
+       was accepted, so the sentence about visits is gone.
+     - None, text only
+   * - 71
+     - ``STATUS`` has reset value 0 and a read in the first cycle after reset returns reset values,
+       yet ``INIT_BUSY`` is set during initialisation.
+     - low
+     - Specification. ``INIT_BUSY`` comes from a flop that reset sets, so ``STATUS`` reads 0x1 from
+       the first cycle after reset until initialisation ends. The register table gives that value.
+     - None yet (``ResetFirstCycleAccess`` reads ``TIMER`` only)
+   * - 72
+     - Destroy with a full tombstone table. The interface says the command waits, and the cache
+       page says it answers ``CMD_ERR_STATE`` without any change.
+     - low
+     - None needed. Lane F answers ``CMD_ERR_STATE`` and changes nothing, and ``gv_cmd`` issues the
+       destroy again after eight cycles, so at the registers the command waits. The cache page now
+       says so.
+     - ``CmdTombstoneTableFull``, ``TxTombstoneTableFull``

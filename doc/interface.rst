@@ -58,7 +58,7 @@ most 8,192 cycles. ``STATUS.INIT_BUSY`` is set
 meanwhile. While reset is asserted and while ``INIT_BUSY`` is set, ``o_rx_ready``, ``o_db_ready`` and
 ``o_cpl_ready`` are low, and no output stream presents a transfer. The APB port is served from the
 first cycle after reset: a transfer whose access phase starts in that cycle completes normally and
-reads reset values.
+reads reset values, so ``STATUS`` reads 0x1 (``INIT_BUSY``).
 A command written during initialisation starts when initialisation ends.
 
 Ports
@@ -72,7 +72,8 @@ valid before raising an input ready, and an input ready may be high while valid 
 ``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
 cleared, a fatal error, a command entering the pipeline, a full ordering-queue share or a nearly full
 queue behind the context lookup), it falls one cycle after the cause, and an event accepted in that
-cycle is handled like any other. The order hold
+cycle is handled like any other. For a command it stays low until the command is done, which for a
+QP whose context is not resident includes the context read. The order hold
 (see Time and event order) is the exception: ``o_rx_ready`` is low in every cycle of the hold,
 including its first.
 
@@ -653,7 +654,7 @@ Reads never fail at a mapped address. Fields not listed read as zero and ignore 
      - ``STATUS``
      - 0 ``INIT_BUSY``, 1 ``FATAL``, 2 ``CMD_BUSY``, 3 ``QP_VALID_ANY``, 4 ``SCRUB_BUSY``,
        5 ``SWEEP_LATE``
-     - 0
+     - 0x1
      - RO
    * - 0x010
      - ``IRQ_STATUS``

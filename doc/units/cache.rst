@@ -207,7 +207,7 @@ drain. An assertion checks both rules.
 Cut path
 --------
 
-Handled CNPs and commands wait in an 8-entry cut queue. Each of the first four entries may issue
+Handled CNPs and commands wait in a 16-entry cut queue. Each of the first four entries may issue
 when every older lane T event of its QP has issued, no older write to its line is pending, and no
 older queue entry belongs to the same QP. The oldest such entry goes first.
 
@@ -286,13 +286,18 @@ main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 
 A command is stamped in the cycle lane F takes it, so it must not share that cycle with a receive
 event. ``o_rx_hold`` rises with the command's valid and closes the receive credit a cycle later,
-and the command ready rises in that cycle, so the two readies are never high together. After every
-answer the hold drops for one cycle, which opens the receive port between back-to-back commands. The command reads the NP line in cycle 3, follows any sweep update to
-that line while it waits, and applies create, modify, destroy or read at the result stage. A
-destroy of a busy QP inserts a tombstone in the same cycle, and answers ``CMD_ERR_STATE`` without
-any change when the table is full. A modify of a valid QP whose ``SET_RATE`` rate lies outside
-``RATE_MIN`` to ``RATE_MAX`` answers ``CMD_ERR_ARG`` and writes nothing. The range check is
-registered in the cycle after the command is taken, well before its result stage.
+and the command ready rises in that cycle, so the two readies are never high together. The hold
+stays high until the answer, which for a command that parked includes its whole context read.
+After every answer the hold drops for one cycle, which opens the receive port between back-to-back
+commands.
+
+The command reads the NP line in cycle 3, follows any sweep update to that line while it waits, and
+applies create, modify, destroy or read at the result stage. A destroy of a busy QP inserts a
+tombstone in the same cycle. When the table is full it answers ``CMD_ERR_STATE`` without any change,
+and ``gv_cmd`` issues it again after eight cycles, so at the registers the destroy waits until an
+entry frees. A modify of a valid QP whose ``SET_RATE`` rate lies outside ``RATE_MIN`` to
+``RATE_MAX`` answers ``CMD_ERR_ARG`` and writes nothing. The range check is registered in the cycle
+after the command is taken, well before its result stage.
 
 Lane T main slot
 ----------------
@@ -311,9 +316,11 @@ wants its grant 16 cycles later when nothing competes, 40 in all. The fixed path
 grant takes 33 cycles (two to the window, 17 stages, one in the insert queue and 13 in the wheel), so
 we keep longer queues outside the port.
 
-A sweeper visit is taken only in a cycle without a completion at the port, so ``o_sweep_ready``
-follows ``i_cpl_valid``. So that a full completion load cannot starve it, a visit that has waited
-four cycles holds ``o_cpl_ready`` low until it is taken.
+A sweeper visit is taken only in a cycle in which no completion is taken. So that a full completion
+load cannot starve it, a visit that has waited four cycles closes the completion credit from the
+next cycle until it is taken, which is at once unless the window or park room is short. The main slot sees a visit only
+while a sweep slot is sure to be free, so a visit that waits for a sweep slot does not count toward
+the four cycles.
 
 .. list-table:: Main slot stages (p is cycles after the issue)
    :header-rows: 1
@@ -467,9 +474,9 @@ ordering queue. Nothing in front of the compare stages waits, and they never wai
 reach dispatch in acceptance order, and events of one cycle are ordered by port rank.
 
 Ports that share a slot never need it in the same cycle. A sweeper visit is taken only in a cycle
-without a completion, a command only while the receive port is closed for it, and a replay only in
-a cycle without a port event. A replay refused for a port event gets the next cycle, because the
-slot's readies are low for it.
+in which no completion is taken, a command only while the receive port is closed for it, and a
+replay only in a cycle without a port event. A replay refused for a port event gets the next cycle,
+because the slot's readies are low for it.
 
 Every port ready is a credit, formed in the cycle before from the registers of the places behind
 dispatch and from what was taken in that cycle, so that every event already accepted has room. The
@@ -487,13 +494,16 @@ that has starved for 16 cycles close the readies as well. They are registers too
        cut queue has room for every CNP and command in the compare, read and decide stages and taken
        now, and one more. No command holds the port.
    * - ``o_cmd_ev_ready``
-     - The same room, and the command raised ``o_rx_hold`` in this cycle.
+     - The same room, ``o_rx_hold`` is high in this cycle, no command runs and none is taken now.
+       The hold is a level, which a waiting command's valid keeps high, so a refused command is
+       taken once the room comes back.
    * - ``o_cpl_ready``
      - The window holds fewer than four entries counting those in it, the compare stage and taken
        now, less the one issued now. Park queue T has room as for lane F. Fewer than six operations
        wait in the window and the insert queue, and no visit has waited four cycles.
    * - ``o_sweep_ready``
      - The same window and park room, and a sweep slot is sure to be free (``gv_ctx_dispatch``).
+       Low in a cycle in which a completion is taken.
    * - ``o_db_ready``
      - Window and park room in the light slot, counted as in the main slot.
 
@@ -573,7 +583,7 @@ Keys are compared in these places, always between events of one QP that have not
      - Lane F CE views
      - A sweep's NP update must not reach an older CE
    * - ``gv_ctx_hazard``, main and light issue
-     - The other lane T slot's compare and issue stages
+     - The other lane T slot's compare stage and issue window
      - Completions, sweeps and doorbells of a QP keep their order across the two slots
    * - ``gv_park_arb``
      - Park queue heads, the other compare stages
@@ -588,13 +598,10 @@ of ``gv_ctx_hazard`` grow with every bit.
 ``gv_ctx_order`` owns the sequence counter, and the intake, ``gv_cmd`` and both lane T slots take
 their keys from its ``o_seq``. The counter advances after every cycle in which an event was accepted
 (a receive event at the intake, a completion, a doorbell, a sweeper visit or a command), so two
-accepting cycles never share a value. Lane T decides on a sweeper visit only after the bank grant,
-so the counter also advances after a cycle in which a visit was offered outside a hold and not
-taken. Such a step only ages the keys a little sooner, and other idle cycles do not age anything.
-The key space is split
+accepting cycles never share a value, and idle cycles do not age anything. The key space is split
 into four quarters of 1,024 values, and a 10-bit count per quarter holds the number of events with
 a key in it that a lane has taken and not yet issued. At most about 300 events can be outstanding
-(256 in the ordering queue, 12 in the park queues, 8 in the cut queue and about 20 in the lane
+(256 in the ordering queue, 12 in the park queues, 16 in the cut queue and about 20 in the lane
 stages), and an assertion checks that no count overflows or underflows.
 
 .. list-table:: Where an event stops counting
@@ -694,7 +701,8 @@ read, so the cache takes a visit only when a sweep slot is sure to be free for i
 :doc:`memory`), and the park stages wait for event MSHRs only. A fill that finds all four ways of
 its set pinned goes back behind the other fills. The pins are lines with a parked event or a live
 list, and a parked event of a resident QP may need a free miss slot, which may in turn wait for a
-later fill. Taking the later fills first breaks that loop. An unparked command holds lane F replays,
+later fill. Taking the later fills first breaks that loop, as long as the fill queue holds a fill
+of another set (see Known limitations). An unparked command holds lane F replays,
 but only while it waits in the cut queue for older lane T events of its QP, which are all past
 dispatch. ``a_cmd_bounded`` in ``gv_lane_f`` checks that this lasts less than 1,024
 cycles.
@@ -802,5 +810,18 @@ Known limitations
   in 2 without the flood (none with the skid). A larger window is the likely cure, at the cost of
   its hazard checks.
 * Every victim is written back; there is no dirty bit.
-* A command closes the receive port for about 20 cycles, from the cycle after its valid until its
-  answer, with one open cycle between back-to-back commands.
+* A command closes the receive port from the cycle after its valid until its answer, with one open
+  cycle between back-to-back commands. That is about 20 cycles on a hit, but a command on a QP that
+  is not resident keeps the port closed for its whole context read.
+* NP side entries land only in a cycle without an NP write by lane F or a command. A CE incast in
+  which every mark requests a CNP writes the NP array in every cycle, so sweeps and fills wait for as
+  long as it lasts, and the waiting fill closes the doorbell, completion and command readies after
+  16 cycles. Unless the incast pauses, only the order hold, which closes the receive port, ends
+  the wait.
+* With ``HOLDOFF`` 0, a CNP queued behind more than three handled CNPs of another QP waits until it
+  is among the four cut queue entries that may issue, and its rate can be usable later than 20
+  cycles after its CNP (``ReviewCnpLatencyBehindSameQpCuts``, 24 cycles).
+* A fill refused by all four ways goes back behind the other fills, which does not help when every
+  fill in the full fill queue belongs to the pinned set. If the pins are parked events of resident
+  QPs waiting for an event MSHR, and every MSHR waits for a read that ``RREADY`` holds back, the
+  cache hangs. Nothing reserves an MSHR or fill queue room against this.
