@@ -540,20 +540,22 @@ stay in the table with the reason. Where the text was at fault, the documents ar
        pinned by parked events of resident QPs that need event MSHRs, and all 64 are held by misses
        whose reads cannot return. No MSHR frees and the cache hangs.
      - high
-     - Open. A refused fill goes back behind the other fills, but with every queued fill in the
-       pinned set the retry only reorders them. Nothing reserves an event MSHR for a parked event of
-       a resident QP, or fill queue room for a fill of another set.
+     - Open, found by reading the RTL and not yet reproduced. A refused fill goes back behind the
+       other fills, but with every queued fill in the pinned set the retry only reorders them.
+       Nothing reserves an event MSHR for a parked event of a resident QP, or fill queue room for a
+       fill of another set.
      - None yet
    * - 64
      - A CE incast over 4,096 resident QPs in which every mark requests a CNP has lane F write the NP
        array in every cycle, so the NP side entries never land, and a third post by a sweep or fill
        has nowhere to go.
      - high
-     - Open in part. There is no third post, because a sweep issues only with the sweep side entry
-       free and a fill only with the fill side entry free or holding its own line. But an entry lands
-       only in a cycle without a lane F or command NP write, so sweeps and fills wait for as long as
-       the incast lasts. After 16 cycles the waiting fill closes the doorbell, completion and command
-       readies, and the order hold ends the wait only when it closes the receive port.
+     - Open in part, found by reading the RTL and not yet reproduced. There is no third post,
+       because a sweep issues only with the sweep side entry free and a fill only with the fill side
+       entry free or holding its own line. But an entry lands only in a cycle without a lane F or
+       command NP write, so sweeps and fills wait for as long as the incast lasts. After 16 cycles
+       the waiting fill closes the doorbell, completion and command readies, and the order hold ends
+       the wait only when it closes the receive port.
      - None yet
    * - 65
      - A parked command's NP write at its result stage meets the NP write of a replayed CE. Also, the
