@@ -163,23 +163,25 @@ Results
 -------
 
 The last full run is a hierarchical ``make synth`` of the large build on the landed design, with
-the split cascade of the wheel, the smaller catch-up, cut, register file, command unit and intake,
-and the timer reciprocal that keeps its finished pair. The run came just before the register file's
-read multiplexer moved into ``gv_reg_map``, which moves no logic (``gv_regs`` alone has 8,836 cells
-after the move and 9,068 before). It has 237,535 standard cells without macros
-(24,780 of them flops), 809 macros, and ``repair_design`` added 45,432 buffers. The worst slack is
--973 ps, with 5,363 violating endpoints and a total negative slack of -2.9 us. Both figures miss
-their targets. The run before these changes gave 232,124 cells and -923 ps with 5,512 violating
-endpoints. The worst path starts at the cut views of the cut path, runs through the hazard checks
-and back through the cut path, and ends at an output register of the ordering queue in the miss
-unit, all of it inside the context cache, whose RTL did not change. The table lists the units of the
-run by size. Cells are counted before ``repair_design``, and a unit name with a dot is a unit whose
-parent was flattened into the top. The flow kept the context cache as one unit with its parts
-flattened into it, and flattened the wheel into the top while keeping its parts, so the table has
-rows for the wheel's parts but none for the lanes or the miss unit. Their figures alone come from
-``make synth SYNTH_TOP=<module>``. The small build, synthesized from the same design with ``make
-synth SYNTH_BUILD=small``, has 215,609 cells and a worst slack of -951 ps with 4,395 violating
-endpoints (212,952 cells, -890 ps and 4,487 before).
+the dispatch stage in front of the cache's lanes and the smaller miss unit, write-back, ordering
+queue, arrays, tags and bank scheduler. It has 217,270 standard cells without macros (25,035 of
+them flops), 815 macros, and ``repair_design`` added 42,806 buffers. The worst slack is -931 ps,
+with 5,198 violating endpoints and a total negative slack of -3.0 us. Both figures miss their
+targets. The run before these changes gave 237,535 cells and -973 ps with 5,363 violating
+endpoints. The worst path starts at a view of the main slot's issue window, runs through the hazard
+checks, the cut path and the bank scheduler, and ends at the read enable of the NP array's second
+copy, which a sweep reads at issue. The small build, synthesized from the same design with ``make
+synth SYNTH_BUILD=small``, has 205,171 cells and a worst slack of -883 ps with 4,361 violating
+endpoints (215,609 cells, -951 ps and 4,395 before).
+
+The table lists the units of the run by size. Cells are counted before ``repair_design``, and a unit
+name with a dot is a unit whose parent was flattened into the top. This time the flow kept the
+cache's parts as rows of their own, so the logic of ``gv_ctx_cache`` and ``gv_ctx_arrays`` outside
+their parts (about 1,100 cells, from ``make synth SYNTH_TOP=gv_ctx_cache``) falls into the top's
+row, together with the wheel's own logic (1,127 cells alone), the intake, the CNP queue, the
+timebase and the glue. Two of the top's three failing endpoints (``np2_bypass_r`` of the arrays
+among them) belong to the cache. ``u_ctx_cache.u_miss`` holds the miss unit's table and read side,
+the write-back and the ordering queue, and ``u_ctx_cache.u_main.u_lane_t`` the byte step.
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -189,72 +191,126 @@ endpoints (212,952 cells, -890 ps and 4,487 before).
      - Cells
      - Worst slack (ps)
      - Violating endpoints
-   * - ``u_ctx_cache``
-     - 179,938
-     - -973
-     - 5,355
-   * - ``u_wheel.u_levels``
-     - 16,432
-     - 396
+   * - ``u_ctx_cache.u_miss``
+     - 39,759
+     - -647
+     - 272
+   * - ``u_ctx_cache.u_hazard``
+     - 30,950
+     - no endpoint
      - 0
-   * - ``u_wheel.u_ready``
-     - 13,742
-     - 43
+   * - ``u_ctx_cache.u_rp_cut``
+     - 14,063
+     - 151
+     - 0
+   * - ``u_scheduler.u_wheel.u_levels``
+     - 13,975
+     - 226
+     - 0
+   * - ``u_ctx_cache.u_lane_light``
+     - 13,385
+     - -869
+     - 476
+   * - ``u_scheduler.u_wheel.u_ready``
+     - 12,464
+     - -82
+     - 17
+   * - ``u_ctx_cache.u_main.u_lane_t``
+     - 11,787
+     - -779
+     - 576
+   * - ``u_ctx_cache.u_park``
+     - 10,788
+     - -354
+     - 1,713
+   * - ``u_ctx_cache.u_cut_path``
+     - 10,138
+     - -644
+     - 982
+   * - ``u_ctx_cache.u_main.u_catchup``
+     - 9,364
+     - 165
      - 0
    * - ``u_regs``
-     - 8,555
-     - -688
-     - 2
-   * - ``u_tc_arb``
-     - 5,440
-     - 114
+     - 8,405
+     - 122
      - 0
-   * - ``u_wheel.u_pool``
-     - 3,285
-     - 161
+   * - ``u_ctx_cache.u_main.u_pacer``
+     - 6,817
+     - 197
      - 0
-   * - ``u_tombstones``
-     - 2,844
-     - 199
+   * - ``u_ctx_cache.u_arrays.u_rp``
+     - 5,674
+     - -916
+     - 556
+   * - ``u_scheduler.u_tc_arb``
+     - 5,459
+     - 76
      - 0
    * - ``(top)``
-     - 2,782
-     - 92
+     - 3,727
+     - -929
+     - 3
+   * - ``u_scheduler.u_wheel.u_pool``
+     - 2,928
+     - 295
+     - 0
+   * - ``u_tombstones``
+     - 2,841
+     - 179
+     - 0
+   * - ``u_ctx_cache.u_sched``
+     - 2,536
+     - -243
+     - 10
+   * - ``u_ctx_cache.u_arrays.u_tx``
+     - 2,444
+     - -900
+     - 300
+   * - ``u_ctx_cache.u_tags``
+     - 1,983
+     - 96
+     - 0
+   * - ``u_ctx_cache.u_lane_f``
+     - 1,894
+     - 302
      - 0
    * - ``u_sweeper``
      - 1,485
-     - -658
-     - 2
+     - 560
+     - 0
    * - ``u_cmd``
-     - 1,165
-     - 141
+     - 1,208
+     - 440
      - 0
-   * - ``u_wheel.u_allowance_copy``
-     - 1,001
-     - 453
+   * - ``u_ctx_cache.u_arrays.u_np_lane_f``
+     - 976
+     - 1274
      - 0
-   * - ``u_rx_intake``
-     - 864
-     - -153
-     - 4
+   * - ``u_ctx_cache.u_arrays.u_np_sweep``
+     - 976
+     - -931
+     - 288
+   * - ``u_ctx_cache.u_dispatch.u_order``
+     - 692
+     - -521
+     - 5
+   * - ``u_scheduler.u_wheel.u_allowance_copy``
+     - 550
+     - 440
+     - 0
 
-The failing endpoints outside the cache are flops fed from it. ``u_regs`` takes lane T's counter
-strobes and ``u_sweeper`` the visit ready, both of which arrive about 2.2 ns into the cycle, and
-``u_rx_intake`` takes lane F's ready at about 1.6 ns. The top's own row no longer fails, because
-the intake's entries no longer move when lane F's ready falls.
-
-The top's row holds the CNP queue, the timebase, the timer reciprocal and the glue, and in the
-large build also the wheel's own logic, which the flow flattened into the top. The small build keeps
-``u_wheel`` whole, and there the top's row is 1,559 cells. The wheel alone has 1,127 cells of its
-own logic outside its parts.
+The register file, the sweeper and the intake no longer fail in the full chip. Before the dispatch
+stage, lane T's counter strobes and visit ready reached them about 2.2 ns into the cycle, and the
+readies are now registered credits.
 
 Since that run the glue of the top sits in three modules (see :doc:`architecture`), with the same
 logic. ``gv_cfg_apply`` holds the timer reciprocal and ``gv_cnt_sources`` only wires and constants.
 Both stay far below the 1,000 gate equivalents (``SYNTH_MINIMUM_KEEP_SIZE`` of the platform) above
 which the flow keeps a module, so they are flattened into the top's row as the reciprocal was.
-``gv_scheduler`` holds the wheel and the arbiter and has no logic of its own, so the flow should
-flatten it as well, and the rows of its parts will then carry its name in front
-(``u_scheduler.u_tc_arb``, and in the large build ``u_scheduler.u_wheel.u_levels``). Alone, the two
+``gv_scheduler`` holds the wheel and the arbiter and has no logic of its own, so the flow flattens
+it as well, and the rows of its parts carry its name in front (``u_scheduler.u_tc_arb`` and
+``u_scheduler.u_wheel.u_levels``). Alone, the two
 modules with logic give the figures below. The 658 buffers of ``gv_cfg_apply`` carry the configuration from its input ports to
 its output ports and disappear in the block.
 
@@ -282,7 +338,8 @@ The paths that miss in ``gv_scheduler`` alone were in the block before, where th
 arbiter met in the top, and the move changed none of their logic. The worst one starts at
 ``walk_tc_r`` in the ready lists, whose fanout alone takes about 550 ps of buffers, and runs through
 a head flag into the arbiter's choice and back into ``buffer_count_r`` of the ready lists. In the
-full run ``u_wheel.u_ready`` had 43 ps of slack. The clear QPN to the tombstones misses only against
+full run before the RAM wrappers' change ``u_wheel.u_ready`` had 43 ps of slack, and in the last one
+``u_scheduler.u_wheel.u_ready`` has -82 ps with 17 violating endpoints. The clear QPN to the tombstones misses only against
 the output delay of the alone run. In the block it ends in ``u_tombstones``.
 
 .. list-table:: Parts of the large build against their shares of the cell budget
@@ -295,31 +352,32 @@ the output delay of the alone run. In the block it ends in ``u_tombstones``.
      - Source
    * - Cache control
      - 45,000
-     - about 148,600
-     - ``u_ctx_cache`` of the full run less the arithmetic inside it (the units alone)
+     - about 133,300
+     - The ``u_ctx_cache`` rows of the full run (164,226) and the cache's logic outside its parts
+       (about 1,100), less the arithmetic inside it
    * - Arithmetic
      - 28,000
-     - 31,302
-     - Units alone: catch-up 9,409, cut with its catch-up and alpha decay 13,776, pacer with
-       allowance 6,403, byte step 1,714
+     - about 31,950
+     - ``u_ctx_cache.u_rp_cut`` 14,063, ``u_ctx_cache.u_main.u_catchup`` 9,364 and
+       ``u_ctx_cache.u_main.u_pacer`` 6,817 of the full run, and the byte step alone (1,714)
    * - Scheduler
      - 22,000
-     - about 38,400
-     - The wheel's parts in the full run (34,460), the wheel's own logic alone (1,127) and
-       ``u_tombstones`` (2,844)
+     - about 33,900
+     - The wheel's parts in the full run (29,917), the wheel's own logic alone (1,127) and
+       ``u_tombstones`` (2,841)
    * - Arbiter
      - 6,000
-     - 5,440
-     - ``u_tc_arb`` of the full run
+     - 5,459
+     - ``u_scheduler.u_tc_arb`` of the full run
    * - Periphery
      - 14,000
-     - 14,851, or about 13,700 without the wheel's logic
-     - ``u_regs``, ``u_cmd``, ``u_sweeper``, ``u_rx_intake`` and the top's own row of the full run;
-       the top's row less the wheel's own logic alone gives the second figure. The glue modules
-       ``gv_cfg_apply`` and ``gv_cnt_sources`` count with the top's row
+     - about 12,600
+     - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the top's row of the full run, less the cache's and
+       the wheel's own logic in that row. The intake, the CNP queue, the timebase and the glue
+       modules count with the top's row
    * - Total
      - 120,000
-     - 237,535
+     - 217,270
      - The full run
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro
@@ -440,6 +498,39 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - 31,815, 63, 0
      - 35,817, 161, 0
      - Level 1 in two halves with a cascade each, a third level-0 set, three chains per expiry record, a late stage that releases late nodes straight to the ready lists. Before that (61,682, 13, 0 at first) the wheel got slot stacks in RAM, a cursor that follows wheel time and a cascade with its own level-0 set
+   * - ``gv_ctx_cache`` (with its lanes, miss unit and arithmetic)
+     - 178,298, -1,104
+     - 162,153, -957, 5,184
+     - The dispatch stage (184,102 and -923 with it alone, the cut queue grown to 16 entries), then
+       the smaller miss unit, ordering queue, arrays and bank scheduler below
+   * - ``gv_ctx_miss`` (own logic, with ``gv_ctx_wb`` inside)
+     - 23,326, 84, 0
+     - 18,693, 73, 0
+     - Split into ``gv_miss_table`` and ``gv_miss_read``, slot QPNs read from RAM copies, one
+       free-slot pick
+   * - ``gv_ctx_wb``
+     - 13,075, -38, 8
+     - 9,793, 91, 0
+     - BID decoded to one-hot once, write enables from flops of the slots
+   * - ``gv_order_queue``
+     - 13,320, 338, 0
+     - 8,600, 372, 0
+     - Split into allocation, list flags, pick and two streams, a tail copy read with the head, a
+       busy flag per list instead of a count
+   * - ``gv_ctx_arrays``
+     - 16,524, 681, 0
+     - 10,938, 717, 0
+     - Read rows of the RAM wrapper as registered one-hot selects, one read-after-write compare per
+       bank
+   * - ``gv_ctx_tags``
+     - 3,053, 69, 0
+     - 2,211, 135, 0
+     - Set and tag of a lookup kept instead of its QPN, the hit way an OR of the matches
+   * - ``gv_bank_sched``
+     - 3,497, 14, 0
+     - 2,523, -10, 1
+     - Pending offsets kept decoded and looked up with the tables. It now misses the clock alone by
+       10 ps, from lane F's RP offset through the light slot's refusal to ``o_grant[2]``
 
 Three periphery units take inputs that arrive late from the context cache. The table gives them
 alone with those inputs at their arrival in the full run before these changes, set by a line added to the copy of
@@ -468,6 +559,7 @@ the SDC in the synthesis folder (``set_input_delay -max``) before ``make synth-t
 
 The strobes and the visit ready arrive after the end of the cycle, and each already goes straight
 into a flop of its unit (``cnt_ev_r`` and ``taken_r`` with ``o_visit_valid``), so no register at the
-receiving side can meet the clock. Those paths are fixed only where lane T forms the strobes and
-the ready. The alone run of ``gv_regs`` has every strobe of every source late, so it counts 88
+receiving side can meet the clock. Those paths could be fixed only where lane T forms the strobes and
+the ready. With the dispatch stage the visit ready is a registered credit, and neither unit fails in
+the last full run. The alone run of ``gv_regs`` has every strobe of every source late, so it counts 88
 endpoints where the full chip has two.

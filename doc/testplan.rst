@@ -1092,12 +1092,10 @@ at the release port into the ready lists. Step 17 took more than 8 minutes, so t
 progress property cannot fire within that depth, so progress rests on the concurrent assertion in
 the unit testbench. The ready lists, the node pool and the insert skids lie outside the proof.
 
-Six properties of the ordering-queue proof have no concurrent assertion that a unit testbench runs:
-a replay leaves on its own lane, its list number is in range, no list replays more than was
-appended to it, a done list has its fill in, a drained list has replayed everything, and done equals
-drained without an append in the same cycle. The others are checked in ``dv/unit/order_queue`` by
-``a_replay_in_order``, ``a_replay_after_go``, ``a_one_list_per_stream``, ``a_done_all_replayed``,
-``a_reserve_kept`` and ``a_empty_nothing_parked`` of ``gv_order_queue``.
+Every property of the ordering-queue proof is also a concurrent assertion. The ``sva`` variant of
+``dv/unit/order_queue`` runs them in Verilator under random legal stimulus with 2, 4 and 72 lists,
+beside ``a_replay_in_order``, ``a_replay_after_go``, ``a_one_list_per_stream``,
+``a_done_all_replayed``, ``a_reserve_kept`` and ``a_empty_nothing_parked`` of the queue itself.
 
 Cover points
 ------------
@@ -1135,9 +1133,9 @@ functional coverage, so a changed test could drop one without notice.
 Status
 ------
 
-The table gives the result of ``make test`` on the final design, both builds at seed 1, as the last
-``make test`` ran it on the dispatch stage (164 jobs passed and 3 known issues failed as listed).
-Every unit folder and every top-level test ran.
+The table gives the result of ``make test`` on the final design with the dispatch stage, both builds
+at seed 1 (182 jobs passed and 5 known issues failed as listed). Every unit folder and every
+top-level test ran.
 
 .. list-table::
    :header-rows: 1
@@ -1145,738 +1143,42 @@ Every unit folder and every top-level test ran.
 
    * - Test
      - Result
-   * - Every unit folder under ``dv/unit``
-     - Pass
+   * - Every unit folder under ``dv/unit``, including ``cache_skid`` rebuilt for the dispatch stage
+     - Pass. Behind queued completions and doorbells of other QPs, the new rate comes 18 cycles after
+       the CNP's acceptance behind a completion of its QP and 12 behind a doorbell
    * - ``MixReceiveRandom``, ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``, ``MixManyQpsCnpBehind``
-     - Pass on the dispatch stage
+     - Pass (they failed on the entry rule before the dispatch stage)
+   * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
+     - Pass (before the dispatch stage ``o_rx_ready`` was low in 2,821, 2,124 and 1,146 cycles)
    * - ``CacheCnpBehindCompletionEveryQp``
-     - Fails. ``o_rx_ready`` is low in 238 of 6,000 cycles with a CNP one cycle behind a completion of
-       its QP in every cycle, because the cut queue fills
+     - Fails. ``o_rx_ready`` is low in 238 of 6,000 cycles (1,854 before the dispatch stage) with a
+       CNP one cycle behind a completion of its QP in every cycle, because the cut queue fills
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
-       eligible for 16 cycles or more, and in 2 without the flood
+       eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch
+       stage)
    * - ``TxPauseCascade``
      - Fails. While a class is paused, 10 of 34,000 cycles are lost for a lone node of another class
-   * - ``PerfGrantRateOneSlot``
-     - As ``MeasureGrantRateOneSlot`` with 2,048 QPs, so 1,024 nodes are due in one cycle and 1,024
-       spread over the same level-1 slot. No lost grant slot, every node granted
-     - ``test_perf``
-   * - ``PerfPacingLine1K``, ``PerfPacingLine64``, ``PerfPacingTenth``
-     - Pacing within 1% at the line rate (1 KB and 64 B) and at 10%, short runs
-     - ``test_perf``
-   * - ``PerfCnpLatency``
-     - CNPs against a backlogged QP at the line rate, idle and busy line; at most one grant after
-       the CNP keeps the old allowance
-     - ``test_perf``
-   * - ``PerfCnpToRate``
-     - CNP latency at the ports (see below). A doorbell probe with the line idle, a doorbell probe
-       after a no-more-work completion of the QP taken 1, 2, 4 or 8 cycles before the CNP, and a
-       completion probe, each offered 0 to 24 cycles after the CNP and without it. The cut rate
-       must be usable at most 20 cycles after the CNP
-     - ``test_perf``
-   * - ``PerfCnpToRateDecayed``
-     - The same with ``TIMER`` 2 and ``ALPHA_GAIN`` 10, so each cut decays alpha through about 300
-       timer firings since the last cut
-     - ``test_perf``
-   * - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``
-     - The ``PerfCnpToRate`` measurement with the CNP 1 to 20 cycles behind a no-more-work
-       completion of its QP, behind a sweeper visit of its QP (``QP_COUNT`` 1, ``SWEEP_INTERVAL``
-       256), or behind a completion that waits for a cut of its QP taken one cycle before it
-       (``HOLDOFF`` 0). The doorbell probe follows the CNP by 0, 2, 4, 8, 12 or 16 cycles. The
-       visit's edge is found first: a doorbell at that edge goes ahead of the visit and one a cycle
-       later is delayed by it. A CNP at the same edge as the completion or visit goes first, so the
-       doorbell probe would also wait for what is queued behind the cut. That offset is measured
-       with the completion as the probe in ``PerfCnpToRate`` and cannot be seen for a visit. The cut
-       rate must be usable at most 20 cycles after the CNP
-     - ``test_perf``
-   * - ``PerfIdlePastWrap``
-     - ``TB_SHIFT`` 0, a QP idle for 70,000 cycles, then CE, CNP and a doorbell
-     - ``test_perf``
-   * - ``MissEvictTraffic``
-     - Small build, 1,280 QPs on 1,024 lines, sweep rule at its limit, slow store. Receive events
-       are spread out (half the cycles idle), because marks held behind misses would otherwise
-       leave the CNP queue's fill level to timing
-     - ``test_miss``
-   * - ``MissCommandsSlowJitter``
-     - Small build, 600 valid QPs among 3,072 QPNs on 1,024 lines, reads taking 100 to 1,500 cycles
-       and returning out of order. Random receive events, doorbells and completions, and 60 commands
-       (read, modify, destroy, create) of QPs that get receive events at the same time. Counters,
-       CNP requests and read-backs against the model, at least 500 misses and three commands of
-       each opcode
-     - ``test_miss``
-   * - ``SlowOneQp1500``, ``SlowOneQp5k``, ``SlowOneQp40k``
-     - Small build. One QP with a grant out is evicted, then a fill of 1,500, 5,000 or 40,000 cycles.
-       CE marks, CNPs, commands, its completion and a doorbell arrive before, during and after the
-       fill. The completion and the doorbell come in the first 300 cycles of the miss, before an
-       order hold may start. Final context and counters against the model, and at least five
-       receive events parked behind the fill
-     - ``test_slow``
-   * - ``SlowRandomJitter``, ``SlowRandomInOrder``, ``SlowRandomJitterReceive``
-     - Small build, 300 valid QPs among 1,536 QPNs on 1,024 lines, reads taking 300 to 5,000 cycles
-       and returning out of order, or a fixed 2,500 cycles. Random receive events, doorbells and
-       completions (receive events in range only in the last). Counters, counter equations and
-       88 read-backs against the model
-     - ``test_slow``
-   * - ``SlowReplayWhileFillEvicts``
-     - A list of 40 events replays while five fills of its own set look for victims (C3 b)
-     - ``test_slow``
-   * - ``SlowHitAsFillReturns``
-     - Receive events and a completion of a resident QP in every cycle from 12 before to 24 after
-       the R beat of a fill of its set, five fills, every offset from -4 to 11 reached (C3 c)
-     - ``test_slow``
-   * - ``SlowMissDuringReplay``
-     - While a list of 30 events replays, a QP of another set and one of the same set miss
-     - ``test_slow``
-   * - ``RaceReplayAppend``
-     - Small build, store answering in 4 to 12 cycles and 8 for the victim. The victim is evicted
-       with a grant out, then one event of it (CE mark, CNP, completion or doorbell) misses, and a
-       second event of it is offered from two cycles before to three after the R beat of the fill,
-       for every pair of kinds (90 rounds). Read-backs and counters against the model, at least
-       three rounds in four must miss, and every kind of second event must be taken at every
-       offset from -2 to 3
-     - ``test_race``
-   * - ``RaceMissHitVictim``
-     - Small build, fast store. V and three other QPs of its set are used after B, so B is out and
-       V is the oldest line. Then a CNP of V with a completion of B in one cycle (B has a grant out),
-       a completion of V with a CNP of B in one cycle, a CE mark of V with a CNP of B 1 to 3 cycles
-       later, and a CE mark or CNP of V followed by CE marks of the three others and a CNP of B, so V
-       is the oldest line again while its event may still be in flight. Each shape must meet at the
-       planned cycles with a miss of B at least twice. Read-backs of V and B after every round and
-       counters against the model. The rounds in which V was written back are logged
-     - ``test_race``
-   * - ``RaceCommandThenMarks``
-     - One QP at ``TB_SHIFT`` 0, 24 commands (destroy, create, modify, read in turn, two destroys
-       with a grant out), ``NP_INTERVAL`` 0, 2 or 5. A CE mark of the QP is offered in every one of
-       the 20 cycles from the ``CMD`` write on. CNP requests, read-backs and counters against the
-       model, which places each mark by ``CMD_STAMP``. Every opcode must have marks taken one to
-       four cycles after the PREADY cycle of its ``CMD`` write
-     - ``test_race``
-   * - ``CacheCreateBehindTombstone``
-     - A destroy of a QP whose grant is out, then a create written at once and the stray completion
-       1 to 30 cycles after it. The create ends with OK and each round adds one to ``CPL_STRAY``
-     - ``test_cache_cases``
-   * - ``CacheCnpPastWrapLongTimer``, ``CacheCnpPastWrapShortTimer``
-     - A resident QP at ``TB_SHIFT`` 0 is cut and gets its next CNP 2^16 + 1 ticks later, with
-       ``TIMER`` 2^15 and ``HOLDOFF`` 16, or ``TIMER`` 64 and ``HOLDOFF`` 32. Only the sweeper's
-       catch-up keeps the CNP out of the hold-off, so ``CNP_IGN_HOLDOFF`` must stay zero
-     - ``test_cache_cases``
-   * - ``CacheTimerRewrite``
-     - ``TIMER`` written between 2^15, 64 and 16 with ``CTRL.ENABLE`` set and no QP valid, each
-       time followed by a create, a CNP and a read-back of one QP
-     - ``test_cache_cases``
-   * - ``CacheVictimLastWords``
-     - Small build, 1,280 valid QPs among 2,048 QPNs, reads taking 4 to 16 cycles. A CE mark or CNP
-       every cycle, in turn over every QPN and then over the eight QPNs of one set. At least half the
-       events must miss and R beats must come back to back. Every slot whose last transfer is a
-       write-back holds the model's context (at least 256 of them), allowing for a sweeper visit's
-       catch-up
-     - ``test_cache_cases``
-   * - ``CacheCommandOnMissingQp``
-     - Small build, store answering in 4 to 12 cycles. Read, modify, destroy and create of a QP
-       pushed out of the cache, with a CE mark of it offered in every cycle from before the ``CMD``
-       write to well after DONE, ``NP_INTERVAL`` 1 to 4 ticks. CNP requests, read-backs and counters
-       against the model
-     - ``test_cache_cases``
-   * - ``CacheCnpBehindCompletionEveryQp``
-     - 64 resident QPs at ``TB_SHIFT`` 0, ``HOLDOFF`` 32. In every cycle k a completion of QP
-       k mod 64, and at k + 1 a CNP of that QP, for 6,000 cycles. ``o_rx_ready`` stays high
-     - ``test_cache_cases``
-   * - ``CacheMarksRoundRobin``
-     - A CE mark every cycle in turn over 512 resident QPs, ``NP_INTERVAL`` 500 ticks,
-       ``i_cnp_ready`` high, ``SWEEP_INTERVAL`` 96. ``o_rx_ready`` stays high, requests and counters
-       against the model
-     - ``test_cache_cases``
-   * - ``CacheMarksAfterMiss``
-     - A QP out of the cache with a CE mark offered every cycle behind a fill of 300 and of 1,500
-       cycles. ``o_rx_ready`` must rise again while the marks go on. The time from the R beat to the
-       rise is logged, because the specification gives no bound for it
-     - ``test_cache_cases``
-   * - ``CacheCnpBehindCompletion``, ``CacheCnpBehindCompletionVisit``,
-       ``CacheCnpBehindCompletionDoorbell``
-     - 200 resident QPs at ``TB_SHIFT`` 0. A CNP 0 to 24 cycles behind a completion of its QP
-       (alone, in the cycle of a sweeper visit of the QP, or with a doorbell of the QP a cycle
-       before), and a probe 0 to 16 cycles after the CNP, measured as in ``PerfCnpToRate``.
-       Completions of 150 QPs of class 1 are offered in nine cycles in ten or more around the CNP,
-       and class 1 is paused from 12 cycles before the completion until the probe's grant so that
-       the probe never waits for a grant slot. The cut rate must be usable within 20 cycles
-     - ``test_cache_cases``
-   * - ``CacheReplayRaceEveryInput``
-     - Small build. A QP out of the cache gets one CE mark whose 8-cycle fill lands within three
-       cycles of a sweeper visit of the QP, and its held completion, a doorbell, a CE mark and a CNP
-       arrive from two cycles before to three after the R beat, 14 QPs. Read-backs, counters,
-       written-back slots against the model, no node left after the drain
-     - ``test_cache_cases``
-   * - ``CacheMissHitVictimStore``
-     - ``RaceMissHitVictim``, then both QPs of the race are pushed out of the cache and their slots
-       must hold the model's contexts
-     - ``test_cache_cases``
-   * - ``SlowCommandsDuringFill``
-     - Small build. One QP is evicted six times by CE marks of five valid QPs of its set, and each
-       time its receive events park behind a 1,500-cycle fill. A read, a modify, a destroy (with a grant out, so the stray completion
-       clears a tombstone), a create, a destroy and a read are written a third of the way into the
-       fills. At least three events must be parked ahead of each ``CMD`` write. Read-backs and
-       counters against the model
-     - ``test_slow``
-   * - ``SlowDestroyParkedDoorbell``
-     - Small build, four rounds. A doorbell of an idle QP parks behind a 1,500-cycle fill, a destroy
-       is written halfway through the fill and a create follows. The doorbell goes first, so the
-       node becomes a tombstone. A grant may be presented until the destroy's DONE (its completion
-       is then stray), none after it, and the create waits for the tombstone
-     - ``test_slow``
-   * - ``SweepRaceCeMark``
-     - The only QP (``QP_COUNT`` 1, ``TB_SHIFT`` 0) gets pairs of CE marks at random gaps. The first
-       of each pair asks for a CNP and the second, 1 to 10 cycles later, is inside
-       ``NP_INTERVAL``. The first marks land at every phase from -8 to 8 cycles of a visit's due
-       time, which is counted from the cycle after the write of ``CTRL.ENABLE``. The visit's count
-       in ``SWEEP_VISITS`` is not used as the reference, because a mark at or just after the due
-       edge may hold the visit back a few cycles. ``SWEEP_VISITS`` must never count a visit before
-       its due time, nor after the next visit falls due. Review case 4
-     - ``test_sweep``
-   * - ``SweepLimitUnderCompletions``
-     - 256 QPs at the sweep limit (``TB_SHIFT`` 0, ``SWEEP_INTERVAL`` 96), every QP backlogged with
-       64-byte grants, so a completion is offered in at least 90% of cycles. Over two passes no
-       visit falls more than 16 behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear
-     - ``test_sweep``
-   * - ``SweepLimitFastStore``, ``SweepLimitSlowStore``
-     - Small build, ``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96 and ``TB_SHIFT`` 0, so
-       ``QP_COUNT * SWEEP_INTERVAL`` equals ``3 * 2^(13 + TB_SHIFT)``. After the scrub every visit
-       of the first pass misses. With 600 cycles of memory latency no visit falls more than 16
-       behind one every ``SWEEP_INTERVAL`` and ``SWEEP_LATE`` stays clear. With 1,000 cycles the
-       pass runs late and ``SWEEP_LATE`` is set, but not before the limit has run out
-     - ``test_sweep``
-   * - ``SweepLateHeldReads``, ``SweepLateHeldBelowBound``
-     - Small build, 1,280 QPs on 1,024 lines (``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 3), none created, so
-       the visits keep fetching after the first pass. ``i_axi_arready`` is held low from 3,000 cycles
-       into the second pass for 2,000 cycles more or less than the bound of 32,768, and then the
-       store answers at once, so the visits catch up. ``SWEEP_VISITS`` is read every 128 cycles
-       against one visit due every ``SWEEP_INTERVAL`` cycles from one interval after the enable, and
-       must fall behind by the hold less nine intervals (eight fetch slots take visits ahead of the
-       held reads). With the longer hold ``SWEEP_LATE`` must be raised by 2,000 cycles after the
-       release and not before a visit can be past the bound, with the shorter it must stay clear
-     - ``test_sweep``
-   * - ``SweepLateFirstPassHeld``
-     - At the sweep limit (``QP_COUNT`` 256, ``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 0) reads are held in the
-       first pass for 6,000 cycles, so visits wait more than the bound of 4,096. The first pass is
-       timed as a whole, must be counted within ``7 * 2^12`` cycles of the enable, and
-       ``SWEEP_LATE`` must stay clear
-     - ``test_sweep``
-   * - ``SweepLateSlowStore``
-     - The same configuration with every read taking 1,500 cycles, so the first pass takes about
-       48,000 cycles. ``SWEEP_LATE`` must be raised, not before ``7 * 2^12`` cycles after the enable
-       and not after the pass's last visit is counted
-     - ``test_sweep``
-   * - ``SweepLateClearUnderLoad``
-     - 128 of 256 QPs created before the enable and backlogged with 64-byte grants (a completion
-       offered in at least 90% of cycles), CNPs and some CE marks on them, the other 128 fetched
-       from a store answering in 300 to 500 cycles. Over two passes no visit may wait half the bound
-       and ``SWEEP_LATE`` must stay clear
-     - ``test_sweep``
-   * - ``OrderCompletionModifySameCycle``
-     - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
-       cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
-       command's stamp must meet within one cycle at least once (L5)
-     - ``test_order``
-   * - ``OrderCommandsDuringWriteBack``
-     - A read, modify, destroy, create and modify of one QP, each written while the QP's write-back
-       waits 300 cycles for its BRESP, with a CNP of the QP right after the ``CMD`` write. No read of
-       its slot before the BRESP, read-backs and counters against the model
-     - ``test_order``
-   * - ``LoopTwoSenders``
-     - Small build, two senders at the line rate into one port that marks with RED from 8 KB to
-       every packet at 20 KB, with 300 cycles of feedback delay plus the queueing delay. Each
-       sender's share of the port over the last third of the run must lie between 0.45 and 0.55,
-       and the queue must average below 20 KB. The same loop around the reference model alone is
-       run beside it for comparison
-     - ``test_loop``
-   * - ``MeasurePacing``, ``MeasureRxThroughput``, ``MeasureSinglePacketMessages``
-     - 2,000 packets at 1%, 10%, 50% and 100% (64 B and 1 KB, the 1% 1 KB point both at the build's
-       ``TPB`` and against a line 16 times faster); 4,096 resident QPs; single-packet messages over
-       4,096 QPs, no lost grant slot and at least 0.95 grants per cycle
-     - ``test_measure`` (``make measure``)
-   * - ``MeasureGrantRateManyQps``
-     - 4,096 QPs of eight classes, 3,072 backlogged and paced 1,024 to 262,144 cycles apart, 1,024
-       with random bursts at the line rate, 40,000 cycles without and 20,000 under a CNP flood: no
-       lost grant slot
-     - ``test_measure`` (``make measure``)
-   * - ``MeasureWheelSlotCascade``
-     - 3,000 resident QPs go idle with ``t_next`` 50,000 cycles ahead and get a doorbell each, so
-       their nodes fall due within a few thousand cycles, while 4 QPs run at the line rate and a
-       receive event comes every cycle. ``o_rx_ready`` must stay high, no grant slot may be lost
-       and every node must be granted (review case 30 at the ports)
-     - ``test_measure`` (``make measure``)
-   * - ``MeasureGrantRateOneSlot``
-     - All 4,096 QPs of the large build, ``TPB`` at one cycle per byte and ``SLACK`` 0. Each QP
-       sends once and its completion carries as many bytes as cycles remain to its next due time,
-       which puts every next due time in one 1,024-cycle level-1 slot about 24 slots ahead (half
-       the QPs in one cycle, the others spread over the slot). Doorbells then give every QP a node
-       with a 64-byte allowance, placed at least two slots ahead. From 64 cycles before the slot for
-       6,144 cycles, no grant slot may be lost and every node must be granted
-     - ``test_measure`` (``make measure``)
-   * - ``HoldNoneFourQps``, ``HoldNoneManyQps``
-     - Receive events in every cycle (half CE marks, a fifth CNPs) over 4 or 4,096 resident QPs,
-       with grants and completions on all 4 (``RATE_MIN`` at 1/32 of the line, so that a cut QP is
-       granted within the drain) or on 48 of them, ``HOLDOFF * 2^TB_SHIFT`` of 32 cycles.
-       ``o_rx_ready`` must stay high in every cycle, no order hold may occur, and
-       ``CACHE_MISSES`` must not move. Counters and 24 read-backs against the model
-     - ``test_hold``
-   * - ``HoldStartDense``, ``HoldStartLight``
-     - 6,144 QPNs on 4,096 lines. One evicted QP gets a 9,000-cycle fill (every other read takes 4 to
-       12 cycles) and eight receive events, while resident QPs get a receive event in every cycle,
-       or in every fourth. Every hold must start after one of the slow QP's events has waited 1,024
-       accepting cycles, and must end within 4,096 cycles of the fill. Counters and read-backs
-     - ``test_hold``
-   * - ``HoldEndsWithoutInput``
-     - The same with dense traffic. Once a hold is seen, every input not yet taken is withdrawn, and
-       the hold must end after the fill returns with no input offered
-     - ``test_hold``
-   * - ``HoldHandBackHeld``
-     - The same with a 6,000-cycle fill while ``NODE_QUOTA[1]`` is 1 and its node is out as a grant,
-       so doorbells of 15 other class 1 QPs are handed back. ``i_dbr_ready`` stays low until
-       1,500 cycles after the fill, then rises on its own. The hold must end within 4,096 cycles of
-       that, and the hand-backs must match the model
-     - ``test_hold``
-   * - ``HoldOutOfRangeTransmit``
-     - Completions and doorbells with QPNs at or above ``QP_COUNT``, every 70 cycles among receive
-       events in every cycle, first with no slow read (no hold allowed), then during a 7,000-cycle
-       fill (the hold must end). ``CPL_STRAY`` and ``DB_INVALID`` against the model
-     - ``test_hold``
-   * - ``HoldCommandWithEvents``
-     - 48 commands (modify, read, destroy, create) of one QP while its CE marks and CNPs arrive in
-       three cycles of four, ``NP_INTERVAL`` 0, so a mark before the destroy asks for a CNP and one
-       after it is suppressed as invalid. The model places each command by ``CMD_STAMP``, and the
-       log gives how many events of the QP were taken one or two cycles from the stamp
-     - ``test_hold``
-   * - ``HoldCommandWaits``
-     - As ``HoldStartDense``, with a read of a resident QP written 20 cycles into the order hold. The
-       hold must still be on at the ``CMD`` write, and the read's stamp must not lie more than two
-       cycles before the end of the hold
-     - ``test_hold``
-   * - ``HoldReset``
-     - As ``HoldStartDense`` until a hold is seen, then a reset 200 cycles into it. After the scrub,
-       four resident QPs get a receive event in every cycle for 4,000 cycles with grants, with
-       ``RATE_MIN`` at 1/32 of the line so that a cut QP is granted within the drain. No hold, no
-       cycle with ``o_rx_ready`` low, no miss, counters and read-backs against the model
-     - ``test_hold``
-   * - ``HoldRandomSlowInOrder``, ``HoldRandomSlowJitter``
-     - Seven valid QPs in each of 40 cache sets (280 QPs thrashing four ways), random receive
-       events, doorbells and completions, reads taking 6,000 cycles, or 2,000 to 6,000. Counters,
-       equations and 40 read-backs (rate bounds included), at least 100 evictions, every hold
-       ended, and no hold without a read outstanding or recently returned
-     - ``test_hold``
-   * - ``MixReceiveRandom``
-     - Four resident QPs (``QP_COUNT`` 4), 16 windows of 1,500 cycles with a receive event in nearly
-       every cycle. Each window draws its own mix of CE marks and CNPs, how often they meet a
-       completion or doorbell of their QP one cycle before, in or after its cycle, the extra
-       doorbells, the completion latency, ``NP_INTERVAL`` (0 to 16), ``HOLDOFF`` (8 to 16 ticks at
-       ``TB_SHIFT`` 2) and ``TPB`` (zero or the line). ``o_rx_ready`` must stay high in every
-       cycle and ``CACHE_MISSES`` must not move. Read-backs of every QP and counters after each
-       window, and at least 20 meetings of each kind of mark with each port at each offset
-     - ``test_mix``
-   * - ``MixCompletionMarkCnp``
-     - The same four QPs, six windows of 1,000 cycles. Every completion and doorbell is taken with a
-       CE mark of its QP in the same cycle, followed by a CNP of that QP one or two cycles later (or
-       a second mark and then the CNP). ``o_rx_ready`` must stay high. At least 40 and 20 of the
-       two shapes with a completion, 20 and 10 with a doorbell
-     - ``test_mix``
-   * - ``MixTransmitThenCnp``
-     - As ``MixCompletionMarkCnp`` without CE marks. A CNP of the QP comes in the cycle of each
-       completion and doorbell, or one or two cycles after it. ``o_rx_ready`` must stay high, at
-       least 40 CNPs in the cycle of a completion and 40 one cycle after it, 20 and 20 for doorbells
-     - ``test_mix``
-   * - ``MixManyQpsCnpBehind``
-     - 64 resident QPs (``QP_COUNT`` 64) at ``TB_SHIFT`` 4 with ``HOLDOFF`` 2 to 4, 10 windows of
-       1,500 cycles of random shape over groups of up to 8 QPs, in which CNPs come 1 to 4 cycles
-       behind a completion or doorbell of their QP, alone, in pairs, after a CE mark in the cycle
-       of the completion, and around it. ``o_rx_ready`` must stay high, at least 20 CNPs at each
-       offset from 1 to 4 behind each port, and read-backs and counters after each window
-     - ``test_mix``
-
-Order hold at the ports
------------------------
-
-The order hold is seen at the ports as a cycle in which ``o_rx_ready``, ``o_cpl_ready`` and
-``o_db_ready`` are all low while ``CTRL.ENABLE`` is set. ``test_hold`` watches every cycle and numbers
-the accepting cycles, those in which a receive event, completion or doorbell is taken. Sweeper
-visits and commands count as accepting cycles too but cannot be seen, so a wait is credited with one
-visit per ``SWEEP_INTERVAL`` cycles and two more, and no command runs while a hold is checked.
-
-At the first cycle of each hold the watch looks for an event taken at least 1,024 accepting cycles
-earlier that can still be waiting. An event can be waiting if the first read of its slot returning
-after its acceptance is still out, or came back less than 302 cycles before the hold, which leaves
-time for a parked list to replay. In the random tests a resident QP's event may wait behind a lane
-that other misses fill, so any read out or recently returned counts there. The specification gives
-no bound on how soon a hold ends after its reads return, so the tests allow 4,096 cycles, which
-only tells a late end from none.
-
-Three tests aim at cases from the review of the order hold. ``HoldCommandWithEvents`` offers receive
-events of a QP in the cycles around its command's stamp. ``HoldOutOfRangeTransmit`` sends
-completions and doorbells that never touch a context while a hold may be raised.
-``HoldHandBackHeld`` keeps ``i_dbr_ready`` low with doorbells handed back while a hold waits for its
-fill, then raises it without looking at ``o_db_ready``, which is the condition the specification
-puts on the end of a hold.
-
-When inputs are withdrawn, a receive event already presented stays presented. The specification
-states the hold-until-taken rule for the block's outputs only, and the receive intake asserts it for
-``i_rx_valid`` too.
-
-Grant slots and CNP latency at the ports
-----------------------------------------
-
-The grant throughput tests account for every cycle of the grant port with ``i_gnt_ready`` high. A
-cycle carries a grant offer, a CNP request, or nothing. An idle cycle is a lost grant slot if the
-model holds a node of an unpaused class that has been eligible for 16 cycles or more, because a lone
-node must be offered within 16 cycles of becoming eligible and a node that old cannot be waiting for
-the pipeline. A node counts as eligible from the later of its latest possible due time (within the
-pacer tolerance) and 8 cycles after its doorbell or 24 after its completion, as the specification
-defines it, and a class that was paused counts its nodes as eligible from its resume at the earliest.
-An event taken while an earlier event of its QP is still in the block starts when that one
-finishes, so a doorbell finishes 8 cycles and a completion 24 cycles after the later of its own
-acceptance and that finish. A handled CNP counts as finished 20 cycles after its acceptance, the
-bound on a hit. Sweeper visits cannot be seen at the ports, and the model does not follow their
-schedule, so they are not accounted.
-The tests fail on any lost slot and log the grant rate and the idle cycles by the age of the oldest
-eligible node (``GrantSlots`` in ``gv_measure.py``).
-
-The CNP latency can be seen at the ports only through the QP's next doorbell or completion, because
-events of one QP take effect in acceptance order and so a probe taken after the CNP must always use
-the cut rate. ``PerfCnpToRate`` sets ``TPB`` and ``SLACK`` to zero, so every node is due at once and
-a probe's grant follows its acceptance by a fixed number of cycles. For each offset ``d`` from 0 to
-24 it runs the probe without a CNP and then ``d`` cycles after one. If the probe is held at the port
-or its grant comes later than without the CNP, the cut was not yet usable at ``d`` plus that extra
-delay. The largest such sum is the latency, and it must not exceed 20 cycles.
-
-Requirement targets and corner cases
-------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Target or case
-     - Tests
-   * - Lazy catch-up equals the stepwise model
-     - Every read-back, most directly ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
-   * - No event lost, duplicated or reordered per QP
-     - Model checks in every test, under misses in ``MissEvictTraffic``, under slow fills in
-       ``SlowOneQp*`` and ``SlowRandomJitter``, with commands behind slow fills in
-       ``SlowCommandsDuringFill`` and ``MissCommandsSlowJitter``
-   * - Counter equations
-     - ``check_counters`` at the end of every traffic test
-   * - Rate bounds
-     - Every read-back, ``RpRateFloor``
-   * - Receive throughput (4 to 4,096 QPs)
-     - ``PerfRxFourQps``, ``PerfRxManyQps``, ``MeasureRxThroughput``, ``MixReceiveRandom``,
-       ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``
-   * - One grant per cycle
-     - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``PerfGrantRateLongIntervals``,
-       ``MeasureSinglePacketMessages``, ``MeasureGrantRateManyQps``
-   * - CNP latency
-     - ``PerfCnpToRate``, ``PerfCnpToRateDecayed``, ``PerfCnpLatency``
-   * - Pacing accuracy
-     - ``PerfPacing*``, ``MeasurePacing``
-   * - CNP for a context being written back
-     - ``OrderEventDuringWriteBack``, ``MissEvictTraffic``
-   * - Catch-up over all three phases
-     - ``RpCatchUpFastToAdditive``, ``RpCatchUpAdditiveToHyper``
-   * - QP idle past the wrap
-     - ``PerfIdlePastWrap``
-   * - Class paused while its slots expire
-     - ``TxPauseWhileDue``, ``TxDestroyCreatePaused``, ``TxPauseCascade``, ``TxDestroyPausedFarNode``,
-       ``TxDestroyBehindPausedHead``, ``TxPausedDestroyMix``, ``TxPausedDestroyQuota``,
-       ``TxPausedDestroyBusyPort``
-   * - Pause of ``CNP_TC`` with a full CNP queue
-     - ``TxPauseCnpClassFullQueue``
-   * - DWRR shares under pause and resume
-     - ``TxDwrrEightfoldPause``
-   * - QP destroyed with events pending
-     - ``TxDestroyWhileWaiting``, ``TxDestroyInFlight``, ``HoldCommandWithEvents``,
-       ``SlowCommandsDuringFill`` (``CmdOrderByStamp`` has reads and modifies only)
-   * - Full CNP queue
-     - ``NpQueueFull``
-   * - Full tombstone table
-     - ``CmdTombstoneTableFull``, ``TxTombstoneTableFull``
-   * - Commands behind a fill or a write-back of their QP
-     - ``SlowCommandsDuringFill``, ``OrderCommandsDuringWriteBack``, ``MissCommandsSlowJitter``
-   * - Closed loop
-     - ``LoopTwoSenders``
-
-Design review cases
--------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - Case
-     - Tests
-   * - 1
-     - ``TxCnpNextToCompletion``, ``TxDoorbellOvertakes``, ``RpHoldoffZero``, ``CmdOrderByStamp``
-   * - 2
-     - ``TxDestroyInFlight``, ``TxDestroyCreatePaused``
-   * - 3, 14
-     - ``TxQuotaHandBack``
-   * - 4
-     - ``SweepRaceCeMark``, and CE storms in ``NpStormOneQp`` and ``NpStormManyQps``
-   * - 5, 12
-     - ``PerfCnpToRate``, ``PerfCnpToRateDecayed``, ``PerfCnpLatency``
-   * - 6
-     - ``RegStatic``
-   * - 7
-     - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetWithFillOutstanding``,
-       ``CmdScrubInvalidatesCache``, ``ErrFillResponse``, ``ErrWriteResponse``, ``ErrReadArHeld``,
-       ``ErrEvictionWriteBack``
-   * - 8, 11
-     - ``PerfGrantRate``, ``PerfGrantRateLongIntervals``, ``MeasureSinglePacketMessages``,
-       ``MeasureGrantRateManyQps``
-   * - 9, 17
-     - ``PerfIdlePastWrap``, ``MissEvictTraffic``, ``SweepLimitFastStore``, ``SweepLimitSlowStore``,
-       ``SweepLateHeldReads``, ``SweepLateSlowStore``
-   * - 10
-     - ``PerfPacingLine1K``, ``PerfPacingLine64``
-   * - 13
-     - ``TxDoorbellOvertakes``
-   * - 15
-     - ``PerfIdlePastWrap``
-   * - 16
-     - ``PerfRxFourQps``, ``PerfRxManyQps``
-   * - 18
-     - ``PerfGrantRate``, ``PerfGrantRateFourQps``, ``MeasureGrantRateManyQps`` (CNP flood during the
-       measurement)
-
-Cases of the cache and scheduler revision
------------------------------------------
-
-The revision of the context cache, the wheel and the arbiter added cases 13 to 17 to the review.
-Their tests drive the ports only, so they run unchanged on any cache or wheel behind the same
-interface.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 42 50
-
-   * - Case
-     - What it covers
-     - Tests
-   * - 13
-     - A replay draining while events of its QP are appended
-     - ``RaceReplayAppend``, and with a sweeper visit and every input at once in
-       ``CacheReplayRaceEveryInput``
-   * - 14
-     - A miss and a hit on the victim line in one cycle, and a CE mark followed by a miss that picks
-       its line
-     - ``RaceMissHitVictim``, with the written-back slots in ``CacheMissHitVictimStore``, and
-       victims with events in flight under a miss every cycle in ``CacheVictimLastWords``
-   * - 15
-     - A command followed by CE marks of its QP
-     - ``RaceCommandThenMarks``, with marks around the stamp in ``HoldCommandWithEvents``, and on a
-       QP out of the cache in ``CacheCommandOnMissingQp``
-   * - 16
-     - CNP latency sweep, and receive throughput at and below the cut-loop condition
-     - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``,
-       ``PerfCnpToRate``, ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``,
-       ``MixManyQpsCnpBehind``, ``CacheCnpBehindCompletion``, ``CacheCnpBehindCompletionVisit``,
-       ``CacheCnpBehindCompletionDoorbell``, ``CacheCnpBehindCompletionEveryQp``,
-       ``CacheMarksRoundRobin``
-   * - 17
-     - Every scheduler node in one level-1 slot
-     - ``MeasureGrantRateOneSlot``, and ``PerfGrantRateOneSlot`` with half the nodes
-
-Protocol-model cases
---------------------
-
-The counterexamples of the Murphi models (see the design description) have these directed tests.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 38 50
-
-   * - Case
-     - Test
-     - What it checks
-   * - L1
-     - ``OrderCnpAroundCompletion``
-     - CNPs from three cycles before to three cycles after a completion of the same QP, every offset
-       reached, contexts and grant times against the model
-   * - L4
-     - ``OrderCompletionDoorbellBanks``
-     - Completions and doorbells of different QPs 0 to 12 cycles apart, at least five pairs per offset
-   * - C2
-     - ``OrderEventDuringWriteBack``
-     - A completion and a CNP while the QP's write-back waits for its BRESP, one read of its slot after
-       the BRESP
-   * - L3
-     - ``OrderMarksPastQueuedCuts``
-     - CE marks among queued cuts with ``HOLDOFF`` 0, per-QP results (refusals are logged)
-   * - C1
-     - ``OrderStalledLookupThenCnp``
-     - A completion held at lookup and a CNP of its QP one cycle later
-   * - L2
-     - ``NpTwoMarksBackToBack``
-     - Two CE marks of one QP in consecutive cycles
-   * - C3 b
-     - ``SlowReplayWhileFillEvicts``
-     - Fills of a set return while a list of that set replays
-   * - C3 c
-     - ``SlowHitAsFillReturns``
-     - Hits of a resident QP in every cycle around a fill of its set
-   * - L5
-     - ``OrderCompletionModifySameCycle``
-     - A completion and a modify of one QP with stamps in the same cycle
-
-Before the counters are read, the ``Slow`` tests wait until the counters account for every CE mark
-and CNP accepted, because a mark or CNP parked behind a fill leaves nothing for the model to wait
-for. A miss while a list replays has its own test, ``SlowMissDuringReplay``. The ``Slow`` tests reach a
-set through the fold of the QPN described in the cache design, and they check that the intended
-misses, fills and write-backs happened at the AXI port, so a changed fold fails them rather than
-letting them pass without reaching their case.
-
-Bounded proofs
---------------
-
-``make formal`` runs every task of every ``dv/formal/*/*.sby`` in its own folder under
-``build/formal``, ``JOBS`` at a time, and prints each task's result, depth and seconds. Only a pass
-counts. A failed or unknown result, an error, a missing status file or a task still running after
-``FORMAL_TIMEOUT`` seconds (900 by default) fails the target, and so does a tree without a ``.sby``
-file. The files are found by name, so a new proof joins by adding its folder. CI runs the target
-beside lint and elaboration, and ``.ci/run`` stops before the checks if ``sby`` or a solver that an
-``[engines]`` line names is not on ``PATH``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 12 10 10 46
-
-   * - Proof
-     - Task
-     - Depth
-     - Seconds
-     - The same properties in Verilator
-   * - ``dv/formal/order_queue``
-     - ``bmc``
-     - 14
-     - 36
-     - Partly, see below
-   * - ``dv/formal/order_queue``
-     - ``cover``
-     - 14
-     - 13
-     - Cover points only
-   * - ``dv/formal/wheel``
-     - ``slots4``
-     - 16
-     - 61
-     - The properties of ``gv_wheel_formal`` (nothing invented or duplicated, never early, class
-       order by effective due cycle, release within ``PROGRESS``), in the ``sva`` variant of
-       ``dv/unit/wheel``
-   * - ``dv/formal/wheel``
-     - ``slots8``
-     - 16
-     - 65
-     - As above
-
-The seconds are from the CI run of ``.ci/run`` on an 8-core machine that other runs kept busy. The
-wheel proof wraps ``gv_wheel_levels`` with 8 nodes and 2 classes, 4 or 8 slots a level, and checks
-at the release port into the ready lists. Step 17 took more than 8 minutes, so the depth is 16. The
-progress property cannot fire within that depth, so progress rests on the concurrent assertion in
-the unit testbench. The ready lists, the node pool and the insert skids lie outside the proof.
-
-Six properties of the ordering-queue proof have no concurrent assertion that a unit testbench runs:
-a replay leaves on its own lane, its list number is in range, no list replays more than was
-appended to it, a done list has its fill in, a drained list has replayed everything, and done equals
-drained without an append in the same cycle. The others are checked in ``dv/unit/order_queue`` by
-``a_replay_in_order``, ``a_replay_after_go``, ``a_one_list_per_stream``, ``a_done_all_replayed``,
-``a_reserve_kept`` and ``a_empty_nothing_parked`` of ``gv_order_queue``.
-
-Cover points
-------------
-
-Each cover point below is hit by the named test by construction. The run does not yet collect
-functional coverage, so a changed test could drop one without notice.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Feature
-     - Points
-   * - Registers
-     - Every address read and written, each rule at edge and past edge, strobes, static in all
-       three conditions
-   * - Commands
-     - Each opcode, each error code, busy write, DONE clear, stamps inside the window with events
-       of the same QP before and after
-   * - NP
-     - Request, interval, full, invalid, range drop, other, consecutive marks
-   * - RP
-     - Handled, hold-off, invalid, gains 0, 4 and 10, floor, cap, each phase, phase change inside one
-       catch-up, ``t_stage`` saturation
-   * - Transmit states
-     - IDLE to BUSY, BUSY to BUSY_DB, BUSY_DB with a no-work completion, zero bytes, hand-back,
-       stray, tombstone freed by the arbiter and by a completion, full tombstone table
-   * - Arbiter
-     - Pause of a data class, pause of ``CNP_TC`` with an empty and a full CNP queue, pause while
-       nodes move down the wheel, DWRR with three classes and with quanta 8 to 1 under pause
-   * - Reset and errors
-     - Reset in traffic, in a scrub, with a fill outstanding, one-cycle pulse, first-cycle access and
-       first-cycle receive event, fill and write errors
-
-Status
-------
-
-The table gives the result of ``make test`` on the final design, both builds at seed 1, as the last
-``make test`` ran it on the dispatch stage (164 jobs passed and 3 known issues failed as listed).
-Every unit folder and every top-level test ran.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Test
-     - Result
-   * - Every unit folder under ``dv/unit`` except ``cache_skid``
-     - Pass
-   * - ``dv/unit/cache_skid``
-     - Fails. A CNP behind a doorbell or completion of its QP held in a lane T skid closes the receive
-       port for 4 cycles and gets its new rate later than 20 cycles after acceptance. With the light
-       issue window ``test_cut_behind_held_skid`` no longer finds a doorbell held in the skid
-   * - ``MixReceiveRandom``, ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``
-     - Fail. ``o_rx_ready`` is low in 1,128, 3 and 1 cycles, because the entry rule holds a CNP at the
-       receive head behind an older completion or doorbell of its QP that has not entered lane T
-   * - ``MixManyQpsCnpBehind``, ``CacheCnpBehindCompletionEveryQp``
-     - Fail. Over 64 QPs ``o_rx_ready`` is low in 201 cycles in 119 runs with CNPs one to four cycles
-       behind completions and doorbells of their QP, and in 1,854 of 6,000 cycles with a CNP one
-       cycle behind a completion of its QP in every cycle
-   * - ``PerfGrantRateFourQps``
-     - Fails. Under a CNP flood over 4 QPs the grant port idles in 7 of 3,000 cycles with a node
-       eligible for 16 cycles or more. No slot is lost without the flood
-   * - ``TxPauseCascade``
-     - Fails. While a class is paused, 23 of 34,000 cycles are lost for a lone node of another class,
-       whose completion waits in lane T behind a sweeper visit of its QP
-   * - ``PerfGrantRateOneSlot``
-     - Pass. No lost slot with 2,048 nodes in one level-1 slot
-   * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
-     - Fail. With a doorbell offered in every cycle and the QPs backlogged, ``o_rx_ready`` is low in
-       2,821, 2,124 and 1,146 cycles of 9,000, 9,000 and 6,000 over three seeds. About a third of the
-       offered doorbells are taken
+       (23 before the dispatch stage)
    * - ``TargetTransmit4096Qps``
      - Fails. ``o_db_ready`` is low in 2,095 of 6,000 cycles and ``o_cpl_ready`` in 73, one every 96
        cycles. No grant slot is lost (0.988 grants per cycle)
+   * - ``ReviewCnpLatencyBehindSameQpCuts``
+     - Fails. Behind six cuts of another QP in consecutive cycles (``HOLDOFF`` 0), the cut rate of an
+       idle resident QP is usable only 24 cycles after its CNP. Behind cuts of six QPs in turn
+       (``ReviewCnpLatencyBehindBankCuts``, which passes) the figure is 13 cycles
    * - ``TargetRxBelowCondition``
      - Pass. At 16, 8 and 0 cycles ``o_rx_ready`` is low in 279, 373 and 356 of 1,500 cycles (logged
-       only)
+       only, measured before the dispatch stage)
    * - ``TargetCnpBehindDoorbell``, ``TargetCnpBehindDoorbellLoaded``, ``TargetCnpBehindCompletionLoaded``
-     - Pass. The cut rate is usable at most 12, 17 and 17 cycles after the CNP. The loaded figures
-       include a few cycles by which the background moves the probe either way
-   * - ``TargetOrderReads40k``, ``TargetOrderReadsJitter40k``
-     - Pass
-   * - ``ReviewCnpLatencyBehindSameQpCuts``
-     - Fails. Behind six cuts of another QP in consecutive cycles, the cut rate of an idle resident QP
-       is usable only 24 cycles after its CNP (a doorbell probe at the CNP's cycle gets its grant 24
-       cycles later than without the CNP). Behind cuts of six QPs in turn (``ReviewCnpLatencyBehindBankCuts``,
-       which passes) the figure is 13 cycles
+     - Pass. The cut rate is usable at most 12, 17 and 17 cycles after the CNP (measured before the
+       dispatch stage). The loaded figures include a few cycles by which the background moves the
+       probe either way
    * - ``ReviewVisitsMissingSlowStore``
      - Pass. ``o_cpl_ready`` is high in 0.946 of 30,103 cycles and 207 visits are taken against 313
        due (logged only)
-   * - The other top-level tests, including ``test_cache_cases``
+   * - ``PerfGrantRateOneSlot`` and the other top-level tests, including ``test_cache_cases``,
+       ``test_targets`` and ``test_review``
      - Pass
    * - ``MeasureGrantRateOneSlot``, ``MeasureGrantRateManyQps``, ``MeasureSinglePacketMessages``
        (``make -C dv/tests measure``, run alone on the final wheel)
