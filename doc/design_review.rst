@@ -593,8 +593,8 @@ stay in the table with the reason. Where the text was at fault, the documents ar
      - Open. The credit keeps park and cut queue room for one more receive event of unknown kind,
        so a nearly full cut queue closes the port for CE marks as well. The 16-entry cut queue makes
        this rare, and the cache page lists it among the known limitations.
-     - ``CacheCnpBehindCompletionEveryQp`` (fails), ``TargetRxFourQps``, ``TargetRx64Qps`` and
-       ``TargetRx4096Qps`` (fail)
+     - ``CacheCnpBehindCompletionEveryQp`` (fails); ``TargetRxFourQps``, ``TargetRx64Qps`` and
+       ``TargetRx4096Qps`` pass
    * - 69
      - The command ready is high when "the command raised ``o_rx_hold`` in this cycle". Read as an
        edge, a command refused once is never taken.

@@ -84,15 +84,15 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP, `o_rx_ready` is low in 1,128 of about 24,000 cycles (`MixReceiveRandom`), 3 of 6,000 (`MixCompletionMarkCnp`) and 1 of 6,000 (`MixTransmitThenCnp`), over 64 QPs in 201 cycles (`MixManyQpsCnpBehind`), and over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle in 1,854 of 6,000 (`CacheCnpBehindCompletionEveryQp`) (fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (7 in 3,000 cycles) and with a class paused (23 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle, `o_rx_ready` is low in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`, fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. The ports see at most 12, a lower bound, because they see the rate only through the QP's next event | `dv/unit/cache_latency`, `PerfCnpToRate` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind six cuts of another QP at `HOLDOFF` 0 (below the cut-loop condition) the ports see 24 (fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 237,535, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -973 ps, 5,363 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -951 ps with 4,395 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 217,270, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -931 ps, 5,198 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -883 ps with 4,361 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -125,36 +125,43 @@ under the 300 s limit. Neither models the light slot's issue window.
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 237,535 standard cells against the 120,000 target (`make synth`). The
-  context cache is 179,938 of them, about 148,600 without the arithmetic inside it, against the
-  cache control's share of 45,000. A revision of the cache to a dispatch stage with per-line tickets
-  and victims chosen at dispatch was built and wired in full, but it came out larger and slower than
-  the cache it was to replace (192,861 cells and -2,008 ps alone) and failed ten top-level tests, so
-  it is not part of the block. The other parts against their shares: the scheduler about 38,400
-  against 22,000 (34,266 before its cascade was split in two, which the one-slot grant tests need),
-  the arithmetic 31,302 against 28,000 (units alone, `make synth SYNTH_TOP=<module>`), the arbiter
-  5,440 against 6,000, and the periphery 14,851 against 14,000, or about 13,700 without the wheel's
-  own logic that the flow flattened into the top's row. The per-unit table and the parts table are on
-  the Memories and synthesis page.
-- Timing misses 600 MHz after synthesis: a worst slack of -973 ps with 5,363 violating endpoints at
-  the slow corner (`make synth`; -923 ps and 5,512 before the changes to the wheel, arithmetic and
-  periphery). The small build gives 215,609 cells, -951 ps and 4,395 violating endpoints (`make
-  synth SYNTH_BUILD=small`). The worst path runs from the cut path's views through the hazard checks
-  to an output register of the ordering queue, inside the context cache. The failing endpoints of
-  the register file (2), the sweeper (2) and the intake (4) are flops fed straight from lane T's
-  counter strobes and visit ready (about 2.2 ns) and lane F's ready (about 1.6 ns), so their fix lies
-  in the lanes. Every other unit meets the clock in the full chip, and every unit outside the cache
-  meets it alone with its ports at the default budgets. `make pnr` has not been run.
+- The large build has 217,270 standard cells against the 120,000 target (`make synth`, 237,535
+  before this round). The context cache is about 165,300 of them, about 133,300 without the
+  arithmetic inside it, against the cache control's share of 45,000. The cache keeps order in two
+  steps now: a dispatch stage that every port reaches one cycle after acceptance, and behind it the
+  acceptance keys, hazard checks, park queues and order hold of the earlier design. The per-line
+  tickets and the victim choice at dispatch of the revised plan, which would replace those, are not
+  built, and the hazard checks (30,950 cells), the miss unit with its lookup CAM, write-back and
+  ordering queue (39,759) and the park queues (10,788) hold most of the cache control's cells. The
+  other parts against their shares: the scheduler about 33,900 against 22,000, the arithmetic about
+  31,950 against 28,000, the arbiter 5,459 against 6,000, and the periphery about 12,600 against
+  14,000. The per-unit table and the parts table are on the Memories and synthesis page.
+- Timing misses 600 MHz after synthesis: a worst slack of -931 ps with 5,198 violating endpoints at
+  the slow corner (`make synth`; -973 ps and 5,363 before this round). The small build gives 205,171
+  cells, -883 ps and 4,361 violating endpoints (`make synth SYNTH_BUILD=small`). The worst path runs
+  from a view of the main slot's issue window through the hazard checks, the cut path and the bank
+  scheduler to the read enable of the NP array's second copy, inside the context cache. Outside the
+  cache, the wheel's ready lists now miss by 82 ps (17 endpoints, 43 ps of slack in the run before),
+  on the loop through the arbiter's head flags that misses in `gv_scheduler` alone (-70 ps). The
+  register file, the sweeper and the intake no longer fail. The bank scheduler misses by 10 ps
+  alone after it was made smaller (14 ps of slack before). `make pnr` has not been run.
 - With a completion of QP k mod 64 in every cycle k and a CNP of that QP in the next, the receive
   port closes in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`), because the receive
   credit counts every receive event as a CNP and the 16-entry cut queue fills when bank clashes
-  with the main slot delay the cuts. In the random mixes over 4 and 64 QPs it no longer closes.
+  with the main slot delay the cuts. CE marks are refused with it, since the credit cannot know the
+  kind of the next event. In the random mixes over 4 and 64 QPs and the `TargetRx*` tests it no
+  longer closes.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
-  or more). Under a CNP flood over 4 QPs 7 of 3,000 cycles are lost (`PerfGrantRateFourQps`), and
-  with a class paused 23 of 34,000 (`TxPauseCascade`, 39 before the wheel was rebuilt). In both a
-  completion waits in lane T for a cut or a sweeper visit of its own QP. Lane T runs the updates of
-  one QP one after another, because nothing is forwarded between lane T operations.
+  or more). Under a CNP flood over 4 QPs 39 of 3,000 cycles are lost and 2 without the flood
+  (`PerfGrantRateFourQps`; 7 and none before the dispatch stage), and with a class paused 10 of
+  34,000 (`TxPauseCascade`, 23 before the dispatch stage). In `TxPauseCascade` a completion waits
+  in lane T for a sweeper visit of its own QP, because lane T runs the updates of one QP one after
+  another. The larger loss under the flood has not been traced. A six-entry main window gives the
+  same figures, so the shorter buffering in front of lane T is not its cause. With 4,096 resident
+  QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 2,095 of 6,000
+  cycles and `o_cpl_ready` in 73, one every sweep interval, though no grant slot is lost
+  (`TargetTransmit4096Qps`).
 - With 4,096 resident QPs the grant rate is 0.938 per cycle with 78 lost slots in 40,000 cycles,
   and 0.957 with one lost slot in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
   dv/tests measure`; 0.936 with 78 and 0.956 with none before the cascade was split). The lost
@@ -183,7 +190,16 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   `dv/formal/wheel` tie `i_xoff` low, so the walk is covered by the cocotb tests only.
 - With handled cuts at 20% of receive events, receive events are refused in about 3% of cycles. The
   receive-throughput target holds when `HOLDOFF * 2^TB_SHIFT` is at least 32 cycles.
-- A command holds receive events for about 20 cycles.
+- A command holds receive events for about 20 cycles, and for its whole context read when its QP is
+  not resident.
+- A review of the dispatch stage against the documents (rows 60 to 72 of the design review) found
+  faults that remain and have no test yet. A fill queue full of fills of one set whose ways are all
+  pinned by parked events of resident QPs can hang when every event MSHR is taken. Under a CE incast
+  that writes the NP array in every cycle, the posted NP updates of sweeps and fills never land, and
+  after 16 cycles the waiting fill closes the doorbell, completion and command ports. With `HOLDOFF`
+  0, a CNP behind cuts of another QP gets its new rate after 24 cycles
+  (`ReviewCnpLatencyBehindSameQpCuts`, fails), because only the first four cut queue entries may
+  issue. The first two were found by reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
 - CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 19 min 1 s
   on an 8-core machine with `JOBS` at its default (8), while a mutant run used three more cores. It
@@ -194,8 +210,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
   every cover reached. The wheel proof's progress property cannot fire within depth 16, so progress
   rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
-  skids lie outside the proof. Six of the ordering queue's proven properties have no concurrent
-  assertion run in Verilator.
+  skids lie outside the proof. Every property of the ordering-queue proof also runs as a concurrent
+  assertion in the `sva` variant of `dv/unit/order_queue`.
 - Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 65 rows) is killed or
   equivalent at its last run. Six equivalent rows are waived with reasons in `dv/mutants/waived.txt`
   (M016, M028, M045, M069, M080 and M121), against the limit of two. Only M121 was checked by a
