@@ -16,10 +16,10 @@ run on. A row that survives is either equivalent, with the reason in
 |----|------|------|------|-----|-----|------|------|--------|--------|
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 269 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 86d9cdc |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 146 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
-| M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | c1c767a |
+| M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | 995c5e0 |
 | M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
 | M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 50 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
-| M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 2878241 |
+| M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 995c5e0 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
@@ -29,7 +29,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 246 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
-| M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | c1c767a |
+| M043 | gv_cut_path | rtl/gv_cut_path.sv | 322 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | 995c5e0 |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 473 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 3207e61 |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
@@ -74,6 +74,12 @@ run on. A row that survives is either equivalent, with the reason in
 | M150 | gv_order_lists | rtl/gv_order_lists.sv | 115 | `else if (o_done[s]) go_r[s] <= 1'b0;` | `else if (o_done[s]) go_r[s] <= 1'b1;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M151 | gv_order_alloc | rtl/gv_order_alloc.sv | 90 | `for (int l = 0; l < LANES; l++) begin` | `for (int l = 0; l <= LANES; l++) begin` | data | unit/order_queue | equivalent (waived.txt) | b69bbe3 |
 | M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
+| M153 | gv_lane_t | rtl/gv_lane_t.sv | 280 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | survived (no test offers a visit while the main window is full) | 995c5e0 |
+| M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 551 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | 995c5e0 |
+| M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 995c5e0 |
+| M156 | gv_issue_window | rtl/gv_issue_window.sv | 109 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 995c5e0 |
+| M157 | gv_lane_t | rtl/gv_lane_t.sv | 509 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 995c5e0 |
+| M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
 | M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
@@ -268,6 +274,15 @@ M031 and M037 moved to `gv_miss_table.sv`, so their file and unit columns follow
 because the unit now selects the QPN of a read error by `captured_write_r` only once `captured_r`
 is set, and both branches that set `captured_r` also write `captured_write_r`.
 
+The dispatch stage then replaced the receive intake's buffer, the lane T skids and the entry rule,
+so the rows on those lines left the table (M033, M035, M038, M142 and M143). `draw.py --count 6
+--units gv_ctx_dispatch gv_issue_window gv_db_stages gv_lane_t gv_lane_t_light gv_rx_intake`, seed
+1, with `unit/cache` as the catching test of each unit but the intake (`unit/rx_intake`), drew M153
+to M158, and they were run with M011, M021 and M043 of the cut path and the one-port RAM wrapper
+with `run.py --all --jobs 5`, seed 1, on 995c5e0. Eight are killed. M153 survives: it lets the main
+slot take a sweeper visit without window or park room, and no test of `unit/cache` offers a visit
+while the main window is full.
+
 ## Units in CI
 
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
@@ -289,9 +304,10 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_ctx_miss | (M045 equivalent) | unit/ctx_miss | | no, time |
 | gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
 | gv_cut_path | M011, M043 (M016 equivalent) | unit/cache | 4.4 to 5.7 min | no, time |
-| gv_lane_f | M035 | unit/cache | 4.4 min | no, time |
-| gv_lane_t | M038 | unit/cache | 4.1 to 4.8 min | no, time |
-| gv_lane_t_light | M033 | unit/cache | 5.6 min | no, time |
+| gv_lane_t | M157 (M153 survived) | unit/cache | 3.9 to 11.5 min | no, time |
+| gv_lane_t_light | M154 | unit/cache | 4.2 min | no, time |
+| gv_ctx_dispatch | M155 | unit/cache | 3.8 min | no, time |
+| gv_issue_window | M156 | unit/cache | 3.9 min | no, time |
 | gv_ready_lists | M052, M053 (M028 equivalent) | unit/wheel | 3.6 to 4.2 min | no, time |
 | gv_regs | M041 (M081 in tests:test_errors) | tests:test_regs | 4.8 to 5.4 min | no, time |
 | gv_reg_map | M146, M147, M148 | tests:test_regs | about 5 min | no, time |
@@ -299,7 +315,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_order_lists | M150 | unit/order_queue | 3.2 min | no, time |
 | gv_order_alloc | (M151 equivalent) | unit/order_queue | 10 min | no, time |
 | gv_reg_rules | M083, M084 (M080 equivalent) | tests:test_regs | 4.6 to 4.8 min | no, time |
-| gv_rx_intake | M142 (tests:test_np), M143 | unit/rx_intake | 2.0 to 5.6 min | no, time |
+| gv_rx_intake | M158 | unit/rx_intake | 1.1 min | no, time |
 | gv_cmd | M144, M145 | tests:test_cmd | 6.2 to 8.4 min | no, time |
 | gv_reg_counters | M076, M077 | unit/reg_counters | 1.9 to 2.1 min | no, time |
 | gv_reg_sweep_rule | M140, M141 | unit/reg_sweep_rule | 1.5 min | no, time |
@@ -316,9 +332,3 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel_cursor | M067 | unit/wheel | 2.9 min | no, time |
 | gv_byte_step | M071, M072 | unit/rp | 7.6 to 8.0 min | no, time |
 | gv_rp_cut | M073, M122 | unit/rp | 6.9 to 8.9 min | no, time |
-| M153 | gv_lane_t | rtl/gv_lane_t.sv | 280 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | not run | |
-| M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 551 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | not run | |
-| M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | not run | |
-| M156 | gv_issue_window | rtl/gv_issue_window.sv | 109 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | not run | |
-| M157 | gv_lane_t | rtl/gv_lane_t.sv | 509 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | not run | |
-| M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | not run | |
