@@ -201,11 +201,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   (`ReviewCnpLatencyBehindSameQpCuts`, fails), because only the first four cut queue entries may
   issue. The first two were found by reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
-- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 19 min 1 s
-  on an 8-core machine with `JOBS` at its default (8), while a mutant run used three more cores. It
-  printed 34 s for the tools and packages and 1,107 s for `make ci`: 937 s in `make test` (159 jobs
-  passed, 8 known issues failed as listed), 170 s in `make mutants` (13 of 13 killed), and 162 s for
-  lint, 171 s for elaboration and 103 s for the proofs beside the tests.
+- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 21 min 18 s
+  on an 8-core machine with `JOBS` at its default (8), while a mutant run used five more cores. It
+  printed 26 s for the tools and packages and 1,252 s for `make ci`: 1,116 s in `make test` (182
+  jobs passed, 5 known issues failed as listed), 136 s in `make mutants` (13 of 13 killed), and
+  133 s for lint, 148 s for elaboration and 95 s for the proofs beside the tests.
 - The coverage CI target does not exist yet. `make formal` runs in CI: the ordering-queue proof is
   bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
   every cover reached. The wheel proof's progress property cannot fire within depth 16, so progress
