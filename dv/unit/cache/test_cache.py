@@ -993,3 +993,59 @@ async def test_command_passes_waiting_cut(dut):
                  and any(0 < cycle - issued < 8 for issued in destroys))
     dut._log.info(f"{len(destroys)} destroys issued, {behind} cuts issued while one was in the pipe")
     assert behind >= 10, f"only {behind} cuts issued behind a destroy"
+
+
+@cocotb.test()
+async def test_visit_at_full_window(dut):
+    """Sweeper visits offered in every cycle while the main window is full.
+
+    Every completion follows a CNP of its QP at HOLDOFF 0, so it waits in the window for the
+    cut's RP write, and the wheel stalls its inserts in bursts. The visit port must stay closed
+    until the window has room again.
+    """
+    tb = await setup(dut, Config(holdoff=0, byte_thresh=3000, rate_min=0x10), seed=16)
+    qpns = [qpn_in_set(set_index, 1) for set_index in range(50, 58)]
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    for qpn in qpns:
+        tb.db_queue.append(qpn)
+    await tb.cycles(100)
+
+    lane_t = dut.u_cache.u_main.u_lane_t
+    window = len(lane_t.u_window.o_valid)
+    full_offered = 0
+    cut_next = None
+    for step in range(2000):
+        while len(tb.sweep_queue) < 2:
+            tb.sweep_queue.append(tb.rng.choice(qpns))
+        tb.ins_ready_prob = 0.1 if (step // 150) % 2 else 1.0
+
+        # CNP one cycle ahead of the completion of its QP
+        if cut_next is not None:
+            tb.cpl_queue.append(cut_next)
+            cut_next = None
+        elif tb.grantable and len(tb.cpl_queue) < 2:
+            tag = tb.grantable.pop(tb.rng.randrange(len(tb.grantable)))
+            node = tb.node_of_tag[tag]
+            tb.granted.add(tag)
+            tb.rx_queue.append((FEV_CNP, node["qpn"]))
+            cut_next = (node["qpn"], tag, node["incarnation"], node["tc"],
+                        tb.rng.randint(0, node["allowance"]), int(tb.rng.random() < 0.9))
+        if tb.rng.random() < 0.1:
+            tb.db_queue.append(tb.rng.choice(qpns))
+
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if int(lane_t.window_count.value) == window and int(dut.i_sweep_valid.value):
+            full_offered += 1
+    if cut_next is not None:
+        tb.cpl_queue.append(cut_next)
+    tb.ins_ready_prob = 1.0
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    visits = sum(1 for ev in tb.events if ev.kind == "sweep")
+    dut._log.info(f"visit offered at a full window in {full_offered} cycles, {visits} visits, "
+                  f"{tb.counts['cnp_handled']} cuts")
+    assert full_offered >= 200, f"visit offered at a full window in only {full_offered} cycles"
