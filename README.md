@@ -212,10 +212,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
   skids lie outside the proof. Every property of the ordering-queue proof also runs as a concurrent
   assertion in the `sva` variant of `dv/unit/order_queue`.
-- Of the planted faults of `dv/mutants/mutants.md` (deliberate test bugs, 70 rows) every row is
-  killed or equivalent at its last run except M153, which lets the main slot take a sweeper visit
-  without window or park room and survives `dv/unit/cache`, because no test offers a visit while the
-  main window is full. Seven equivalent rows are waived with reasons in `dv/mutants/waived.txt`
+- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 70 rows) is killed or
+  equivalent at its last run. Seven equivalent rows are waived with reasons in `dv/mutants/waived.txt`
   (M016, M028, M045, M069, M080, M121 and M151), against the limit of two. Only M121 was checked by a
   tool (a Yosys `sat` miter of the function in both forms, whose script is not in the repository).
   The rows of the cache's changed units were drawn or run again on their current RTL, each on the

@@ -74,7 +74,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M150 | gv_order_lists | rtl/gv_order_lists.sv | 115 | `else if (o_done[s]) go_r[s] <= 1'b0;` | `else if (o_done[s]) go_r[s] <= 1'b1;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M151 | gv_order_alloc | rtl/gv_order_alloc.sv | 90 | `for (int l = 0; l < LANES; l++) begin` | `for (int l = 0; l <= LANES; l++) begin` | data | unit/order_queue | equivalent (waived.txt) | b69bbe3 |
 | M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
-| M153 | gv_lane_t | rtl/gv_lane_t.sv | 280 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | survived (no test offers a visit while the main window is full) | 995c5e0 |
+| M153 | gv_lane_t | rtl/gv_lane_t.sv | 280 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | 0e6871a |
 | M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 551 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | 995c5e0 |
 | M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 995c5e0 |
 | M156 | gv_issue_window | rtl/gv_issue_window.sv | 109 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 995c5e0 |
@@ -279,9 +279,11 @@ so the rows on those lines left the table (M033, M035, M038, M142 and M143). `dr
 --units gv_ctx_dispatch gv_issue_window gv_db_stages gv_lane_t gv_lane_t_light gv_rx_intake`, seed
 1, with `unit/cache` as the catching test of each unit but the intake (`unit/rx_intake`), drew M153
 to M158, and they were run with M011, M021 and M043 of the cut path and the one-port RAM wrapper
-with `run.py --all --jobs 5`, seed 1, on 995c5e0. Eight are killed. M153 survives: it lets the main
-slot take a sweeper visit without window or park room, and no test of `unit/cache` offers a visit
-while the main window is full.
+with `run.py --all --jobs 5`, seed 1, on 995c5e0. Eight are killed. M153, which lets the main slot take
+a sweeper visit without window or park room, survived, because no test of `unit/cache` offered a
+visit while the main window was full. `test_visit_at_full_window` now keeps visits offered while
+completions wait in a full window behind cuts of their QPs, and kills it (run with `run.py --all
+--jobs 2 M153`, seed 1, on 0e6871a, where the new test trips `a_no_overrun`).
 
 ## Units in CI
 
@@ -304,7 +306,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_ctx_miss | (M045 equivalent) | unit/ctx_miss | | no, time |
 | gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
 | gv_cut_path | M011, M043 (M016 equivalent) | unit/cache | 4.4 to 5.7 min | no, time |
-| gv_lane_t | M157 (M153 survived) | unit/cache | 3.9 to 11.5 min | no, time |
+| gv_lane_t | M153, M157 | unit/cache | 3.9 to 11.5 min | no, time |
 | gv_lane_t_light | M154 | unit/cache | 4.2 min | no, time |
 | gv_ctx_dispatch | M155 | unit/cache | 3.8 min | no, time |
 | gv_issue_window | M156 | unit/cache | 3.9 min | no, time |
