@@ -769,7 +769,8 @@ tolerance (its interval saturates at half the stamp wrap) and taken over from ea
 shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, commands that issue past an older cut
-still waiting for a completion of its QP, and the throughput figures below.
+still waiting for a completion of its QP, sweeper visits offered while the main window is full, and
+the throughput figures below.
 
 The results do not show which slot got a bank port first, so ``dv/unit/bank_sched`` runs
 ``gv_bank_sched`` alone against a cycle model of the precedence, clash and booking rules above. It
