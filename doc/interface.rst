@@ -893,7 +893,7 @@ while the block is idle.
      - Events that found their context resident
    * - 0x14C
      - ``CACHE_MISSES``
-     - Context fetches started for events
+     - Events that did not find their context resident
    * - 0x150
      - ``EVICTIONS``
      - Contexts written back to make room
