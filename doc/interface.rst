@@ -450,11 +450,11 @@ grant-to-completion loop, a backlogged QP is paced exactly at ``rc``.
 
 A node is eligible from the later of two cycles: the first cycle whose count ``c`` satisfies
 ``{c >> TB_SHIFT, frac(c)}`` not before its due time, and the cycle in which the block has finished the
-event that scheduled it. A doorbell finishes 8 cycles and a completion 24 cycles after the later of
-its own acceptance and the finish of the previous event of its QP. A CNP's cut finishes when its new
-rate is written, which on a hit is at most 20 cycles after the CNP's acceptance (see Targets), and a
-sweeper visit when its context is written. With no earlier event of the QP still in the block, a
-doorbell therefore finishes 8 cycles and a completion 24 cycles after its acceptance. A completion
+event that scheduled it. A doorbell finishes 8 cycles and a completion 24 cycles after its own
+acceptance, or later while an earlier event of its QP is still in the block, but no later than 8 or
+24 cycles after the finish of that event. A CNP's cut finishes when its new rate is written, which on
+a hit is at most 20 cycles after the CNP's acceptance (see Targets), and a sweeper visit when its
+context is written. A completion
 right behind a cut of its QP, for example, can finish 44 cycles after the CNP's acceptance, because
 the block processes one QP's context updates one after another. When no other node competes and the outputs are ready, the grant is
 presented within 16 cycles after the node becomes eligible. A node due more than 2^20 cycles ahead
