@@ -409,6 +409,7 @@ Doorbell
    free for class ``c`` if the pool has one and fewer than ``NODE_QUOTA[c]`` nodes are held by class ``c``.
    With a node, the QP becomes BUSY and the node is due at ``max(t_next, now)``. Without one, the
    doorbell is handed back on ``o_dbr_*``, counted in ``DB_RETURNED``, and the QP stays IDLE. The
+   doorbell is handed back by the cycle in which it finishes, behind any hand-back not yet taken. The
    transmit engine may post it again later. For a BUSY QP the state becomes BUSY_DB, and for a BUSY_DB QP
    nothing changes. Both are counted in ``DB_MERGED``. Every accepted doorbell is counted in
    ``DOORBELLS``.
