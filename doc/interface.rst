@@ -471,7 +471,7 @@ first, unless ``i_xoff[CNP_TC]`` is set. Otherwise the eight classes share
 the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. In a cycle in
 which no eligible class has credit left, every eligible class earns its quantum. A class is charged
 the allowance at grant and credited ``allowance - bytes`` at the completion. Over any window in which a
-set of classes stays backlogged and unpaused, the bytes granted to each class are proportional to its
+set of classes stays backlogged (each ready list of the set never empty) and unpaused, the bytes granted to each class are proportional to its
 quantum within one quantum plus one allowance per class.
 
 Within a class, QPs are granted in the order in which their nodes became eligible, that is in the
@@ -489,7 +489,7 @@ paused. No node is dropped by a pause. A class with an empty ready list has its 
 transfer already presented on ``o_gnt_*`` or ``o_cnp_*`` stays presented until it is taken, even if
 its class is paused afterwards. The MAC's pause therefore takes effect from the next grant on. A
 grant of a class is not newly presented from the fourth cycle after its ``i_xoff`` bit is sampled
-high.
+high, and no CNP request from the fourth cycle after ``i_xoff[CNP_TC]`` is sampled high.
 
 Sweeper
 -------
