@@ -334,7 +334,8 @@ tick and ``np_stale`` is cleared. If the queue is full, the mark is counted as s
 and the context is not written. A mark that does not ask for a CNP is counted as suppressed by interval.
 A mark for a QP that is not valid is counted as suppressed by invalid QP.
 
-The CNP queue drains through ``o_cnp_*``. ``CNP_SENT`` counts transfers on that port. At every moment
+The CNP queue drains through ``o_cnp_*``. While ``i_xoff[CNP_TC]`` is set the output stage takes no
+request, so the queue holds 64. ``CNP_SENT`` counts transfers on that port. At every moment
 
 ``CE_RX = CNP_SENT + CE_SUPP_INTERVAL + CE_SUPP_FULL + CE_SUPP_INVALID + queued requests``
 
