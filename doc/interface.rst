@@ -505,9 +505,9 @@ A visit is an event of its QP stamped like the others. It counts in ``SWEEP_VISI
 which the block takes it, before its context is read, and does this to a valid QP:
 
 * The QP is caught up (timer firings applied, as for any event).
-* A ``t_next`` before ``now - SLACK`` is raised to ``now - SLACK``. This has no effect on pacing,
-  because every use of ``t_next`` takes the maximum with ``now - SLACK`` or ``now``, but it keeps
-  ``t_next`` within half the wrap of the current time.
+* A ``t_next`` before ``now - SLACK`` is raised to ``now - SLACK``. This has no effect on pacing
+  while ``SLACK`` is not raised, because every use of ``t_next`` takes the maximum with
+  ``now - SLACK`` or ``now``, but it keeps ``t_next`` within half the wrap of the current time.
 * If the age of ``t_last_cnp`` is at least ``NP_INTERVAL``, ``np_stale`` is set. If a CE mark of the
   same QP is handled between the visit's read and its write, the visit leaves the NP fields alone.
 
