@@ -59,7 +59,10 @@ meanwhile. While reset is asserted and while ``INIT_BUSY`` is set, ``o_rx_ready`
 ``o_cpl_ready`` are low, and no output stream presents a transfer. The APB port is served from the
 first cycle after reset: a transfer whose access phase starts in that cycle completes normally and
 reads reset values, so ``STATUS`` reads 0x1 (``INIT_BUSY``).
-A command written during initialisation starts when initialisation ends.
+An accepted write of ``ALPHA_GAIN`` or ``TIMER`` sets ``INIT_BUSY`` again while the block rebuilds its
+tables, for at most 8,192 cycles, with the input readies low as after reset. CNP requests and
+hand-backs queued before the write can still be presented meanwhile.
+A command written while ``INIT_BUSY`` is set starts when it clears.
 
 Ports
 -----

@@ -751,7 +751,8 @@ all zero with no enter registered (``o_empty``) from the second cycle after the 
 takes only as long as the outstanding reads and writes. The cache then runs the same walk as after
 reset and passes the request on to the miss unit when the walk ends, so no write-back can land after
 a zero write. The lanes stay closed from the start of the walk until ``o_scrub_done``, but
-``o_init_busy`` stays low, so ``STATUS.INIT_BUSY`` reports only the initialisation after reset. A
+``o_init_busy`` stays low, so a scrub does not set ``STATUS.INIT_BUSY``. That bit reports the
+initialisation after reset and the table rebuilds after a write of ``ALPHA_GAIN`` or ``TIMER``. A
 fatal error before the walk drops the request, and ``gv_cmd`` ends the scrub with ``FATAL`` on its
 own.
 
