@@ -628,7 +628,8 @@ count from its PREADY cycle. A write gives PSLVERR and is discarded when
 * the register is static (S) and any QP is valid or a command is busy, or
 * the configuration after the write would break a rule in the table.
 
-Reads never fail at a mapped address. Fields not listed read as zero and ignore writes.
+Reads never fail at a mapped address. A read of an unmapped address gives PSLVERR and returns zero.
+Fields not listed read as zero and ignore writes.
 
 .. list-table:: Control and status
    :header-rows: 1
