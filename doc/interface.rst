@@ -825,7 +825,8 @@ software must write a legal combination before it sets ``ENABLE``, in an order t
 every write (for example ``QP_COUNT`` first when lowering it). A pass that runs past its limit sets
 ``SWEEP_LATE``.
 
-Counters show an event two cycles after it happens. ``CMD_STAMP`` holds the stamp with which the last
+A counter shows a transfer at a port to a read whose access phase starts two cycles after the edge
+that took the transfer. ``CMD_STAMP`` holds the stamp with which the last
 command entered the pipeline. A command that ends before entering it (``RANGE``, ``STATE`` for scrub, or
 ``FATAL``) leaves ``CMD_STAMP`` unchanged.
 

@@ -234,9 +234,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   (0.499 and 0.509).
 - The sweep rule needs a store that answers within about `8 * SWEEP_INTERVAL` cycles. With a slower
   store visits run late and `SWEEP_LATE` is set.
-- Counters show an event a little later than "two cycles" in the specification suggests: a CE mark
-  accepted in cycle t is first read in `CE_RX` by an access that starts in cycle t+3. No test checks
-  counter latency.
 - The arbiter's deficits are 20 bits wide and saturate at 2^19 bytes either way, where the
   specification sets no limit. When a grant's allowance is
   many quanta long, the rule that every eligible class earns one quantum per round forces idle grant
