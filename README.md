@@ -110,7 +110,12 @@ line.
 
 The closed loop follows the reference documents' case of two senders at the line rate into one
 port. The bottleneck marks with RED from 8 KB to every packet at 20 KB, and the feedback delay is
-300 cycles plus the queueing delay. The run-time settings are in `dv/tests/test_loop.py`. The same
+300 cycles plus the queueing delay. The block runs as the small build with 1 KB packets and
+these register values (the others at reset):
+`QP_COUNT` 256, `TB_SHIFT` 2 (ticks of 4 cycles), `TPB` 201,327 (the 100 Gb/s line at that tick),
+`TIMER` 100, `HOLDOFF` 100, `NP_INTERVAL` 200, `SLACK` 32, `ALPHA_GAIN` 6, `ALPHA_INIT` 1023,
+`STAGE_F` 5, `RATE_AI` 0x1000, `RATE_HAI` 0x1000, `BYTE_THRESH` 0x100000, `RATE_MIN` 0x4000,
+`GRANT_BYTES` 4,096 and `ALLOW_MIN` 1,024. The same
 loop closed around the reference model alone settles at 0.499 and 0.509, and the block follows the
 model's trajectory window by window. The shares are measured on the sending side, because the
 port's output splits evenly between the senders even when the queue grows without bound.
