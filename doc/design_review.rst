@@ -470,8 +470,9 @@ the dispatch-order cache when it is built.
        receive port.
      - medium
      - The cut takes the older operation's RP word from its write port and may issue a cycle before
-       that write. The receive and latency targets assume handled cuts of a QP at least the cut loop
-       apart (``HOLDOFF * 2^TB_SHIFT >= 32`` cycles), and the specification states it.
+       that write. The design assumes handled cuts of a QP at least the cut loop apart
+       (``HOLDOFF * 2^TB_SHIFT >= 32`` cycles), which the receive and latency targets do not require
+       (see the README's known issues).
      - ``PerfCnpBehindCompletion``, ``PerfCnpBehindVisit``, ``PerfCnpBehindQueuedCompletion``,
        ``PerfRxCutLimitFourQps``, ``PerfRxCutLimitManyQps``, ``test_cut_beside_completion``
        (``dv/unit/cache_latency``)

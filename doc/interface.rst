@@ -1073,9 +1073,8 @@ Targets and how they are measured
    * - Target
      - Definition
    * - Receive throughput
-     - With every context resident and ``HOLDOFF * 2^TB_SHIFT`` at least 32 cycles, random receive
-       events over 4 to 4,096 QPs are accepted every cycle, ``o_rx_ready`` never low after
-       initialisation.
+     - With every context resident and random traffic over 4 to 4,096 QPs, receive events are never
+       back-pressured, ``o_rx_ready`` never low after initialisation.
    * - Grant throughput
      - With every context resident, one grant per cycle whenever at least one node is eligible and
        ``i_gnt_ready`` is high.
