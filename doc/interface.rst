@@ -70,8 +70,9 @@ transfer, and a source driving an input stream must do the same. The block never
 valid before raising an input ready, and an input ready may be high while valid is low.
 
 ``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
-cleared, a fatal error, a command entering the pipeline, a full ordering-queue share or a nearly full
-queue behind the context lookup), it falls one cycle after the cause, and an event accepted in that
+cleared, a fatal error, a command entering the pipeline, a full ordering-queue share, a nearly full
+queue behind the context lookup, or an NP update that receive events have kept waiting, see
+Notification point), it falls one cycle after the cause, and an event accepted in that
 cycle is handled like any other. For a command it stays low until the command is done, which for a
 QP whose context is not resident includes the context read. The order hold
 (see Time and event order) is the exception: ``o_rx_ready`` is low in every cycle of the hold,
@@ -333,6 +334,17 @@ output stage), ``t_last_cnp`` becomes the stamp's
 tick and ``np_stale`` is cleared. If the queue is full, the mark is counted as suppressed by a full queue
 and the context is not written. A mark that does not ask for a CNP is counted as suppressed by interval.
 A mark for a QP that is not valid is counted as suppressed by invalid QP.
+
+The on-chip NP state of a QP is also written when its context is fetched and when a sweeper visit
+ages it. Such an update waits while the receive side writes the same part of the NP array, which it
+does for a CE mark that asks for a CNP and for a handled CNP, and it reaches the array no later than
+48 cycles after it is made. To keep
+this bound, an update that has waited 32 cycles closes ``o_rx_ready`` for one cycle, and again every
+fifth cycle while it still waits, three times at most. Apart from one cycle, the update can only
+have waited in cycles in which receive events wrote the NP array. With every context resident and
+no command running, a cycle with ``o_rx_ready`` low for this reason therefore follows 32 cycles
+(those ending five cycles before it) in which at least 31 accepted receive events wrote the NP
+array. In random receive traffic this does not happen.
 
 The CNP queue drains through ``o_cnp_*``. ``CNP_SENT`` counts transfers on that port. At every moment
 

@@ -73,8 +73,8 @@ of any tag can be rebuilt from its tag and set, which the victim choice needs.
      - Each lookup slot reads its own copy; only fills write, all copies at once
    * - NP
      - {qp_valid, np_line_t}, 35 bits
-     - 4,096 lines, 2 copies
-     - Copy 1 read by lane F, copy 2 by sweeps and evictions; one write port
+     - 4 banks of 1,024, 2 copies
+     - Copy 1 read by lane F, copy 2 by sweeps and evictions; one write port per bank
    * - RP
      - ``rp_ctx_t``, 124 bits
      - 4 banks of 1,024
@@ -88,13 +88,35 @@ The NP word carries a copy of the QP's validity (``qp_valid``) so that lane F ca
 from the NP array alone. Only commands and fills change it, and it always equals
 ``state != INVALID`` in the TX array (an assertion in the cut path checks this for every command).
 
-The NP array has a single write port and lane F may use it in every cycle. Fills and sweeps
-therefore post their NP updates into two side entries, which land in a cycle without a lane F
-write. Every NP reader forwards from them, so a posted update is visible at once. A lane F write to
-the line drops a pending entry, because lane F wrote a value that already included it.
+Lane F may write the NP array in every cycle (a CE mark that asks for a CNP writes ``t_last_cnp``,
+a handled CNP the hold copy), so fills and sweeps post their NP updates into two side entries
+instead. The NP array is banked by way like the RP and TX arrays, and both copies of a bank share
+its write port. An entry lands in the first cycle in which lane F does not write its bank, and when
+both entries wait for one bank the older goes first. That order matters only for one line, where a
+sweep posted behind a fill has forwarded the fill's word. Every NP reader forwards from a side entry
+while it waits and in the cycle it is written, so a posted update is visible at once. A lane F write
+to the line drops a pending entry, because lane F wrote a value that already included it.
+
+Under an incast over many QPs lane F writes a given bank in about one cycle in four, so an entry
+seldom waits more than a cycle or two. A flood of CE marks on QPs of one way can keep a bank busy
+for as long as it lasts, though, and a fill behind its entry would then close the doorbell,
+completion and command readies after 16 cycles. An entry that has waited 32 cycles therefore claims
+a cycle. ``o_np_claim`` keeps lane F from taking a receive event, a command or a replay in the next
+cycle, so its decide stage is empty three cycles later and the entry lands there. The claim repeats
+every fifth cycle while an entry is still 32 cycles old or more, because the free cycle can go to the older
+entry or to a command's NP write. An entry thus lands no later than 47 cycles after it was posted,
+which ``a_fill_entry_bound`` and ``a_sweep_entry_bound`` check.
+
+For example, a fill posts its NP word for (way 1, set 40) in cycle 100 while CE marks of a QP in way
+1 are decided in every cycle. The entry is pending from cycle 101 and 32 cycles old in cycle 133,
+where it claims. The receive credit is low in cycle 134, lane F's decide stage is empty in cycle 137,
+the entry lands there and its word reaches bank 1 in cycle 138. In random receive traffic a claim
+needs 32 NP writes to one bank in a row, which does not happen, so the receive targets are kept.
 
 Every write is registered before it reaches the macros, so their write pins are driven from flops.
-The NP array has one write register for both copies, which the lanes also read as ``o_np_last``.
+The NP array has one write register for lane F and commands, which the lanes also read as
+``o_np_last``, and a landed side entry is written from its own register in the next cycle. The
+landing rules leave one writer per bank at most, so each bank picks its write with an AND-OR.
 ``gv_ctx_ram`` gives each of the three RP and TX requesters its own write register, which reaches
 its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. The
 scheduler lets one requester read and one write each bank in a cycle, so every bank compares its
@@ -134,7 +156,8 @@ macro still returns the old word.
 Read data passes two AND-OR levels under these registered selects. Each bank picks ``landed_r`` or
 its macro word, and each requester picks the word of its bank. Inside ``gv_ram_1r1w`` the row of a
 read is registered one-hot as well, so the tiles of a bank are combined by one more AND-OR level.
-The two NP outputs choose between the NP ``landed_r`` and their macro word in the same way.
+Every NP bank keeps its ``landed_r`` as well, and the two NP outputs choose between the banks'
+``landed_r`` and macro words in the same way.
 
 A tag lookup compares the set word with the tag in the cycle after its read. An install of the
 read cycle comes from a register and one of the compare cycle straight from the install port. The
@@ -481,7 +504,8 @@ because the slot's readies are low for it.
 Every port ready is a credit, formed in the cycle before from the registers of the places behind
 dispatch and from what was taken in that cycle, so that every event already accepted has room. The
 order hold, the block gating (reset, tag walk, alpha table build, scrub, fatal error) and a fill
-that has starved for 16 cycles close the readies as well. They are registers too.
+that has starved for 16 cycles close the readies as well. They are registers too. An NP side entry's
+claim closes the receive and command credits for one cycle (see Lines, tags and arrays).
 
 .. list-table:: Port credits
    :header-rows: 1
@@ -492,9 +516,10 @@ that has starved for 16 cycles close the readies as well. They are registers too
    * - ``o_rx_ev_ready``
      - Park queue F has room for the events in the compare stage and taken now, and one more. The
        cut queue has room for every CNP and command in the compare, read and decide stages and taken
-       now, and one more. No command holds the port.
+       now, and one more. No command holds the port, and no NP side entry claims a cycle.
    * - ``o_cmd_ev_ready``
-     - The same room, ``o_rx_hold`` is high in this cycle, no command runs and none is taken now.
+     - The same room and no claim, ``o_rx_hold`` is high in this cycle, no command runs and none is
+       taken now.
        The hold is a level, which a waiting command's valid keeps high, so a refused command is
        taken once the room comes back.
    * - ``o_cpl_ready``
@@ -814,11 +839,9 @@ Known limitations
 * A command closes the receive port from the cycle after its valid until its answer, with one open
   cycle between back-to-back commands. That is about 20 cycles on a hit, but a command on a QP that
   is not resident keeps the port closed for its whole context read.
-* NP side entries land only in a cycle without an NP write by lane F or a command. A CE incast in
-  which every mark requests a CNP writes the NP array in every cycle, so sweeps and fills wait for as
-  long as it lasts, and the waiting fill closes the doorbell, completion and command readies after
-  16 cycles. Unless the incast pauses, only the order hold, which closes the receive port, ends
-  the wait.
+* A flood of CE marks that ask for CNPs, all on QPs of one way, keeps that NP bank busy. A side
+  entry for the bank then claims a receive cycle after 32 cycles, and a fill waiting behind it
+  closes the doorbell, completion and command readies for up to about 30 cycles.
 * With ``HOLDOFF`` 0, a CNP queued behind more than three handled CNPs of another QP waits until it
   is among the four cut queue entries that may issue, and its rate can be usable later than 20
   cycles after its CNP (``ReviewCnpLatencyBehindSameQpCuts``, 24 cycles).
