@@ -193,6 +193,7 @@ module gv_ctx_cache
   np_write_t np_last;
   np_write_t np_fill_entry;
   np_write_t np_sweep_entry;
+  logic np_claim;
   logic np1_re;
   line_t np1_line;
   np_entry_t np1_data;
@@ -227,6 +228,7 @@ module gv_ctx_cache
       .o_np_last       (np_last),
       .o_np_fill_entry (np_fill_entry),
       .o_np_sweep_entry(np_sweep_entry),
+      .o_np_claim      (np_claim),
       .i_np1_re        (np1_re),
       .i_np1_line      (np1_line),
       .o_np1_data      (np1_data),
@@ -580,6 +582,7 @@ module gv_ctx_cache
       .i_np_fill_entry (np_fill_entry),
       .i_np_sweep_entry(np_sweep_entry),
       .o_np_write      (np_f_write),
+      .i_np_claim      (np_claim),
       .o_cnp_push      (o_cnp_push),
       .o_cnp_qpn       (o_cnp_qpn),
       .i_cnp_full      (i_cnp_full),

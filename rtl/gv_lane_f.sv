@@ -53,6 +53,7 @@ module gv_lane_f
     input  np_write_t i_np_fill_entry,
     input  np_write_t i_np_sweep_entry,
     output np_write_t o_np_write,
+    input  logic      i_np_claim,
 
     // CNP requests
     output logic o_cnp_push,
@@ -125,6 +126,7 @@ module gv_lane_f
   // ready, so it is always taken.
   logic rx_ready_r;
   logic cmd_ready_r;
+  logic np_gap_r;
   logic rx_take;
   logic cmd_take;
   logic rpl_take;
@@ -149,7 +151,7 @@ module gv_lane_f
   // its own list can drain.
   assign o_rpl_ready = !i_block && !rx_take && !cmd_take && (cut_room || !uses_cut(
       i_rpl_ev.kind
-  )) && (!cmd_block_r || cmd_parked_r);
+  )) && (!cmd_block_r || cmd_parked_r) && !np_gap_r;
   assign rpl_take = i_rpl_valid && o_rpl_ready;
 
   // A command is stamped when it is taken, so the receive port closes a
@@ -219,13 +221,16 @@ module gv_lane_f
       rx_ready_r <= 1'b0;
       cmd_ready_r <= 1'b0;
       cmd_gap_r <= 1'b0;
+      np_gap_r <= 1'b0;
     end else begin
       compare_valid_r <= incoming.valid;
       read_valid_r <= compare_pass;
       decide_valid_r <= read_valid_r;
-      rx_ready_r <= room && !reserve && !o_rx_hold;
-      cmd_ready_r <= room && !reserve && o_rx_hold && !cmd_take && !cmd_block_r;
+      // An NP side entry's claim leaves the decide stage empty four cycles on
+      rx_ready_r <= room && !reserve && !o_rx_hold && !i_np_claim;
+      cmd_ready_r <= room && !reserve && o_rx_hold && !cmd_take && !cmd_block_r && !i_np_claim;
       cmd_gap_r <= i_cmd_done;
+      np_gap_r <= i_np_claim;
 
       if (cmd_take) begin
         cmd_block_r <= 1'b1;
@@ -398,14 +403,20 @@ module gv_lane_f
   a_port_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rx_ev_ready && o_cmd_ev_ready));
 
+  // The cycle an NP side entry claimed has no lane F write
+  a_claim_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid_r |-> !$past(
+      i_np_claim, 4
+  ));
+
   // Replays are never refused for park space, only while the slot holds, the
-  // cut queue is short or an unparked command runs
+  // cut queue is short, an unparked command runs or an NP side entry claims
   a_replay_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rpl_valid && !o_rpl_ready |-> i_block || rx_take || cmd_take
       || (uses_cut(
       i_rpl_ev.kind
-  ) && !cut_room) || (cmd_block_r && !cmd_parked_r));
+  ) && !cut_room) || (cmd_block_r && !cmd_parked_r) || np_gap_r);
 
   // An unparked command answers within a bound, so it holds replays briefly
   logic [9:0] cmd_run_r;
