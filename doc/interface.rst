@@ -344,7 +344,7 @@ fifth cycle while it still waits, three times at most. Apart from one cycle, the
 have waited in cycles in which receive events wrote the NP array. With every context resident and
 no command running, a cycle with ``o_rx_ready`` low for this reason therefore follows 32 cycles
 (those ending five cycles before it) in which at least 31 accepted receive events wrote the NP
-array. In random receive traffic this does not happen.
+array. A testbench that never accepts 31 such events within 32 cycles never sees this refusal.
 
 The CNP queue drains through ``o_cnp_*``. ``CNP_SENT`` counts transfers on that port. At every moment
 

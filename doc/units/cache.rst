@@ -110,8 +110,9 @@ which ``a_fill_entry_bound`` and ``a_sweep_entry_bound`` check.
 For example, a fill posts its NP word for (way 1, set 40) in cycle 100 while CE marks of a QP in way
 1 are decided in every cycle. The entry is pending from cycle 101 and 32 cycles old in cycle 133,
 where it claims. The receive credit is low in cycle 134, lane F's decide stage is empty in cycle 137,
-the entry lands there and its word reaches bank 1 in cycle 138. In random receive traffic a claim
-needs 32 NP writes to one bank in a row, which does not happen, so the receive targets are kept.
+the entry lands there and its word reaches bank 1 in cycle 138. A claim needs lane F writes to one
+bank in at least 31 of 32 cycles. Receive traffic over QPs spread across the four ways writes a bank
+in about a quarter of the cycles at most, but a few hot QPs that share a way can reach it.
 
 Every write is registered before it reaches the macros, so their write pins are driven from flops.
 The NP array has one write register for lane F and commands, which the lanes also read as
