@@ -19,7 +19,7 @@ ifeq ($(VARIANT),small)
   COCOTB_TEST_FILTER ?= 'test_cache\.test_(?!cnp_latency_busy)'
 else
   COMPILE_ARGS += -GBUILD=1
-  COCOTB_TEST_FILTER ?= 'test_(create_read|misses_and_evictions|set_thrash|destroy_busy)'
+  COCOTB_TEST_FILTER ?= 'test_(create_read|misses_and_evictions|set_thrash|destroy_busy|np_bank_flood)'
 endif
 include ../../common.mk
 

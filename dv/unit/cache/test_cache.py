@@ -1049,3 +1049,60 @@ async def test_visit_at_full_window(dut):
     dut._log.info(f"visit offered at a full window in {full_offered} cycles, {visits} visits, "
                   f"{tb.counts['cnp_handled']} cuts")
     assert full_offered >= 200, f"visit offered at a full window in only {full_offered} cycles"
+
+
+@cocotb.test()
+async def test_np_bank_flood(dut):
+    """A CE mark that asks for a CNP in every cycle for one QP, while other QPs thrash three sets.
+
+    Every mark writes the hot QP's NP bank, so a fill in that bank must claim a receive cycle to
+    land. Each cycle with the receive credit low must follow at least 31 NP writes in the 32
+    cycles that end five cycles before it. The doorbell port closes while a fill starves, and a
+    fill waits for the NP bank no longer than the 48 cycles of the specification's bound, so we
+    allow the port 128 closed cycles in a row (the whole flood without the bound).
+    """
+    tb = await setup(dut, Config(np_interval=0, byte_thresh=4000), seed=17)
+    hot = qpn_in_set(20, 1)
+    qpns = [qpn_in_set(set_index, upper) for set_index in (60, 61, 62) for upper in range(1, 9)]
+    for qpn in qpns + [hot]:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    await tb.cycles(50)
+
+    flood = 3000
+    start = tb.cycle
+    low = []
+    db_closed = 0
+    db_closed_most = 0
+    for _ in range(flood):
+        if not tb.rx_queue:
+            tb.rx_queue.append((FEV_CE, hot))
+        if tb.rng.random() < 0.05:
+            tb.db_queue.append(tb.rng.choice(qpns))
+        tb.grant_some(more_prob=0.5)
+        await RisingEdge(dut.i_clk)
+        await Timer(2, unit="ps")
+        await ReadOnly()
+        if not int(dut.o_rx_ev_ready.value) and not int(dut.o_order_hold.value):
+            low.append(tb.cycle)
+        if tb.db_queue and not int(dut.o_db_ready.value):
+            db_closed += 1
+            db_closed_most = max(db_closed_most, db_closed)
+        else:
+            db_closed = 0
+    end = tb.cycle
+    await tb.drain()
+    for qpn in qpns + [hot]:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns + [hot])
+
+    # Every accepted mark of the hot QP asks for a CNP, so it writes the NP array
+    writes = {ev.key[0] for ev in tb.events if ev.kind == "ce" and ev.qpn == hot}
+    early = [cycle for cycle in low
+             if sum(1 for back in range(cycle - 36, cycle - 4) if back in writes) < 31]
+    evictions = tb.counts["eviction"]
+    dut._log.info(f"receive credit low in {len(low)} of {end - start} flood cycles, doorbell port "
+                  f"closed for at most {db_closed_most} cycles in a row, {evictions} evictions")
+    assert db_closed_most <= 128, f"doorbell port closed for {db_closed_most} cycles in a row"
+    assert not early, f"receive credit low without the NP writes that allow it, at {early[:8]}"
+    assert low, "test defect: no side entry claimed a cycle"
+    assert evictions >= 50, f"test defect: only {evictions} evictions"
