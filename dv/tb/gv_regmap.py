@@ -14,6 +14,9 @@ SWEEP_INTERVAL_MIN = 96
 TB_SHIFT_MAX = 10
 ALPHA_GAIN_MAX = 10
 SLACK_LIMIT = 4096
+# Ages are read modulo 2^16 and a QP is visited within 7 * 2^12 ticks, so a longer interval could
+# pass without a visit setting np_stale
+NP_INTERVAL_MAX = (1 << 16) - 7 * (1 << 12)
 TIMER_MAX = 1 << 15
 
 COUNTERS = [
@@ -183,6 +186,7 @@ def rule_violations(values, build):
     rule("QP_COUNT", 1 <= values["QP_COUNT"] <= (1 << qpn_bits))
     rule("BYTE_THRESH", values["BYTE_THRESH"] >= 1)
     rule("SLACK", values["SLACK"] < SLACK_LIMIT)
+    rule("NP_INTERVAL", values["NP_INTERVAL"] <= NP_INTERVAL_MAX)
     rule("ALLOW_MIN", values["ALLOW_MIN"] >= 1)
     rule("SWEEP_INTERVAL", values["SWEEP_INTERVAL"] >= SWEEP_INTERVAL_MIN)
     rule(
@@ -208,6 +212,7 @@ RULE_INPUTS = {
     "QP_COUNT": {"QP_COUNT"},
     "BYTE_THRESH": {"BYTE_THRESH"},
     "SLACK": {"SLACK"},
+    "NP_INTERVAL": {"NP_INTERVAL"},
     "ALLOW_MIN": {"ALLOW_MIN"},
     "SWEEP_INTERVAL": {"SWEEP_INTERVAL"},
     "SWEEP_RATE": {"QP_COUNT", "SWEEP_INTERVAL", "TB_SHIFT"},

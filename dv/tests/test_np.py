@@ -130,3 +130,66 @@ class NpTwoMarksBackToBack(GvTest):
         await env.drain()
         await read_all(env, range(4))
         await env.check_counters()
+
+
+@pyuvm.test()
+class NpIntervalLimit(GvTest):
+    """NP_INTERVAL above 36,864 ticks is refused. At 36,864, with one tick a cycle and a sweep pass
+    of 24,576 cycles, a second CE mark 36,864 to 69,536 ticks after the first asks for a CNP again,
+    also where the age read modulo 2^16 is small."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(140)
+        limit = (1 << 16) - 7 * (1 << 12)
+        await env.configure(QP_COUNT=64, TB_SHIFT=0, SWEEP_INTERVAL=384)
+
+        # Refused writes leave the register as it was
+        before = env.model.regs["NP_INTERVAL"]
+        for value in [limit + 1, 0xFFFF, 60000] + [rng.randint(limit + 2, 0xFFFE) for _ in range(5)]:
+            await env.apb.write("NP_INTERVAL", value, expect_error=True)
+            seen = await env.apb.read("NP_INTERVAL")
+            if seen != before:
+                bench.fail(f"NP_INTERVAL reads {seen} after a refused write of {value}, expected {before}")
+        await env.apb.write("NP_INTERVAL", limit, expect_error=False)
+        if await env.apb.read("NP_INTERVAL") != limit:
+            bench.fail(f"NP_INTERVAL does not read {limit} after its write")
+        env.check()
+
+        err = await env.scrub()
+        if err:
+            raise AssertionError(f"scrub failed with {err}")
+        await env.configure(CTRL=1)
+        qpns = list(range(0, 64, 4))
+        for qpn in qpns:
+            await env.create(qpn, tc=qpn % 8)
+
+        # First marks, then second marks from the interval to past the tick wrap
+        gaps = [limit, limit + 1, 45000, 55000, 65535, 65536, 65586, 66000,
+                66500, 67000, 67500, 68000, 68500, 69000, 69500, 69536]
+        start = bench.cycle + 20
+        for index, qpn in enumerate(qpns):
+            env.send_rx(qpn, ecn=3, at=start + 8 * index)
+        while bench.rx.busy():
+            await env.cycles(1)
+        first = {item["qpn"]: cycle for cycle, item in bench.rx_seen if item["qpn"] in qpns}
+        for qpn, gap in zip(qpns, gaps):
+            env.send_rx(qpn, ecn=3, at=first[qpn] + gap)
+        while bench.rx.busy():
+            await env.cycles(100)
+        await env.drain()
+
+        marks = {}
+        for cycle, item in bench.rx_seen:
+            marks.setdefault(item["qpn"], []).append(cycle)
+        requests = {qpn: sum(1 for _, out in bench.cnp_out if out == qpn) for qpn in qpns}
+        ages = sorted(marks[qpn][1] - marks[qpn][0] for qpn in qpns)
+        self.logger.info(f"second marks {ages[0]} to {ages[-1]} ticks after the first, requests {requests}")
+        if ages[0] < limit:
+            bench.fail(f"a second mark only {ages[0]} ticks after the first")
+        late = [qpn for qpn in qpns if requests[qpn] != 2]
+        if late:
+            bench.fail(f"{sum(requests.values())} CNP requests for 32 marks, QPs {late} without two")
+        await read_all(env, qpns)
+        await env.check_counters()
