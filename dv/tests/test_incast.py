@@ -11,8 +11,8 @@ from gv_stimulus import port_summary, quiesce
 
 INCAST_QPS = 48
 READS = (50, 300)
-# Cycles a posted NP update may wait for the NP write port
-NP_POST_BOUND = 64
+# An NP update made by a fill or a sweeper visit reaches the NP array within this many cycles
+NP_POST_BOUND = 48
 # Longest time a transmit input may stay closed, or a completion or doorbell wait, under the
 # incast: one fill at the slowest read, the posted update behind it and some pipeline margin
 PORT_LIMIT = READS[1] + NP_POST_BOUND + 64
@@ -47,13 +47,14 @@ class ReadyWatch:
             is_ready = read_int(ready)
             self.low[name] += not is_ready
 
-            # A cycle with o_rx_ready low as well may belong to an order hold or a command
-            if not is_ready and rx_ready:
+            # A cycle with all three inputs closed may belong to an order hold, so it neither
+            # counts nor ends a closed run
+            if is_ready:
+                self.run[name] = 0
+            elif rx_ready or read_int(dut.o_cpl_ready) or read_int(dut.o_db_ready):
                 self.run[name] += 1
                 if self.run[name] > self.longest[name][0]:
-                    self.longest[name] = (self.run[name], cycle - self.run[name] + 1)
-            else:
-                self.run[name] = 0
+                    self.longest[name] = (self.run[name], cycle)
 
             if read_int(valid):
                 if is_ready:
@@ -67,7 +68,7 @@ class ReadyWatch:
             # Stop at the first breach, because a closed port only lets the backlog grow
             if self.limit is not None and self.run[name] > self.limit:
                 self.bench.fail(f"cycle {cycle}: {'o_cpl_ready' if name == 'cpl' else 'o_db_ready'} low for "
-                                f"{self.run[name]} consecutive cycles with o_rx_ready high, limit {self.limit}; "
+                                f"{self.run[name]} cycles outside possible order holds, limit {self.limit}; "
                                 f"{self.summary()}")
                 self.limit = None
             elif self.limit is not None and self.wait[name] > self.limit:
@@ -77,7 +78,7 @@ class ReadyWatch:
 
     def summary(self):
         return (f"over {self.cycles} cycles: o_cpl_ready low in {self.low['cpl']}, o_db_ready in "
-                f"{self.low['db']}, o_rx_ready in {self.low['rx']}; longest closed run (start) "
+                f"{self.low['db']}, o_rx_ready in {self.low['rx']}; longest closed run (end) "
                 f"completion {self.longest['cpl']}, doorbell {self.longest['db']}; longest wait of an "
                 f"offer completion {self.worst['cpl']}, doorbell {self.worst['db']}; accepted "
                 f"{self.accepted['cpl']} completions and {self.accepted['db']} doorbells")
