@@ -14,10 +14,8 @@ SWEEP_INTERVAL_MIN = 96
 TB_SHIFT_MAX = 10
 ALPHA_GAIN_MAX = 10
 SLACK_LIMIT = 4096
-# Ages are read modulo 2^16 and a QP is visited within 7 * 2^12 ticks, so a longer interval could
-# pass without a visit setting np_stale
-NP_INTERVAL_MAX = (1 << 16) - 7 * (1 << 12)
 TIMER_MAX = 1 << 15
+NP_INTERVAL_MAX = (1 << 16) - 7 * (1 << 12)
 
 COUNTERS = [
     "CE_RX",
@@ -178,6 +176,7 @@ def rule_violations(values, build):
     rule("TB_SHIFT", values["TB_SHIFT"] <= TB_SHIFT_MAX)
     rule("TIMER", 1 <= values["TIMER"] <= TIMER_MAX)
     rule("HOLDOFF", values["HOLDOFF"] <= values["TIMER"])
+    rule("NP_INTERVAL", values["NP_INTERVAL"] <= NP_INTERVAL_MAX)
     rule("ALPHA_GAIN", values["ALPHA_GAIN"] <= ALPHA_GAIN_MAX)
     rule("RATE_MIN", values["RATE_MIN"] >= 1)
     rule("RATE_MIN_MAX", values["RATE_MIN"] <= values["RATE_MAX"])
@@ -186,7 +185,6 @@ def rule_violations(values, build):
     rule("QP_COUNT", 1 <= values["QP_COUNT"] <= (1 << qpn_bits))
     rule("BYTE_THRESH", values["BYTE_THRESH"] >= 1)
     rule("SLACK", values["SLACK"] < SLACK_LIMIT)
-    rule("NP_INTERVAL", values["NP_INTERVAL"] <= NP_INTERVAL_MAX)
     rule("ALLOW_MIN", values["ALLOW_MIN"] >= 1)
     rule("SWEEP_INTERVAL", values["SWEEP_INTERVAL"] >= SWEEP_INTERVAL_MIN)
     rule(
@@ -204,6 +202,7 @@ RULE_INPUTS = {
     "TB_SHIFT": {"TB_SHIFT"},
     "TIMER": {"TIMER"},
     "HOLDOFF": {"HOLDOFF", "TIMER"},
+    "NP_INTERVAL": {"NP_INTERVAL"},
     "ALPHA_GAIN": {"ALPHA_GAIN"},
     "RATE_MIN": {"RATE_MIN"},
     "RATE_MIN_MAX": {"RATE_MIN", "RATE_MAX"},
@@ -212,7 +211,6 @@ RULE_INPUTS = {
     "QP_COUNT": {"QP_COUNT"},
     "BYTE_THRESH": {"BYTE_THRESH"},
     "SLACK": {"SLACK"},
-    "NP_INTERVAL": {"NP_INTERVAL"},
     "ALLOW_MIN": {"ALLOW_MIN"},
     "SWEEP_INTERVAL": {"SWEEP_INTERVAL"},
     "SWEEP_RATE": {"QP_COUNT", "SWEEP_INTERVAL", "TB_SHIFT"},

@@ -154,9 +154,13 @@ class ArbQuantumWrites(GvTest):
         granted = len(bench.grants)
         self.logger.info(f"{writes} quantum writes, {granted} grants so far")
 
-        # Fixed quanta again
-        quanta = {tc: env.model.regs[f"QUANTUM{tc}"] for tc in range(TC_COUNT)}
-        await env.cycles(200)
+        # Moderate quanta, still written under traffic, and a narrower grant port, so that every
+        # class keeps nodes waiting while the shares are measured
+        quanta = {tc: rng.randint(1024, 8192) for tc in range(TC_COUNT)}
+        for tc, value in quanta.items():
+            await env.apb.write(f"QUANTUM{tc}", value, expect_error=False)
+        bench.gnt_ready.set(0.15)
+        await env.cycles(500)
         backlog = Backlog(env, classes)
         await env.cycles(6000)
         backlog.active = False
