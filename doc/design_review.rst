@@ -550,13 +550,13 @@ stay in the table with the reason. Where the text was at fault, the documents ar
        array in every cycle, so the NP side entries never land, and a third post by a sweep or fill
        has nowhere to go.
      - high
-     - Open in part, found by reading the RTL and not yet reproduced. There is no third post,
-       because a sweep issues only with the sweep side entry free and a fill only with the fill side
-       entry free or holding its own line. But an entry lands only in a cycle without a lane F or
-       command NP write, so sweeps and fills wait for as long as the incast lasts. After 16 cycles
-       the waiting fill closes the doorbell, completion and command readies, and the order hold ends
-       the wait only when it closes the receive port.
-     - None yet
+     - There is no third post, because a sweep issues only with the sweep side entry free and a
+       fill only with the fill side entry free or holding its own line. The wait was real: an entry
+       landed only in a cycle without a lane F or command NP write, and the waiting fill closed the
+       doorbell, completion and command readies. The NP array is now banked by way, an entry lands
+       in any cycle in which lane F writes another bank, and an entry 32 cycles old claims a cycle
+       in which lane F takes nothing, so every posted update lands within 47 cycles.
+     - ``IncastPortsOpen``, ``HoldLeaveRecent``, ``dv/unit/cache`` ``test_np_bank_flood``
    * - 65
      - A parked command's NP write at its result stage meets the NP write of a replayed CE. Also, the
        receive port is closed for a whole context read while a command is parked, not for about 20

@@ -102,9 +102,9 @@ seldom waits more than a cycle or two. A flood of CE marks on QPs of one way can
 for as long as it lasts, though, and a fill behind its entry would then close the doorbell,
 completion and command readies after 16 cycles. An entry that has waited 32 cycles therefore claims
 a cycle. ``o_np_claim`` keeps lane F from taking a receive event, a command or a replay in the next
-cycle, so its decide stage is empty three cycles later and the entry lands there. The claim repeats
-every fifth cycle while an entry is still 32 cycles old or more, because the free cycle can go to the older
-entry or to a command's NP write. An entry thus lands no later than 47 cycles after it was posted,
+cycle, so its decide stage is empty three cycles later and the entry lands there. The claim
+repeats every fifth cycle while an entry is 32 cycles old or more, because the free cycle can go to
+the older entry or to a command's NP write. An entry thus lands no later than 47 cycles after it was posted,
 which ``a_fill_entry_bound`` and ``a_sweep_entry_bound`` check.
 
 For example, a fill posts its NP word for (way 1, set 40) in cycle 100 while CE marks of a QP in way
@@ -113,6 +113,11 @@ where it claims. The receive credit is low in cycle 134, lane F's decide stage i
 the entry lands there and its word reaches bank 1 in cycle 138. A claim needs lane F writes to one
 bank in at least 31 of 32 cycles. Receive traffic over QPs spread across the four ways writes a bank
 in about a quarter of the cycles at most, but a few hot QPs that share a way can reach it.
+
+The banks cost no macro, because each NP copy was already tiled from 128-row macros. Synthesized
+alone (``make synth SYNTH_TOP=gv_ctx_arrays``), ``gv_ctx_arrays`` grew from 10,883 to 11,612 cells
+(the bank write selects, four landed words and the entry ages), and its worst slack went from 717
+to 723 ps.
 
 Every write is registered before it reaches the macros, so their write pins are driven from flops.
 The NP array has one write register for lane F and commands, which the lanes also read as
@@ -795,8 +800,10 @@ tolerance (its interval saturates at half the stamp wrap) and taken over from ea
 shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, commands that issue past an older cut
-still waiting for a completion of its QP, sweeper visits offered while the main window is full, and
-the throughput figures below.
+still waiting for a completion of its QP, sweeper visits offered while the main window is full, a
+CE flood on one QP's NP bank while other QPs thrash three sets, and the throughput figures below.
+In the flood (``test_np_bank_flood``, 3,000 cycles) side entries claim 17 receive cycles, each after
+the NP writes that allow it, and the doorbell port closes for 21 cycles in a row at most.
 
 The results do not show which slot got a bank port first, so ``dv/unit/bank_sched`` runs
 ``gv_bank_sched`` alone against a cycle model of the precedence, clash and booking rules above. It
