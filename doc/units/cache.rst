@@ -207,9 +207,49 @@ drain. An assertion checks both rules.
 Cut path
 --------
 
-Handled CNPs and commands wait in a 16-entry cut queue. Each of the first four entries may issue
-when every older lane T event of its QP has issued, no older write to its line is pending, and no
-older queue entry belongs to the same QP. The oldest such entry goes first.
+Handled CNPs and commands wait in the cut queue, which has two parts: an issue window of four
+entries and a 16-entry backlog. The window holds leaders only, that is entries with no older entry of
+their QP anywhere in the queue, so its four entries always belong to four different QPs. Every
+other entry waits in the backlog in acceptance order, and each backlog entry carries a follower bit
+that says whether an older entry of its QP is still queued. A window entry may issue when every
+older lane T event of its QP has issued and no older write to its line is pending (see Chained cuts
+for the one exception). The first such entry in window order goes first. Only the window entries
+have hazard checks, which stay at four slots and are fed from flops as before.
+
+.. list-table:: Cut queue registers (``gv_cut_path``)
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Holds
+   * - ``window_r``
+     - Up to four leaders in the order they entered the window, each with its event, line and
+       ``near`` bit
+   * - ``backlog_r``
+     - Up to 16 entries in acceptance order, each with its event, line, ``near`` and ``follower``
+   * - ``issued_r``
+     - Valid and line of the entry issued in the previous cycle, for the follower release
+
+The queue changes in these steps, all from registers except the issue itself.
+
+* Push. Lane F pushes in its decide stage. The new entry is a follower when its line matches a
+  window or backlog entry (a queued entry pins its line, so the line stands for the QP). A leader
+  goes straight into the window when the window holds fewer than four entries and no backlog leader
+  is waiting. Everything else goes to the end of the backlog.
+* Release. In the cycle after a window entry issues, the oldest backlog follower with the issued
+  line becomes a leader. Its bit is cleared even if it cannot move yet.
+* Move. When the window holds fewer than four entries at the start of the cycle, the oldest backlog
+  leader (including the one released in this cycle) moves to the end of the window, and the backlog
+  closes the gap.
+* Issue. The issued entry leaves the window, and the entries behind it close up.
+
+A QP whose cuts pile up therefore holds one window entry, and up to three other QPs issue beside
+it. For example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and
+the cut of QP 9 are both in the window, and the other seven cuts of QP 10 wait in the backlog as
+followers.
+
+Lane T still waits for every older queued cut of its line. The check covers the window and the
+backlog, 20 views instead of the old 16, and the victim check of a fill covers both as well.
 
 .. list-table:: Cut path stages (issue is cycle 4 at the earliest)
    :header-rows: 1
@@ -234,6 +274,48 @@ from the main slot's write port instead of the array read data, which still hold
 cut cannot issue in the cycle of that write, because the new word is then neither in the bank nor in
 a write register that its read could match, so it issues in the cycle after, like every other
 reader. Commands never take this path, since they also wait for the main slot's TX write.
+
+Chained cuts
+~~~~~~~~~~~~
+
+A cut that follows a cut of its own QP may issue two cycles behind it, while the older cut's RP
+write is still pending, instead of waiting for that write. This works because a freshly cut context
+has ``t_stage = b_stage = byte_count = 0`` and ``t_ref`` equal to the tick of the cut's stamp. When
+the second stamp is less than ``TIMER`` ticks later, its catch-up applies no firing, the decayed
+alpha is ``alpha_cut`` itself, and the second cut only needs the multiply and cut stages run on the
+first cut's result.
+
+Lane F marks such a CNP in its decide stage. The hold copy's ``t_cut`` there is the stamp of the
+QP's last handled CNP, so ``near = (now - t_cut) mod 2^16 < TIMER`` is computed beside the hold-off
+test and stored with the entry. A window entry issues as a chained cut when all of these hold.
+
+* It is a CNP with ``near`` set.
+* The cut path issued a cut (not a command) of the same line exactly two cycles earlier. That cut is
+  the entry's predecessor, because every older entry of the QP has already issued and the one issued
+  a cycle earlier cannot be of the same line.
+* Every older lane T event of its QP has issued. Such an event between the two cuts could only issue
+  after the first cut's write, so in practice a completion between them stops the chain.
+
+For a chained cut ``gv_ctx_hazard`` ignores the pending writes of the cut pipe on its line. They can
+only be the first cut and, in a longer chain, older links of the same chain. The main and light
+slot checks stay, although they cannot match, because no lane T operation of the line can issue
+while a cut write of the line is pending.
+
+The chained cut still reads the RP bank and runs through ``gv_catchup``, which only supplies the new
+``t_ref`` (a cut restarts it at its stamp). ``gv_rp_cut`` keeps the last result of its cut stage in
+three registers: ``rc``, the new ``alpha_cut`` and three times that alpha for the radix-4 rows. The
+first cut's cut stage is at issue + 8, and the chained cut's multiply stage at its own issue + 7,
+which is one cycle later, so the multiply takes ``rc``, alpha and the triple from these registers
+instead of the catch-up output and the alpha tables. The only addition to the multiply path is a
+2-to-1 select in front of the rows, and the triple is added in the cut stage from a flop. The chain
+flag rides with the tag through the catch-up.
+
+Any other cut or command waits for the write as before, and a command never chains. With ``TIMER``
+at 0 no cut chains. A cut behind a completion, sweep or command of its QP still waits for that
+operation's RP write, less the one cycle of main slot forwarding.
+
+Latency bounds
+~~~~~~~~~~~~~~
 
 The requirement allows 20 cycles from the receive handshake to the RP write of the new rate on a
 hit. Lane F takes the CNP in the cycle of the handshake, so the intake adds nothing. On a busy line a
@@ -283,6 +365,28 @@ Without the forwarded word the cut would wait two more cycles, and a register at
 cycles before to 14 cycles after the completion. From lane F it measures 12 cycles up to an offset
 of 0, 18 at 1, one less for every further cycle down to 12 at 7, 13 at 8, where the cut meets the
 main slot's write cycle and waits for the cycle after, and 12 from 9 on.
+
+Queued cuts of other QPs add nothing to these figures as long as the window has room, which it
+always has while at most three other QPs have cuts queued. Their followers never take a window entry.
+When four other QPs hold the window, a new leader waits until one of them issues. Each of them issues
+no later than the figures above allow for its own CNP, so the wait is at most the 18 cycles of a busy
+line less the time that leader has already spent in the queue. The bound is only reached when four
+QPs take a CNP right behind a completion of their own in the same few cycles and a fifth follows.
+
+A QP's own cuts chain two cycles apart. With CNPs of one QP accepted in every cycle from cycle 0 at
+``HOLDOFF`` 0, cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, which is 12 + i cycles after
+its CNP, so the first nine cuts of such a burst meet the bound. Any design in which one cut must see
+the previous cut's result falls behind a flood of one QP's handled CNPs that arrive faster than its
+cut recurrence, so we do not meet the bound for a sustained flood of one QP faster than one handled
+CNP every two cycles. The specification requires ``HOLDOFF * 2^TB_SHIFT`` of at least 32 cycles for
+the receive target, under which a QP takes at most one handled CNP per 32 cycles.
+
+A cut of QP q behind a completion of q that itself waits for an older cut of q is the other case that
+misses. The completion issues after the first cut's write, the second cut after the completion's RP
+write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
+first cut's result and the second cut needs the completion's, and the specification's own example
+of a completion right behind a cut finishing 44 cycles after the CNP shows the same serialisation.
+The measured figures are listed under Known limitations.
 
 A command is stamped in the cycle lane F takes it, so it must not share that cycle with a receive
 event. ``o_rx_hold`` rises with the command's valid and closes the receive credit a cycle later,
@@ -507,8 +611,11 @@ that has starved for 16 cycles close the readies as well. They are registers too
    * - ``o_db_ready``
      - Window and park room in the light slot, counted as in the main slot.
 
-A receive event counts as a CNP, because its kind is not known when the ready is formed, so a CE
-mark can be refused while the cut queue is nearly full. The cut queue therefore has 16 entries.
+The cut queue room is the free count of the backlog, plus one when an entry moves from the backlog
+into the window in this cycle. Every push may go to the backlog, so the backlog room is all the
+credit may count, and the window adds four entries beyond it for leaders. A receive event counts as
+a CNP, because its kind is not known when the ready is formed, so a CE mark can be refused while the
+backlog is nearly full.
 With a completion of QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
 (``CacheCnpBehindCompletionEveryQp``), each cut waits about ten cycles for the completion's RP
 write, so about twelve cuts are queued at a time. The receive port still closes there in 238 of
