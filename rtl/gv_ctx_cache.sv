@@ -132,6 +132,7 @@ module gv_ctx_cache
   localparam int MAIN_WINDOW = 4;
   localparam int LIGHT_WINDOW = 4;
   localparam int CUT_LOOKAHEAD = 4;
+  localparam int CUT_VIEWS = CUT_DEPTH + CUT_LOOKAHEAD;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
   localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
   localparam int MAIN_STAGES = MAIN_RP_WRITE + PACER_LAT;
@@ -423,8 +424,10 @@ module gv_ctx_cache
   order_view_t [CUT_LOOKAHEAD-1:0] cut_heads;
   line_t [CUT_LOOKAHEAD-1:0] cut_head_lines;
   logic [CUT_LOOKAHEAD-1:0] cut_head_cmd;
-  cut_view_t [CUT_DEPTH-1:0] cut_views;
-  line_view_t [CUT_DEPTH-1:0] cut_queue_lines;
+  logic [CUT_LOOKAHEAD-1:0] cut_head_chain;
+  logic cut_issue_chain;
+  cut_view_t [CUT_VIEWS-1:0] cut_views;
+  line_view_t [CUT_VIEWS-1:0] cut_queue_lines;
   line_view_t [CUT_STAGES-1:0] cut_pipe_lines;
   order_view_t [MAIN_WINDOW:0] main_views;
   order_view_t [MAIN_WINDOW-1:0] main_window_views;
@@ -449,7 +452,7 @@ module gv_ctx_cache
   assign query_qpn[CAM_VICTIM] = cam_qpn[CAM_VICTIM];
 
   gv_ctx_hazard #(
-      .CUT_DEPTH   (CUT_DEPTH),
+      .CUT_VIEWS   (CUT_VIEWS),
       .CUT_STAGES  (CUT_STAGES),
       .MAIN_STAGES (MAIN_STAGES),
       .MAIN_FORWARD(MAIN_RP_WRITE - 1),
@@ -464,6 +467,7 @@ module gv_ctx_cache
       .i_cut_heads        (cut_heads),
       .i_cut_head_lines   (cut_head_lines),
       .i_cut_head_cmd     (cut_head_cmd),
+      .i_cut_head_chain   (cut_head_chain),
       .i_cut_views        (cut_views),
       .i_cut_queue_lines  (cut_queue_lines),
       .i_cut_pipe_lines   (cut_pipe_lines),
@@ -542,6 +546,7 @@ module gv_ctx_cache
   fev_t cut_ev;
   line_t cut_line;
   np_entry_t cut_np;
+  logic cut_near;
 
   gv_lane_f #(
       .CUT_DEPTH(CUT_DEPTH)
@@ -588,6 +593,7 @@ module gv_ctx_cache
       .o_cut_ev        (cut_ev),
       .o_cut_line      (cut_line),
       .o_cut_np        (cut_np),
+      .o_cut_near      (cut_near),
       .i_cmd_done      (o_cmd_rsp_valid),
       .o_compare_busy  (compare_busy[SLOT_F]),
       .o_compare_view  (compare_views[SLOT_F]),
@@ -604,6 +610,7 @@ module gv_ctx_cache
   // Lane F cut path and gv_rp_cut
   logic cut_valid;
   rp_op_e cut_op;
+  logic cut_chain;
   rp_ctx_t cut_rp;
   tick_t cut_now;
   logic [CUT_TAG_W-1:0] cut_tag;
@@ -622,13 +629,16 @@ module gv_ctx_cache
       .i_push            (cut_push),
       .i_push_ev         (cut_ev),
       .i_push_line       (cut_line),
+      .i_push_near       (cut_near),
       .i_push_np         (cut_np),
       .i_np_sweep        (np_sweep),
       .o_free            (cut_free),
       .o_head_views      (cut_heads),
       .o_head_lines      (cut_head_lines),
       .o_head_cmd        (cut_head_cmd),
+      .o_head_chain      (cut_head_chain),
       .i_order_ok        (cut_ok),
+      .o_issue_chain     (cut_issue_chain),
       .o_bank_req        (bank_req[SLOT_F]),
       .i_grant           (grant[SLOT_F]),
       .o_rp_re           (rp_re[SLOT_F]),
@@ -649,6 +659,7 @@ module gv_ctx_cache
       .o_np_write        (np_cmd_write),
       .o_cut_valid       (cut_valid),
       .o_cut_op          (cut_op),
+      .o_cut_chain       (cut_chain),
       .o_cut_rp          (cut_rp),
       .o_cut_now         (cut_now),
       .o_cut_tag         (cut_tag),
@@ -677,6 +688,7 @@ module gv_ctx_cache
       .i_cfg    (i_cfg),
       .i_valid  (cut_valid),
       .i_op     (cut_op),
+      .i_chain  (cut_chain),
       .i_rp     (cut_rp),
       .i_now    (cut_now),
       .i_tag    (cut_tag),
@@ -911,7 +923,8 @@ module gv_ctx_cache
   // Scoreboard: no slot reads a line while another operation's write to it
   // is still pending (the reader's own stage 1 is the cycle after its read).
   // A cut may read past the main slot stage one cycle before its RP write,
-  // because the cut path forwards that word.
+  // because the cut path forwards that word, and a chained cut does not use
+  // its read at all.
   function automatic logic pending_write(
       line_t line, logic with_tx, line_view_t [CUT_STAGES-1:0] cut_pipe,
       line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light, int forwarded);
@@ -940,7 +953,8 @@ module gv_ctx_cache
 
   for (genvar req = 0; req < 3; req++) begin : g_read_check
     a_no_stale_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) rp_re[req] |-> !pending_write(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rp_re[req] && !((req == SLOT_F) && cut_issue_chain) |-> !pending_write(
         rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines,
         ((req == SLOT_F) && !tx_re[req]) ? MAIN_RP_WRITE - 1 : 0
     ))

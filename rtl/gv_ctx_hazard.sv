@@ -8,7 +8,7 @@ module gv_ctx_hazard
   import gv_pkg::*;
   import gv_cache_pkg::*;
 #(
-    parameter int CUT_DEPTH = 8,
+    parameter int CUT_VIEWS = 20,
     parameter int CUT_STAGES = 8,
     parameter int MAIN_STAGES = 17,
     parameter int MAIN_FORWARD = 9,
@@ -24,8 +24,9 @@ module gv_ctx_hazard
     input order_view_t [CUT_LOOKAHEAD-1:0] i_cut_heads,
     input line_t       [CUT_LOOKAHEAD-1:0] i_cut_head_lines,
     input logic        [CUT_LOOKAHEAD-1:0] i_cut_head_cmd,
-    input cut_view_t   [    CUT_DEPTH-1:0] i_cut_views,
-    input line_view_t  [    CUT_DEPTH-1:0] i_cut_queue_lines,
+    input logic        [CUT_LOOKAHEAD-1:0] i_cut_head_chain,
+    input cut_view_t   [    CUT_VIEWS-1:0] i_cut_views,
+    input line_view_t  [    CUT_VIEWS-1:0] i_cut_queue_lines,
     input line_view_t  [   CUT_STAGES-1:0] i_cut_pipe_lines,
 
     // Lane T main slot: compare stage and a two-entry issue window
@@ -82,8 +83,11 @@ module gv_ctx_hazard
       for (int view = 0; view <= LIGHT_WINDOW; view++) begin
         if (older_same_qp(i_light_views[view], head)) o_cut_ok[slot] = 1'b0;
       end
+      // A chained cut does not need the writes of its chain in the cut pipe
       for (int stage = 0; stage < CUT_STAGES; stage++) begin
-        if (pending_on(i_cut_pipe_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
+        if (!i_cut_head_chain[slot] && pending_on(i_cut_pipe_lines[stage], line, 1'b1)) begin
+          o_cut_ok[slot] = 1'b0;
+        end
       end
       // The cut path takes the RP word of the main slot stage that writes in
       // the next cycle from its write port, so a cut need not wait for it
@@ -101,7 +105,7 @@ module gv_ctx_hazard
   // Lane T issue: shared part for both slots. The lane F views leave out CE
   // marks, which only a sweep has to wait for.
   function automatic logic lane_t_clear(
-      order_view_t self, line_t line, order_view_t [2:0] f_views, cut_view_t [CUT_DEPTH-1:0] cuts,
+      order_view_t self, line_t line, order_view_t [2:0] f_views, cut_view_t [CUT_VIEWS-1:0] cuts,
       line_view_t [CUT_STAGES-1:0] cut_pipe, line_view_t [MAIN_STAGES:0] main_lines,
       line_view_t [LIGHT_STAGES:0] light_lines);
     logic clear;
@@ -109,7 +113,7 @@ module gv_ctx_hazard
     for (int view = 0; view < 3; view++) begin
       if (older_same_qp(f_views[view], self)) clear = 1'b0;
     end
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+    for (int slot = 0; slot < CUT_VIEWS; slot++) begin
       if (cuts[slot].valid && (cuts[slot].line == line) && key_older(
               cuts[slot].key, self.key
           )) begin
@@ -192,7 +196,7 @@ module gv_ctx_hazard
         o_victim_held = 1'b1;
       end
     end
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+    for (int slot = 0; slot < CUT_VIEWS; slot++) begin
       if (i_cut_queue_lines[slot].valid && (i_cut_queue_lines[slot].line == i_victim_line)) begin
         o_victim_held = 1'b1;
       end

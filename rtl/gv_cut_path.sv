@@ -1,18 +1,19 @@
-// Lane F RP path. Handled CNPs and commands wait in a short queue and issue
-// in order into gv_rp_cut once every older lane T event of their QP has
+// Lane F RP path. Handled CNPs and commands wait in gv_cut_queue and issue
+// from its window into gv_rp_cut once every older lane T event of their QP has
 // issued and no older write to their line is pending, apart from a main slot
-// RP write due in the next cycle, whose word a cut takes from the write port.
-// A cut writes its result back to the RP bank; a command runs a catch-up,
-// applies itself to the whole context, writes it back and answers gv_cmd in
-// the same cycle.
+// RP write due in the next cycle, whose word a cut takes from the write port,
+// and the writes of a chain of cuts of one QP issued two cycles apart. A cut
+// writes its result back to the RP bank; a command runs a catch-up, applies
+// itself to the whole context, writes it back and answers gv_cmd.
 module gv_cut_path
   import gv_pkg::*;
   import gv_cache_pkg::*;
 #(
-    parameter int CUT_DEPTH = 8,
+    parameter int CUT_DEPTH = 16,
     parameter int LOOKAHEAD = 4,
     localparam int PICK_W = $clog2(LOOKAHEAD),
     localparam int FREE_W = $clog2(CUT_DEPTH + 1),
+    localparam int VIEWS = LOOKAHEAD + CUT_DEPTH,
     localparam int CUT_TAG_W = 1 + $bits(line_t),
     localparam int WRITE_OFFSET = 1 + CUT_PATH_LAT
 ) (
@@ -24,6 +25,7 @@ module gv_cut_path
     input  logic                   i_push,
     input  fev_t                   i_push_ev,
     input  line_t                  i_push_line,
+    input  logic                   i_push_near,
     input  np_entry_t              i_push_np,
     input  np_write_t              i_np_sweep,
     output logic      [FREE_W-1:0] o_free,
@@ -32,7 +34,9 @@ module gv_cut_path
     output order_view_t [LOOKAHEAD-1:0] o_head_views,
     output line_t       [LOOKAHEAD-1:0] o_head_lines,
     output logic        [LOOKAHEAD-1:0] o_head_cmd,
+    output logic        [LOOKAHEAD-1:0] o_head_chain,
     input  logic        [LOOKAHEAD-1:0] i_order_ok,
+    output logic                        o_issue_chain,
     output bank_req_t                   o_bank_req,
     input  logic                        i_grant,
 
@@ -57,6 +61,7 @@ module gv_cut_path
     // gv_rp_cut
     output logic                    o_cut_valid,
     output rp_op_e                  o_cut_op,
+    output logic                    o_cut_chain,
     output rp_ctx_t                 o_cut_rp,
     output tick_t                   o_cut_now,
     output logic    [CUT_TAG_W-1:0] o_cut_tag,
@@ -76,8 +81,8 @@ module gv_cut_path
     output cmd_rsp_t o_cmd_rsp,
 
     // Views
-    output cut_view_t  [   CUT_DEPTH-1:0] o_cut_views,
-    output line_view_t [   CUT_DEPTH-1:0] o_queue_line_views,
+    output cut_view_t  [       VIEWS-1:0] o_cut_views,
+    output line_view_t [       VIEWS-1:0] o_queue_line_views,
     output line_view_t [WRITE_OFFSET-1:0] o_pipe_line_views,
 
     // The issued entry leaves the order checks
@@ -86,13 +91,8 @@ module gv_cut_path
 );
 
   typedef struct packed {
-    logic  valid;
-    fev_t  ev;
-    line_t line;
-  } entry_t;
-
-  typedef struct packed {
     logic  cmd;
+    logic  chain;
     line_t line;
     tick_t now;
   } pipe_t;
@@ -101,25 +101,62 @@ module gv_cut_path
     return (kind != FEV_CE) && (kind != FEV_CNP);
   endfunction
 
-  // Queue in acceptance order, oldest at index 0. The first LOOKAHEAD entries
-  // may issue out of order, but never ahead of an older entry of their QP.
-  entry_t [CUT_DEPTH-1:0] queue_r;
-  entry_t [CUT_DEPTH-1:0] queue_nxt;
-  logic [FREE_W-1:0] count_r;
+  // Queue
+  logic [LOOKAHEAD-1:0] window_valid;
+  fev_t [LOOKAHEAD-1:0] window_ev;
+  line_t [LOOKAHEAD-1:0] window_line;
+  logic [LOOKAHEAD-1:0] window_near;
   logic pop;
   logic [PICK_W-1:0] pick;
-  logic [LOOKAHEAD-1:0] ready;
-  entry_t head;
-  logic head_cmd;
+
+  gv_cut_queue #(
+      .CUT_DEPTH(CUT_DEPTH),
+      .LOOKAHEAD(LOOKAHEAD)
+  ) u_queue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_push            (i_push),
+      .i_push_ev         (i_push_ev),
+      .i_push_line       (i_push_line),
+      .i_push_near       (i_push_near),
+      .o_free            (o_free),
+      .o_window_valid    (window_valid),
+      .o_window_ev       (window_ev),
+      .o_window_line     (window_line),
+      .o_window_near     (window_near),
+      .i_pop             (pop),
+      .i_pop_slot        (pick),
+      .o_cut_views       (o_cut_views),
+      .o_queue_line_views(o_queue_line_views)
+  );
+
+  // Delay line beside gv_rp_cut, stage 1 is the cycle after the issue
+  logic  [WRITE_OFFSET:1] pipe_valid_r;
+  pipe_t [WRITE_OFFSET:1] pipe_r;
+
+  // A CNP near its predecessor's stamp chains on the cut issued two cycles
+  // ago when that cut is of its line, and takes rc and alpha from its result
+  logic chain_source;
+
+  assign chain_source = pipe_valid_r[2] && !pipe_r[2].cmd;
 
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      ready[slot] = queue_r[slot].valid && i_order_ok[slot] && !i_cut_busy;
-      for (int older = 0; older < slot; older++) begin
-        if (queue_r[older].valid && (queue_r[older].ev.qpn == queue_r[slot].ev.qpn)) begin
-          ready[slot] = 1'b0;
-        end
-      end
+      o_head_chain[slot] = window_valid[slot] && (window_ev[slot].kind == FEV_CNP)
+          && window_near[slot] && chain_source && (pipe_r[2].line == window_line[slot]);
+    end
+  end
+
+  // Pick the first window entry that passes its checks
+  logic [LOOKAHEAD-1:0] ready;
+  fev_t head_ev;
+  line_t head_line;
+  logic head_cmd;
+  logic head_chain;
+
+  always_comb begin
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      ready[slot] = window_valid[slot] && i_order_ok[slot] && !i_cut_busy;
     end
     pick = '0;
     for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin
@@ -127,49 +164,24 @@ module gv_cut_path
     end
   end
 
-  assign head = queue_r[pick];
-  assign head_cmd = is_command(head.ev.kind);
-
-  always_comb begin
-    queue_nxt = queue_r;
-    if (pop) begin
-      for (int slot = 0; slot < CUT_DEPTH - 1; slot++) begin
-        if (slot >= int'(pick)) queue_nxt[slot] = queue_r[slot+1];
-      end
-      queue_nxt[CUT_DEPTH-1] = '0;
-    end
-    if (i_push) begin
-      queue_nxt[count_r-FREE_W'(pop)].valid = 1'b1;
-      queue_nxt[count_r-FREE_W'(pop)].ev = i_push_ev;
-      queue_nxt[count_r-FREE_W'(pop)].line = i_push_line;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_r <= '0;
-      count_r <= '0;
-    end else begin
-      queue_r <= queue_nxt;
-      count_r <= count_r + FREE_W'(i_push) - FREE_W'(pop);
-    end
-  end
-
-  assign o_free = FREE_W'(CUT_DEPTH) - count_r;
+  assign head_ev = window_ev[pick];
+  assign head_line = window_line[pick];
+  assign head_cmd = is_command(head_ev.kind);
+  assign head_chain = o_head_chain[pick];
 
   // Issue
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      o_head_views[slot].valid = queue_r[slot].valid;
-      o_head_views[slot].qpn = queue_r[slot].ev.qpn;
-      o_head_views[slot].key = fev_key(queue_r[slot].ev.kind, queue_r[slot].ev.seq);
-      o_head_lines[slot] = queue_r[slot].line;
-      o_head_cmd[slot] = is_command(queue_r[slot].ev.kind);
+      o_head_views[slot].valid = window_valid[slot];
+      o_head_views[slot].qpn = window_ev[slot].qpn;
+      o_head_views[slot].key = fev_key(window_ev[slot].kind, window_ev[slot].seq);
+      o_head_lines[slot] = window_line[slot];
+      o_head_cmd[slot] = is_command(window_ev[slot].kind);
     end
 
     o_bank_req = '0;
     o_bank_req.valid = ready[pick];
-    o_bank_req.bank = head.line.way;
+    o_bank_req.bank = head_line.way;
     o_bank_req.rp_read = 1'b1;
     o_bank_req.tx_read = head_cmd;
     o_bank_req.rp_write = 1'b1;
@@ -179,16 +191,13 @@ module gv_cut_path
   end
 
   assign pop = o_bank_req.valid && i_grant;
+  assign o_issue_chain = pop && head_chain;
   assign o_leave_valid = pop;
-  assign o_leave_seq = head.ev.seq;
+  assign o_leave_seq = head_ev.seq;
   assign o_rp_re = pop;
-  assign o_rp_rline = head.line;
+  assign o_rp_rline = head_line;
   assign o_tx_re = pop && head_cmd;
-  assign o_tx_rline = head.line;
-
-  // Delay line beside gv_rp_cut, stage 1 is the cycle after the issue
-  logic  [WRITE_OFFSET:1] pipe_valid_r;
-  pipe_t [WRITE_OFFSET:1] pipe_r;
+  assign o_tx_rline = head_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,9 +208,10 @@ module gv_cut_path
   end
 
   always_ff @(posedge i_clk) begin
-    pipe_r[1].cmd  <= head_cmd;
-    pipe_r[1].line <= head.line;
-    pipe_r[1].now  <= head.ev.stamp.tick;
+    pipe_r[1].cmd   <= head_cmd;
+    pipe_r[1].chain <= head_chain;
+    pipe_r[1].line  <= head_line;
+    pipe_r[1].now   <= head_ev.stamp.tick;
     for (int stage = 2; stage <= WRITE_OFFSET; stage++) pipe_r[stage] <= pipe_r[stage-1];
   end
 
@@ -216,6 +226,7 @@ module gv_cut_path
 
   assign o_cut_valid = pipe_valid_r[1];
   assign o_cut_op = pipe_r[1].cmd ? RP_OP_CATCHUP : RP_OP_CUT;
+  assign o_cut_chain = pipe_r[1].chain;
   assign o_cut_rp = rp_read;
   assign o_cut_now = pipe_r[1].now;
   assign o_cut_tag = {pipe_r[1].cmd, pipe_r[1].line};
@@ -385,15 +396,8 @@ module gv_cut_path
   assign o_cmd_rsp.err   = err;
   assign o_cmd_rsp.ctx   = result;
 
-  // Views
+  // Pipe views
   always_comb begin
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      o_cut_views[slot].valid = queue_r[slot].valid;
-      o_cut_views[slot].line = queue_r[slot].line;
-      o_cut_views[slot].key = fev_key(queue_r[slot].ev.kind, queue_r[slot].ev.seq);
-      o_queue_line_views[slot] = line_view(queue_r[slot].valid, queue_r[slot].line, 1'b1,
-                                           is_command(queue_r[slot].ev.kind));
-    end
     for (int stage = 1; stage <= WRITE_OFFSET; stage++) begin
       o_pipe_line_views[stage-1] =
           line_view(pipe_valid_r[stage], pipe_r[stage].line, 1'b1, pipe_r[stage].cmd);
@@ -401,7 +405,7 @@ module gv_cut_path
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, head.valid};
+  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, head_ev};
 
 `ifndef SYNTHESIS
   // Fixed latency of the plug-in
@@ -417,7 +421,7 @@ module gv_cut_path
   // word, and commands wait for the main slot's TX write anyway
   a_no_read_beside_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop |-> !(i_main_rp_we && (i_main_rp_wline == head.line)))
+      pop |-> !(i_main_rp_we && (i_main_rp_wline == head_line)))
   else $error("cut issued beside a main slot write to its line");
 
   a_forward_cut_only :
@@ -425,17 +429,16 @@ module gv_cut_path
       pipe_valid_r[1] && forward |-> !pipe_r[1].cmd);
 
   a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> (count_r != FREE_W'(CUT_DEPTH)) || pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_free != '0)
   else $error("cut queue overflow");
-
-  a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= CUT_DEPTH);
 
   logic command_queued;
   always_comb begin
     command_queued = 1'b0;
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      if (queue_r[slot].valid && is_command(queue_r[slot].ev.kind)) command_queued = 1'b1;
+    for (int slot = 0; slot < VIEWS; slot++) begin
+      if (o_queue_line_views[slot].valid && o_queue_line_views[slot].tx_pending) begin
+        command_queued = 1'b1;
+      end
     end
   end
 
@@ -445,10 +448,24 @@ module gv_cut_path
       i_push_ev.kind
   ) |-> !command_queued);
 
-  // Cuts of one QP leave the queue in acceptance order
-  a_qp_order :
+  // A chained cut follows the cut of its line issued two cycles earlier, with
+  // no firing between their stamps, and nothing of its line issued in between
+  a_chain_near :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop |-> ready[pick] && (pick == '0 || !queue_r[0].valid || (queue_r[0].ev.qpn != head.ev.qpn)));
+      o_issue_chain |-> tick_age(head_ev.stamp.tick, pipe_r[2].now) < i_cfg.timer)
+  else $error("cut of line %0h chained across a timer firing", head_line);
+
+  a_chain_adjacent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_chain |-> !(pipe_valid_r[1] && (pipe_r[1].line == head_line)));
+
+  a_chain_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe_valid_r[1] && pipe_r[1].chain |-> !forward);
+
+  // Only the window issues, and its entries lead their QPs (gv_cut_queue)
+  a_pick_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ready[pick]);
 
   // The lane F copy of the validity matches the TX state
   a_np_valid_matches :

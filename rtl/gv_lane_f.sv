@@ -65,6 +65,7 @@ module gv_lane_f
     output fev_t                                o_cut_ev,
     output line_t                               o_cut_line,
     output np_entry_t                           o_cut_np,
+    output logic                                o_cut_near,
     input  logic                                i_cmd_done,
 
     // Views for the order checks
@@ -265,6 +266,10 @@ module gv_lane_f
   assign cnp = decide_valid_r && (decide_r.ev.kind == FEV_CNP);
   assign wants_cnp = np_wants_cnp(entry.line.np, now, i_cfg.np_interval);
   assign holdoff = in_holdoff(entry.line.hold, now, i_cfg.holdoff);
+
+  // The hold copy's t_cut is the stamp of the QP's last handled CNP. A cut
+  // less than TIMER after it may chain on that cut in the cut path.
+  assign o_cut_near = (tick_age(now, entry.line.hold.t_cut) < i_cfg.timer);
 
   always_comb begin
     o_cnt = '0;

@@ -2,7 +2,9 @@
 // Every op is caught up to its stamp by gv_catchup while gv_alpha_decay looks up
 // decay^t_stage(alpha_cut) for the new t_stage. A CUT then sets rt = rc,
 // rc = max(RMIN, rc - (rc*alpha >> 11)) and the new alpha_cut, and restarts the
-// stage counts at the stamp.
+// stage counts at the stamp. A chained cut follows a cut of its QP by two cycles
+// with no timer firing between their stamps, so it multiplies the previous
+// result's rc and alpha_cut instead of its own caught-up context.
 module gv_rp_cut
   import gv_pkg::*;
 #(
@@ -13,6 +15,7 @@ module gv_rp_cut
 
     input logic                i_valid,
     input rp_op_e              i_op,
+    input logic                i_chain,
     input rp_ctx_t             i_rp,
     input tick_t               i_now,
     input logic    [TAG_W-1:0] i_tag,
@@ -34,6 +37,7 @@ module gv_rp_cut
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     rp_op_e op;
+    logic chain;
   } ride_t;
 
   // rc * alpha in radix-4 rows, each pair of rate bits picking 0, alpha, 2 alpha or 3 alpha
@@ -62,7 +66,7 @@ module gv_rp_cut
   ride_t caught_ride;
   tstage_t stage_new;
 
-  assign ride = '{tag: i_tag, op: i_op};
+  assign ride = '{tag: i_tag, op: i_op, chain: i_chain};
 
   gv_catchup #(
       .TAG_W      ($bits(ride_t)),
@@ -102,7 +106,20 @@ module gv_rp_cut
       .o_alpha_cut(alpha_stored)
   );
 
+  // Last result of the cut stage, the source of a chained cut
+  rate_t chain_rc_r;
+  alpha_t chain_alpha_r;
+  logic [ALPHA_W+1:0] chain_triple_r;
+
   // Multiply stage
+  rate_t rate_in;
+  alpha_t alpha_in;
+  logic [ALPHA_W+1:0] triple_in;
+
+  assign rate_in = caught_ride.chain ? chain_rc_r : caught_rp.rc;
+  assign alpha_in = caught_ride.chain ? chain_alpha_r : alpha;
+  assign triple_in = caught_ride.chain ? chain_triple_r : alpha_triple;
+
   logic mul_valid_r;
   rp_ctx_t mul_rp_r;
   ride_t mul_ride_r;
@@ -121,13 +138,14 @@ module gv_rp_cut
 
   always_ff @(posedge i_clk) begin
     mul_rp_r <= caught_rp;
+    mul_rp_r.rc <= rate_in;
     mul_rp_r.alpha_cut <= alpha_stored;
     mul_ride_r <= caught_ride;
-    mul_alpha_r <= alpha;
-    mul_alpha_cut_r <= alpha_cut_update(alpha, i_cfg.alpha_gain);
+    mul_alpha_r <= alpha_in;
+    mul_alpha_cut_r <= alpha_cut_update(alpha_in, i_cfg.alpha_gain);
     // Bits below the shift only feed carries, so only the drop is kept
-    mul_drop_r <= DROP_W'(cut_product(caught_rp.rc, alpha, alpha_triple) >> CUT_SHIFT);
-    mul_headroom_r <= caught_rp.rc - i_cfg.rate_min;
+    mul_drop_r <= DROP_W'(cut_product(rate_in, alpha_in, triple_in) >> CUT_SHIFT);
+    mul_headroom_r <= rate_in - i_cfg.rate_min;
   end
 
   // Cut stage. The clamp compares the drop with rc - RMIN, formed a stage early, so that
@@ -152,12 +170,23 @@ module gv_rp_cut
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (mul_valid_r) begin
+      chain_rc_r <= result.rc;
+      chain_alpha_r <= result.alpha_cut;
+      chain_triple_r <= (ALPHA_W + 2)'(result.alpha_cut) + ((ALPHA_W + 2)'(result.alpha_cut) << 1);
+    end
+  end
+
   // The cut result leaves unregistered. The array's write register is the
   // next flop, and a second one here would cost a cycle of CNP latency.
   assign o_valid = mul_valid_r;
   assign o_rp = result;
   assign o_alpha = mul_alpha_r;
   assign o_tag = mul_ride_r.tag;
+
+  logic unused_chain;
+  assign unused_chain = mul_ride_r.chain;
 
   if (CUT_PATH_LAT != CATCHUP_LAT + 1) begin : g_latency_check
     $error("gv_rp_cut adds one stage to catch-up");
@@ -181,11 +210,24 @@ module gv_rp_cut
   logic [DROP_W-1:0] exact_drop_r;
 
   always_ff @(posedge i_clk) begin
-    exact_drop_r <= DROP_W'((PROD_W'(caught_rp.rc) * PROD_W'(alpha)) >> CUT_SHIFT);
+    exact_drop_r <= DROP_W'((PROD_W'(rate_in) * PROD_W'(alpha_in)) >> CUT_SHIFT);
   end
 
   a_drop_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> mul_drop_r == exact_drop_r);
+
+  // A chained cut takes the result of a cut that left the cut stage in the
+  // cycle before its multiply
+  logic source_cut_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) source_cut_r <= 1'b0;
+    else source_cut_r <= mul_valid_r && (mul_ride_r.op == RP_OP_CUT);
+  end
+
+  a_chain_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      caught_valid && caught_ride.chain |-> source_cut_r && (caught_ride.op == RP_OP_CUT));
 
   a_no_issue_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !o_busy);

@@ -17,6 +17,7 @@ gv_rx_intake.sv
 gv_np.sv
 gv_alpha_decay.sv
 gv_catchup.sv
+gv_cut_queue.sv
 gv_cut_path.sv
 gv_rp_cut.sv
 gv_timer_recip.sv

@@ -28,6 +28,7 @@
 ../../../rtl/gv_ctx_order.sv
 ../../../rtl/gv_ctx_dispatch.sv
 ../../../rtl/gv_lane_f.sv
+../../../rtl/gv_cut_queue.sv
 ../../../rtl/gv_cut_path.sv
 ../../../rtl/gv_byte_step.sv
 ../../../rtl/gv_issue_window.sv

@@ -1,0 +1,295 @@
+// Cut queue of lane F: an issue window of leaders and a backlog in acceptance
+// order. A leader has no older entry of its QP in the queue, so the window holds
+// one entry per QP and a QP with a pile of cuts never blocks the others. A
+// backlog follower becomes a leader in the cycle after its QP's window entry
+// issues, and the oldest backlog leader moves into the window whenever it has room.
+module gv_cut_queue
+  import gv_pkg::*;
+  import gv_cache_pkg::*;
+#(
+    parameter int CUT_DEPTH = 16,
+    parameter int LOOKAHEAD = 4,
+    localparam int PICK_W = $clog2(LOOKAHEAD),
+    localparam int FREE_W = $clog2(CUT_DEPTH + 1),
+    localparam int WINDOW_W = $clog2(LOOKAHEAD + 1),
+    localparam int VIEWS = LOOKAHEAD + CUT_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // From lane F
+    input  logic              i_push,
+    input  fev_t              i_push_ev,
+    input  line_t             i_push_line,
+    input  logic              i_push_near,
+    output logic [FREE_W-1:0] o_free,
+
+    // Window
+    output logic [LOOKAHEAD-1:0] o_window_valid,
+    output fev_t [LOOKAHEAD-1:0] o_window_ev,
+    output line_t [LOOKAHEAD-1:0] o_window_line,
+    output logic [LOOKAHEAD-1:0] o_window_near,
+    input logic i_pop,
+    input logic [PICK_W-1:0] i_pop_slot,
+
+    // Views of every queued entry
+    output cut_view_t  [VIEWS-1:0] o_cut_views,
+    output line_view_t [VIEWS-1:0] o_queue_line_views
+);
+
+  typedef struct packed {
+    logic  valid;
+    logic  follower;
+    logic  near_cut;
+    fev_t  ev;
+    line_t line;
+  } entry_t;
+
+  function automatic logic is_command(fev_kind_e kind);
+    return (kind != FEV_CE) && (kind != FEV_CNP);
+  endfunction
+
+  function automatic cut_view_t cut_view(logic valid, line_t line, fev_kind_e kind, seq_t seq);
+    cut_view_t view;
+    view.valid = valid;
+    view.line = line;
+    view.key = fev_key(kind, seq);
+    return view;
+  endfunction
+
+  entry_t [LOOKAHEAD-1:0] window_r;
+  entry_t [LOOKAHEAD-1:0] window_nxt;
+  logic [WINDOW_W-1:0] window_count_r;
+  entry_t [CUT_DEPTH-1:0] backlog_r;
+  entry_t [CUT_DEPTH-1:0] backlog_nxt;
+  logic [FREE_W-1:0] backlog_count_r;
+  logic issued_valid_r;
+  line_t issued_line_r;
+
+  // Release: the oldest follower of the line issued last cycle
+  logic [CUT_DEPTH-1:0] release_hit;
+  logic [CUT_DEPTH-1:0] release_sel;
+
+  always_comb begin
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      release_hit[slot] = issued_valid_r && backlog_r[slot].valid && backlog_r[slot].follower
+          && (backlog_r[slot].line == issued_line_r);
+    end
+    release_sel = release_hit & ~(release_hit - 1'b1);
+  end
+
+  // Move: the oldest backlog leader enters the window when it has room at
+  // the start of the cycle. This cycle's issue is left out of the room to
+  // keep the grant off these selects.
+  logic [CUT_DEPTH-1:0] leader;
+  logic [CUT_DEPTH-1:0] move_sel;
+  logic [CUT_DEPTH-1:0] move_below;
+  logic leader_waiting;
+  logic window_room;
+  logic move;
+  entry_t moved;
+
+  always_comb begin
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      leader[slot] = backlog_r[slot].valid && (!backlog_r[slot].follower || release_sel[slot]);
+    end
+    move_sel = leader & ~(leader - 1'b1);
+    move_below = move_sel - 1'b1;
+    leader_waiting = |leader;
+    window_room = (window_count_r < WINDOW_W'(LOOKAHEAD));
+    move = leader_waiting && window_room;
+    moved = '0;
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      if (move_sel[slot]) moved = moved | backlog_r[slot];
+    end
+    moved.follower = 1'b0;
+  end
+
+  // Push: a follower when its line is queued, which pins the line to its QP
+  logic push_match;
+  logic push_window;
+  logic push_backlog;
+  entry_t pushed;
+
+  always_comb begin
+    push_match = 1'b0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (window_r[slot].valid && (window_r[slot].line == i_push_line)) push_match = 1'b1;
+    end
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      if (backlog_r[slot].valid && (backlog_r[slot].line == i_push_line)) push_match = 1'b1;
+    end
+    push_window = i_push && !push_match && !leader_waiting && window_room;
+    push_backlog = i_push && !push_window;
+
+    pushed.valid = 1'b1;
+    pushed.follower = push_match;
+    pushed.near_cut = i_push_near;
+    pushed.ev = i_push_ev;
+    pushed.line = i_push_line;
+  end
+
+  // Window next state
+  logic [WINDOW_W-1:0] window_tail;
+
+  assign window_tail = window_count_r - WINDOW_W'(i_pop);
+
+  always_comb begin
+    window_nxt = window_r;
+    if (i_pop) begin
+      for (int slot = 0; slot < LOOKAHEAD - 1; slot++) begin
+        if (slot >= int'(i_pop_slot)) window_nxt[slot] = window_r[slot+1];
+      end
+      window_nxt[LOOKAHEAD-1] = '0;
+    end
+    if (move) begin
+      window_nxt[window_tail[PICK_W-1:0]] = moved;
+    end else if (push_window) begin
+      window_nxt[window_tail[PICK_W-1:0]] = pushed;
+    end
+  end
+
+  // Backlog next state
+  logic [FREE_W-1:0] backlog_tail;
+
+  assign backlog_tail = backlog_count_r - FREE_W'(move);
+
+  entry_t [CUT_DEPTH-1:0] released;
+
+  always_comb begin
+    released = backlog_r;
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      if (release_sel[slot]) released[slot].follower = 1'b0;
+    end
+    backlog_nxt = released;
+    if (move) begin
+      for (int slot = 0; slot < CUT_DEPTH - 1; slot++) begin
+        if (!move_below[slot]) backlog_nxt[slot] = released[slot+1];
+      end
+      backlog_nxt[CUT_DEPTH-1] = '0;
+    end
+    if (push_backlog) backlog_nxt[backlog_tail] = pushed;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r <= '0;
+      window_count_r <= '0;
+      backlog_r <= '0;
+      backlog_count_r <= '0;
+      issued_valid_r <= 1'b0;
+      issued_line_r <= '0;
+    end else begin
+      window_r <= window_nxt;
+      window_count_r <= window_tail + WINDOW_W'(move || push_window);
+      backlog_r <= backlog_nxt;
+      backlog_count_r <= backlog_tail + FREE_W'(push_backlog);
+      issued_valid_r <= i_pop;
+      issued_line_r <= window_r[i_pop_slot].line;
+    end
+  end
+
+  // Every push may land in the backlog, so only its room is credited
+  assign o_free = FREE_W'(CUT_DEPTH) - backlog_count_r;
+
+  // Window and views
+  always_comb begin
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      o_window_valid[slot] = window_r[slot].valid;
+      o_window_ev[slot] = window_r[slot].ev;
+      o_window_line[slot] = window_r[slot].line;
+      o_window_near[slot] = window_r[slot].near_cut;
+    end
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      o_cut_views[slot] = cut_view(window_r[slot].valid, window_r[slot].line, window_r[slot].ev.kind,
+                                   window_r[slot].ev.seq);
+      o_queue_line_views[slot] = line_view(window_r[slot].valid, window_r[slot].line, 1'b1,
+                                           is_command(window_r[slot].ev.kind));
+    end
+    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
+      o_cut_views[LOOKAHEAD+slot] =
+          cut_view(backlog_r[slot].valid, backlog_r[slot].line, backlog_r[slot].ev.kind,
+                   backlog_r[slot].ev.seq);
+      o_queue_line_views[LOOKAHEAD+slot] = line_view(backlog_r[slot].valid, backlog_r[slot].line,
+                                                     1'b1, is_command(backlog_r[slot].ev.kind));
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [FREE_W:0] total_r;
+  logic [FREE_W:0] valid_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) total_r <= '0;
+    else total_r <= total_r + (FREE_W + 1)'(i_push) - (FREE_W + 1)'(i_pop);
+  end
+
+  always_comb begin
+    valid_count = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) valid_count += (FREE_W + 1)'(window_r[slot].valid);
+    for (int slot = 0; slot < CUT_DEPTH; slot++) valid_count += (FREE_W + 1)'(backlog_r[slot].valid);
+  end
+
+  // Nothing lost or duplicated: the entries held are the pushes less the issues
+  a_queue_conserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_count == total_r)
+  else $error("cut queue holds %0d entries after %0d net pushes", valid_count, total_r);
+
+  a_window_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(window_count_r) <= LOOKAHEAD && (window_count_r == '0 || window_r[window_count_r-1].valid));
+
+  a_backlog_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_backlog |-> backlog_tail < FREE_W'(CUT_DEPTH))
+  else $error("cut backlog overflow");
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> window_r[i_pop_slot].valid);
+
+  // The window holds leaders of different QPs, and no backlog entry of a
+  // window entry's line is older than it
+  for (genvar first = 0; first < LOOKAHEAD; first++) begin : g_window_check
+    for (genvar second = first + 1; second < LOOKAHEAD; second++) begin : g_pair
+      a_window_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          window_r[first].valid && window_r[second].valid |->
+          window_r[first].line != window_r[second].line);
+    end
+    for (genvar slot = 0; slot < CUT_DEPTH; slot++) begin : g_backlog
+      a_window_leads :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          window_r[first].valid && backlog_r[slot].valid
+          && (backlog_r[slot].line == window_r[first].line) |->
+          backlog_r[slot].follower && key_older(
+          fev_key(window_r[first].ev.kind, window_r[first].ev.seq),
+          fev_key(backlog_r[slot].ev.kind, backlog_r[slot].ev.seq)
+      ))
+      else $error("cut of line %0h queued ahead of its window entry", window_r[first].line);
+    end
+  end
+
+  // Every follower has an older entry of its line queued, or the one issued
+  // in the last cycle
+  for (genvar slot = 0; slot < CUT_DEPTH; slot++) begin : g_follower_check
+    logic ahead;
+    always_comb begin
+      ahead = issued_valid_r && (issued_line_r == backlog_r[slot].line);
+      for (int other = 0; other < LOOKAHEAD; other++) begin
+        if (window_r[other].valid && (window_r[other].line == backlog_r[slot].line)) ahead = 1'b1;
+      end
+      for (int other = 0; other < slot; other++) begin
+        if (backlog_r[other].valid && (backlog_r[other].line == backlog_r[slot].line)) ahead = 1'b1;
+      end
+    end
+    a_follower_led :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        backlog_r[slot].valid && backlog_r[slot].follower |-> ahead)
+    else $error("cut follower of line %0h without a leader", backlog_r[slot].line);
+
+    a_backlog_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        backlog_r[slot].valid == (32'(backlog_count_r) > slot));
+  end
+`endif
+
+endmodule
