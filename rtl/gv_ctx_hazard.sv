@@ -99,6 +99,18 @@ module gv_ctx_hazard
       for (int stage = 1; stage <= LIGHT_STAGES; stage++) begin
         if (cmd && pending_on(i_light_lines[stage], line, 1'b1)) o_cut_ok[slot] = 1'b0;
       end
+
+      // The bank scheduler refuses a cut whose write meets a main slot write
+      // booked for the same cycle and bank. Such an entry waits a cycle, so
+      // that another one can take the port.
+      if (i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].valid
+          && (i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].line.way == line.way)) begin
+        o_cut_ok[slot] = 1'b0;
+      end
+      if (cmd && i_main_lines[MAIN_STAGES - CUT_STAGES].valid
+          && (i_main_lines[MAIN_STAGES - CUT_STAGES].line.way == line.way)) begin
+        o_cut_ok[slot] = 1'b0;
+      end
     end
   end
 

@@ -147,8 +147,12 @@ module gv_cut_path
     end
   end
 
-  // Pick the first window entry that passes its checks
+  // Pick the first window entry that passes its checks. A chained cut has
+  // only this cycle to chain and goes first. At most one entry can chain,
+  // because only one line sits in stage 2, so its slot comes from flops.
   logic [LOOKAHEAD-1:0] ready;
+  logic [PICK_W-1:0] first_ready;
+  logic [PICK_W-1:0] chain_slot;
   fev_t head_ev;
   line_t head_line;
   logic head_cmd;
@@ -158,10 +162,13 @@ module gv_cut_path
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       ready[slot] = window_valid[slot] && i_order_ok[slot] && !i_cut_busy;
     end
-    pick = '0;
+    first_ready = '0;
+    chain_slot = '0;
     for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin
-      if (ready[slot]) pick = PICK_W'(slot);
+      if (ready[slot]) first_ready = PICK_W'(slot);
+      if (o_head_chain[slot]) chain_slot = PICK_W'(slot);
     end
+    pick = ready[chain_slot] && o_head_chain[chain_slot] ? chain_slot : first_ready;
   end
 
   assign head_ev = window_ev[pick];
@@ -466,6 +473,9 @@ module gv_cut_path
   // Only the window issues, and its entries lead their QPs (gv_cut_queue)
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ready[pick]);
+
+  a_one_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_head_chain));
 
   // The lane F copy of the validity matches the TX state
   a_np_valid_matches :

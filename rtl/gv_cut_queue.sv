@@ -78,9 +78,8 @@ module gv_cut_queue
     release_sel = release_hit & ~(release_hit - 1'b1);
   end
 
-  // Move: the oldest backlog leader enters the window when it has room at
-  // the start of the cycle. This cycle's issue is left out of the room to
-  // keep the grant off these selects.
+  // Move: the oldest backlog leader enters the window when it has room,
+  // counting this cycle's issue, so the window stays full under a steady issue
   logic [CUT_DEPTH-1:0] leader;
   logic [CUT_DEPTH-1:0] move_sel;
   logic [CUT_DEPTH-1:0] move_below;
@@ -96,7 +95,7 @@ module gv_cut_queue
     move_sel = leader & ~(leader - 1'b1);
     move_below = move_sel - 1'b1;
     leader_waiting = |leader;
-    window_room = (window_count_r < WINDOW_W'(LOOKAHEAD));
+    window_room = (window_count_r < WINDOW_W'(LOOKAHEAD)) || i_pop;
     move = leader_waiting && window_room;
     moved = '0;
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin

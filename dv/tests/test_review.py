@@ -542,15 +542,16 @@ class ReviewVisitsMissingSlowStore(GvTest):
 @pyuvm.test()
 class ReviewCommandAfterRefusal(GvTest):
     """CMD written inside a burst of handled CNPs over four QPs in every cycle (HOLDOFF 0), which
-    fills the cut queue and closes the receive port. Read, modify, create and destroy must each
-    end with CMD_STATUS.BUSY clear within 2,000 cycles of the write."""
+    fills the cut queue and closes the receive port. Each QP's CNPs are one tick apart with TIMER at
+    one tick, so no cut chains on the one before and the queue fills. Read, modify, create and
+    destroy must each end with CMD_STATUS.BUSY clear within 2,000 cycles of the write."""
 
     bound = 2000
 
     async def body(self):
         env = self.env
         bench = env.bench
-        await self.standard_setup(qp_count=64, tb_shift=2, timer=16)
+        await self.standard_setup(qp_count=64, tb_shift=2, timer=1)
         await env.configure(HOLDOFF=0)
         qpns = [0, 1, 2, 3, 10]
         await create_many(self, qpns, tc_of=lambda qpn: 1)

@@ -42,6 +42,7 @@ class CutBench(PipeBench):
     async def start_with(self, cfg):
         self.dut.i_rebuild.value = 0
         self.dut.i_op.value = 0
+        self.dut.i_chain.value = 0
         self.cfg = cfg
         self.dut.i_cfg.value = pack_cfg(cfg)
         await self.start()
@@ -73,12 +74,16 @@ class CutBench(PipeBench):
             await self.wait_built()
         await FallingEdge(self.dut.i_clk)
 
-    async def issue(self, rp, now, op, tag=None):
-        """Drive one op in this cycle; the caller is on a falling edge."""
+    async def issue(self, rp, now, op, tag=None, chain_from=None):
+        """Drive one op in this cycle; the caller is on a falling edge. A chained cut
+        applies to chain_from, the result of the cut issued two cycles before, while
+        i_rp carries a stale context."""
         tag = self.rng.getrandbits(32) & self.tag_mask if tag is None else tag
-        want, alpha = rp_op(rp, now, self.cfg, op == OP_CUT, self.notes)
+        source = rp if chain_from is None else chain_from
+        want, alpha = rp_op(source, now, self.cfg, op == OP_CUT, self.notes)
         self.dut.i_valid.value = 1
         self.dut.i_op.value = op
+        self.dut.i_chain.value = int(chain_from is not None)
         self.dut.i_rp.value = pack_rp(rp)
         self.dut.i_now.value = now % TICK_MOD
         self.dut.i_tag.value = tag
@@ -87,6 +92,7 @@ class CutBench(PipeBench):
 
     async def idle(self):
         self.dut.i_valid.value = 0
+        self.dut.i_chain.value = 0
 
     def assert_covered(self, *bins):
         missing = [name for name in bins if name not in self.notes]
@@ -355,6 +361,51 @@ async def test_reset_mid_traffic(dut):
             items.append((rp, rp.t_ref + random_age(bench.rng, cfg, 100), random_op(bench.rng)))
         await bench.run_ops(items)
     bench.assert_clean(600)
+
+
+@cocotb.test()
+async def test_chained_cuts(dut):
+    """Cuts that chain two cycles behind a cut of their QP, less than TIMER after it, match the
+    model applied to the earlier cut's result, whatever context the array read gives them. Other
+    ops issue in the cycles between, and chains run up to eight cuts long."""
+    bench = CutBench(dut, 12)
+    await bench.start_with(random_cfg(bench.rng))
+    chained = 0
+    for _ in range(12):
+        cfg = random_cfg(bench.rng, timer=bench.rng.choice([1, 2, 64, bench.rng.randint(1, 65535)]))
+        await bench.configure(cfg)
+        # Two interleaved streams: even cycles carry the chains, odd cycles other ops
+        link = None
+        for cycle in range(400):
+            await FallingEdge(dut.i_clk)
+            if cycle % 2:
+                if bench.rng.random() < 0.6:
+                    rp = random_ctx(bench.rng, cfg)
+                    await bench.issue(rp, rp.t_ref + random_age(bench.rng, cfg), random_op(bench.rng))
+                else:
+                    await bench.idle()
+                continue
+            if link is not None and bench.rng.random() < 0.85:
+                previous, stamp, length = link
+                now = (stamp + bench.rng.choice([0, cfg.timer - 1, bench.rng.randint(0, cfg.timer - 1)])) % TICK_MOD
+                stale = random_ctx(bench.rng, cfg)
+                result = await bench.issue(stale, now, OP_CUT, chain_from=previous)
+                chained += 1
+                link = (result, now, length + 1) if length < 7 else None
+            elif bench.rng.random() < 0.8:
+                rp = random_ctx(bench.rng, cfg)
+                now = rp.t_ref + random_age(bench.rng, cfg)
+                result = await bench.issue(rp, now, OP_CUT)
+                link = (result, now % TICK_MOD, 0)
+            else:
+                await bench.idle()
+                link = None
+        await FallingEdge(dut.i_clk)
+        await bench.idle()
+        await bench.drain()
+    dut._log.info("%d chained cuts", chained)
+    assert chained > 1500, f"only {chained} chained cuts"
+    bench.assert_clean(12 * 300)
 
 
 # ---------------------------------------------------------------------------
