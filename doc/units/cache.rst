@@ -37,7 +37,9 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
    * - ``gv_lane_f``
      - Lane F input, lookup, NP read, CE and CNP decisions
    * - ``gv_cut_path``
-     - Lane F RP path: cut queue, cuts and commands through ``gv_rp_cut``
+     - Lane F RP path: issue of cuts and commands through ``gv_rp_cut``, chaining, command results
+   * - ``gv_cut_queue``
+     - Cut queue: issue window of leaders and backlog with follower bits
    * - ``gv_main_slot``
      - Lane T main slot with ``gv_catchup`` and ``gv_pacer``
    * - ``gv_lane_t``
@@ -213,10 +215,17 @@ their QP anywhere in the queue, so its four entries always belong to four differ
 other entry waits in the backlog in acceptance order, and each backlog entry carries a follower bit
 that says whether an older entry of its QP is still queued. A window entry may issue when every
 older lane T event of its QP has issued and no older write to its line is pending (see Chained cuts
-for the one exception). The first such entry in window order goes first. Only the window entries
-have hazard checks, which stay at four slots and are fed from flops as before.
+for the one exception). The first such entry in window order goes first, except that an entry that
+can chain in this cycle goes ahead of all others. Only the window entries have hazard checks, which
+stay at four slots and are fed from flops as before.
 
-.. list-table:: Cut queue registers (``gv_cut_path``)
+An entry also waits while the main slot operation issued two cycles earlier sits on the entry's bank.
+That operation booked its RP write for the cycle in which the cut would write, so the bank scheduler
+would refuse the cut anyway, and another window entry can take the cycle instead. For a command the
+same holds for the main slot's TX write, nine cycles back. Without this rule the cut path lost 7% of
+its issue cycles in ``CacheCnpBehindCompletionEveryQp``, and with it almost none.
+
+.. list-table:: Cut queue registers (``gv_cut_queue``)
    :header-rows: 1
    :widths: 24 76
 
@@ -224,29 +233,32 @@ have hazard checks, which stay at four slots and are fed from flops as before.
      - Holds
    * - ``window_r``
      - Up to four leaders in the order they entered the window, each with its event, line and
-       ``near`` bit
+       ``near_cut`` bit
    * - ``backlog_r``
-     - Up to 16 entries in acceptance order, each with its event, line, ``near`` and ``follower``
-   * - ``issued_r``
+     - Up to 16 entries in acceptance order, each with its event, line, ``near_cut`` and
+       ``follower``
+   * - ``issued_valid_r``, ``issued_line_r``
      - Valid and line of the entry issued in the previous cycle, for the follower release
 
-The queue changes in these steps, all from registers except the issue itself.
+The queue changes in these steps in every cycle. A window has room when it holds fewer than four
+entries or one of them issues in this cycle.
 
-* Push. Lane F pushes in its decide stage. The new entry is a follower when its line matches a
-  window or backlog entry (a queued entry pins its line, so the line stands for the QP). A leader
-  goes straight into the window when the window holds fewer than four entries and no backlog leader
-  is waiting. Everything else goes to the end of the backlog.
 * Release. In the cycle after a window entry issues, the oldest backlog follower with the issued
   line becomes a leader. Its bit is cleared even if it cannot move yet.
-* Move. When the window holds fewer than four entries at the start of the cycle, the oldest backlog
-  leader (including the one released in this cycle) moves to the end of the window, and the backlog
-  closes the gap.
+* Move. When the window has room, the oldest backlog leader moves to the end of the window, and the
+  backlog closes the gap. The follower released in this cycle counts as a leader.
+* Push. Lane F pushes in its decide stage. The new entry is a follower when its line matches a
+  window or backlog entry (a queued entry pins its line, so the line stands for the QP). A leader
+  goes straight into the window when the window has room and no backlog leader is waiting, again
+  counting the one released in this cycle. Everything else goes to the end of the backlog. At most
+  one entry therefore enters the window in a cycle.
 * Issue. The issued entry leaves the window, and the entries behind it close up.
 
 A QP whose cuts pile up therefore holds one window entry, and up to three other QPs issue beside
 it. For example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and
 the cut of QP 9 are both in the window, and the other seven cuts of QP 10 wait in the backlog as
-followers.
+followers. A released follower is a leader like any other and moves in acceptance order, so a new
+leader waits behind the released followers that are older than it.
 
 Lane T still waits for every older queued cut of its line. The check covers the window and the
 backlog, 20 views instead of the old 16, and the victim check of a fill covers both as well.
@@ -285,16 +297,17 @@ the second stamp is less than ``TIMER`` ticks later, its catch-up applies no fir
 alpha is ``alpha_cut`` itself, and the second cut only needs the multiply and cut stages run on the
 first cut's result.
 
-Lane F marks such a CNP in its decide stage. The hold copy's ``t_cut`` there is the stamp of the
-QP's last handled CNP, so ``near = (now - t_cut) mod 2^16 < TIMER`` is computed beside the hold-off
-test and stored with the entry. A window entry issues as a chained cut when all of these hold.
+Lane F marks such a CNP in its decide stage. The hold copy's ``t_cut`` there is the tick of the
+QP's last handled CNP, so ``near = (now - t_cut) mod 2^16 < TIMER``, with ``now`` the tick of the
+CNP's stamp, is computed beside the hold-off test and stored with the entry. A window entry issues as a chained cut when all of these hold.
 
 * It is a CNP with ``near`` set.
 * The cut path issued a cut (not a command) of the same line exactly two cycles earlier. That cut is
   the entry's predecessor, because every older entry of the QP has already issued and the one issued
   a cycle earlier cannot be of the same line.
 * Every older lane T event of its QP has issued. Such an event between the two cuts could only issue
-  after the first cut's write, so in practice a completion between them stops the chain.
+  after the first cut's write, so any completion, sweeper visit or doorbell of the QP between them
+  stops the chain.
 
 For a chained cut ``gv_ctx_hazard`` ignores the pending writes of the cut pipe on its line. They can
 only be the first cut and, in a longer chain, older links of the same chain. The main and light
@@ -310,9 +323,10 @@ instead of the catch-up output and the alpha tables. The only addition to the mu
 2-to-1 select in front of the rows, and the triple is added in the cut stage from a flop. The chain
 flag rides with the tag through the catch-up.
 
-Any other cut or command waits for the write as before, and a command never chains. With ``TIMER``
-at 0 no cut chains. A cut behind a completion, sweep or command of its QP still waits for that
-operation's RP write, less the one cycle of main slot forwarding.
+Any other cut or command waits for the write as before, and a command never chains. A cut behind a
+completion, sweep or command of its QP still waits for that operation's RP write, less the one cycle
+of main slot forwarding, and a cut whose stamp lies ``TIMER`` or more ticks after its predecessor's
+issues in the cycle after the predecessor's write, nine cycles behind it.
 
 Latency bounds
 ~~~~~~~~~~~~~~
@@ -366,24 +380,28 @@ cycles before to 14 cycles after the completion. From lane F it measures 12 cycl
 of 0, 18 at 1, one less for every further cycle down to 12 at 7, 13 at 8, where the cut meets the
 main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 
-Queued cuts of other QPs add nothing to these figures as long as the window has room, which it
-always has while at most three other QPs have cuts queued. Their followers never take a window entry.
-When four other QPs hold the window, a new leader waits until one of them issues. Each of them issues
-no later than the figures above allow for its own CNP, so the wait is at most the 18 cycles of a busy
-line less the time that leader has already spent in the queue. The bound is only reached when four
-QPs take a CNP right behind a completion of their own in the same few cycles and a fifth follows.
+Queued cuts of other QPs add nothing to these figures while the window has room, which it always
+has while at most three other QPs have cuts queued, however many cuts each of them has. When four
+other QPs hold the window, a new leader waits until one of them issues and every older backlog
+leader has moved in, released followers included. Four QPs with chains of near CNPs issue one cut per
+cycle between them, so a leader behind n older backlog leaders enters the window about n cycles
+late. When the four wait for completions of their own instead, each issues no later than the busy
+line figure allows for its own CNP.
 
-A QP's own cuts chain two cycles apart. With CNPs of one QP accepted in every cycle from cycle 0 at
-``HOLDOFF`` 0, cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, which is 12 + i cycles after
-its CNP, so the first nine cuts of such a burst meet the bound. Any design in which one cut must see
-the previous cut's result falls behind a flood of one QP's handled CNPs that arrive faster than its
-cut recurrence, so we do not meet the bound for a sustained flood of one QP faster than one handled
-CNP every two cycles. The specification requires ``HOLDOFF * 2^TB_SHIFT`` of at least 32 cycles for
-the receive target, under which a QP takes at most one handled CNP per 32 cycles.
+A QP's own cuts chain two cycles apart. With near CNPs of one QP accepted in every cycle from cycle 0,
+cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, which is 12 + i cycles after its CNP, so the
+first nine cuts of such a burst meet the bound and later ones do not. A follower that chains lands
+two cycles after its predecessor, so its bound is its predecessor's latency plus two, less the
+cycles between the two CNPs. Any design in which one cut must see the previous cut's result falls
+behind a flood of one QP's handled CNPs that arrive faster than its cut recurrence. We therefore
+miss the bound for one QP's handled CNPs arriving faster than one every two cycles, and for CNPs of
+one QP whose stamps lie ``TIMER`` or more ticks apart, which chain nowhere and follow each other every
+nine cycles. ``HOLDOFF`` spaces one QP's handled CNPs by at least its own length only within one tick,
+so a small ``HOLDOFF`` does not prevent either case.
 
-A cut of QP q behind a completion of q that itself waits for an older cut of q is the other case that
-misses. The completion issues after the first cut's write, the second cut after the completion's RP
-write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
+A cut of QP q behind a completion of q that itself waits for an older cut of q is the third case that
+misses. The completion issues after the first cut's write and the second cut after the completion's
+RP write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
 first cut's result and the second cut needs the completion's, and the specification's own example
 of a completion right behind a cut finishing 44 cycles after the CNP shows the same serialisation.
 The measured figures are listed under Known limitations.
@@ -595,8 +613,8 @@ that has starved for 16 cycles close the readies as well. They are registers too
      - High in the next cycle when
    * - ``o_rx_ev_ready``
      - Park queue F has room for the events in the compare stage and taken now, and one more. The
-       cut queue has room for every CNP and command in the compare, read and decide stages and taken
-       now, and one more. No command holds the port.
+       cut backlog has room for every CNP and command in the compare, read and decide stages and
+       taken now, and one more. No command holds the port.
    * - ``o_cmd_ev_ready``
      - The same room, ``o_rx_hold`` is high in this cycle, no command runs and none is taken now.
        The hold is a level, which a waiting command's valid keeps high, so a refused command is
@@ -611,17 +629,15 @@ that has starved for 16 cycles close the readies as well. They are registers too
    * - ``o_db_ready``
      - Window and park room in the light slot, counted as in the main slot.
 
-The cut queue room is the free count of the backlog, plus one when an entry moves from the backlog
-into the window in this cycle. Every push may go to the backlog, so the backlog room is all the
-credit may count, and the window adds four entries beyond it for leaders. A receive event counts as
-a CNP, because its kind is not known when the ready is formed, so a CE mark can be refused while the
-backlog is nearly full.
-With a completion of QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
-(``CacheCnpBehindCompletionEveryQp``), each cut waits about ten cycles for the completion's RP
-write, so about twelve cuts are queued at a time. The receive port still closes there in 238 of
-6,000 cycles (listed in ``dv/known_issues.txt``), because bank clashes with the main slot keep the
-cut path below one issue per cycle and the queue slowly fills. A 24-entry queue only brings this
-down to 95 cycles, so we keep 16.
+The cut queue room is the free count of the backlog. Every push may go to the backlog, so its room
+is all the credit may count, and the window adds four entries beyond it for leaders. The receive
+ready of the next cycle is set when the backlog room exceeds the number of CNPs and commands in the
+compare, read and decide stages plus the event taken in this cycle, which leaves one entry for the
+event the ready admits. A receive event counts as a CNP, because its kind is not known when the
+ready is formed, so a CE mark can be refused while the backlog is nearly full. With a completion of
+QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
+(``CacheCnpBehindCompletionEveryQp``), each cut waits about seven cycles for the completion's RP
+write, and the receive port stays open.
 
 The grant reaches only the inputs of the ready flops, never a lookup, so the window credit may
 count this cycle's issue.
@@ -708,7 +724,7 @@ their keys from its ``o_seq``. The counter advances after every cycle in which a
 accepting cycles never share a value, and idle cycles do not age anything. The key space is split
 into four quarters of 1,024 values, and a 10-bit count per quarter holds the number of events with
 a key in it that a lane has taken and not yet issued. At most about 300 events can be outstanding
-(256 in the ordering queue, 12 in the park queues, 16 in the cut queue and about 20 in the lane
+(256 in the ordering queue, 12 in the park queues, 20 in the cut queue and about 20 in the lane
 stages), and an assertion checks that no count overflows or underflows.
 
 .. list-table:: Where an event stops counting
@@ -911,7 +927,15 @@ Known limitations
   few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
   holds its line for eight cycles against that QP's completions.
 * A receive event counts as a CNP for the cut queue credit, so a CE mark is refused while the cut
-  queue is nearly full, which a CE mark never was before the dispatch stage.
+  backlog is nearly full.
+* Cuts of one QP chain two cycles apart only when their stamps lie less than ``TIMER`` ticks apart
+  and no lane T event of the QP lies between them. Otherwise each waits for the write of the one
+  before, nine cycles behind it, and behind a completion that itself waits for a cut of the QP the
+  new rate lands about 28 cycles after the CNP. Under the CNP flood of ``CutFloodFourQps`` the grant
+  port therefore still idles in 147 of 12,000 cycles with a node eligible for 16 cycles or more, at
+  0.087 grants per cycle, while the receive port stays open. A flood of one QP's handled CNPs faster
+  than one every two cycles also misses the 20-cycle bound, from the tenth cut of a burst in every
+  cycle on.
 * The completion credit keeps about three events of room in front of the four-entry main window,
   where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
   port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and
@@ -926,9 +950,6 @@ Known limitations
   long as it lasts, and the waiting fill closes the doorbell, completion and command readies after
   16 cycles. Unless the incast pauses, only the order hold, which closes the receive port, ends
   the wait.
-* With ``HOLDOFF`` 0, a CNP queued behind more than three handled CNPs of another QP waits until it
-  is among the four cut queue entries that may issue, and its rate can be usable later than 20
-  cycles after its CNP (``ReviewCnpLatencyBehindSameQpCuts``, 24 cycles).
 * A fill refused by all four ways goes back behind the other fills, which does not help when every
   fill in the full fill queue belongs to the pinned set. If the pins are parked events of resident
   QPs waiting for an event MSHR, and every MSHR waits for a read that ``RREADY`` holds back, the

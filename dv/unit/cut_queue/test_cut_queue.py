@@ -1,0 +1,202 @@
+"""gv_cut_queue against a model of the window, backlog, release and move rules, with random pushes
+of a few QPs and random issues from the window."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+DEPTH = 16
+LOOKAHEAD = 4
+KIND_CNP = 1
+KIND_MODIFY = 3
+# fev_t from its low end: arg (25 bits), seq (12), stamp (32), qpn (18), kind (3)
+SEQ_LSB = 25
+SEQ_MASK = (1 << 12) - 1
+QPN_LSB = 69
+KIND_LSB = 87
+
+
+def pack_event(kind, qpn, seq):
+    return (kind << KIND_LSB) | (qpn << QPN_LSB) | ((seq & SEQ_MASK) << SEQ_LSB)
+
+
+class Entry:
+    def __init__(self, line, seq, near, kind):
+        self.line, self.seq, self.near, self.kind = line, seq, near, kind
+        self.follower = False
+
+    def __repr__(self):
+        return f"(line {self.line}, seq {self.seq}{', follower' if self.follower else ''})"
+
+
+class QueueModel:
+    """The rules of the cache page: release, move, push, issue, in that order in every cycle."""
+
+    def __init__(self):
+        self.window = []
+        self.backlog = []
+        self.issued_line = None
+
+    def free(self):
+        return DEPTH - len(self.backlog)
+
+    def step(self, push, pop_slot):
+        if self.issued_line is not None:
+            for entry in self.backlog:
+                if entry.follower and entry.line == self.issued_line:
+                    entry.follower = False
+                    break
+        room = len(self.window) < LOOKAHEAD or pop_slot is not None
+        leaders = [entry for entry in self.backlog if not entry.follower]
+        queued_lines = {entry.line for entry in self.window + self.backlog}
+        popped = self.window.pop(pop_slot) if pop_slot is not None else None
+        self.issued_line = popped.line if popped is not None else None
+        if leaders and room:
+            self.backlog.remove(leaders[0])
+            self.window.append(leaders[0])
+        if push is not None:
+            push.follower = push.line in queued_lines
+            if not push.follower and not leaders and room:
+                self.window.append(push)
+            else:
+                self.backlog.append(push)
+        assert len(self.window) <= LOOKAHEAD and len(self.backlog) <= DEPTH
+        return popped
+
+
+class QueueBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = QueueModel()
+        self.seq = 0
+        self.issued = {}
+        self.pops = 0
+        self.pushes = 0
+        self.followers = 0
+        self.full_windows = 0
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_push.value = 0
+        dut.i_pop.value = 0
+        dut.i_pop_slot.value = 0
+        dut.i_push_ev.value = 0
+        dut.i_push_line.value = 0
+        dut.i_push_near.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def check(self):
+        dut = self.dut
+        model = self.model
+        assert int(dut.o_free.value) == model.free(), \
+            f"o_free {int(dut.o_free.value)}, model {model.free()}"
+        valid = int(dut.o_window_valid.value)
+        assert valid == (1 << len(model.window)) - 1, f"window valid {valid:04b}, model {model.window}"
+        lines = int(dut.o_window_line.value)
+        events = int(dut.o_window_ev.value)
+        near = int(dut.o_window_near.value)
+        line_w = len(dut.i_push_line)
+        ev_w = len(dut.i_push_ev)
+        for slot, want in enumerate(model.window):
+            line = (lines >> (slot * line_w)) & ((1 << line_w) - 1)
+            event = (events >> (slot * ev_w)) & ((1 << ev_w) - 1)
+            seq = (event >> SEQ_LSB) & SEQ_MASK
+            assert (line, seq) == (want.line, want.seq & SEQ_MASK), \
+                f"window slot {slot}: line {line} seq {seq}, model {model.window}"
+            assert (near >> slot) & 1 == want.near
+        if len(model.window) == LOOKAHEAD:
+            self.full_windows += 1
+
+    async def cycle(self, push_line=None, pop_slot=None, kind=KIND_CNP):
+        """Drive one cycle's push and issue, advance the model, and check after the edge."""
+        dut = self.dut
+        push = None
+        if push_line is not None and self.model.free() > 0:
+            push = Entry(push_line, self.seq, self.rng.getrandbits(1), kind)
+            self.seq += 1
+            self.pushes += 1
+        if pop_slot is not None and pop_slot >= len(self.model.window):
+            pop_slot = None
+        dut.i_push.value = int(push is not None)
+        if push is not None:
+            dut.i_push_ev.value = pack_event(push.kind, push.line, push.seq)
+            dut.i_push_line.value = push.line
+            dut.i_push_near.value = push.near
+        dut.i_pop.value = int(pop_slot is not None)
+        dut.i_pop_slot.value = pop_slot or 0
+        popped = self.model.step(push, pop_slot)
+        if push is not None and push.follower:
+            self.followers += 1
+        if popped is not None:
+            self.pops += 1
+            last = self.issued.get(popped.line)
+            assert last is None or last < popped.seq, f"line {popped.line}: seq {popped.seq} after {last}"
+            self.issued[popped.line] = popped.seq
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        self.check()
+        await FallingEdge(dut.i_clk)
+        dut.i_push.value = 0
+        dut.i_pop.value = 0
+
+    async def drain(self):
+        while self.model.window or self.model.backlog:
+            await self.cycle(pop_slot=0)
+
+
+@cocotb.test()
+async def test_release_beside_push(dut):
+    """Window {A1, X, Y, Z} and follower A2. A1 issues, and a leader B1 is pushed in the cycle after,
+    when A2 is released: A2 takes the free window entry and B1 waits in the backlog."""
+    bench = QueueBench(dut, 1)
+    await bench.reset()
+    a, x, y, z, b = 10, 11, 12, 13, 14
+    for line in (a, x, y, z, a):
+        await bench.cycle(push_line=line)
+    assert [entry.line for entry in bench.model.window] == [a, x, y, z]
+    await bench.cycle(pop_slot=0)
+    await bench.cycle(push_line=b)
+    assert [entry.line for entry in bench.model.window] == [x, y, z, a]
+    assert [entry.line for entry in bench.model.backlog] == [b]
+    await bench.drain()
+    assert bench.pops == bench.pushes == 6
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random pushes of four to twelve QPs, some in bursts of one QP, and random issues."""
+    bench = QueueBench(dut, 2)
+    await bench.reset()
+    for phase in range(12):
+        lines = list(range(100, 100 + bench.rng.choice([4, 6, 12])))
+        push_chance = bench.rng.choice([0.3, 0.6, 0.9])
+        pop_chance = bench.rng.choice([0.2, 0.5, 0.9])
+        burst = None
+        for _ in range(1500):
+            if burst is None and bench.rng.random() < 0.02:
+                burst = [bench.rng.choice(lines), bench.rng.randint(3, 12)]
+            line = None
+            if bench.rng.random() < push_chance:
+                if burst is not None:
+                    line = burst[0]
+                    burst[1] -= 1
+                    if burst[1] == 0:
+                        burst = None
+                else:
+                    line = bench.rng.choice(lines)
+            slot = bench.rng.randrange(LOOKAHEAD) if bench.rng.random() < pop_chance else None
+            kind = KIND_MODIFY if bench.rng.random() < 0.02 else KIND_CNP
+            await bench.cycle(push_line=line, pop_slot=slot, kind=kind)
+        await bench.drain()
+    dut._log.info("%d pushes, %d of them followers, %d cycles with a full window",
+                  bench.pushes, bench.followers, bench.full_windows)
+    assert bench.pops == bench.pushes
+    assert bench.followers > 1000 and bench.full_windows > 1000, "the backlog was not exercised"
