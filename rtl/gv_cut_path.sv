@@ -131,7 +131,7 @@ module gv_cut_path
   );
 
   // Delay line beside gv_rp_cut, stage 1 is the cycle after the issue
-  logic  [WRITE_OFFSET:1] pipe_valid_r;
+  logic [WRITE_OFFSET:1] pipe_valid_r;
   pipe_t [WRITE_OFFSET:1] pipe_r;
 
   // A CNP near its predecessor's stamp chains on the cut issued two cycles
@@ -163,7 +163,7 @@ module gv_cut_path
       ready[slot] = window_valid[slot] && i_order_ok[slot] && !i_cut_busy;
     end
     first_ready = '0;
-    chain_slot = '0;
+    chain_slot  = '0;
     for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin
       if (ready[slot]) first_ready = PICK_W'(slot);
       if (o_head_chain[slot]) chain_slot = PICK_W'(slot);
@@ -458,8 +458,9 @@ module gv_cut_path
   // A chained cut follows the cut of its line issued two cycles earlier, with
   // no firing between their stamps, and nothing of its line issued in between
   a_chain_near :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_issue_chain |-> tick_age(head_ev.stamp.tick, pipe_r[2].now) < i_cfg.timer)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_chain |-> tick_age(
+      head_ev.stamp.tick, pipe_r[2].now
+  ) < i_cfg.timer)
   else $error("cut of line %0h chained across a timer firing", head_line);
 
   a_chain_adjacent :

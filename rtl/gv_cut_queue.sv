@@ -18,11 +18,11 @@ module gv_cut_queue
     input logic i_rst_n,
 
     // From lane F
-    input  logic              i_push,
-    input  fev_t              i_push_ev,
-    input  line_t             i_push_line,
-    input  logic              i_push_near,
-    output logic [FREE_W-1:0] o_free,
+    input  logic               i_push,
+    input  fev_t               i_push_ev,
+    input  line_t              i_push_line,
+    input  logic               i_push_near,
+    output logic  [FREE_W-1:0] o_free,
 
     // Window
     output logic [LOOKAHEAD-1:0] o_window_valid,
@@ -52,8 +52,8 @@ module gv_cut_queue
   function automatic cut_view_t cut_view(logic valid, line_t line, fev_kind_e kind, seq_t seq);
     cut_view_t view;
     view.valid = valid;
-    view.line = line;
-    view.key = fev_key(kind, seq);
+    view.line  = line;
+    view.key   = fev_key(kind, seq);
     return view;
   endfunction
 
@@ -105,9 +105,9 @@ module gv_cut_queue
   end
 
   // Push: a follower when its line is queued, which pins the line to its QP
-  logic push_match;
-  logic push_window;
-  logic push_backlog;
+  logic   push_match;
+  logic   push_window;
+  logic   push_backlog;
   entry_t pushed;
 
   always_comb begin
@@ -200,15 +200,14 @@ module gv_cut_queue
       o_window_near[slot] = window_r[slot].near_cut;
     end
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      o_cut_views[slot] = cut_view(window_r[slot].valid, window_r[slot].line, window_r[slot].ev.kind,
-                                   window_r[slot].ev.seq);
+      o_cut_views[slot] = cut_view(window_r[slot].valid, window_r[slot].line,
+                                   window_r[slot].ev.kind, window_r[slot].ev.seq);
       o_queue_line_views[slot] = line_view(window_r[slot].valid, window_r[slot].line, 1'b1,
                                            is_command(window_r[slot].ev.kind));
     end
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      o_cut_views[LOOKAHEAD+slot] =
-          cut_view(backlog_r[slot].valid, backlog_r[slot].line, backlog_r[slot].ev.kind,
-                   backlog_r[slot].ev.seq);
+      o_cut_views[LOOKAHEAD+slot] = cut_view(backlog_r[slot].valid, backlog_r[slot].line,
+                                             backlog_r[slot].ev.kind, backlog_r[slot].ev.seq);
       o_queue_line_views[LOOKAHEAD+slot] = line_view(backlog_r[slot].valid, backlog_r[slot].line,
                                                      1'b1, is_command(backlog_r[slot].ev.kind));
     end
@@ -226,7 +225,8 @@ module gv_cut_queue
   always_comb begin
     valid_count = '0;
     for (int slot = 0; slot < LOOKAHEAD; slot++) valid_count += (FREE_W + 1)'(window_r[slot].valid);
-    for (int slot = 0; slot < CUT_DEPTH; slot++) valid_count += (FREE_W + 1)'(backlog_r[slot].valid);
+    for (int slot = 0; slot < CUT_DEPTH; slot++)
+    valid_count += (FREE_W + 1)'(backlog_r[slot].valid);
   end
 
   // Nothing lost or duplicated: the entries held are the pushes less the issues
@@ -260,8 +260,11 @@ module gv_cut_queue
           window_r[first].valid && backlog_r[slot].valid
           && (backlog_r[slot].line == window_r[first].line) |->
           backlog_r[slot].follower && key_older(
-          fev_key(window_r[first].ev.kind, window_r[first].ev.seq),
-          fev_key(backlog_r[slot].ev.kind, backlog_r[slot].ev.seq)
+          fev_key(
+              window_r[first].ev.kind, window_r[first].ev.seq
+          ),
+          fev_key(
+              backlog_r[slot].ev.kind, backlog_r[slot].ev.seq)
       ))
       else $error("cut of line %0h queued ahead of its window entry", window_r[first].line);
     end
