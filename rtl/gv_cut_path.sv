@@ -103,7 +103,10 @@ module gv_cut_path
 
   // Queue
   logic [LOOKAHEAD-1:0] window_valid;
-  fev_t [LOOKAHEAD-1:0] window_ev;
+  logic [LOOKAHEAD-1:0] window_cmd;
+  qpn_t [LOOKAHEAD-1:0] window_qpn;
+  tick_t [LOOKAHEAD-1:0] window_tick;
+  seq_t [LOOKAHEAD-1:0] window_seq;
   line_t [LOOKAHEAD-1:0] window_line;
   logic [LOOKAHEAD-1:0] window_near;
   logic pop;
@@ -121,7 +124,10 @@ module gv_cut_path
       .i_push_near       (i_push_near),
       .o_free            (o_free),
       .o_window_valid    (window_valid),
-      .o_window_ev       (window_ev),
+      .o_window_cmd      (window_cmd),
+      .o_window_qpn      (window_qpn),
+      .o_window_tick     (window_tick),
+      .o_window_seq      (window_seq),
       .o_window_line     (window_line),
       .o_window_near     (window_near),
       .i_pop             (pop),
@@ -142,7 +148,7 @@ module gv_cut_path
 
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      o_head_chain[slot] = window_valid[slot] && (window_ev[slot].kind == FEV_CNP)
+      o_head_chain[slot] = window_valid[slot] && !window_cmd[slot]
           && window_near[slot] && chain_source && (pipe_r[2].line == window_line[slot]);
     end
   end
@@ -153,7 +159,8 @@ module gv_cut_path
   logic [LOOKAHEAD-1:0] ready;
   logic [PICK_W-1:0] first_ready;
   logic [PICK_W-1:0] chain_slot;
-  fev_t head_ev;
+  tick_t head_tick;
+  seq_t head_seq;
   line_t head_line;
   logic head_cmd;
   logic head_chain;
@@ -171,19 +178,21 @@ module gv_cut_path
     pick = ready[chain_slot] && o_head_chain[chain_slot] ? chain_slot : first_ready;
   end
 
-  assign head_ev = window_ev[pick];
-  assign head_line = window_line[pick];
-  assign head_cmd = is_command(head_ev.kind);
+  assign head_tick  = window_tick[pick];
+  assign head_seq   = window_seq[pick];
+  assign head_line  = window_line[pick];
+  assign head_cmd   = window_cmd[pick];
   assign head_chain = o_head_chain[pick];
 
   // Issue
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       o_head_views[slot].valid = window_valid[slot];
-      o_head_views[slot].qpn = window_ev[slot].qpn;
-      o_head_views[slot].key = fev_key(window_ev[slot].kind, window_ev[slot].seq);
+      o_head_views[slot].qpn = window_qpn[slot];
+      o_head_views[slot].key.seq = window_seq[slot];
+      o_head_views[slot].key.rank = window_cmd[slot] ? RANK_CMD : RANK_RX;
       o_head_lines[slot] = window_line[slot];
-      o_head_cmd[slot] = is_command(window_ev[slot].kind);
+      o_head_cmd[slot] = window_cmd[slot];
     end
 
     o_bank_req = '0;
@@ -200,7 +209,7 @@ module gv_cut_path
   assign pop = o_bank_req.valid && i_grant;
   assign o_issue_chain = pop && head_chain;
   assign o_leave_valid = pop;
-  assign o_leave_seq = head_ev.seq;
+  assign o_leave_seq = head_seq;
   assign o_rp_re = pop;
   assign o_rp_rline = head_line;
   assign o_tx_re = pop && head_cmd;
@@ -218,7 +227,7 @@ module gv_cut_path
     pipe_r[1].cmd   <= head_cmd;
     pipe_r[1].chain <= head_chain;
     pipe_r[1].line  <= head_line;
-    pipe_r[1].now   <= head_ev.stamp.tick;
+    pipe_r[1].now   <= head_tick;
     for (int stage = 2; stage <= WRITE_OFFSET; stage++) pipe_r[stage] <= pipe_r[stage-1];
   end
 
@@ -412,7 +421,7 @@ module gv_cut_path
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, head_ev};
+  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain};
 
 `ifndef SYNTHESIS
   // Fixed latency of the plug-in
@@ -459,7 +468,7 @@ module gv_cut_path
   // no firing between their stamps, and nothing of its line issued in between
   a_chain_near :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_chain |-> tick_age(
-      head_ev.stamp.tick, pipe_r[2].now
+      head_tick, pipe_r[2].now
   ) < i_cfg.timer)
   else $error("cut of line %0h chained across a timer firing", head_line);
 

@@ -26,7 +26,10 @@ module gv_cut_queue
 
     // Window
     output logic [LOOKAHEAD-1:0] o_window_valid,
-    output fev_t [LOOKAHEAD-1:0] o_window_ev,
+    output logic [LOOKAHEAD-1:0] o_window_cmd,
+    output qpn_t [LOOKAHEAD-1:0] o_window_qpn,
+    output tick_t [LOOKAHEAD-1:0] o_window_tick,
+    output seq_t [LOOKAHEAD-1:0] o_window_seq,
     output line_t [LOOKAHEAD-1:0] o_window_line,
     output logic [LOOKAHEAD-1:0] o_window_near,
     input logic i_pop,
@@ -37,11 +40,16 @@ module gv_cut_queue
     output line_view_t [VIEWS-1:0] o_queue_line_views
 );
 
+  // A command's arguments and full stamp wait in gv_cut_path, so an entry
+  // keeps only what issue and the order checks need
   typedef struct packed {
     logic  valid;
     logic  follower;
     logic  near_cut;
-    fev_t  ev;
+    logic  cmd;
+    qpn_t  qpn;
+    tick_t tick;
+    seq_t  seq;
     line_t line;
   } entry_t;
 
@@ -49,11 +57,18 @@ module gv_cut_queue
     return (kind != FEV_CE) && (kind != FEV_CNP);
   endfunction
 
-  function automatic cut_view_t cut_view(logic valid, line_t line, fev_kind_e kind, seq_t seq);
+  function automatic key_t entry_key(logic cmd, seq_t seq);
+    key_t key;
+    key.seq  = seq;
+    key.rank = cmd ? RANK_CMD : RANK_RX;
+    return key;
+  endfunction
+
+  function automatic cut_view_t cut_view(logic valid, line_t line, logic cmd, seq_t seq);
     cut_view_t view;
     view.valid = valid;
     view.line  = line;
-    view.key   = fev_key(kind, seq);
+    view.key   = entry_key(cmd, seq);
     return view;
   endfunction
 
@@ -124,7 +139,10 @@ module gv_cut_queue
     pushed.valid = 1'b1;
     pushed.follower = push_match;
     pushed.near_cut = i_push_near;
-    pushed.ev = i_push_ev;
+    pushed.cmd = is_command(i_push_ev.kind);
+    pushed.qpn = i_push_ev.qpn;
+    pushed.tick = i_push_ev.stamp.tick;
+    pushed.seq = i_push_ev.seq;
     pushed.line = i_push_line;
   end
 
@@ -188,6 +206,9 @@ module gv_cut_queue
     end
   end
 
+  logic unused_arguments;
+  assign unused_arguments = ^i_push_ev.arg;
+
   // Every push may land in the backlog, so only its room is credited
   assign o_free = FREE_W'(CUT_DEPTH) - backlog_count_r;
 
@@ -195,21 +216,24 @@ module gv_cut_queue
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       o_window_valid[slot] = window_r[slot].valid;
-      o_window_ev[slot] = window_r[slot].ev;
-      o_window_line[slot] = window_r[slot].line;
-      o_window_near[slot] = window_r[slot].near_cut;
+      o_window_cmd[slot]   = window_r[slot].cmd;
+      o_window_qpn[slot]   = window_r[slot].qpn;
+      o_window_tick[slot]  = window_r[slot].tick;
+      o_window_seq[slot]   = window_r[slot].seq;
+      o_window_line[slot]  = window_r[slot].line;
+      o_window_near[slot]  = window_r[slot].near_cut;
     end
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      o_cut_views[slot] = cut_view(window_r[slot].valid, window_r[slot].line,
-                                   window_r[slot].ev.kind, window_r[slot].ev.seq);
-      o_queue_line_views[slot] = line_view(window_r[slot].valid, window_r[slot].line, 1'b1,
-                                           is_command(window_r[slot].ev.kind));
+      o_cut_views[slot] = cut_view(window_r[slot].valid, window_r[slot].line, window_r[slot].cmd,
+                                   window_r[slot].seq);
+      o_queue_line_views[slot] =
+          line_view(window_r[slot].valid, window_r[slot].line, 1'b1, window_r[slot].cmd);
     end
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin
       o_cut_views[LOOKAHEAD+slot] = cut_view(backlog_r[slot].valid, backlog_r[slot].line,
-                                             backlog_r[slot].ev.kind, backlog_r[slot].ev.seq);
-      o_queue_line_views[LOOKAHEAD+slot] = line_view(backlog_r[slot].valid, backlog_r[slot].line,
-                                                     1'b1, is_command(backlog_r[slot].ev.kind));
+                                             backlog_r[slot].cmd, backlog_r[slot].seq);
+      o_queue_line_views[LOOKAHEAD+slot] =
+          line_view(backlog_r[slot].valid, backlog_r[slot].line, 1'b1, backlog_r[slot].cmd);
     end
   end
 
@@ -260,11 +284,11 @@ module gv_cut_queue
           window_r[first].valid && backlog_r[slot].valid
           && (backlog_r[slot].line == window_r[first].line) |->
           backlog_r[slot].follower && key_older(
-          fev_key(
-              window_r[first].ev.kind, window_r[first].ev.seq
+          entry_key(
+              window_r[first].cmd, window_r[first].seq
           ),
-          fev_key(
-              backlog_r[slot].ev.kind, backlog_r[slot].ev.seq)
+          entry_key(
+              backlog_r[slot].cmd, backlog_r[slot].seq)
       ))
       else $error("cut of line %0h queued ahead of its window entry", window_r[first].line);
     end

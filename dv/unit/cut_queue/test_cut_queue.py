@@ -101,17 +101,20 @@ class QueueBench:
         valid = int(dut.o_window_valid.value)
         assert valid == (1 << len(model.window)) - 1, f"window valid {valid:04b}, model {model.window}"
         lines = int(dut.o_window_line.value)
-        events = int(dut.o_window_ev.value)
+        seqs = int(dut.o_window_seq.value)
+        qpns = int(dut.o_window_qpn.value)
         near = int(dut.o_window_near.value)
+        cmd = int(dut.o_window_cmd.value)
         line_w = len(dut.i_push_line)
-        ev_w = len(dut.i_push_ev)
+        qpn_w = len(dut.o_window_qpn) // LOOKAHEAD
         for slot, want in enumerate(model.window):
             line = (lines >> (slot * line_w)) & ((1 << line_w) - 1)
-            event = (events >> (slot * ev_w)) & ((1 << ev_w) - 1)
-            seq = (event >> SEQ_LSB) & SEQ_MASK
-            assert (line, seq) == (want.line, want.seq & SEQ_MASK), \
-                f"window slot {slot}: line {line} seq {seq}, model {model.window}"
+            seq = (seqs >> (slot * 12)) & SEQ_MASK
+            qpn = (qpns >> (slot * qpn_w)) & ((1 << qpn_w) - 1)
+            assert (line, seq, qpn) == (want.line, want.seq & SEQ_MASK, want.line), \
+                f"window slot {slot}: line {line} seq {seq} QPN {qpn}, model {model.window}"
             assert (near >> slot) & 1 == want.near
+            assert (cmd >> slot) & 1 == int(want.kind != KIND_CNP)
         if len(model.window) == LOOKAHEAD:
             self.full_windows += 1
 
