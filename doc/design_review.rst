@@ -573,11 +573,11 @@ stay in the table with the reason. Where the text was at fault, the documents ar
        ahead of a CNP of idle QP Z. Only the first four cut queue entries may issue. (b) Cuts of
        other QPs on every bank around the cut's forwarding cycle.
      - medium
-     - (a) Open. Z's cut can issue only once it is among the first four entries, behind A's cuts,
-       and its rate is usable 24 cycles after its CNP (not traced further). (b) Not seen. Lane F has
+     - (a) The cut queue's window holds one leader per QP and A's later cuts wait in the backlog,
+       so Z's cut issues beside A's first (see rows 73 to 76). (b) Not seen. Lane F has
        bank precedence unless the main slot has waited two cycles or the light slot one, and Z's rate
        was usable after 13 cycles.
-     - ``ReviewCnpLatencyBehindSameQpCuts`` (fails), ``ReviewCnpLatencyBehindBankCuts``
+     - ``ReviewCnpLatencyBehindSameQpCuts``, ``CutBehindOtherQpCuts``, ``ReviewCnpLatencyBehindBankCuts``
    * - 67
      - A visit waiting for a sweep slot counts toward the four-cycle rule and holds ``o_cpl_ready``
        low.
@@ -590,11 +590,11 @@ stay in the table with the reason. Where the text was at fault, the documents ar
      - The receive port is refused with every context resident, and since the dispatch stage a CE
        mark is refused too, because the receive credit counts every receive event as a CNP.
      - medium
-     - Open. The credit keeps park and cut queue room for one more receive event of unknown kind,
-       so a nearly full cut queue closes the port for CE marks as well. The 16-entry cut queue makes
-       this rare, and the cache page lists it among the known limitations.
-     - ``CacheCnpBehindCompletionEveryQp`` (fails); ``TargetRxFourQps``, ``TargetRx64Qps`` and
-       ``TargetRx4096Qps`` pass
+     - Open in principle. The credit keeps backlog room for one more receive event of unknown kind,
+       so a nearly full backlog closes the port for CE marks as well. With the leader window, the
+       chained cuts and the bank rule of the cut path the backlog no longer fills in these cases.
+     - ``CacheCnpBehindCompletionEveryQp``, ``CutBehindCompletionEveryQp``, ``CutFloodFourQps``,
+       ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
    * - 69
      - The command ready is high when "the command raised ``o_rx_hold`` in this cycle". Read as an
        edge, a command refused once is never taken.
@@ -626,3 +626,43 @@ stay in the table with the reason. Where the text was at fault, the documents ar
        destroy again after eight cycles, so at the registers the command waits. The cache page now
        says so.
      - ``CmdTombstoneTableFull``, ``TxTombstoneTableFull``
+   * - 73
+     - Cut queue with a leader window: push and move enter the window in one cycle. Window
+       {A1, X, Y, Z}, follower A2. A1 issues, and in the next cycle A2 is released and moves while a
+       leader B1 of a new QP is pushed, so five entries would be needed or A2 would wait behind B1.
+     - high
+     - None in the RTL, which tests for a waiting backlog leader after the release, so B1 goes to the
+       backlog. The cache page now says so. ``a_queue_conserved`` and ``a_window_count`` check that
+       nothing is lost and the window never overflows.
+     - ``test_release_beside_push`` and ``test_random`` (``dv/unit/cut_queue``)
+   * - 74
+     - A chain loses its one cycle to window order. A1 issues, and two cycles later both A2, which
+       could chain, and C1 of another QP are ready. C1 is earlier in the window and takes the cycle,
+       so A2 waits for A1's write.
+     - medium
+     - An entry that can chain goes ahead of all others in its cycle. Only one can, because only one
+       line sits in stage 2 of the cut pipe.
+     - ``a_one_chain`` in ``gv_cut_path``; ``CutBehindOtherQpCuts``
+   * - 75
+     - Released followers take window entries: with the window full and older followers of the
+       window's QPs in the backlog, a new leader waits for all of them.
+     - medium
+     - None. Backlog leaders move in acceptance order, released followers included, and the cache
+       page now states the bound that way.
+     - ``test_random`` (``dv/unit/cut_queue``)
+   * - 76
+     - The latency bounds assume every cut is near. With stamps ``TIMER`` or more ticks apart no cut
+       chains and each waits for the previous write, and a small ``HOLDOFF`` spaces handled CNPs only
+       within a tick.
+     - medium
+     - Listed as a miss on the cache page (nine cycles per cut), together with one QP's CNPs faster
+       than one every two cycles and a cut behind a completion that waits for a cut of the QP.
+     - ``CutBehindOtherQpCuts`` (fails at n = 16, 1 cycle); ``ReviewCommandAfterRefusal`` fills the
+       queue with cuts one tick apart
+   * - 77
+     - Text: any older lane T event between two cuts breaks the chain, not only a completion.
+       ``TIMER`` cannot be 0. The credit inequality for the registered ready is not stated, and
+       ``near`` does not name the tick it compares.
+     - low
+     - Text only, on the cache page.
+     - None, text only

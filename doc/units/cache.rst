@@ -931,11 +931,10 @@ Known limitations
 * Cuts of one QP chain two cycles apart only when their stamps lie less than ``TIMER`` ticks apart
   and no lane T event of the QP lies between them. Otherwise each waits for the write of the one
   before, nine cycles behind it, and behind a completion that itself waits for a cut of the QP the
-  new rate lands about 28 cycles after the CNP. Under the CNP flood of ``CutFloodFourQps`` the grant
-  port therefore still idles in 147 of 12,000 cycles with a node eligible for 16 cycles or more, at
-  0.087 grants per cycle, while the receive port stays open. A flood of one QP's handled CNPs faster
-  than one every two cycles also misses the 20-cycle bound, from the tenth cut of a burst in every
-  cycle on.
+  new rate lands about 28 cycles after the CNP. A flood of one QP's handled CNPs faster than one
+  every two cycles also misses the 20-cycle bound, from the tenth cut of a burst in every cycle on.
+  After 16 such CNPs, a doorbell of the QP is granted one cycle past the bound of the specification
+  (``CutBehindOtherQpCuts``).
 * The completion credit keeps about three events of room in front of the four-entry main window,
   where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
   port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and

@@ -84,10 +84,10 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle, `o_rx_ready` is low in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`, fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle no cycle is refused either (`CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), nor under a flood of handled CNPs over 4 QPs at `HOLDOFF` 0 (`CutFloodFourQps`) or random receive events at `HOLDOFF` 0 over 4 and 4,096 QPs (`TargetRxHoldoffZero*`). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind six cuts of another QP at `HOLDOFF` 0 (below the cut-loop condition) the ports see 24 (fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind 1 to 16 queued cuts of another QP at `HOLDOFF` 0 the QP's next grant comes 15 or 16 cycles inside the bound the specification gives; after 16 CNPs of its own QP in consecutive cycles, which chain two cycles apart, a doorbell is granted 1 cycle past it (`CutBehindOtherQpCuts`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `CutBehindOtherQpCuts` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
@@ -145,12 +145,6 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   on the loop through the arbiter's head flags that misses in `gv_scheduler` alone (-70 ps). The
   register file, the sweeper and the intake no longer fail. The bank scheduler misses by 10 ps
   alone after it was made smaller (14 ps of slack before). `make pnr` has not been run.
-- With a completion of QP k mod 64 in every cycle k and a CNP of that QP in the next, the receive
-  port closes in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`), because the receive
-  credit counts every receive event as a CNP and the 16-entry cut queue fills when bank clashes
-  with the main slot delay the cuts. CE marks are refused with it, since the credit cannot know the
-  kind of the next event. In the random mixes over 4 and 64 QPs and the `TargetRx*` tests it no
-  longer closes.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 39 of 3,000 cycles are lost and 2 without the flood
@@ -196,10 +190,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   faults that remain and have no test yet. A fill queue full of fills of one set whose ways are all
   pinned by parked events of resident QPs can hang when every event MSHR is taken. Under a CE incast
   that writes the NP array in every cycle, the posted NP updates of sweeps and fills never land, and
-  after 16 cycles the waiting fill closes the doorbell, completion and command ports. With `HOLDOFF`
-  0, a CNP behind cuts of another QP gets its new rate after 24 cycles
-  (`ReviewCnpLatencyBehindSameQpCuts`, fails), because only the first four cut queue entries may
-  issue. The first two were found by reading the RTL only.
+  after 16 cycles the waiting fill closes the doorbell, completion and command ports. Both were
+  found by reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
 - CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 21 min 18 s
   on an 8-core machine with `JOBS` at its default (8), while a mutant run used five more cores. It
