@@ -328,6 +328,38 @@ completion, sweep or command of its QP still waits for that operation's RP write
 of main slot forwarding, and a cut whose stamp lies ``TIMER`` or more ticks after its predecessor's
 issues in the cycle after the predecessor's write, nine cycles behind it.
 
+Each unit synthesized alone with ``make synth SYNTH_TOP=<module>``, ``gv_cut_path`` with
+``CUT_DEPTH`` 16 and ``gv_ctx_hazard`` with the cache's parameters, gives the figures below before and
+after the leader window and chaining. Most of the growth of the cut path is the four window entries
+beside the 16 backlog entries, which now keep only the fields that issue and the order checks need.
+The hazard checks grow by the four extra cut views that every lane T slot compares, and their worst
+path, from the light slot's views to ``o_light_ok``, is 18 ps longer.
+
+.. list-table:: Cells without macros and worst slack at the slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Module
+     - Cells before
+     - Slack before (ps)
+     - Cells after
+     - Slack after (ps)
+   * - ``gv_cut_path`` with ``gv_cut_queue``
+     - 10,207
+     - 209
+     - 13,106
+     - 188
+   * - ``gv_ctx_hazard``
+     - 30,697
+     - -88
+     - 32,523
+     - -106
+   * - ``gv_rp_cut`` with its catch-up and alpha tables
+     - 13,435
+     - 33
+     - 14,346
+     - 80
+
 Latency bounds
 ~~~~~~~~~~~~~~
 
