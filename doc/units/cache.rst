@@ -882,7 +882,10 @@ at the start of the cycle. Besides the versions every write
 must see, the model checks that no queue or credit overruns, that no state is stuck, and that with
 no list open the receive port closes only for a CNP or command short of cut queue credit. It is
 cut to three events over two QPs with one eviction per run, queues of two entries that issue in
-order, commands in the receive slot and no sweeper visits. A list must stay open until its last
+order, commands in the receive slot and no sweeper visits. A cut may chain two cycles behind a cut
+of its QP and take that cut's result, which the model allows for every pair of cuts because it has
+no stamps. Without the forwarded result a chained cut reads a version that misses the first cut's
+write. A list must stay open until its last
 replay has passed dispatch. With ``LIST_HOLDS_REPLAYS`` false, a doorbell that reaches dispatch one
 cycle ahead of the replayed completion of its QP hits, and it issues before that completion.
 

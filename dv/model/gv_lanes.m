@@ -44,6 +44,11 @@ const
   -- A cut may issue a cycle before a main slot RP write to its QPN and takes that word
   FORWARD_RP : true;
 
+  -- A cut may issue two cycles behind a cut of its QPN, past that cut's pending write, and
+  -- takes the result of that cut (the RTL adds that the stamps lie less than TIMER apart)
+  CHAIN_CUTS : true;
+  CHAIN_STAGE : 2;
+
   -- A list stays open while a replay of its QPN is still on the way to dispatch. Set false
   -- to see a younger event hit and overtake that replay.
   LIST_HOLDS_REPLAYS : true;
@@ -202,6 +207,28 @@ begin
   return exists a : array_t do a != NP & reads(kind, a) & pending(kind, a, q) endexists;
 end;
 
+-- A chained cut follows the cut of its QPN issued CHAIN_STAGE cycles earlier
+function chained(op : op_t) : boolean;
+begin
+  return CHAIN_CUTS & op.kind = K_CUT & cut_pipe[CHAIN_STAGE].valid
+       & cut_pipe[CHAIN_STAGE].q = op.q & cut_pipe[CHAIN_STAGE].kind = K_CUT;
+end;
+
+-- The writes a chained cut still waits for: those of lane T
+function lane_t_pending(kind : kind_t; q : qp_t) : boolean;
+begin
+  return exists a : array_t do
+           a != NP & reads(kind, a)
+           & ((exists i : 1..TX_DIST do
+                 main_pipe[i].valid & main_pipe[i].q = q & writes(main_pipe[i].kind, a)
+                 & i <= distance(main_pipe[i].kind, a) & !forwarded(kind, a, i)
+               endexists)
+              | (exists i : 1..DB_DIST do
+                   light_pipe[i].valid & light_pipe[i].q = q & writes(light_pipe[i].kind, a)
+                 endexists))
+         endexists;
+end;
+
 -- Write reservation: a new op writing array a in d cycles must not meet a write in flight
 function write_slot_taken(a : array_t; d : 0..TX_DIST) : boolean;
 begin
@@ -292,7 +319,10 @@ begin
     return false;
   end;
   return !older_lane_t(cut_queue.entry[0])
-       & !line_pending(cut_queue.entry[0].kind, cut_queue.entry[0].q)
+       & (chained(cut_queue.entry[0])
+          -> !lane_t_pending(cut_queue.entry[0].kind, cut_queue.entry[0].q))
+       & (!chained(cut_queue.entry[0])
+          -> !line_pending(cut_queue.entry[0].kind, cut_queue.entry[0].q))
        & writes_free(cut_queue.entry[0].kind);
 end;
 
@@ -569,6 +599,9 @@ begin
       if forwarded(op.kind, a, RP_DIST - 1) & main_pipe[RP_DIST - 1].valid
          & main_pipe[RP_DIST - 1].q = op.q & writes(main_pipe[RP_DIST - 1].kind, a) then
         f.read[a] := main_pipe[RP_DIST - 1].read[a] + 1;
+      end;
+      if chained(op) & a = RP then
+        f.read[a] := cut_pipe[CHAIN_STAGE].read[a] + 1;
       end;
       assert f.read[a] = op.expect[a] "issue read misses an older write";
     else
@@ -1030,6 +1063,9 @@ cover "light slot stalls on a pending write"
 
 cover "cut waits for an older lane T event"
   cut_queue.count > 0 & older_lane_t(cut_queue.entry[0]);
+
+cover "cut chains on the cut of its QPN ahead"
+  cut_wants() & chained(cut_queue.entry[0]);
 
 cover "cut takes the main slot's RP word from its write port"
   cut_wants() & main_pipe[RP_DIST - 1].valid & main_pipe[RP_DIST - 1].q = cut_queue.entry[0].q
