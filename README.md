@@ -116,8 +116,8 @@ model's trajectory window by window. The shares are measured on the sending side
 port's output splits evenly between the senders even when the queue grows without bound.
 
 The Murphi models pass (`make model`, last run on a machine loaded by other simulations): the
-cache model explores 324,094 states in 127 s, the lanes model (dispatch with its credits, and the
-cut's forward of the main slot's RP word) 507,287 in 139 s and the order-hold model 17,580 states in
+cache model explores 324,094 states in 127 s, the lanes model (dispatch with its credits, the
+cut's forward of the main slot's RP word and chained cuts) 507,761 in 11 s (run alone) and the order-hold model 17,580 states in
 2 s. The lanes model was cut from four events to three and the cache model from five to four to stay
 under the 300 s limit. Neither models the light slot's issue window.
 
