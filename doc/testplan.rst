@@ -1143,16 +1143,23 @@ top-level test ran.
 
    * - Test
      - Result
-   * - Every unit folder under ``dv/unit``, including ``cache_skid`` rebuilt for the dispatch stage
+   * - Every unit folder under ``dv/unit``, including ``cache_skid`` rebuilt for the dispatch stage,
+       ``cut_queue`` and the chained cuts of ``test_rp_cut``
      - Pass. Behind queued completions and doorbells of other QPs, the new rate comes 18 cycles after
        the CNP's acceptance behind a completion of its QP and 12 behind a doorbell
    * - ``MixReceiveRandom``, ``MixCompletionMarkCnp``, ``MixTransmitThenCnp``, ``MixManyQpsCnpBehind``
      - Pass (they failed on the entry rule before the dispatch stage)
    * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
      - Pass (before the dispatch stage ``o_rx_ready`` was low in 2,821, 2,124 and 1,146 cycles)
-   * - ``CacheCnpBehindCompletionEveryQp``
-     - Fails. ``o_rx_ready`` is low in 238 of 6,000 cycles (1,854 before the dispatch stage) with a
-       CNP one cycle behind a completion of its QP in every cycle, because the cut queue fills
+   * - ``CacheCnpBehindCompletionEveryQp``, ``CutBehindCompletionEveryQp``, ``CutFloodFourQps``,
+       ``TargetRxHoldoffZero``, ``TargetRxHoldoffZero4096Qps``
+     - Pass with the leader window and chained cuts of the cut path (before it, ``o_rx_ready`` was low
+       in 238 and 773 of 6,000 cycles in the first two, and the flood lost 6,177 grant slots in
+       12,000 cycles)
+   * - ``CutBehindOtherQpCuts``
+     - Fails in its last trial only. After 16 back-to-back CNPs of one QP, which chain two cycles
+       apart, a doorbell of that QP is granted 1 cycle past its bound. Behind 1 to 16 cuts of another
+       QP every probe is granted 15 or 16 cycles inside its bound
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch
@@ -1161,12 +1168,11 @@ top-level test ran.
      - Fails. While a class is paused, 10 of 34,000 cycles are lost for a lone node of another class
        (23 before the dispatch stage)
    * - ``TargetTransmit4096Qps``
-     - Fails. ``o_db_ready`` is low in 2,095 of 6,000 cycles and ``o_cpl_ready`` in 73, one every 96
-       cycles. No grant slot is lost (0.988 grants per cycle)
-   * - ``ReviewCnpLatencyBehindSameQpCuts``
-     - Fails. Behind six cuts of another QP in consecutive cycles (``HOLDOFF`` 0), the cut rate of an
-       idle resident QP is usable only 24 cycles after its CNP. Behind cuts of six QPs in turn
-       (``ReviewCnpLatencyBehindBankCuts``, which passes) the figure is 13 cycles
+     - Fails. ``o_db_ready`` is low in 2,197 of 6,000 cycles and ``o_cpl_ready`` in 164. No grant
+       slot is lost (0.973 grants per cycle)
+   * - ``ReviewCnpLatencyBehindSameQpCuts``, ``ReviewCnpLatencyBehindBankCuts``
+     - Pass. Before the leader window, the cut rate behind six cuts of another QP in consecutive
+       cycles (``HOLDOFF`` 0) was usable only 24 cycles after the CNP
    * - ``TargetRxBelowCondition``
      - Pass. At 16, 8 and 0 cycles ``o_rx_ready`` is low in 279, 373 and 356 of 1,500 cycles (logged
        only, measured before the dispatch stage)
