@@ -216,8 +216,8 @@ other entry waits in the backlog in acceptance order, and each backlog entry car
 that says whether an older entry of its QP is still queued. A window entry may issue when every
 older lane T event of its QP has issued and no older write to its line is pending (see Chained cuts
 for the one exception). The first such entry in window order goes first, except that an entry that
-can chain in this cycle goes ahead of all others. Only the window entries have hazard checks, which
-stay at four slots and are fed from flops as before.
+can chain in this cycle goes ahead of all others. Only the window entries have hazard checks, four
+slots fed from flops.
 
 An entry also waits while the main slot operation issued two cycles earlier sits on the entry's bank.
 That operation booked its RP write for the cycle in which the cut would write, so the bank scheduler
@@ -232,11 +232,10 @@ its issue cycles in ``CacheCnpBehindCompletionEveryQp``, and with it almost none
    * - Register
      - Holds
    * - ``window_r``
-     - Up to four leaders in the order they entered the window, each with its event, line and
-       ``near_cut`` bit
+     - Up to four leaders in the order they entered the window, each with its command flag, QPN,
+       tick, sequence number, line and ``near_cut`` bit
    * - ``backlog_r``
-     - Up to 16 entries in acceptance order, each with its event, line, ``near_cut`` and
-       ``follower``
+     - Up to 16 entries in acceptance order, with the same fields and ``follower``
    * - ``issued_valid_r``, ``issued_line_r``
      - Valid and line of the entry issued in the previous cycle, for the follower release
 
@@ -261,7 +260,8 @@ followers. A released follower is a leader like any other and moves in acceptanc
 leader waits behind the released followers that are older than it.
 
 Lane T still waits for every older queued cut of its line. The check covers the window and the
-backlog, 20 views instead of the old 16, and the victim check of a fill covers both as well.
+backlog, 20 views in all, and the victim check of a fill covers both as well. A command's arguments
+and full stamp wait in ``gv_cut_path`` from its push, since lane F admits one command at a time.
 
 .. list-table:: Cut path stages (issue is cycle 4 at the earliest)
    :header-rows: 1
