@@ -334,3 +334,5 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel_cursor | M067 | unit/wheel | 2.9 min | no, time |
 | gv_byte_step | M071, M072 | unit/rp | 7.6 to 8.0 min | no, time |
 | gv_rp_cut | M073, M122 | unit/rp | 6.9 to 8.9 min | no, time |
+| M159 | gv_cut_queue | rtl/gv_cut_queue.sv | 137 | `push_backlog = i_push && !push_window;` | `push_backlog = i_push \|\| !push_window;` | control | unit/cut_queue | not run | |
+| M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 193 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | not run | |
