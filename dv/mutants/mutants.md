@@ -80,6 +80,8 @@ run on. A row that survives is either equivalent, with the reason in
 | M156 | gv_issue_window | rtl/gv_issue_window.sv | 109 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 995c5e0 |
 | M157 | gv_lane_t | rtl/gv_lane_t.sv | 509 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 995c5e0 |
 | M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
+| M159 | gv_cut_queue | rtl/gv_cut_queue.sv | 137 | `push_backlog = i_push && !push_window;` | `push_backlog = i_push \|\| !push_window;` | control | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 2f172f1 |
+| M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 193 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 2f172f1 |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
 | M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 145 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 86d9cdc |
@@ -287,6 +289,10 @@ completions wait in a full window behind cuts of their QPs, and kills it (run wi
 
 ## Units in CI
 
+The cut queue of lane F moved into its own module, `gv_cut_queue`, with a bench of its own in
+`dv/unit/cut_queue`. No row lost its line. `draw.py --count 2`, seed 1, appended M159 and M160 for
+the new module, and both are killed by `test_release_beside_push`.
+
 `make mutants` runs the rows of the units in `enabled.txt`. A unit can be listed once its own
 tests pass and every row of it is killed or equivalent. The CI already takes longer than the ten
 minutes it aims at, so of the units that became complete only `gv_bank_sched`, whose rows are the
@@ -334,5 +340,4 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel_cursor | M067 | unit/wheel | 2.9 min | no, time |
 | gv_byte_step | M071, M072 | unit/rp | 7.6 to 8.0 min | no, time |
 | gv_rp_cut | M073, M122 | unit/rp | 6.9 to 8.9 min | no, time |
-| M159 | gv_cut_queue | rtl/gv_cut_queue.sv | 137 | `push_backlog = i_push && !push_window;` | `push_backlog = i_push \|\| !push_window;` | control | unit/cut_queue | not run | |
-| M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 193 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | not run | |
+| gv_cut_queue | M159, M160 | unit/cut_queue | 0.6 min | no |
