@@ -454,9 +454,9 @@ event that scheduled it. A doorbell finishes 8 cycles and a completion 24 cycles
 its own acceptance and the finish of the previous event of its QP. A CNP's cut finishes when its new
 rate is written, which on a hit is at most 20 cycles after the CNP's acceptance (see Targets), and a
 sweeper visit when its context is written. The block writes one QP's cuts at least two cycles apart,
-and nine apart when their stamps lie ``TIMER`` or more ticks apart or another event of the QP lies
-between them, so a cut can finish later than 20 cycles behind a faster run of handled CNPs of its
-QP. With no earlier event of the QP still in the block, a
+and at least nine apart when their stamps lie ``TIMER`` or more ticks apart or another event of the
+QP lies between them, so a cut can finish later than 20 cycles behind a faster run of handled CNPs
+of its QP. With no earlier event of the QP still in the block, a
 doorbell therefore finishes 8 cycles and a completion 24 cycles after its acceptance. A completion
 right behind a cut of its QP, for example, can finish 44 cycles after the CNP's acceptance, because
 the block processes one QP's context updates one after another. When no other node competes and the outputs are ready, the grant is
