@@ -509,6 +509,10 @@ which the block takes it, before its context is read, and does this to a valid Q
 * If the age of ``t_last_cnp`` is at least ``NP_INTERVAL``, ``np_stale`` is set. If a CE mark of the
   same QP is handled between the visit's read and its write, the visit leaves the NP fields alone.
 
+The limit on ``NP_INTERVAL`` comes from the sweep. A QP is visited again within ``7 * 2^12`` ticks
+(see below), and the age of ``t_last_cnp`` is read modulo 2^16, so a visit sets ``np_stale`` before
+the age wraps back below ``NP_INTERVAL`` only while ``NP_INTERVAL + 7 * 2^12 <= 2^16``.
+
 The rule ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)`` (three eighths of the tick wrap) and
 ``SLACK < 2^12`` keep every stored tick within half the wrap of the current time, with a margin for
 visits delayed by misses. Visits of non-resident QPs fetch the context through 8 fetch slots of their
@@ -748,7 +752,7 @@ Reads never fail at a mapped address. Fields not listed read as zero and ignore 
      - RW S
    * - 0x080
      - ``NP_INTERVAL``
-     - 15:0 CNP suppression interval in ticks
+     - 15:0 CNP suppression interval in ticks, at most 36,864
      - 32
      - RW
    * - 0x084

@@ -68,6 +68,10 @@ module gv_reg_rules
         low = (i_cfg.holdoff == '0) ? 24'd1 : 24'(i_cfg.holdoff);
         high = 24'(TIMER_MAX);
       end
+      ADDR_NP_INTERVAL: begin
+        field_mask = 24'hFFFF;
+        high = 24'(NP_INTERVAL_MAX);
+      end
       ADDR_HOLDOFF: begin
         field_mask = 24'hFFFF;
         high = 24'(i_cfg.timer);

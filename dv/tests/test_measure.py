@@ -8,6 +8,7 @@ from gv_env import GvTest
 from gv_measure import (GrantSlots, check_grant_slots, create_many, create_paced, drain_paced,
                         line_bytes_per_cycle, one_slot_grants, pacing_accuracy, rate_for_interval,
                         rx_cut_throughput, watch_grant_slots)
+from gv_regmap import NP_INTERVAL_MAX
 
 PACKETS = 2000
 SLACK_CYCLES = 2 * 64 << 2
@@ -200,7 +201,7 @@ class MeasureWheelSlotCascade(GvTest):
         bench = env.bench
         await self.standard_setup(qp_count=4096, tb_shift=4, timer=64, RATE_AI=0, RATE_HAI=0, RATE_MIN=1)
         await env.configure(GRANT_BYTES=64, ALLOW_MIN=64, BYTE_THRESH=0xFFFFFF, SLACK=0,
-                            NP_INTERVAL=0xFFFF, HOLDOFF=64)
+                            NP_INTERVAL=NP_INTERVAL_MAX, HOLDOFF=64)
         slow = range(8, 3008)
         fast = range(4)
         slow_rate = rate_for_interval(env.model, 64, 50000)
