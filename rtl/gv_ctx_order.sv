@@ -149,6 +149,15 @@ module gv_ctx_order
     return !behind[SEQ_W-1];
   endfunction
 
+  // A hold stops the sequence on the first key of a quarter that no event carries yet, while
+  // the events of the quarter two back drain. The first of those sits exactly half the wrap
+  // behind, and it is accepted only then.
+  localparam seq_t HALF_WRAP = seq_t'(1) << (SEQ_W - 1);
+
+  function automatic logic recent_or_held(seq_t seq);
+    return recent(seq) || (hold_r && ((seq_r - seq) == HALF_WRAP));
+  endfunction
+
   for (genvar port = 0; port < ENTERS; port++) begin : g_enter
     a_enter_recent :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enter_valid[port] |-> recent(
@@ -159,7 +168,7 @@ module gv_ctx_order
 
   for (genvar port = 0; port < LEAVES; port++) begin : g_leave
     a_leave_recent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leave_valid[port] |-> recent(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_leave_valid[port] |-> recent_or_held(
         i_leave_seq[port]
     ))
     else $error("event of key %0h issues at sequence %0h", i_leave_seq[port], seq_r);
