@@ -221,8 +221,9 @@ module gv_tc_arb
     end
   end
 
-  // Quanta and the CNP class are static, so we take them from registers to keep the register
-  // file out of the decision and the sums
+  // Quanta and the CNP class pass through registers, which keeps the register file out of the
+  // decision and the sums. A quantum written under traffic therefore takes effect a cycle late,
+  // and the class charged in the cycle after that uses the quantum captured with its grant.
   allow_t [TC_COUNT-1:0] quantum_r;
   logic   [TC_COUNT-1:0] cnp_class_r;
 
@@ -629,11 +630,18 @@ module gv_tc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (charged_r != '0) |-> charge_round == charge_less[SUM_W-1]);
 
+  // The quantum is captured in the grant cycle, so it is the one of the cycle before
+  allow_t [TC_COUNT-1:0] quantum_before_r;
+
+  always_ff @(posedge i_clk) begin
+    quantum_before_r <= quantum_r;
+  end
+
   a_charge_captured :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (charged_r != '0) |-> (charge_debt_r == debt_r[encode(
       charged_r
-  )]) && (charge_quantum_r == quantum_r[encode(
+  )]) && (charge_quantum_r == quantum_before_r[encode(
       charged_r
   )]));
 

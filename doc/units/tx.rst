@@ -443,7 +443,10 @@ correction, plus the allowance if it is also the charged class. Only these two s
 debt range, so only they saturate. A correction beyond 2^20 + 2^17 bytes either way saturates
 the debt whatever else is added, so it is clamped there in its register to keep the sums at 22
 bits. The arbiter keeps its own copies of the quanta and of the CNP class, loaded in every cycle, so
-a register write reaches it one cycle later.
+a register write reaches it one cycle later. The charged class works with the quantum in its charge
+register, which was loaded in the grant cycle. A class that earns in the cycle after its grant can
+therefore still earn the quantum of the cycle before a ``QUANTUM`` write, which the rule for dynamic
+registers allows.
 
 For example, a class with a deficit of 200 is granted a head with an allowance of 9,000 in cycle
 ``t``. In cycle ``t+1`` its stored deficit is still 200 and the carry trees see -8,800, so the class
@@ -756,6 +759,8 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - Deficits saturate at -(2^25 - 1) and recover, as modelled
    * - Arbiter, eight backlogged classes, quanta 1,000 to 8,000, allowances up to 1,000
      - Byte shares within one quantum and one allowance, a grant in every cycle
+   * - Arbiter with a random ``QUANTUM[c]`` written every 1 to 60 cycles, 8,000 cycles
+     - Every pop, transfer and deficit as modelled
    * - Arbiter with the fatal flag set after 2,000 cycles, output taken 30% of the time
      - No transfer loaded or offered after the flag, the one presented when it rose is taken
    * - Sweeper order and schedule, lane T ready 30% of the time

@@ -62,10 +62,13 @@ class Model:
     cycle and enters the stored deficit in that cycle's update. A correction counts one cycle
     after its input. After a fatal error nothing is loaded, and a transfer already presented waits
     to be taken.
+
+    Quanta are taken one cycle after they are driven. The class charged in a cycle uses the
+    quantum captured with its grant, unless a correction of that class lands in the same cycle.
     """
 
     def __init__(self, quantum, cnp_tc):
-        self.quantum = quantum
+        self.quantum = list(quantum)
         self.cnp_tc = cnp_tc
         self.deficit = [0] * TC_COUNT
         self.positive = [False] * TC_COUNT
@@ -82,10 +85,10 @@ class Model:
         positive = list(self.positive)
         after_round = list(self.after_round)
         if self.charge is not None:
-            tc, allowance, earned = self.charge
+            tc, allowance, earned, quantum = self.charge
             value = self.deficit[tc] - allowance
             positive[tc] = value > 0
-            after_round[tc] = value > 0 if earned else value + self.quantum[tc] > 0
+            after_round[tc] = value > 0 if earned else value + quantum > 0
         return positive, after_round
 
     def step(self, inputs):
@@ -128,12 +131,18 @@ class Model:
         correction = self.correction
         self.correction = inputs["corr"]
         charge = self.charge
-        self.charge = (grant_tc, heads[grant_tc]["allowance"], round_) if grant else None
+        if grant:
+            self.charge = (grant_tc, heads[grant_tc]["allowance"], round_, self.quantum[grant_tc])
+        else:
+            self.charge = None
         for tc in range(TC_COUNT):
             earned = round_ and bool(eligible >> tc & 1)
             value = self.deficit[tc]
+            quantum = self.quantum[tc]
+            if charge is not None and charge[0] == tc and not (correction and correction[0] == tc):
+                quantum = charge[3]
             if earned:
-                value += self.quantum[tc]
+                value += quantum
             if charge is not None and charge[0] == tc:
                 value -= charge[1]
             if correction is not None and correction[0] == tc:
@@ -144,8 +153,9 @@ class Model:
                 self.after_round[tc] = self.quantum[tc] != 0
                 continue
             self.positive[tc] = value > 0
-            self.after_round[tc] = value > 0 if earned else value + self.quantum[tc] > 0
+            self.after_round[tc] = value > 0 if earned else value + quantum > 0
             self.deficit[tc] = min(DEFICIT_MAX, max(DEFICIT_MIN, value))
+        self.quantum = list(inputs["quantum"])
         self.ready = True
         return decision
 
@@ -157,7 +167,7 @@ class Bench:
         self.dead_chance = dead_chance
         self.allowance = allowance
         self.rng = random.Random(seed)
-        self.quantum = quantum
+        self.quantum = list(quantum)
         self.cnp_tc = cnp_tc
         self.big = big_corrections
         self.model = Model(quantum, cnp_tc)
@@ -181,6 +191,8 @@ class Bench:
         self.taken_after_fatal = 0
         self.dead_with_top = 0
         self.dead_paused = 0
+        self.next_write = 0
+        self.quantum_writes = 0
 
     def node(self, tc):
         self.next_tag = (self.next_tag + 1) % (1 << TAG_BITS)
@@ -218,7 +230,7 @@ class Bench:
         return (tc, delta)
 
     async def run(self, cycles, fill, xoff_chance=0.0, cnp_chance=0.0, ready_chance=1.0,
-                  fatal_at=None):
+                  fatal_at=None, quantum_writes=None):
         dut = self.dut
         for cycle in range(cycles):
             await FallingEdge(dut.i_clk)
@@ -231,6 +243,12 @@ class Bench:
                 self.cnp_queue.append(self.rng.getrandbits(QPN_BITS))
             if self.rng.random() < xoff_chance:
                 self.xoff ^= 1 << self.rng.randrange(TC_COUNT)
+            if quantum_writes and cycle >= self.next_write:
+                self.quantum[self.rng.randrange(TC_COUNT)] = self.rng.randrange(1, 1 << 16)
+                self.next_write = cycle + self.rng.randint(*quantum_writes)
+                self.quantum_writes += 1
+                dut.i_cfg.value = pack_cfg({"enable": 1, "quantum": self.quantum,
+                                            "cnp_tc": self.cnp_tc})
             heads = [queue[0] if queue else None for queue in self.queues]
             backlog = sum(1 << tc for tc in range(TC_COUNT) if self.queues[tc])
             dead = [tc for tc in range(TC_COUNT) if heads[tc] and heads[tc]["dead"]]
@@ -245,7 +263,8 @@ class Bench:
                       "cnp_req": self.cnp_queue[0] if self.cnp_queue else None,
                       "discard_ready": self.rng.random() < 0.8,
                       "gnt_ready": self.rng.random() < ready_chance,
-                      "cnp_ready": self.rng.random() < ready_chance, "corr": corr}
+                      "cnp_ready": self.rng.random() < ready_chance, "corr": corr,
+                      "quantum": list(self.quantum)}
 
             # Drive
             dut.i_xoff.value = self.xoff
@@ -403,3 +422,14 @@ async def test_dead_heads_together(dut):
     await bench.run(3000, [0.5] * TC_COUNT, xoff_chance=0.2, cnp_chance=0.05, ready_chance=0.8)
     assert bench.dead_with_top > 100, f"{bench.dead_with_top} cycles with the top class among dead heads"
     assert bench.dead_paused > 100, f"{bench.dead_paused} cycles with a paused class among dead heads"
+
+
+@cocotb.test()
+async def test_quantum_writes(dut):
+    """A random quantum is written every 1 to 60 cycles under endless work in every class."""
+    bench = Bench(dut, 16, [1500, 4096, 9000, 300, 65535, 2048, 1, 20000])
+    await bench.start()
+    await bench.run(8000, [0.5] * TC_COUNT, xoff_chance=0.01, cnp_chance=0.02, ready_chance=0.9,
+                    quantum_writes=(1, 60))
+    assert bench.quantum_writes > 200, bench.quantum_writes
+    assert bench.grants > 3000, bench.grants
