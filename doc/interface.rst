@@ -467,11 +467,18 @@ Arbiter and PFC
 
 At most one of ``o_gnt_valid`` and ``o_cnp_valid`` is high in any cycle. A queued CNP request goes
 first, unless ``i_xoff[CNP_TC]`` is set. Otherwise the eight classes share
-the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. In a cycle in
-which no eligible class has credit left, every eligible class earns its quantum. A class is charged
-the allowance at grant and credited ``allowance - bytes`` at the completion. Over any window in which a
-set of classes stays backlogged and unpaused, the bytes granted to each class are proportional to its
-quantum within one quantum plus one allowance per class.
+the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. A class is
+backlogged while its ready list holds a node, whether or not its head is presented in that cycle.
+In a cycle in which no backlogged unpaused class has credit left, every backlogged unpaused class
+earns its quantum. A class is charged the allowance at grant and credited ``allowance - bytes`` at
+the completion. Over any window in which a set of classes stays backlogged and unpaused, the bytes
+granted to each class are proportional to its quantum within one quantum plus one allowance per
+class.
+
+The arbiter sees a class's backlog one cycle late. A class that gains its first node therefore
+joins the rounds from the next cycle, which it does with no credit, and a class that loses its last
+node can hold back a round for one cycle with the credit it had left. That round, and the grant that
+waits for it, come one cycle later.
 
 Within a class, QPs are granted in the order in which their nodes became eligible, that is in the
 order of their due cycles, where a node inserted after its due time counts as due in the cycle it is

@@ -240,28 +240,56 @@ module gv_tc_arb
   logic [TC_COUNT-1:0] positive_after_round;
   logic [TC_COUNT-1:0] from_turn_r;
 
-  // Eligible classes and the decision
+  // Backlogged classes, registered to keep the ready lists' counts off the decision. A class
+  // counts from the cycle after it gains a node until the cycle after it empties, so a class whose
+  // last node was granted can hold off a round for that one cycle.
+  logic [TC_COUNT-1:0] backlog_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+    end else begin
+      backlog_r <= i_class_backlog;
+    end
+  end
+
+  // Eligible and waiting classes, and the decision. A backlogged class whose head is not shown
+  // (refilling, say) still holds back a round while it has credit, and it earns in a round.
   logic [TC_COUNT-1:0] eligible;
+  logic [TC_COUNT-1:0] waiting;
+  logic [TC_COUNT-1:0] earning;
   logic [TC_COUNT-1:0] dead;
   logic [TC_COUNT-1:0] credit_pick;
   logic [TC_COUNT-1:0] round_pick;
   logic [TC_COUNT-1:0] grant_pick;
   logic send_cnp;
+  logic credit_any;
+  logic round_any;
+  logic waiting_credit;
   logic round;
   logic data_free;
   logic grant;
   tc_t grant_tc;
 
   assign eligible = i_head_valid & ~i_xoff & ~i_head_dead;
+  assign waiting = backlog_r & ~i_xoff;
+  assign earning = eligible | waiting;
   assign dead = i_head_valid & i_head_dead;
+
+  assign credit_any = (eligible & positive) != '0;
+  assign round_any = (eligible & positive_after_round) != '0;
+  assign waiting_credit = (waiting & positive) != '0;
   assign credit_pick = first_from(eligible & positive, from_turn_r);
-  assign round_pick = first_from(eligible & positive_after_round, from_turn_r);
+
+  // A round held back picks nothing, because the charge capture follows the pick
+  assign round_pick = waiting_credit ? '0 : first_from(
+      eligible & positive_after_round, from_turn_r
+  );
 
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
-  assign round = load_free && !send_cnp && (eligible != '0) && (credit_pick == '0);
-  assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
   assign data_free = load_free && !send_cnp;
-  assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
+  assign round = data_free && (eligible != '0) && !credit_any && !waiting_credit;
+  assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
 
   // The port's class comes from index trees beside the one-hot picks. They have their own copy
   // of the eligible classes, kept apart from the decision's, and masks from flops, so that the
@@ -511,6 +539,32 @@ module gv_tc_arb
     end
   end
 
+  // The grant flag again, with the charged class's carry-tree flags entering last. The terms for
+  // the other classes come from flops, and the flag picks the case of the charged class's signs.
+  logic [TC_COUNT-1:0] others;
+  logic credit_others;
+  logic round_others;
+  logic waiting_others;
+  logic charged_eligible;
+  logic charged_waiting;
+  logic grant_positive;
+  logic grant_neither;
+  logic grant_round;
+
+  assign others = ~charged_r;
+  assign credit_others = (eligible & others & positive_r) != '0;
+  assign round_others = (eligible & others & positive_after_round_r) != '0;
+  assign waiting_others = (waiting & others & positive_r) != '0;
+  assign charged_eligible = (eligible & charged_r) != '0;
+  assign charged_waiting = (waiting & charged_r) != '0;
+
+  assign grant_positive = credit_others || charged_eligible ||
+      (!waiting_others && !charged_waiting && round_others);
+  assign grant_neither = credit_others || (!waiting_others && round_others);
+  assign grant_round = grant_neither || (!waiting_others && charged_eligible && !charge_earned_r);
+  assign grant = data_free &&
+      (charge_positive ? grant_positive : (charge_round ? grant_round : grant_neither));
+
   // Next values: the class's value as it stands or less a quantum, picked by the decision. The
   // charged and the corrected class pick theirs once, before the class select.
   logic [TC_COUNT-1:0] earned;
@@ -524,7 +578,7 @@ module gv_tc_arb
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      earned[tc] = round && eligible[tc];
+      earned[tc] = round && earning[tc];
       if (corr_valid_r && (corr_tc_r == tc_t'(tc))) begin
         next[tc] = fix_next;
         less_negative[tc] = fix_less[SUM_W-1];
@@ -649,7 +703,22 @@ module gv_tc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charged_r));
 
   a_round_only_without_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(eligible & positive)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(earning & positive)));
+
+  a_earn_unpaused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (earned & i_xoff) == '0);
+
+  // A shown head belongs to a backlogged class
+  a_head_backlogged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_head_valid & ~i_class_backlog) == '0);
+
+  a_grant_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant == (data_free && (credit_any || (round_any && !waiting_credit))));
+
+  // A charge goes only to a class that was granted
+  a_charge_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (charged_r != '0) |-> $past(grant));
 
   a_grant_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -409,13 +409,17 @@ loaded from cycle ``t`` on.
 
 A queued CNP request is loaded first unless ``i_xoff[CNP_TC]`` is set. Otherwise the classes share by
 deficit round robin. A class is eligible when it has a ready head, is not paused and its head is not
-tombstoned. Each class has a signed deficit.
+tombstoned. A class is active when it is eligible, or when it is not paused and was backlogged in
+the cycle before (``i_class_backlog``). Each class has a signed deficit.
 
 * A grant goes to the first eligible class with a positive deficit, searching from the class granted
   last, so a class keeps the turn while its deficit is positive.
-* When no eligible class has a positive deficit, every eligible class earns its quantum in that cycle
+* When no active class has a positive deficit, every active class earns its quantum in that cycle
   (a round), and the grant goes to the first eligible class whose deficit is positive after the round.
   If none is, that cycle has no grant.
+* While an active class that is not eligible still has a positive deficit, no round starts. Its head
+  is on its way from the list or a dead head is being discarded, and an eligible class without
+  credit waits for it.
 * A grant charges the head's allowance. A completion adds ``allowance - bytes`` (``o_corr_delta`` of the
   wheel, two cycles after ``i_cpl``). The correction passes through a register and counts one cycle
   later, as if the completion had come a cycle later.
@@ -423,12 +427,25 @@ tombstoned. Each class has a signed deficit.
   credit nor debt. A paused class earns nothing in a round.
 * Deficits saturate at -(2^19 - 1) and 2^19, eight of the largest quanta either way.
 
+A class whose head buffer runs dry for a cycle or two while its list still holds nodes stays in
+the rounds that way. If the rounds followed the presented heads alone, such a class would miss the
+quantum of every round that fell in those cycles, and a round could start while it still held
+credit.
+
+The backlog vector is registered in the arbiter, which keeps the ready lists' counters off the
+decision. A class that gains its first node is active from the cycle after. It has no credit and
+no head in its first cycle, so it only misses a round that falls in that cycle. A class whose last
+node was granted stays active for one more cycle, and if it had credit left, it holds off a round
+for that cycle, so the next grant can come one cycle later.
+
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
 sign bit of the stored value. Each flag vector goes through two one-hot picks side by side, one over
 the classes from the turn on and one over all of them, so the inputs reach ``o_grant_pop`` through a
-handful of gate levels and no adder sits between them. ``o_grant_tc`` does not encode the pick. It
-comes from four index trees of halves (credit from the turn on, credit, round from the turn on,
+handful of gate levels and no adder sits between them. The grant flag is worked out from the other
+classes' flags and the active classes for each value of the charged class's flags, which come from
+carry trees, and those flags select the result at the end. ``o_grant_tc`` does not encode the pick.
+It comes from four index trees of halves (credit from the turn on, credit, round from the turn on,
 round) over a second copy of the eligible classes, so the fanout of the pick into the payload and
 the debts stays off the output path.
 
@@ -481,6 +498,9 @@ that counts for the same class in ``t+1`` would leave -9,100.
    * - ``quantum_r``, ``cnp_class_r``
      - 128 + 8
      - Copies of the quanta and of the one-hot CNP class
+   * - ``backlog_r``
+     - 8
+     - Backlog of each class in the last cycle
 
 After a class has earned its quantum, its flag for a round in the next cycle is its own sign rather
 than the sign after a second quantum. This saves an adder per class. It only matters in a round
@@ -612,7 +632,8 @@ Ports
      - Head of the CNP request queue, popped when it is loaded
    * - ``i_head_*[8]``, ``i_class_backlog[8]``, ``i_head_dead[8]``
      - in
-     - Ready heads from the wheel, with their tombstone marks
+     - Ready heads from the wheel, with their tombstone marks, and the classes with any node in
+       their ready list, head buffer or refill
    * - ``o_grant_pop``, ``o_grant_tc``, ``o_discard_pop``, ``o_discard_tc``, ``i_discard_ready``
      - out/in
      - Pops to the wheel
@@ -684,9 +705,10 @@ they arrive), two paused classes walked while two other classes are granted, and
 other classes need a refill in every cycle.
 
 ``dv/unit/tc_arb`` runs the arbiter alone against a cycle model of the rules above, written in
-Python. Heads, pauses, tombstones, CNP requests, corrections and the output handshakes are random,
-and every cycle the bench compares the pops, the presented transfer and all eight deficits with
-the model. ``dv/unit/sweeper`` checks the sweeper against the visit schedule: visit ``n`` is offered
+Python. Heads, pauses, tombstones, CNP requests, corrections, quanta and the output handshakes are
+random, and every cycle the bench compares the pops, the presented transfer and all eight deficits
+with the model. The bench can also hide a class's head while the class stays backlogged, as while
+its buffer refills. ``dv/unit/sweeper`` checks the sweeper against the visit schedule: visit ``n`` is offered
 in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)``.
 
 .. list-table:: Results
@@ -759,6 +781,13 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
      - Deficits saturate at -(2^25 - 1) and recover, as modelled
    * - Arbiter, eight backlogged classes, quanta 1,000 to 8,000, allowances up to 1,000
      - Byte shares within one quantum and one allowance, a grant in every cycle
+   * - The same with every head hidden for 0 to 3 cycles after each grant of its class
+     - Byte shares within one quantum and one allowance
+   * - Arbiter against its model, heads hidden for 0 to 3 cycles after each grant, 6,000 cycles
+     - Every pop, transfer and deficit as modelled
+   * - Two classes, quanta 1,000, allowances 600, the head of class 1 hidden for 40 cycles
+     - Class 1 earns 1,000 in the first round, no round and no grant while it holds that credit,
+       then two grants of class 1
    * - Arbiter with a random ``QUANTUM[c]`` written every 1 to 60 cycles, 8,000 cycles
      - Every pop, transfer and deficit as modelled
    * - Arbiter with the fatal flag set after 2,000 cycles, output taken 30% of the time

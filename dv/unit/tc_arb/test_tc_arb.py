@@ -56,8 +56,10 @@ class Model:
     """The arbiter rules of the unit page, cycle by cycle.
 
     A grant goes to the first eligible class with credit, searching from the class granted
-    last. Without one, every eligible class earns its quantum and the grant goes to the first
-    eligible class with credit after the round. The flag for a second round in a row is the
+    last. A class is active when it is eligible, or when it is unpaused and was backlogged in
+    the cycle before, shown head or not. Without an eligible class with credit, and with no
+    active class holding credit, every active class earns its quantum and the grant goes to the
+    first eligible class with credit after the round. The flag for a second round in a row is the
     deficit's own sign after a class earned. A grant's allowance counts in the flags of the next
     cycle and enters the stored deficit in that cycle's update. A correction counts one cycle
     after its input. After a fatal error nothing is loaded, and a transfer already presented waits
@@ -78,6 +80,7 @@ class Model:
         self.out = None
         self.ready = False
         self.correction = None
+        self.backlog = 0
 
     def flags(self):
         """Flags of this cycle. The class charged in the last cycle has them from its deficit less
@@ -105,9 +108,11 @@ class Model:
         flags = self.flags()
         positive = sum(1 << tc for tc in range(TC_COUNT) if flags[0][tc])
         after_round = sum(1 << tc for tc in range(TC_COUNT) if flags[1][tc])
+        active = eligible | (self.backlog & ~xoff)
         credit = first_from(eligible & positive, self.turn)
-        round_pick = first_from(eligible & after_round, self.turn)
-        round_ = load_free and not send_cnp and eligible != 0 and credit is None
+        held = (active & positive) != 0
+        round_pick = None if held else first_from(eligible & after_round, self.turn)
+        round_ = load_free and not send_cnp and eligible != 0 and credit is None and not held
         grant_tc = credit if credit is not None else round_pick
         grant = load_free and not send_cnp and grant_tc is not None
         discard_tc = first_from(dead, 0)
@@ -136,7 +141,7 @@ class Model:
         else:
             self.charge = None
         for tc in range(TC_COUNT):
-            earned = round_ and bool(eligible >> tc & 1)
+            earned = round_ and bool(active >> tc & 1)
             value = self.deficit[tc]
             quantum = self.quantum[tc]
             if charge is not None and charge[0] == tc and not (correction and correction[0] == tc):
@@ -156,6 +161,7 @@ class Model:
             self.after_round[tc] = value > 0 if earned else value + quantum > 0
             self.deficit[tc] = min(DEFICIT_MAX, max(DEFICIT_MIN, value))
         self.quantum = list(inputs["quantum"])
+        self.backlog = inputs["backlog"]
         self.ready = True
         return decision
 
@@ -192,6 +198,8 @@ class Bench:
         self.dead_with_top = 0
         self.dead_paused = 0
         self.next_write = 0
+        self.hidden_until = [0] * TC_COUNT
+        self.trace = []
         self.quantum_writes = 0
 
     def node(self, tc):
@@ -230,7 +238,9 @@ class Bench:
         return (tc, delta)
 
     async def run(self, cycles, fill, xoff_chance=0.0, cnp_chance=0.0, ready_chance=1.0,
-                  fatal_at=None, quantum_writes=None):
+                  fatal_at=None, quantum_writes=None, refill_gap=None, hide=None):
+        """A head is hidden while its class stays backlogged, as while the ready lists refill its
+        buffer, for refill_gap cycles after each pop of its class, or while hide(cycle, tc)."""
         dut = self.dut
         for cycle in range(cycles):
             await FallingEdge(dut.i_clk)
@@ -249,7 +259,9 @@ class Bench:
                 self.quantum_writes += 1
                 dut.i_cfg.value = pack_cfg({"enable": 1, "quantum": self.quantum,
                                             "cnp_tc": self.cnp_tc})
-            heads = [queue[0] if queue else None for queue in self.queues]
+            heads = [queue[0] if queue and cycle >= self.hidden_until[tc]
+                     and not (hide and hide(cycle, tc)) else None
+                     for tc, queue in enumerate(self.queues)]
             backlog = sum(1 << tc for tc in range(TC_COUNT) if self.queues[tc])
             dead = [tc for tc in range(TC_COUNT) if heads[tc] and heads[tc]["dead"]]
             if len(dead) > 1 and TC_COUNT - 1 in dead:
@@ -336,6 +348,8 @@ class Bench:
                 self.cnp_queue.popleft()
             if expected["grant"]:
                 node = self.queues[expected["grant_tc"]].popleft()
+                if refill_gap:
+                    self.hidden_until[node["tc"]] = cycle + 1 + self.rng.randint(*refill_gap)
                 self.granted_bytes[node["tc"]] += node["allowance"]
                 self.grants += 1
                 self.outstanding.append((node["tc"], node["allowance"]))
@@ -350,13 +364,16 @@ class Bench:
             await RisingEdge(dut.i_clk)
             await ReadOnly()
             debts = int(dut.debt_r.value)
+            deficits = []
             for tc in range(TC_COUNT):
                 raw = debts >> (DEBT_BITS * tc) & ((1 << DEBT_BITS) - 1)
                 debt = raw - (1 << DEBT_BITS) if raw >> (DEBT_BITS - 1) else raw
                 self.lowest = min(self.lowest, -debt)
                 self.highest = max(self.highest, -debt)
+                deficits.append(-debt)
                 assert -debt == self.model.deficit[tc], (
                     f"cycle {cycle}: class {tc} deficit {-debt} != {self.model.deficit[tc]}")
+            self.trace.append((actual["grant_tc"], deficits))
 
 
 @cocotb.test()
@@ -379,6 +396,18 @@ async def test_model_saturation(dut):
     assert bench.highest == DEFICIT_MAX, bench.highest
 
 
+def check_shares(bench, quantum, largest_allowance):
+    """Granted bytes are rounds times the quantum less the deficit, which stays within one
+    quantum and one allowance."""
+    whole = sum(bench.granted_bytes)
+    spread = sum(q + largest_allowance for q in quantum)
+    for tc in range(TC_COUNT):
+        share = bench.granted_bytes[tc] / whole
+        expected = quantum[tc] / sum(quantum)
+        bound = (quantum[tc] + largest_allowance + expected * spread) / whole
+        assert abs(share - expected) <= bound, f"class {tc}: {share:.4f} vs {expected:.4f}"
+
+
 @cocotb.test()
 async def test_shares(dut):
     """Backlogged unpaused classes share bytes by their quanta, one grant in every cycle."""
@@ -389,16 +418,21 @@ async def test_shares(dut):
     # Corrections of exactly the allowance keep the bytes equal to the charges
     bench.correction = lambda: None
     await bench.run(40000, [1.0] * TC_COUNT)
-    whole = sum(bench.granted_bytes)
-    for tc in range(TC_COUNT):
-        share = bench.granted_bytes[tc] / whole
-        expected = quantum[tc] / sum(quantum)
-        # Granted bytes are rounds times the quantum less the deficit, which stays within one
-        # quantum and one allowance
-        spread = sum(q + 1000 for q in quantum)
-        bound = (quantum[tc] + 1000 + expected * spread) / whole
-        assert abs(share - expected) <= bound, f"class {tc}: {share:.4f} vs {expected:.4f}"
+    check_shares(bench, quantum, 1000)
     assert bench.idle_eligible == 0, f"{bench.idle_eligible} cycles without a grant"
+
+
+@cocotb.test()
+async def test_shares_refilling(dut):
+    """The same shares while every class's head disappears for up to 3 cycles after each of its
+    grants, as while its buffer refills, and the classes stay backlogged."""
+    quantum = [1000, 2000, 3000, 4000, 5000, 6000, 7000, 8000]
+    bench = Bench(dut, 19, quantum, dead_chance=0.0, allowance=lambda rng: rng.randrange(64, 1001))
+    await bench.start()
+    bench.correction = lambda: None
+    await bench.run(40000, [1.0] * TC_COUNT, refill_gap=(0, 3))
+    check_shares(bench, quantum, 1000)
+    assert bench.grants > 30000, bench.grants
 
 
 @cocotb.test()
@@ -419,7 +453,7 @@ async def test_dead_heads_together(dut):
     """Dead heads in several classes at once, the top class and paused classes among them."""
     bench = Bench(dut, 15, [1500, 4096, 9000, 300, 65535, 2048, 1, 20000], dead_chance=0.5)
     await bench.start()
-    await bench.run(3000, [0.5] * TC_COUNT, xoff_chance=0.2, cnp_chance=0.05, ready_chance=0.8)
+    await bench.run(8000, [0.5] * TC_COUNT, xoff_chance=0.2, cnp_chance=0.05, ready_chance=0.8)
     assert bench.dead_with_top > 100, f"{bench.dead_with_top} cycles with the top class among dead heads"
     assert bench.dead_paused > 100, f"{bench.dead_paused} cycles with a paused class among dead heads"
 
@@ -433,3 +467,41 @@ async def test_quantum_writes(dut):
                     quantum_writes=(1, 60))
     assert bench.quantum_writes > 200, bench.quantum_writes
     assert bench.grants > 3000, bench.grants
+
+
+@cocotb.test()
+async def test_model_refilling(dut):
+    """Random traffic whose heads disappear for up to 3 cycles after each grant of their class, as
+    while the ready lists refill a buffer, against the model."""
+    bench = Bench(dut, 17, [1500, 4096, 9000, 300, 65535, 2048, 1, 20000])
+    await bench.start()
+    await bench.run(6000, [0.3, 0.2, 0.1, 0.15, 0.05, 0.2, 0.1, 0.1], xoff_chance=0.02,
+                    cnp_chance=0.05, ready_chance=0.8, refill_gap=(0, 3))
+    assert bench.grants > 1500, bench.grants
+
+
+@cocotb.test()
+async def test_refilling_head(dut):
+    """Two backlogged classes, quanta 1,000 and allowances 600. The head of class 1 is hidden
+    for its first 40 cycles. It earns its quantum in the first round all the same, and while it
+    holds that credit class 0 gets no new round."""
+    bench = Bench(dut, 18, [1000] * TC_COUNT, dead_chance=0.0, allowance=lambda rng: 600)
+    await bench.start()
+    bench.correction = lambda: None
+    hidden = 40
+    await bench.run(80, [1.0, 1.0] + [0.0] * (TC_COUNT - 2),
+                    hide=lambda cycle, tc: tc == 1 and cycle < hidden)
+    grants = [grant for grant, _ in bench.trace]
+    class_one = [deficits[1] for _, deficits in bench.trace]
+    class_zero = [deficits[0] for _, deficits in bench.trace]
+
+    # Cycle 0 decides nothing. The round of cycle 1 gives both classes 1,000, class 0 spends it
+    # in two grants of 600, and no round follows while class 1 still holds its quantum.
+    assert grants[:3] == [None, 0, 0], grants[:3]
+    assert all(grant is None for grant in grants[3:hidden]), grants[3:hidden]
+    assert class_one[1:hidden] == [1000] * (hidden - 1), class_one[:hidden]
+    assert class_zero[3:hidden] == [-200] * (hidden - 3), class_zero[:hidden]
+
+    # Shown again, class 1 is granted twice on its credit before the next round
+    assert grants[hidden:hidden + 2] == [1, 1], grants[hidden:hidden + 4]
+    assert grants.count(1) >= 10 and grants.count(0) >= 10, grants
