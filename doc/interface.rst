@@ -513,12 +513,15 @@ which the block takes it, before its context is read, and does this to a valid Q
 * A ``t_next`` before ``now - SLACK`` is raised to ``now - SLACK``. This has no effect on pacing,
   because every use of ``t_next`` takes the maximum with ``now - SLACK`` or ``now``, but it keeps
   ``t_next`` within half the wrap of the current time.
-* If the age of ``t_last_cnp`` is at least ``NP_INTERVAL``, ``np_stale`` is set. If a CE mark of the
-  same QP is handled between the visit's read and its write, the visit leaves the NP fields alone.
+* If the age of ``t_last_cnp`` is at least ``NP_INTERVAL`` and below 2^15, ``np_stale`` is set. If a
+  CE mark of the same QP is handled between the visit's read and its write, the visit leaves the NP
+  fields alone.
 
-The limit on ``NP_INTERVAL`` comes from the sweep. A QP is visited again within ``7 * 2^12`` ticks
-(see below), and the age of ``t_last_cnp`` is read modulo 2^16, so a visit sets ``np_stale`` before
-the age wraps back below ``NP_INTERVAL`` only while ``NP_INTERVAL + 7 * 2^12 <= 2^16``.
+An age of 2^15 or more is left alone because it can be the stamp of a younger CE mark that was
+handled first. The limit on ``NP_INTERVAL`` follows from this. A QP is visited again within
+``7 * 2^12`` ticks (see below), so some visit finds an age between ``NP_INTERVAL`` and 2^15 only
+while ``NP_INTERVAL + 7 * 2^12 <= 2^15``. A mark more than 2^16 ticks after the last CNP request
+then still finds ``np_stale`` set, although its age read modulo 2^16 can be small.
 
 The rule ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)`` (three eighths of the tick wrap) and
 ``SLACK < 2^12`` keep every stored tick within half the wrap of the current time, with a margin for
@@ -759,7 +762,7 @@ Reads never fail at a mapped address. Fields not listed read as zero and ignore 
      - RW S
    * - 0x080
      - ``NP_INTERVAL``
-     - 15:0 CNP suppression interval in ticks, at most 36,864
+     - 15:0 CNP suppression interval in ticks, at most 4,096
      - 32
      - RW
    * - 0x084

@@ -50,9 +50,9 @@ package gv_reg_pkg;
   // 2^15 to keep the leftover age plus that gap below the wrap.
   localparam logic [15:0] TIMER_MAX = 16'h8000;
   localparam logic [3:0] ALPHA_GAIN_MAX = 4'd10;
-  // Ages are read modulo 2^16 and the sweep visits a QP within 7 * 2^12 ticks, so np_stale is
-  // set before the age of t_last_cnp wraps below the interval only up to 2^16 - 7 * 2^12.
-  localparam logic [15:0] NP_INTERVAL_MAX = 16'd36864;
+  // A visit sets np_stale only while the CNP age is below 2^15, and a QP is visited within
+  // 7 * 2^12 ticks, so a visit falls between the interval and 2^15 only up to 2^15 - 7 * 2^12.
+  localparam logic [15:0] NP_INTERVAL_MAX = 16'd4096;
 
   // Interrupt bits
   localparam int IRQ_FATAL = 0;

@@ -103,7 +103,7 @@
 #define GV_NP_INTERVAL           0x080u
 #define GV_NP_INTERVAL_MASK      0x0000FFFFu
 #define GV_NP_INTERVAL_RESET     32u
-#define GV_NP_INTERVAL_MAX       36864u
+#define GV_NP_INTERVAL_MAX       4096u
 
 #define GV_HOLDOFF               0x084u
 #define GV_HOLDOFF_MASK          0x0000FFFFu

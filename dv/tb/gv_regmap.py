@@ -15,7 +15,7 @@ TB_SHIFT_MAX = 10
 ALPHA_GAIN_MAX = 10
 SLACK_LIMIT = 4096
 TIMER_MAX = 1 << 15
-NP_INTERVAL_MAX = (1 << 16) - 7 * (1 << 12)
+NP_INTERVAL_MAX = (1 << 15) - 7 * (1 << 12)
 
 COUNTERS = [
     "CE_RX",

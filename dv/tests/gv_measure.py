@@ -4,7 +4,7 @@ import heapq
 import random
 from collections import deque
 
-from gv_regmap import BUILDS, OP_CREATE
+from gv_regmap import BUILDS, NP_INTERVAL_MAX, OP_CREATE
 
 
 def tpb_for(build, tb_shift, clock_mhz=600):
@@ -103,7 +103,7 @@ async def rx_throughput(test, qp_count, cycles, seed):
     # The sweep rule needs a longer tick above 1,024 QPs
     tb_shift = 2 if qp_count <= 1024 else 4
     await test.standard_setup(qp_count=max(qp_count, 16), tb_shift=tb_shift, timer=16)
-    await env.configure(HOLDOFF=8, NP_INTERVAL=4 * qp_count + 64)
+    await env.configure(HOLDOFF=8, NP_INTERVAL=min(4 * qp_count + 64, NP_INTERVAL_MAX))
     await create_many(test, range(qp_count))
     rng = random.Random(seed)
     # Warm every line, then measure
@@ -132,7 +132,7 @@ async def rx_cut_throughput(test, qp_count, cycles, seed):
     tb_shift = 2 if qp_count <= 1024 else 4
     holdoff = max(1, 32 >> tb_shift)
     await test.standard_setup(qp_count=max(qp_count, 16), tb_shift=tb_shift, timer=16)
-    await env.configure(HOLDOFF=holdoff, NP_INTERVAL=4 * qp_count + 64)
+    await env.configure(HOLDOFF=holdoff, NP_INTERVAL=min(4 * qp_count + 64, NP_INTERVAL_MAX))
     await create_many(test, range(qp_count))
     rng = random.Random(seed)
     for qpn in range(qp_count):

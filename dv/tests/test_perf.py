@@ -5,6 +5,7 @@ import pyuvm
 from gv_env import GvTest, read_int
 from gv_measure import (check_grant_slots, create_many, create_paced, drain_paced, one_slot_grants,
                         pacing_accuracy, rate_for_interval, rx_throughput, tpb_for, watch_grant_slots)
+from gv_regmap import NP_INTERVAL_MAX
 
 
 @pyuvm.test()
@@ -144,7 +145,7 @@ class RxCutLimit(GvTest):
         count = self.qp_count
         tb_shift = 2 if count <= 1024 else 4
         await self.standard_setup(qp_count=count, tb_shift=tb_shift, timer=64)
-        await env.configure(NP_INTERVAL=4 * count + 64)
+        await env.configure(NP_INTERVAL=min(4 * count + 64, NP_INTERVAL_MAX))
         await create_many(self, sorted(range(count), key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
         self.outcomes = {}
         record_cnp_outcomes(env.model, self.outcomes)
