@@ -470,15 +470,21 @@ first, unless ``i_xoff[CNP_TC]`` is set. Otherwise the eight classes share
 the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. A class is
 backlogged while its ready list holds a node, whether or not its head is presented in that cycle.
 In a cycle in which no backlogged unpaused class has credit left, every backlogged unpaused class
-earns its quantum. A class is charged the allowance at grant and credited ``allowance - bytes`` at
-the completion. Over any window in which a set of classes stays backlogged and unpaused, the bytes
-granted to each class are proportional to its quantum within one quantum plus one allowance per
-class.
+earns its quantum (a round). A class is charged the allowance at grant and credited
+``allowance - bytes`` at the completion.
+
+The grant port does not wait for a round. While a backlogged unpaused class whose head is not
+presented (its head buffer refilling, say) still has credit, no round starts, and if no presented
+class has credit, the grant goes to a presented class that would have credit after the round. Such
+a grant counts against that class's next quantum. Over any window in which a set of classes stays
+backlogged and unpaused, the bytes granted to each class are therefore proportional to its quantum
+within two quanta plus one allowance per class. For example, with quanta of 1,000 and allowances of
+600, a class with a deficit of -200 is granted while another class waits for its head with credit
+left. Its deficit goes to -800, and the next round brings it back to 200.
 
 The arbiter sees a class's backlog one cycle late. A class that gains its first node therefore
 joins the rounds from the next cycle, which it does with no credit, and a class that loses its last
-node can hold back a round for one cycle with the credit it had left. That round, and the grant that
-waits for it, come one cycle later.
+node can hold back a round for one cycle with the credit it had left.
 
 Within a class, QPs are granted in the order in which their nodes became eligible, that is in the
 order of their due cycles, where a node inserted after its due time counts as due in the cycle it is

@@ -254,7 +254,9 @@ module gv_tc_arb
   end
 
   // Eligible and waiting classes, and the decision. A backlogged class whose head is not shown
-  // (refilling, say) still holds back a round while it has credit, and it earns in a round.
+  // (refilling, say) earns in a round and holds back a round while it has credit. The port does
+  // not idle meanwhile: an eligible class that would have credit after a round is granted, and
+  // the grant counts against its next quantum.
   logic [TC_COUNT-1:0] eligible;
   logic [TC_COUNT-1:0] waiting;
   logic [TC_COUNT-1:0] earning;
@@ -280,16 +282,13 @@ module gv_tc_arb
   assign round_any = (eligible & positive_after_round) != '0;
   assign waiting_credit = (waiting & positive) != '0;
   assign credit_pick = first_from(eligible & positive, from_turn_r);
-
-  // A round held back picks nothing, because the charge capture follows the pick
-  assign round_pick = waiting_credit ? '0 : first_from(
-      eligible & positive_after_round, from_turn_r
-  );
+  assign round_pick = first_from(eligible & positive_after_round, from_turn_r);
 
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
   assign data_free = load_free && !send_cnp;
   assign round = data_free && (eligible != '0) && !credit_any && !waiting_credit;
   assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
+  assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
 
   // The port's class comes from index trees beside the one-hot picks. They have their own copy
   // of the eligible classes, kept apart from the decision's, and masks from flops, so that the
@@ -539,32 +538,6 @@ module gv_tc_arb
     end
   end
 
-  // The grant flag again, with the charged class's carry-tree flags entering last. The terms for
-  // the other classes come from flops, and the flag picks the case of the charged class's signs.
-  logic [TC_COUNT-1:0] others;
-  logic credit_others;
-  logic round_others;
-  logic waiting_others;
-  logic charged_eligible;
-  logic charged_waiting;
-  logic grant_positive;
-  logic grant_neither;
-  logic grant_round;
-
-  assign others = ~charged_r;
-  assign credit_others = (eligible & others & positive_r) != '0;
-  assign round_others = (eligible & others & positive_after_round_r) != '0;
-  assign waiting_others = (waiting & others & positive_r) != '0;
-  assign charged_eligible = (eligible & charged_r) != '0;
-  assign charged_waiting = (waiting & charged_r) != '0;
-
-  assign grant_positive = credit_others || charged_eligible ||
-      (!waiting_others && !charged_waiting && round_others);
-  assign grant_neither = credit_others || (!waiting_others && round_others);
-  assign grant_round = grant_neither || (!waiting_others && charged_eligible && !charge_earned_r);
-  assign grant = data_free &&
-      (charge_positive ? grant_positive : (charge_round ? grant_round : grant_neither));
-
   // Next values: the class's value as it stands or less a quantum, picked by the decision. The
   // charged and the corrected class pick theirs once, before the class select.
   logic [TC_COUNT-1:0] earned;
@@ -714,7 +687,7 @@ module gv_tc_arb
 
   a_grant_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant == (data_free && (credit_any || (round_any && !waiting_credit))));
+      grant == (data_free && (credit_any || round_any)));
 
   // A charge goes only to a class that was granted
   a_charge_granted :
@@ -722,7 +695,7 @@ module gv_tc_arb
 
   a_grant_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> (positive[grant_tc] || (round && positive_after_round[grant_tc])));
+      grant |-> (positive[grant_tc] || positive_after_round[grant_tc]));
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

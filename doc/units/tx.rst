@@ -418,8 +418,10 @@ the cycle before (``i_class_backlog``). Each class has a signed deficit.
   (a round), and the grant goes to the first eligible class whose deficit is positive after the round.
   If none is, that cycle has no grant.
 * While an active class that is not eligible still has a positive deficit, no round starts. Its head
-  is on its way from the list or a dead head is being discarded, and an eligible class without
-  credit waits for it.
+  is on its way from the list or a dead head is being discarded. If no eligible class has a positive
+  deficit meanwhile, the grant goes to the first eligible class whose deficit would be positive
+  after a round, and nobody earns. That grant is charged as usual, so it counts against the class's
+  next quantum, and the grant port does not idle.
 * A grant charges the head's allowance. A completion adds ``allowance - bytes`` (``o_corr_delta`` of the
   wheel, two cycles after ``i_cpl``). The correction passes through a register and counts one cycle
   later, as if the completion had come a cycle later.
@@ -430,21 +432,23 @@ the cycle before (``i_class_backlog``). Each class has a signed deficit.
 A class whose head buffer runs dry for a cycle or two while its list still holds nodes stays in
 the rounds that way. If the rounds followed the presented heads alone, such a class would miss the
 quantum of every round that fell in those cycles, and a round could start while it still held
-credit.
+credit. Waiting for it without a grant would cost grant slots instead, because a class granted in
+every cycle can run dry when other classes' refills come first. A grant taken ahead of a round
+leaves a deficit above minus one quantum less one allowance, which is where the specification's
+bound of two quanta plus one allowance comes from.
 
 The backlog vector is registered in the arbiter, which keeps the ready lists' counters off the
 decision. A class that gains its first node is active from the cycle after. It has no credit and
 no head in its first cycle, so it only misses a round that falls in that cycle. A class whose last
 node was granted stays active for one more cycle, and if it had credit left, it holds off a round
-for that cycle, so the next grant can come one cycle later.
+for that cycle.
 
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
 sign bit of the stored value. Each flag vector goes through two one-hot picks side by side, one over
 the classes from the turn on and one over all of them, so the inputs reach ``o_grant_pop`` through a
-handful of gate levels and no adder sits between them. The grant flag is worked out from the other
-classes' flags and the active classes for each value of the charged class's flags, which come from
-carry trees, and those flags select the result at the end. ``o_grant_tc`` does not encode the pick.
+handful of gate levels and no adder sits between them. The active classes only decide whether a
+round is earned, which reaches the debts and not the ports. ``o_grant_tc`` does not encode the pick.
 It comes from four index trees of halves (credit from the turn on, credit, round from the turn on,
 round) over a second copy of the eligible classes, so the fanout of the pick into the payload and
 the debts stays off the output path.
@@ -786,8 +790,8 @@ in cycle ``max(start + (n + 1) * SWEEP_INTERVAL, acceptance of visit n - 1 + 1)`
    * - Arbiter against its model, heads hidden for 0 to 3 cycles after each grant, 6,000 cycles
      - Every pop, transfer and deficit as modelled
    * - Two classes, quanta 1,000, allowances 600, the head of class 1 hidden for 40 cycles
-     - Class 1 earns 1,000 in the first round, no round and no grant while it holds that credit,
-       then two grants of class 1
+     - Class 1 earns 1,000 in the first round. No round follows while it holds that credit, class 0
+       takes two grants against its next quantum and waits at -1,400, then class 1 is granted twice
    * - Arbiter with a random ``QUANTUM[c]`` written every 1 to 60 cycles, 8,000 cycles
      - Every pop, transfer and deficit as modelled
    * - Arbiter with the fatal flag set after 2,000 cycles, output taken 30% of the time

@@ -59,7 +59,9 @@ class Model:
     last. A class is active when it is eligible, or when it is unpaused and was backlogged in
     the cycle before, shown head or not. Without an eligible class with credit, and with no
     active class holding credit, every active class earns its quantum and the grant goes to the
-    first eligible class with credit after the round. The flag for a second round in a row is the
+    first eligible class with credit after the round. While an active class without a shown head
+    holds credit, there is no round, and the grant goes to the first eligible class that would
+    have credit after one. The flag for a second round in a row is the
     deficit's own sign after a class earned. A grant's allowance counts in the flags of the next
     cycle and enters the stored deficit in that cycle's update. A correction counts one cycle
     after its input. After a fatal error nothing is loaded, and a transfer already presented waits
@@ -111,7 +113,7 @@ class Model:
         active = eligible | (self.backlog & ~xoff)
         credit = first_from(eligible & positive, self.turn)
         held = (active & positive) != 0
-        round_pick = None if held else first_from(eligible & after_round, self.turn)
+        round_pick = first_from(eligible & after_round, self.turn)
         round_ = load_free and not send_cnp and eligible != 0 and credit is None and not held
         grant_tc = credit if credit is not None else round_pick
         grant = load_free and not send_cnp and grant_tc is not None
@@ -484,7 +486,8 @@ async def test_model_refilling(dut):
 async def test_refilling_head(dut):
     """Two backlogged classes, quanta 1,000 and allowances 600. The head of class 1 is hidden
     for its first 40 cycles. It earns its quantum in the first round all the same, and while it
-    holds that credit class 0 gets no new round."""
+    holds that credit no round starts. Class 0 is granted ahead of the next round only while it
+    would have credit after it."""
     bench = Bench(dut, 18, [1000] * TC_COUNT, dead_chance=0.0, allowance=lambda rng: 600)
     await bench.start()
     bench.correction = lambda: None
@@ -495,12 +498,14 @@ async def test_refilling_head(dut):
     class_one = [deficits[1] for _, deficits in bench.trace]
     class_zero = [deficits[0] for _, deficits in bench.trace]
 
-    # Cycle 0 decides nothing. The round of cycle 1 gives both classes 1,000, class 0 spends it
-    # in two grants of 600, and no round follows while class 1 still holds its quantum.
-    assert grants[:3] == [None, 0, 0], grants[:3]
-    assert all(grant is None for grant in grants[3:hidden]), grants[3:hidden]
+    # Cycle 0 decides nothing. The round of cycle 1 gives both classes 1,000, and class 0 spends
+    # it in two grants of 600. No round follows while class 1 holds its quantum. Class 0 takes two
+    # more grants against its next quantum (-200 + 1,000 and -800 + 1,000 are positive) and then
+    # waits at -1,400.
+    assert grants[:5] == [None, 0, 0, 0, 0], grants[:5]
+    assert all(grant is None for grant in grants[5:hidden]), grants[5:hidden]
     assert class_one[1:hidden] == [1000] * (hidden - 1), class_one[:hidden]
-    assert class_zero[3:hidden] == [-200] * (hidden - 3), class_zero[:hidden]
+    assert class_zero[5:hidden] == [-1400] * (hidden - 5), class_zero[:hidden]
 
     # Shown again, class 1 is granted twice on its credit before the next round
     assert grants[hidden:hidden + 2] == [1, 1], grants[hidden:hidden + 4]
