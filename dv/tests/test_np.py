@@ -178,18 +178,22 @@ class NpIntervalLimit(GvTest):
             env.send_rx(qpn, ecn=3, at=first[qpn] + gap)
         while bench.rx.busy():
             await env.cycles(100)
-        await env.drain()
+        await env.cycles(500)
 
         marks = {}
         for cycle, item in bench.rx_seen:
             marks.setdefault(item["qpn"], []).append(cycle)
         requests = {qpn: sum(1 for _, out in bench.cnp_out if out == qpn) for qpn in qpns}
-        ages = sorted(marks[qpn][1] - marks[qpn][0] for qpn in qpns)
-        self.logger.info(f"second marks {ages[0]} to {ages[-1]} ticks after the first, requests {requests}")
-        if ages[0] < limit:
-            bench.fail(f"a second mark only {ages[0]} ticks after the first")
-        late = [qpn for qpn in qpns if requests[qpn] != 2]
+        ages = {qpn: marks[qpn][1] - marks[qpn][0] for qpn in qpns}
+        self.logger.info(f"second marks {min(ages.values())} to {max(ages.values())} ticks after the first, "
+                         f"requests {requests}")
+        if min(ages.values()) < limit:
+            bench.fail(f"a second mark only {min(ages.values())} ticks after the first")
+        late = {qpn: (marks[qpn][1], ages[qpn]) for qpn in qpns if requests[qpn] != 2}
         if late:
-            bench.fail(f"{sum(requests.values())} CNP requests for 32 marks, QPs {late} without two")
+            bench.fail(f"{sum(requests.values())} CNP requests for 32 marks; without a second request "
+                       f"(QP: second mark's cycle, ticks after the first) {late}")
+        env.check()
+        await env.drain()
         await read_all(env, qpns)
         await env.check_counters()
