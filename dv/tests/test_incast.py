@@ -1,6 +1,4 @@
-"""CE incast over QPs that are mostly not resident, with transmit work and commands beside it."""
-
-import os
+"""CE incast over QPs spread across twice as many QPNs as cache lines, with transmit work and commands."""
 
 import pyuvm
 
@@ -136,12 +134,10 @@ async def transmit_work(env, qpns, rng, cycles, every=100, count=3, each_period=
             await env.cycles(1)
 
 
-async def finish(test, switch, qpns, watch=None, limit=80000):
+async def finish(test, switch, qpns, limit=80000):
     env = test.env
     bench = env.bench
     switch["on"] = False
-    if watch is not None:
-        watch.active = False
     try:
         await env.drain(limit=limit)
     except AssertionError:
@@ -165,8 +161,8 @@ async def finish(test, switch, qpns, watch=None, limit=80000):
 
 @pyuvm.test()
 class IncastPortsOpen(GvTest):
-    """A CE mark every cycle over 48 QPs that mostly miss, with work for three of them every 100
-    cycles and a read command every 2,000: completions, doorbells and commands keep moving."""
+    """A CE mark every cycle over 48 QPs, with work for three of them every 100 cycles and a read
+    command every 2,000: completions, doorbells and commands keep moving."""
 
     async def body(self):
         env = self.env
@@ -177,7 +173,7 @@ class IncastPortsOpen(GvTest):
             env.engine.configure(qpn, packet=1024)
         bench.store.read_latency = READS
         watch = ReadyWatch(env)
-        watch.limit = None if os.environ.get("GV_INCAST_FIGURES") else PORT_LIMIT
+        watch.limit = PORT_LIMIT
         switch = start_incast(env, qpns, rng)
         commands = []
 
