@@ -343,7 +343,9 @@ the four cycles.
 
 A sweep ignores an NP time that lies after its own stamp. That happens when a younger lane F event
 wrote the line first, and without the check the wrapped age would set ``np_stale`` for the older
-CE that still has to come.
+CE that still has to come. The check takes every age of 2^15 or more for such a time, so a visit
+sets ``np_stale`` only for ages from ``NP_INTERVAL`` up to 2^15. This is where the register's limit
+comes from, because some visit of every QP must fall in that range.
 
 Lane T light slot
 -----------------

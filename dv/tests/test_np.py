@@ -3,6 +3,7 @@
 import pyuvm
 
 from gv_env import GvTest
+from gv_regmap import NP_INTERVAL_MAX
 
 
 async def read_all(env, qpns):
@@ -134,15 +135,15 @@ class NpTwoMarksBackToBack(GvTest):
 
 @pyuvm.test()
 class NpIntervalLimit(GvTest):
-    """NP_INTERVAL above 36,864 ticks is refused. At 36,864, with one tick a cycle and a sweep pass
-    of 24,576 cycles, a second CE mark 36,864 to 69,536 ticks after the first asks for a CNP again,
-    also where the age read modulo 2^16 is small."""
+    """NP_INTERVAL above its limit of 4,096 ticks is refused. At the limit, with one tick a cycle
+    and a sweep pass of 24,576 cycles, a second CE mark 4,096 to 69,536 ticks after the first asks
+    for a CNP again, also where the age read modulo 2^16 is small."""
 
     async def body(self):
         env = self.env
         bench = env.bench
         rng = env.random(140)
-        limit = (1 << 16) - 7 * (1 << 12)
+        limit = NP_INTERVAL_MAX
         await env.configure(QP_COUNT=64, TB_SHIFT=0, SWEEP_INTERVAL=384)
 
         # Refused writes leave the register as it was
