@@ -474,9 +474,9 @@ earns its quantum (a round). A class is charged the allowance at grant and credi
 ``allowance - bytes`` at the completion.
 
 The grant port does not wait for a round. While a backlogged unpaused class whose head is not
-presented (its head buffer refilling, say) still has credit, no round starts, and if no presented
-class has credit, the grant goes to a presented class that would have credit after the round. Such
-a grant counts against that class's next quantum. Over any window in which a set of classes stays
+presented (its head buffer refilling, say) still has credit, no round starts. If no unpaused class
+with a presented head has credit meanwhile, the grant goes to one that would have credit after a
+round, and that grant counts against its next quantum. Over any window in which a set of classes stays
 backlogged and unpaused, the bytes granted to each class are therefore proportional to its quantum
 within two quanta plus one allowance per class. For example, with quanta of 1,000 and allowances of
 600, a class with a deficit of -200 is granted while another class waits for its head with credit
