@@ -444,9 +444,12 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - After: cells, slack (ps), violating
      - Change
    * - ``gv_tc_arb``
-     - 5,381, -129, 3
      - 5,530, 9, 0
-     - ``o_grant_tc`` from index trees over a second copy of the eligible classes. Before that (9,860, -70, 67 at first) the grant was charged a cycle later from registers, with a shared correction adder and 20-bit deficits
+     - 5,736, 30, 0
+     - Rounds and earns over the backlogged unpaused classes, from a registered backlog vector, with
+       the grant flag unchanged (``o_grant_pop`` at 202 ps). Before that (5,381, -129, 3, and
+       9,860, -70, 67 at first) ``o_grant_tc`` came from the pick, and the grant was charged a cycle
+       later from registers, with a shared correction adder and 20-bit deficits
    * - ``gv_pacer`` with ``gv_allowance``
      - 14,993, -48, 5
      - 6,403, 228, 0
@@ -476,8 +479,9 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - Three stages that carry only the changed fields
    * - ``gv_regs``
      - 12,926, 283, 0
-     - 8,836, 120, 0
-     - Counters in one 32-word macro with per-counter deltas, write rules as bounds in ``gv_reg_rules``, the
+     - 8,832, 84, 0
+     - Counters in one 32-word macro with per-counter deltas, write rules as bounds in ``gv_reg_rules``
+       (8,836 cells and 120 ps before the ``NP_INTERVAL`` bound, on the same sweep-rule path), the
        sweep rule a byte at a time, the error registers read from the miss unit's capture, and the
        read multiplexer in ``gv_reg_map`` (1,013 cells of the figure). With the earlier two-halves
        sweep rule it had 10,161 cells and 313 ps
