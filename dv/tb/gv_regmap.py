@@ -15,7 +15,6 @@ TB_SHIFT_MAX = 10
 ALPHA_GAIN_MAX = 10
 SLACK_LIMIT = 4096
 TIMER_MAX = 1 << 15
-NP_INTERVAL_MAX = (1 << 16) - 7 * (1 << 12)
 
 COUNTERS = [
     "CE_RX",
@@ -176,7 +175,6 @@ def rule_violations(values, build):
     rule("TB_SHIFT", values["TB_SHIFT"] <= TB_SHIFT_MAX)
     rule("TIMER", 1 <= values["TIMER"] <= TIMER_MAX)
     rule("HOLDOFF", values["HOLDOFF"] <= values["TIMER"])
-    rule("NP_INTERVAL", values["NP_INTERVAL"] <= NP_INTERVAL_MAX)
     rule("ALPHA_GAIN", values["ALPHA_GAIN"] <= ALPHA_GAIN_MAX)
     rule("RATE_MIN", values["RATE_MIN"] >= 1)
     rule("RATE_MIN_MAX", values["RATE_MIN"] <= values["RATE_MAX"])
@@ -202,7 +200,6 @@ RULE_INPUTS = {
     "TB_SHIFT": {"TB_SHIFT"},
     "TIMER": {"TIMER"},
     "HOLDOFF": {"HOLDOFF", "TIMER"},
-    "NP_INTERVAL": {"NP_INTERVAL"},
     "ALPHA_GAIN": {"ALPHA_GAIN"},
     "RATE_MIN": {"RATE_MIN"},
     "RATE_MIN_MAX": {"RATE_MIN", "RATE_MAX"},

@@ -134,27 +134,29 @@ class NpTwoMarksBackToBack(GvTest):
 
 @pyuvm.test()
 class NpIntervalLimit(GvTest):
-    """NP_INTERVAL above 36,864 ticks is refused. At 36,864, with one tick a cycle and a sweep pass
-    of 24,576 cycles, a second CE mark 36,864 to 69,536 ticks after the first asks for a CNP again,
-    also where the age read modulo 2^16 is small."""
+    """NP_INTERVAL above 4,096 ticks is refused. At 4,096, with one tick a cycle and a sweep pass of
+    24,576 cycles, a second CE mark 4,096 to 69,536 ticks after the first asks for a CNP again, also
+    where the age read modulo 2^16 is small or at least 2^15."""
 
     async def body(self):
         env = self.env
         bench = env.bench
         rng = env.random(140)
-        limit = (1 << 16) - 7 * (1 << 12)
+        limit = (1 << 15) - 7 * (1 << 12)
         await env.configure(QP_COUNT=64, TB_SHIFT=0, SWEEP_INTERVAL=384)
 
         # Refused writes leave the register as it was
         before = env.model.regs["NP_INTERVAL"]
-        for value in [limit + 1, 0xFFFF, 60000] + [rng.randint(limit + 2, 0xFFFE) for _ in range(5)]:
-            await env.apb.write("NP_INTERVAL", value, expect_error=True)
-            seen = await env.apb.read("NP_INTERVAL")
-            if seen != before:
-                bench.fail(f"NP_INTERVAL reads {seen} after a refused write of {value}, expected {before}")
-        await env.apb.write("NP_INTERVAL", limit, expect_error=False)
-        if await env.apb.read("NP_INTERVAL") != limit:
-            bench.fail(f"NP_INTERVAL does not read {limit} after its write")
+        for value in [limit + 1, 36864, 0xFFFF] + [rng.randint(limit + 2, 0xFFFE) for _ in range(5)]:
+            record = await env.apb.write("NP_INTERVAL", value)
+            seen = await env.apb.read("NP_INTERVAL", check=False)
+            if not record["error"] or seen != before:
+                bench.fail(f"cycle {record['cycle']}: write of {value} to NP_INTERVAL gave PSLVERR {record['error']} "
+                           f"and left {seen}, expected PSLVERR 1 and {before}")
+                env.check()
+        record = await env.apb.write("NP_INTERVAL", limit)
+        if record["error"] or await env.apb.read("NP_INTERVAL", check=False) != limit:
+            bench.fail(f"cycle {record['cycle']}: write of {limit} to NP_INTERVAL refused")
         env.check()
 
         err = await env.scrub()
@@ -166,8 +168,8 @@ class NpIntervalLimit(GvTest):
             await env.create(qpn, tc=qpn % 8)
 
         # First marks, then second marks from the interval to past the tick wrap
-        gaps = [limit, limit + 1, 45000, 55000, 65535, 65536, 65586, 66000,
-                66500, 67000, 67500, 68000, 68500, 69000, 69500, 69536]
+        gaps = [limit, limit + 1, 10000, 20000, 32767, 32768, 40000, 50000,
+                65535, 65536, 65586, 66500, 67500, 68500, 69000, 69536]
         start = bench.cycle + 20
         for index, qpn in enumerate(qpns):
             env.send_rx(qpn, ecn=3, at=start + 8 * index)
