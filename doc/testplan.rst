@@ -197,6 +197,12 @@ Tests
    * - ``NpTwoMarksBackToBack``
      - Bursts of CE marks of one QP in consecutive cycles
      - ``test_np``
+   * - ``NpIntervalLimit``
+     - ``TB_SHIFT`` 0, 64 QPNs, ``SWEEP_INTERVAL`` 384. Writes of 4,097 to 65,535 to
+       ``NP_INTERVAL`` must give PSLVERR and leave the register, and 4,096 must be kept. Then 16 QPs
+       get a first CE mark and a second one 4,096 to 69,536 ticks later, including ages just under
+       and over 2^15 and past 2^16, and every second mark must ask for a CNP again (32 requests)
+     - ``test_np``
    * - ``RpCutGain0``, ``RpCutGain4``, ``RpCutGain10``
      - CNPs at random gaps, some inside the hold-off, read-back after each
      - ``test_rp``
@@ -303,6 +309,23 @@ Tests
        wait, the 17th must be stamped after the first stray completion, and each create of the same
        QPN after its own stray completion
      - ``test_tx``
+   * - ``ArbQuantumWrites``
+     - 64 resident QPs over the eight classes with endless work, ``TPB`` 0, and 400 writes of a
+       random value to a random ``QUANTUM[c]``, one every 1 to 60 cycles. Then eight more writes set
+       quanta of 1,024 to 8,192 bytes and the grant port is ready in 15% of cycles, and every
+       2,000-cycle window is checked as in ``ArbBacklogEarn``. Grants, counters and 16 read-backs
+       against the model
+     - ``test_arb``
+   * - ``ArbBacklogEarn``
+     - Eight classes of 30 resident QPs with endless work, ``TPB`` 0, ``GRANT_BYTES`` 0,
+       ``ALLOW_MIN`` 1,883, quanta from 500 to 9,000 bytes (6,997, 1,877 and 7,420 for classes 2, 4
+       and 7), completions 1 to 4 cycles after each grant with bytes equal to the allowance, and a
+       grant port ready in 30% to 70% of cycles in bursts of up to 16. Each class in turn is paused
+       for 3,000 of 12,000 cycles. A class counts as backlogged in a cycle if the model holds a node
+       of it that has been eligible for 16 cycles and is not granted. In every window of 2,000
+       cycles (in steps of 50) the classes that stay backlogged and unpaused throughout must admit
+       one share ``r`` with bytes within ``QUANTUM[c] + allowance`` of ``r * QUANTUM[c]`` for each
+     - ``test_arb``
    * - ``ResetFirstCycleAccess``
      - APB read and write in the first cycle after reset; a command during initialisation
      - ``test_reset``
@@ -673,6 +696,22 @@ Tests
        equations and 40 read-backs (rate bounds included), at least 100 evictions, every hold
        ended, and no hold without a read outstanding or recently returned
      - ``test_hold``
+   * - ``IncastPortsOpen``
+     - ``QP_COUNT`` twice the cache lines, ``SWEEP_INTERVAL`` 96, ``TB_SHIFT`` 4 (5 in the large
+       build), ``NP_INTERVAL`` 0, ``TPB`` 50, ``HOLDOFF`` 8, reads of 50 to 300 cycles. 48 QPs at
+       random QPNs get a CE mark offered in every cycle for 20,000 cycles, work for three of them
+       every 100 cycles and a read command every 2,000. Outside cycles in which all three inputs are
+       low, ``o_cpl_ready`` and ``o_db_ready`` must not stay low for more than 412 cycles (the
+       slowest read, the 48-cycle bound of a posted NP update and a margin), no offered completion or
+       doorbell may wait longer, and every read must be done within 824 cycles. Every mark asks for
+       a CNP, so ``CNP_SENT`` must equal ``CE_RX``
+     - ``test_incast``
+   * - ``HoldLeaveRecent``, ``HoldLeaveRecentSlowReads``
+     - The incast of ``IncastPortsOpen`` for 30,000 cycles with work for three QPs every 50 cycles,
+       reads of 50 to 300 cycles, or of 900 to 2,500 with ``NODE_QUOTA`` 2 in every class and
+       ``i_dbr_ready`` low for 3,000 of every 4,000 cycles. No RTL assertion, every per-QP check of
+       the model, counters and read-backs of the 48 QPs
+     - ``test_incast``
    * - ``MixReceiveRandom``
      - Four resident QPs (``QP_COUNT`` 4), 16 windows of 1,500 cycles with a receive event in nearly
        every cycle. Each window draws its own mix of CE marks and CNPs, how often they meet a
