@@ -486,11 +486,24 @@ Arbiter and PFC
 
 At most one of ``o_gnt_valid`` and ``o_cnp_valid`` is high in any cycle. A queued CNP request goes
 first, unless ``i_xoff[CNP_TC]`` is set. Otherwise the eight classes share
-the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. In a cycle in
-which no eligible class has credit left, every eligible class earns its quantum. A class is charged
-the allowance at grant and credited ``allowance - bytes`` at the completion. Over any window in which a
-set of classes stays backlogged (each ready list of the set never empty) and unpaused, the bytes granted to each class are proportional to its
-quantum within one quantum plus one allowance per class.
+the data grants by deficit-weighted round robin with byte quanta ``QUANTUM[c]``. A class is
+backlogged while its ready list holds a node, whether or not its head is presented in that cycle.
+In a cycle in which no backlogged unpaused class has credit left, every backlogged unpaused class
+earns its quantum (a round). A class is charged the allowance at grant and credited
+``allowance - bytes`` at the completion.
+
+The grant port does not wait for a round. While a backlogged unpaused class whose head is not
+presented (its head buffer refilling, say) still has credit, no round starts. If no unpaused class
+with a presented head has credit meanwhile, the grant goes to one that would have credit after a
+round, and that grant counts against its next quantum. Over any window in which a set of classes stays
+backlogged and unpaused, the bytes granted to each class are therefore proportional to its quantum
+within two quanta plus one allowance per class. For example, with quanta of 1,000 and allowances of
+600, a class with a deficit of -200 is granted while another class waits for its head with credit
+left. Its deficit goes to -800, and the next round brings it back to 200.
+
+The arbiter sees a class's backlog one cycle late. A class that gains its first node therefore
+joins the rounds from the next cycle, which it does with no credit, and a class that loses its last
+node can hold back a round for one cycle with the credit it had left.
 
 Within a class, QPs are granted in the order in which their nodes became eligible, that is in the
 order of their due cycles, where a node inserted after its due time counts as due in the cycle it is
@@ -525,8 +538,15 @@ which the block takes it, before its context is read, and does this to a valid Q
 * A ``t_next`` before ``now - SLACK`` is raised to ``now - SLACK``. This has no effect on pacing
   while ``SLACK`` is not raised, because every use of ``t_next`` takes the maximum with
   ``now - SLACK`` or ``now``, but it keeps ``t_next`` within half the wrap of the current time.
-* If the age of ``t_last_cnp`` is at least ``NP_INTERVAL``, ``np_stale`` is set. If a CE mark of the
-  same QP is handled between the visit's read and its write, the visit leaves the NP fields alone.
+* If the age of ``t_last_cnp`` is at least ``NP_INTERVAL`` and below 2^15, ``np_stale`` is set. If a
+  CE mark of the same QP is handled between the visit's read and its write, the visit leaves the NP
+  fields alone.
+
+An age of 2^15 or more is left alone because it can be the stamp of a younger CE mark that was
+handled first. The limit on ``NP_INTERVAL`` follows from this. A QP is visited again within
+``7 * 2^12`` ticks (see below), so some visit finds an age between ``NP_INTERVAL`` and 2^15 only
+while ``NP_INTERVAL + 7 * 2^12 <= 2^15``. A mark more than 2^16 ticks after the last CNP request
+then still finds ``np_stale`` set, although its age read modulo 2^16 can be small.
 
 The rule ``QP_COUNT * SWEEP_INTERVAL <= 3 * 2^(13 + TB_SHIFT)`` (three eighths of the tick wrap) and
 ``SLACK < 2^12`` keep every stored tick within half the wrap of the current time, with a margin for
@@ -768,7 +788,7 @@ Fields not listed read as zero and ignore writes.
      - RW S
    * - 0x080
      - ``NP_INTERVAL``
-     - 15:0 CNP suppression interval in ticks
+     - 15:0 CNP suppression interval in ticks, at most 4,096
      - 32
      - RW
    * - 0x084

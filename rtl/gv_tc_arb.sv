@@ -221,8 +221,9 @@ module gv_tc_arb
     end
   end
 
-  // Quanta and the CNP class are static, so we take them from registers to keep the register
-  // file out of the decision and the sums
+  // Quanta and the CNP class pass through registers, which keeps the register file out of the
+  // decision and the sums. A quantum written under traffic therefore takes effect a cycle late,
+  // and the class charged in the cycle after that uses the quantum captured with its grant.
   allow_t [TC_COUNT-1:0] quantum_r;
   logic   [TC_COUNT-1:0] cnp_class_r;
 
@@ -239,27 +240,54 @@ module gv_tc_arb
   logic [TC_COUNT-1:0] positive_after_round;
   logic [TC_COUNT-1:0] from_turn_r;
 
-  // Eligible classes and the decision
+  // Backlogged classes, registered to keep the ready lists' counts off the decision. A class
+  // counts from the cycle after it gains a node until the cycle after it empties, so a class whose
+  // last node was granted can hold off a round for that one cycle.
+  logic [TC_COUNT-1:0] backlog_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+    end else begin
+      backlog_r <= i_class_backlog;
+    end
+  end
+
+  // Eligible and waiting classes, and the decision. A backlogged class whose head is not shown
+  // (refilling, say) earns in a round and holds back a round while it has credit. The port does
+  // not idle meanwhile: an eligible class that would have credit after a round is granted, and
+  // the grant counts against its next quantum.
   logic [TC_COUNT-1:0] eligible;
+  logic [TC_COUNT-1:0] waiting;
+  logic [TC_COUNT-1:0] earning;
   logic [TC_COUNT-1:0] dead;
   logic [TC_COUNT-1:0] credit_pick;
   logic [TC_COUNT-1:0] round_pick;
   logic [TC_COUNT-1:0] grant_pick;
   logic send_cnp;
+  logic credit_any;
+  logic round_any;
+  logic waiting_credit;
   logic round;
   logic data_free;
   logic grant;
   tc_t grant_tc;
 
   assign eligible = i_head_valid & ~i_xoff & ~i_head_dead;
+  assign waiting = backlog_r & ~i_xoff;
+  assign earning = eligible | waiting;
   assign dead = i_head_valid & i_head_dead;
+
+  assign credit_any = (eligible & positive) != '0;
+  assign round_any = (eligible & positive_after_round) != '0;
+  assign waiting_credit = (waiting & positive) != '0;
   assign credit_pick = first_from(eligible & positive, from_turn_r);
   assign round_pick = first_from(eligible & positive_after_round, from_turn_r);
 
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
-  assign round = load_free && !send_cnp && (eligible != '0) && (credit_pick == '0);
-  assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
   assign data_free = load_free && !send_cnp;
+  assign round = data_free && (eligible != '0) && !credit_any && !waiting_credit;
+  assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
   assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
 
   // The port's class comes from index trees beside the one-hot picks. They have their own copy
@@ -523,7 +551,7 @@ module gv_tc_arb
 
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      earned[tc] = round && eligible[tc];
+      earned[tc] = round && earning[tc];
       if (corr_valid_r && (corr_tc_r == tc_t'(tc))) begin
         next[tc] = fix_next;
         less_negative[tc] = fix_less[SUM_W-1];
@@ -629,11 +657,18 @@ module gv_tc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (charged_r != '0) |-> charge_round == charge_less[SUM_W-1]);
 
+  // The quantum is captured in the grant cycle, so it is the one of the cycle before
+  allow_t [TC_COUNT-1:0] quantum_before_r;
+
+  always_ff @(posedge i_clk) begin
+    quantum_before_r <= quantum_r;
+  end
+
   a_charge_captured :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (charged_r != '0) |-> (charge_debt_r == debt_r[encode(
       charged_r
-  )]) && (charge_quantum_r == quantum_r[encode(
+  )]) && (charge_quantum_r == quantum_before_r[encode(
       charged_r
   )]));
 
@@ -641,11 +676,26 @@ module gv_tc_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charged_r));
 
   a_round_only_without_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(eligible & positive)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(earning & positive)));
+
+  a_earn_unpaused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (earned & i_xoff) == '0);
+
+  // A shown head belongs to a backlogged class
+  a_head_backlogged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_head_valid & ~i_class_backlog) == '0);
+
+  a_grant_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant == (data_free && (credit_any || round_any)));
+
+  // A charge goes only to a class that was granted
+  a_charge_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (charged_r != '0) |-> $past(grant));
 
   a_grant_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> (positive[grant_tc] || (round && positive_after_round[grant_tc])));
+      grant |-> (positive[grant_tc] || positive_after_round[grant_tc]));
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
