@@ -627,6 +627,23 @@ stay in the table with the reason. Where the text was at fault, the documents ar
        destroy again after eight cycles, so at the registers the command waits. The cache page now
        says so.
      - ``CmdTombstoneTableFull``, ``TxTombstoneTableFull``
+
+Review of the cut path revision
+-------------------------------
+
+The cut path was revised so that handled CNPs of one QP no longer hold up cuts of other QPs and
+chain two cycles apart. The revised design was reviewed before its RTL by a reviewer who had only
+the requirements, the revised cut path section and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - 73
      - Cut queue with a leader window: push and move enter the window in one cycle. Window
        {A1, X, Y, Z}, follower A2. A1 issues, and in the next cycle A2 is released and moves while a
