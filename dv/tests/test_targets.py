@@ -203,10 +203,9 @@ class TargetRx4096Qps(RxFullLoad):
 
 @pyuvm.test()
 class TargetRxBelowCondition(GvTest):
-    """The traffic of TargetRx64Qps with HOLDOFF * 2^TB_SHIFT at 16, 8 and 0 cycles, below the cut-loop
-    condition. The specification promises no receive throughput there, so the cycles with o_rx_ready
-    low are logged only. The model checks hold as everywhere, and cuts of one QP must come closer than the
-    condition allows, or the run did not reach below it."""
+    """The traffic of TargetRx64Qps with HOLDOFF * 2^TB_SHIFT at 16, 8 and 0 cycles, where cuts of one QP
+    come closer than the 32-cycle cut loop. The receive target holds there as well, so no cycle may have
+    o_rx_ready low. Cuts of one QP must come closer than 32 cycles, or the run did not reach the case."""
 
     async def body(self):
         env = self.env
@@ -229,8 +228,12 @@ class TargetRxBelowCondition(GvTest):
             if close < 20:
                 bench.fail(f"only {close} handled cuts closer than the cut-loop condition allows to the last cut "
                            f"of their QP at HOLDOFF {holdoff}")
-        self.logger.info(f"below the cut-loop condition (HOLDOFF * 2^TB_SHIFT cycles, cycles with o_rx_ready low, "
-                         f"cuts closer than the condition allows): {report}")
+        self.logger.info(f"below the cut loop (HOLDOFF * 2^TB_SHIFT cycles, cycles with o_rx_ready low, "
+                         f"cuts closer than the loop): {report}")
+        refused = [(cycles, low) for cycles, low, _ in report if low]
+        if refused:
+            bench.fail(f"o_rx_ready low with every context resident (HOLDOFF * 2^TB_SHIFT cycles, refused "
+                       f"cycles): {refused}")
         env.check()
 
 
