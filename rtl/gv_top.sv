@@ -110,132 +110,173 @@ module gv_top
 
   localparam int CNT_SRC = 5;
 
+  // Reset copies, one per unit
+  localparam int RESET_TOP = 0;
+  localparam int RESET_TIMEBASE = 1;
+  localparam int RESET_CFG = 2;
+  localparam int RESET_REGS = 3;
+  localparam int RESET_CMD = 4;
+  localparam int RESET_RX = 5;
+  localparam int RESET_NP = 6;
+  localparam int RESET_CACHE = 7;
+  localparam int RESET_SWEEPER = 8;
+  localparam int RESET_SCHEDULER = 9;
+  localparam int RESET_TOMBSTONES = 10;
+  localparam int RESET_COPIES = 11;
+
   // The context must fit its 160-bit budget
   if (CTX_W > 160) begin : g_ctx_budget
     $error("context exceeds 160 bits");
   end
 
   // Time base and configuration
-  cfg_t                                                            cfg;
-  cfg_t                                                            cfg_written;
-  stamp_t                                                          stamp;
-  seq_t                                                            seq;
-  logic                                                            rebuild;
-  logic                                                            timer_written;
-  logic        [                              31:0]                timer_recip;
-  logic                                                            cache_init_busy;
-  logic                                                            init_busy;
+  cfg_t                                                         cfg;
+  cfg_t                                                         cfg_written;
+  stamp_t                                                       stamp;
+  seq_t                                                         seq;
+  logic                                                         rebuild;
+  logic                                                         timer_written;
+  logic     [                              31:0]                timer_recip;
+  logic                                                         cache_init_busy;
+  logic                                                         init_busy;
 
   // Commands
-  logic                                                            cmd_start;
-  logic        [                               2:0]                cmd_op;
-  qpn_t                                                            cmd_qpn;
-  cmd_arg_t                                                        cmd_arg;
-  logic                                                            cmd_busy;
-  logic                                                            cmd_done;
-  cmd_err_e                                                        cmd_err;
-  ctx_t                                                            cmd_ctx;
-  logic                                                            cmd_ctx_valid;
-  stamp_t                                                          cmd_stamp;
-  logic                                                            qp_valid_any;
-  logic                                                            cmd_ev_valid;
-  logic                                                            cmd_ev_ready;
-  fev_t                                                            cmd_ev;
-  logic                                                            cmd_rsp_valid;
-  cmd_rsp_t                                                        cmd_rsp;
-  qpn_t                                                            tomb_query_qpn;
-  logic                                                            tomb_query_hit;
-  logic                                                            scrub_req;
-  logic                                                            scrub_req_r;
-  logic                                                            scrub_start;
-  logic                                                            scrub_done;
-  logic                                                            scrub_err;
+  logic                                                         cmd_start;
+  logic     [                               2:0]                cmd_op;
+  qpn_t                                                         cmd_qpn;
+  cmd_arg_t                                                     cmd_arg;
+  logic                                                         cmd_busy;
+  logic                                                         cmd_done;
+  cmd_err_e                                                     cmd_err;
+  ctx_t                                                         cmd_ctx;
+  logic                                                         cmd_ctx_valid;
+  stamp_t                                                       cmd_stamp;
+  logic                                                         qp_valid_any;
+  logic                                                         cmd_ev_valid;
+  logic                                                         cmd_ev_ready;
+  fev_t                                                         cmd_ev;
+  logic                                                         cmd_rsp_valid;
+  cmd_rsp_t                                                     cmd_rsp;
+  qpn_t                                                         tomb_query_qpn;
+  logic                                                         tomb_query_hit;
+  logic                                                         scrub_req;
+  logic                                                         scrub_req_r;
+  logic                                                         scrub_start;
+  logic                                                         scrub_done;
+  logic                                                         scrub_err;
 
   // Receive path
-  logic                                                            rx_hold;
-  logic                                                            rx_ev_valid;
-  logic                                                            rx_ev_ready;
-  fev_t                                                            rx_ev;
-  logic                                                            block_ready;
-  logic                                                            port_open;
-  logic                                                            cpl_in_range;
-  logic                                                            db_in_range;
-  logic                                                            cpl_drop;
-  logic                                                            db_drop;
-  cnt_ev_t                                                         cnt_ev                 [CNT_SRC];
-  cnt_ev_t                                                         cnt_lane_f;
-  cnt_ev_t                                                         cnt_lane_t;
-  cnt_ev_t                                                         cnt_light;
-  logic                                                            cnt_ce_rx;
-  logic                                                            cnt_cnp_rx;
-  logic                                                            cnt_range_drop;
-  logic                                                            cnt_other;
-  logic                                                            cnt_grant;
-  logic                                                            cnt_cnp_sent;
+  logic                                                         rx_ready;
+  logic                                                         rx_hold;
+  logic                                                         rx_ev_valid;
+  logic                                                         rx_ev_ready;
+  fev_t                                                         rx_ev;
+  logic                                                         block_ready;
+  logic                                                         port_open;
+  logic                                                         cpl_in_range;
+  logic                                                         db_in_range;
+  logic                                                         cpl_drop;
+  logic                                                         db_drop;
+  cnt_ev_t                                                      cnt_ev                 [CNT_SRC];
+  cnt_ev_t                                                      cnt_lane_f;
+  cnt_ev_t                                                      cnt_lane_t;
+  cnt_ev_t                                                      cnt_light;
+  logic                                                         cnt_ce_rx;
+  logic                                                         cnt_cnp_rx;
+  logic                                                         cnt_range_drop;
+  logic                                                         cnt_other;
+  logic                                                         cnt_grant;
+  logic                                                         cnt_cnp_sent;
 
   // CNP queue
-  logic                                                            cnp_push;
-  qpn_t                                                            cnp_push_qpn;
-  logic                                                            cnp_full;
-  logic                                                            cnp_req_valid;
-  logic                                                            cnp_req_ready;
-  qpn_t                                                            cnp_req_qpn;
-  logic        [ceil_log2(CNP_QUEUE_DEPTH + 1)-1:0]                cnp_count;
+  logic                                                         cnp_push;
+  qpn_t                                                         cnp_push_qpn;
+  logic                                                         cnp_full;
+  logic                                                         cnp_req_valid;
+  logic                                                         cnp_req_ready;
+  qpn_t                                                         cnp_req_qpn;
+  logic     [ceil_log2(CNP_QUEUE_DEPTH + 1)-1:0]                cnp_count;
 
   // Transmit ports into the cache
-  logic                                                            cpl_valid;
-  logic                                                            cpl_ready;
-  logic                                                            db_valid;
-  logic                                                            db_ready;
-  logic                                                            dbr_valid;
-  qpn_t                                                            dbr_qpn;
+  logic                                                         cpl_valid;
+  logic                                                         cpl_ready;
+  logic                                                         cpl_open;
+  logic                                                         db_valid;
+  logic                                                         db_ready;
+  logic                                                         db_open;
+  logic                                                         dbr_valid;
+  qpn_t                                                         dbr_qpn;
 
   // Sweeper
-  logic                                                            sweep_valid;
-  logic                                                            sweep_ready;
-  qpn_t                                                            sweep_qpn;
-  logic                                                            sweep_late;
+  logic                                                         sweep_valid;
+  logic                                                         sweep_ready;
+  qpn_t                                                         sweep_qpn;
+  logic                                                         sweep_late;
 
   // Scheduler and tombstones
-  logic                                                            alloc_valid;
-  tc_t                                                             alloc_tc;
-  logic                                                            alloc_ok;
-  logic        [                     NODE_BITS-1:0]                alloc_tag;
-  logic        [                               1:0]                ins_valid;
-  node_t       [                               1:0]                ins_node;
-  logic        [                               1:0][NODE_BITS-1:0] ins_tag;
-  logic        [                               1:0]                ins_ready;
-  logic                                                            free_valid;
-  logic        [                     NODE_BITS-1:0]                free_tag;
-  logic                                                            corr_in_valid;
-  tc_t                                                             corr_in_tc;
-  logic        [                     NODE_BITS-1:0]                corr_in_tag;
-  bytes_t                                                          corr_in_bytes;
-  logic                                                            tomb_ins_valid;
-  qpn_t                                                            tomb_ins_qpn;
-  logic                                                            tomb_ins_incarnation;
-  logic                                                            tomb_full;
-  logic        [                               1:0]                tomb_clr_valid;
-  qpn_t        [                               1:0]                tomb_clr_qpn;
-  logic        [                               1:0]                tomb_clr_incarnation;
-  qpn_t                                                            tomb_check_qpn;
-  logic                                                            tomb_check_incarnation;
-  logic                                                            tomb_check_hit;
+  logic                                                         alloc_valid;
+  tc_t                                                          alloc_tc;
+  logic                                                         alloc_ok;
+  logic     [                     NODE_BITS-1:0]                alloc_tag;
+  logic     [                               1:0]                ins_valid;
+  node_t    [                               1:0]                ins_node;
+  logic     [                               1:0][NODE_BITS-1:0] ins_tag;
+  logic     [                               1:0]                ins_ready;
+  logic                                                         free_valid;
+  logic     [                     NODE_BITS-1:0]                free_tag;
+  logic                                                         corr_in_valid;
+  tc_t                                                          corr_in_tc;
+  logic     [                     NODE_BITS-1:0]                corr_in_tag;
+  bytes_t                                                       corr_in_bytes;
+  logic                                                         tomb_ins_valid;
+  qpn_t                                                         tomb_ins_qpn;
+  logic                                                         tomb_ins_incarnation;
+  logic                                                         tomb_full;
+  logic     [                               1:0]                tomb_clr_valid;
+  qpn_t     [                               1:0]                tomb_clr_qpn;
+  logic     [                               1:0]                tomb_clr_incarnation;
+  qpn_t                                                         tomb_check_qpn;
+  logic                                                         tomb_check_incarnation;
+  logic                                                         tomb_check_hit;
+
+  // Handshakes and interrupt ahead of the port gate
+  logic                                                         pready;
+  logic                                                         irq;
+  logic                                                         gnt_valid;
+  logic                                                         cnp_valid;
+  logic                                                         axi_awvalid;
+  logic                                                         axi_wvalid;
+  logic                                                         axi_arvalid;
+  logic                                                         axi_bready;
+  logic                                                         axi_rready;
 
   // Fatal error capture
-  logic                                                            fatal;
-  logic        [                    AXI_ADDR_W-1:0]                fatal_addr;
-  qpn_t                                                            fatal_qpn;
-  logic                                                            fatal_write;
-  logic        [                               1:0]                fatal_resp;
-  logic                                                            mem_idle;
-  logic                                                            order_hold;
-  seq_t                                                            cycle_seq;
+  logic                                                         fatal;
+  logic     [                    AXI_ADDR_W-1:0]                fatal_addr;
+  qpn_t                                                         fatal_qpn;
+  logic                                                         fatal_write;
+  logic     [                               1:0]                fatal_resp;
+  logic                                                         mem_idle;
+  logic                                                         order_hold;
+  seq_t                                                         cycle_seq;
+
+  // Reset distribution
+  logic     [                  RESET_COPIES-1:0]                unit_rst_n;
+  logic                                                         ports_live;
+
+  gv_reset_tree #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_tree (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_rst_n     (unit_rst_n),
+      .o_ports_live(ports_live)
+  );
 
   // Time base
   gv_timebase u_timebase (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (unit_rst_n[RESET_TIMEBASE]),
       .i_tb_shift(cfg.tb_shift),
       .o_stamp   (stamp),
       .o_seq     (cycle_seq)
@@ -244,7 +285,7 @@ module gv_top
   // The lanes run on the last TIMER whose reciprocal is ready
   gv_cfg_apply u_cfg_apply (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (unit_rst_n[RESET_CFG]),
       .i_cfg_written    (cfg_written),
       .i_timer_written  (timer_written),
       .o_timer_recip    (timer_recip),
@@ -255,12 +296,18 @@ module gv_top
 
   // Register file
   gv_regs #(
-      .BUILD  (BUILD),
+      .BUILD(BUILD),
       .CNT_SRC(CNT_SRC),
-      .CNT_USED({cnt_ev_t'('h100040), cnt_ev_t'('h78e), cnt_ev_t'('h3d), cnt_ev_t'('hee00c), cnt_ev_t'('h211cb0)})
+      .CNT_USED({
+        cnt_ev_t'('h100040),
+        cnt_ev_t'('h78e),
+        cnt_ev_t'('h3d),
+        cnt_ev_t'('hee00c),
+        cnt_ev_t'('h211cb0)
+      })
   ) u_regs (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_REGS]),
       .i_psel             (i_psel),
       .i_penable          (i_penable),
       .i_pwrite           (i_pwrite),
@@ -268,7 +315,7 @@ module gv_top
       .i_pwdata           (i_pwdata),
       .i_pstrb            (i_pstrb),
       .i_pprot            (i_pprot),
-      .o_pready           (o_pready),
+      .o_pready           (pready),
       .o_prdata           (o_prdata),
       .o_pslverr          (o_pslverr),
       .o_cfg              (cfg_written),
@@ -295,13 +342,13 @@ module gv_top
       .i_cmd_stamp        (cmd_stamp),
       .i_qp_valid_any     (qp_valid_any),
       .i_scrub_busy       (scrub_req),
-      .o_irq              (o_irq)
+      .o_irq              (irq)
   );
 
   // Command path
   gv_cmd u_cmd (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (unit_rst_n[RESET_CMD]),
       .i_cfg         (cfg),
       .i_stamp       (stamp),
       .i_seq         (seq),
@@ -332,7 +379,7 @@ module gv_top
   // The command path holds its scrub request until done, and the write-back
   // unit takes a single start pulse
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!unit_rst_n[RESET_TOP]) begin
       scrub_req_r <= 1'b0;
     end else begin
       scrub_req_r <= scrub_req;
@@ -349,9 +396,9 @@ module gv_top
       .BUILD(BUILD)
   ) u_rx_intake (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (unit_rst_n[RESET_RX]),
       .i_rx_valid      (i_rx_valid),
-      .o_rx_ready      (o_rx_ready),
+      .o_rx_ready      (rx_ready),
       .i_rx_qpn        (i_rx_qpn),
       .i_rx_ecn        (i_rx_ecn),
       .i_rx_cnp        (i_rx_cnp),
@@ -375,7 +422,7 @@ module gv_top
   // CNP request queue
   gv_np u_np (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (unit_rst_n[RESET_NP]),
       .i_push     (cnp_push),
       .i_push_qpn (cnp_push_qpn),
       .o_full     (cnp_full),
@@ -391,25 +438,24 @@ module gv_top
   assign cpl_in_range = {1'b0, qpn_t'(i_cpl_qpn)} < cfg.qp_count;
   assign db_in_range  = {1'b0, qpn_t'(i_db_qpn)} < cfg.qp_count;
   assign cpl_valid    = i_cpl_valid && port_open && cpl_in_range;
-  assign o_cpl_ready  = cpl_ready && port_open;
+  assign cpl_open     = cpl_ready && port_open;
   assign db_valid     = i_db_valid && port_open && db_in_range;
-  assign o_db_ready   = db_ready && port_open;
-  assign cpl_drop     = i_cpl_valid && o_cpl_ready && !cpl_in_range;
-  assign db_drop      = i_db_valid && o_db_ready && !db_in_range;
-  assign o_dbr_valid = dbr_valid;
-  assign o_dbr_qpn   = dbr_qpn[QPN_BITS-1:0];
+  assign db_open      = db_ready && port_open;
+  assign cpl_drop     = i_cpl_valid && cpl_open && !cpl_in_range;
+  assign db_drop      = i_db_valid && db_open && !db_in_range;
+  assign o_dbr_qpn    = dbr_qpn[QPN_BITS-1:0];
 
   // Context cache and both lanes
   gv_ctx_cache #(
       .BUILD(BUILD)
   ) u_ctx_cache (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (unit_rst_n[RESET_CACHE]),
       .i_cfg            (cfg),
       .i_stamp          (stamp),
       .o_seq            (seq),
       .o_order_hold     (order_hold),
-      .i_rx_accept      (i_rx_valid && o_rx_ready),
+      .i_rx_accept      (i_rx_valid && rx_ready),
       .i_rebuild        (rebuild),
       .i_rx_ev_valid    (rx_ev_valid),
       .o_rx_ev_ready    (rx_ev_ready),
@@ -482,17 +528,17 @@ module gv_top
       .o_axi_awlock     (o_axi_awlock),
       .o_axi_awcache    (o_axi_awcache),
       .o_axi_awprot     (o_axi_awprot),
-      .o_axi_awvalid    (o_axi_awvalid),
+      .o_axi_awvalid    (axi_awvalid),
       .i_axi_awready    (i_axi_awready),
       .o_axi_wdata      (o_axi_wdata),
       .o_axi_wstrb      (o_axi_wstrb),
       .o_axi_wlast      (o_axi_wlast),
-      .o_axi_wvalid     (o_axi_wvalid),
+      .o_axi_wvalid     (axi_wvalid),
       .i_axi_wready     (i_axi_wready),
       .i_axi_bid        (i_axi_bid),
       .i_axi_bresp      (i_axi_bresp),
       .i_axi_bvalid     (i_axi_bvalid),
-      .o_axi_bready     (o_axi_bready),
+      .o_axi_bready     (axi_bready),
       .o_axi_arid       (o_axi_arid),
       .o_axi_araddr     (o_axi_araddr),
       .o_axi_arlen      (o_axi_arlen),
@@ -501,20 +547,20 @@ module gv_top
       .o_axi_arlock     (o_axi_arlock),
       .o_axi_arcache    (o_axi_arcache),
       .o_axi_arprot     (o_axi_arprot),
-      .o_axi_arvalid    (o_axi_arvalid),
+      .o_axi_arvalid    (axi_arvalid),
       .i_axi_arready    (i_axi_arready),
       .i_axi_rid        (i_axi_rid),
       .i_axi_rdata      (i_axi_rdata),
       .i_axi_rresp      (i_axi_rresp),
       .i_axi_rlast      (i_axi_rlast),
       .i_axi_rvalid     (i_axi_rvalid),
-      .o_axi_rready     (o_axi_rready)
+      .o_axi_rready     (axi_rready)
   );
 
   // Background sweeper
   gv_sweeper u_sweeper (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (unit_rst_n[RESET_SWEEPER]),
       .i_cfg        (cfg),
       .o_visit_valid(sweep_valid),
       .i_visit_ready(sweep_ready),
@@ -527,7 +573,7 @@ module gv_top
       .BUILD(BUILD)
   ) u_scheduler (
       .i_clk                   (i_clk),
-      .i_rst_n                 (i_rst_n),
+      .i_rst_n                 (unit_rst_n[RESET_SCHEDULER]),
       .i_cfg                   (cfg),
       .i_now                   (stamp),
       .i_xoff                  (i_xoff),
@@ -558,14 +604,14 @@ module gv_top
       .i_cnp_req_valid         (cnp_req_valid),
       .i_cnp_req_qpn           (cnp_req_qpn),
       .o_cnp_req_ready         (cnp_req_ready),
-      .o_gnt_valid             (o_gnt_valid),
+      .o_gnt_valid             (gnt_valid),
       .i_gnt_ready             (i_gnt_ready),
       .o_gnt_qpn               (o_gnt_qpn),
       .o_gnt_tag               (o_gnt_tag),
       .o_gnt_incarnation       (o_gnt_incarnation),
       .o_gnt_tc                (o_gnt_tc),
       .o_gnt_allowance         (o_gnt_allowance),
-      .o_cnp_valid             (o_cnp_valid),
+      .o_cnp_valid             (cnp_valid),
       .i_cnp_ready             (i_cnp_ready),
       .o_cnp_qpn               (o_cnp_qpn),
       .o_cnt_grant             (cnt_grant),
@@ -575,7 +621,7 @@ module gv_top
   // Tombstones of destroyed busy QPs
   gv_tombstones u_tombstones (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (unit_rst_n[RESET_TOMBSTONES]),
       .i_ins_valid        (tomb_ins_valid),
       .i_ins_qpn          (tomb_ins_qpn),
       .i_ins_incarnation  (tomb_ins_incarnation),
@@ -606,14 +652,34 @@ module gv_top
       .o_cnt_ev       (cnt_ev)
   );
 
+  // Port gate. The units take a reset two edges after the pin, so every handshake and the
+  // interrupt are held low from the edge that samples i_rst_n low until the units show their
+  // own reset values.
+  assign o_pready      = pready && ports_live;
+  assign o_irq         = irq && ports_live;
+  assign o_rx_ready    = rx_ready && ports_live;
+  assign o_cpl_ready   = cpl_open && ports_live;
+  assign o_db_ready    = db_open && ports_live;
+  assign o_dbr_valid   = dbr_valid && ports_live;
+  assign o_gnt_valid   = gnt_valid && ports_live;
+  assign o_cnp_valid   = cnp_valid && ports_live;
+  assign o_axi_awvalid = axi_awvalid && ports_live;
+  assign o_axi_wvalid  = axi_wvalid && ports_live;
+  assign o_axi_arvalid = axi_arvalid && ports_live;
+  assign o_axi_bready  = axi_bready && ports_live;
+  assign o_axi_rready  = axi_rready && ports_live;
+
 `ifndef SYNTHESIS
-  // Port rules
-  a_rx_ready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rx_ready);
-  a_db_ready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_db_ready);
-  a_cpl_ready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_cpl_ready);
+  // Port rules. After every edge that samples i_rst_n low, the handshakes stay low for two
+  // cycles behind the gate and for one more while the units show their reset values.
+  logic port_active;
+
+  assign port_active = o_pready || o_irq || o_rx_ready || o_cpl_ready || o_db_ready ||
+      o_dbr_valid || o_gnt_valid || o_cnp_valid || o_axi_awvalid || o_axi_wvalid ||
+      o_axi_arvalid || o_axi_bready || o_axi_rready;
+
+  a_ports_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !port_active [* 3]);
   a_dbr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dbr_valid && !i_dbr_ready |=> o_dbr_valid && $stable(

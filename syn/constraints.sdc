@@ -13,10 +13,3 @@ set_input_delay -max $input_max -clock core_clock $data_inputs
 set_input_delay -min $input_min -clock core_clock $data_inputs
 set_output_delay -max $output_max -clock core_clock [all_outputs]
 set_output_delay -min $output_min -clock core_clock [all_outputs]
-
-# The synchronous reset fans out unbuffered until placement, so it is not
-# timed here. It gets a real constraint once the flow buffers it.
-set reset_ports [get_ports -quiet i_rst_n]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
