@@ -34,6 +34,15 @@ module gv_reset_tree #(
   assign o_ports_live = ports_live_r;
 
 `ifndef SYNTHESIS
+  // The units hold their power-up state until the copies bring them the first reset, and their
+  // checks would fire on it. Assertions are therefore off until an edge at which every unit
+  // samples its reset low.
+  initial $assertoff;
+
+  always_ff @(posedge i_clk) begin
+    if (copy_r == '0) $asserton;
+  end
+
   // The gate stays closed until the copies have carried the reset to the units
   a_gate_closed :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_ports_live [* 2]);

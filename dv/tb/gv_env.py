@@ -39,7 +39,9 @@ CLOCK_PS = 1666
 SLOT_BYTES = 32
 # A paused class gets no new grant offer from this cycle after its i_xoff bit is sampled high
 XOFF_LATENCY = 4
-STAMP_OFFSET = 0  # stamp cycle of a transfer at the first edge after reset
+# Count of the first edge that samples i_rst_n high. The units leave reset two edges later, at
+# count 0, where the time base starts.
+STAMP_OFFSET = -2
 
 
 def read_int(handle):

@@ -1,27 +1,28 @@
-"""Reset alone, in mid-traffic and mid-scrub, and register access in the first cycle after it."""
+"""Reset alone, in mid-traffic and mid-scrub, and register access in the first cycles after it."""
 
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from gv_env import SLOT_BYTES, GvTest, read_int
-from gv_regmap import ERR_INVAL, ERR_OK, IRQ_CMD_DONE, OP_CREATE, OP_READ, OP_SCRUB
+from gv_env import SLOT_BYTES, STAMP_OFFSET, GvTest, read_int
+from gv_regmap import ERR_INVAL, ERR_OK, IRQ_CMD_DONE, OP_CREATE, OP_READ, OP_SCRUB, STATUS_INIT_BUSY
 
 
 class FirstCycleAccess:
-    """Drives one APB access whose setup phase is the first cycle out of reset."""
+    """Drives one APB access whose setup phase starts a given number of cycles after i_rst_n rises."""
 
-    def __init__(self, bench, addr, write=0, data=0):
+    def __init__(self, bench, addr, write=0, data=0, delay=0):
         self.bench = bench
         self.addr = addr
         self.write = write
         self.data = data
+        self.start = STAMP_OFFSET + delay
         self.state = "setup"
         self.first_cycle = None
         self.result = None
 
     def drive(self, cycle):
         dut = self.bench.dut
-        if self.state == "setup":
+        if self.state == "setup" and cycle >= self.start:
             self.first_cycle = cycle
             dut.i_psel.value = 1
             dut.i_penable.value = 0
@@ -49,10 +50,16 @@ class FirstCycleAccess:
             self.result = (read_int(dut.o_prdata), read_int(dut.o_pslverr), cycle)
 
 
-async def reset_with_access(test, addr, write=0, data=0):
+def first_ready_cycle(setup):
+    """PREADY cycle of an access set up at count setup: the register file leaves reset at count 0
+    and answers one cycle after it, so an earlier setup waits for that."""
+    return max(setup + 2, 1)
+
+
+async def reset_with_access(test, addr, write=0, data=0, delay=0):
     env = test.env
     bench = env.bench
-    access = FirstCycleAccess(bench, addr, write, data)
+    access = FirstCycleAccess(bench, addr, write, data, delay)
     bench.assert_reset(6)
     while not bench.in_reset:
         await RisingEdge(bench.dut.i_clk)
@@ -65,24 +72,33 @@ async def reset_with_access(test, addr, write=0, data=0):
     bench.drive_hooks.remove(access.drive)
     bench.listeners.remove(access.sample)
     bench.apb_done.popleft()
-    if access.first_cycle != 0:
-        bench.fail(f"first-cycle access started at count {access.first_cycle}")
+    if access.first_cycle != access.start:
+        bench.fail(f"access meant for count {access.start} started at count {access.first_cycle}")
     if access.result is None:
-        bench.fail("access in the first cycle after reset did not complete")
+        bench.fail(f"access set up at count {access.start} after reset did not complete")
         env.check()
+    expected = first_ready_cycle(access.start)
+    if access.result[2] != expected:
+        bench.fail(f"access set up at count {access.start} completed at {access.result[2]}, expected {expected}")
     return access.result
 
 
 @pyuvm.test()
 class ResetFirstCycleAccess(GvTest):
-    """A read and a write in the first cycle after reset complete and see reset state."""
+    """Reads set up in each of the first cycles after reset, and a write in the first, see reset state."""
 
     async def body(self):
         env = self.env
-        await env.configure(TIMER=100, NP_INTERVAL=9)
-        data, error, _ = await reset_with_access(self, env.model.regmap.addr("TIMER"))
-        if error or data != 64:
-            env.bench.fail(f"first-cycle read of TIMER gave {data} (PSLVERR {error}), expected 64")
+        for delay in range(3):
+            await env.configure(TIMER=100, NP_INTERVAL=9)
+            data, error, _ = await reset_with_access(self, env.model.regmap.addr("TIMER"), delay=delay)
+            if error or data != 64:
+                env.bench.fail(f"read of TIMER set up {delay} cycles after reset gave {data} "
+                               f"(PSLVERR {error}), expected 64")
+        data, error, _ = await reset_with_access(self, env.model.regmap.addr("STATUS"))
+        if error or data != STATUS_INIT_BUSY:
+            env.bench.fail(f"first-cycle read of STATUS gave {data:#x} (PSLVERR {error}), "
+                           f"expected {STATUS_INIT_BUSY:#x}")
         data, error, _ = await reset_with_access(self, env.model.regmap.addr("NP_INTERVAL"), 1, 77)
         if error:
             env.bench.fail("first-cycle write of NP_INTERVAL gave PSLVERR")
@@ -291,7 +307,7 @@ class ResetWithFillOutstanding(GvTest):
         taken = [cycle for cycle, item in bench.rx_seen if item["qpn"] == slow and item["len"] == 64]
         self.logger.info(f"offered from cycle {offered}, inputs ready from {first_ready[:1]}, enabled at "
                          f"{enabled}, CNP taken at {taken}")
-        if offered != [0] or len(taken) != 1 or taken[0] < enabled:
+        if offered != [STAMP_OFFSET] or len(taken) != 1 or taken[0] < enabled:
             bench.fail(f"the event offered at cycle {offered} was taken at {taken}, enable at {enabled}")
 
         # Traffic after the reset, the slow QP included
