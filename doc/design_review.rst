@@ -617,7 +617,7 @@ stay in the table with the reason. Where the text was at fault, the documents ar
      - low
      - Specification. ``INIT_BUSY`` comes from a flop that reset sets, so ``STATUS`` reads 0x1 from
        the first cycle after reset until initialisation ends. The register table gives that value.
-     - None yet (``ResetFirstCycleAccess`` reads ``TIMER`` only)
+     - ``ResetFirstCycleAccess``
    * - 72
      - Destroy with a full tombstone table. The interface says the command waits, and the cache
        page says it answers ``CMD_ERR_STATE`` without any change.

@@ -51,15 +51,50 @@ Clock and reset
 The block has one clock, ``i_clk``, and one synchronous active-low reset, ``i_rst_n``. All inputs are
 sampled and all outputs change on the rising edge of ``i_clk``. Reset clears all control state of the
 block, the register file included, and the counters. It does not clear the context backing store
-behind the AXI port, which must be reset together with the block's AXI interconnect.
+behind the AXI port, which must be reset together with the block's AXI interconnect. A reset may be
+as short as one cycle, at power-up too.
 
-After reset is released, the block clears its cache tags and builds its alpha tables. This takes at
-most 8,192 cycles. ``STATUS.INIT_BUSY`` is set
-meanwhile. While reset is asserted and while ``INIT_BUSY`` is set, ``o_rx_ready``, ``o_db_ready`` and
-``o_cpl_ready`` are low, and no output stream presents a transfer. The APB port is served from the
-first cycle after reset: a transfer whose access phase starts in that cycle completes normally and
-reads reset values, so ``STATUS`` reads 0x1 (``INIT_BUSY``).
-A command written during initialisation starts when initialisation ends.
+The block registers ``i_rst_n`` once and hands each unit its own registered copy, so every unit sees
+the pin two edges late, and all of them at the same edge. We call the first rising edge at which
+``i_rst_n`` is sampled high edge 0. The units still load their reset values at edges 0 and 1, and
+edge 2 is the first at which they run. The block leaves reset at edge 2, and the cycle count (see
+Time and event order) is zero there, so edge ``k`` has count ``k - 2``. In the same way, a reset reaches the units at the second edge
+after the one that samples ``i_rst_n`` low.
+
+The ports do not lag like this. From the edge that samples ``i_rst_n`` low until the units show their
+own reset values, a gate flop holds ``o_pready``, ``o_irq``, the input readies ``o_rx_ready``,
+``o_cpl_ready`` and ``o_db_ready``, the output valids ``o_gnt_valid``, ``o_cnp_valid`` and
+``o_dbr_valid``, and the AXI ``AWVALID``, ``WVALID``, ``ARVALID``, ``BREADY`` and ``RREADY`` low. Each
+of these outputs passes one AND gate with the gate flop. No transfer happens at any port from the edge
+that samples ``i_rst_n`` low through edge 2.
+
+After reset the block clears its cache tags and builds its alpha tables. This takes at most 8,192
+cycles from edge 2, and ``STATUS.INIT_BUSY`` is set meanwhile. Until it clears, ``o_rx_ready``,
+``o_db_ready`` and ``o_cpl_ready`` stay low, and no output stream presents a transfer. A command
+written during initialisation starts when initialisation ends.
+
+The register file takes its first access at edge 2, and ``o_pready`` is low before edge 3. An access
+whose setup phase is sampled at edge 0 therefore takes two wait states instead of one. The first
+access after reset, in whichever of these cycles it starts, completes without PSLVERR and sees the
+registers' reset values, so ``STATUS`` reads 0x1 (``INIT_BUSY``). A write is stored at the end of its
+PREADY cycle as usual.
+
+.. list-table:: APB access just after reset
+   :header-rows: 1
+   :widths: 30 30 20
+
+   * - Setup phase sampled at edge
+     - ``o_pready`` high at edge
+     - Wait states
+   * - 0
+     - 3
+     - 2
+   * - 1
+     - 3
+     - 1
+   * - ``n``, 2 or later
+     - ``n + 2``
+     - 1
 
 Ports
 -----
@@ -69,7 +104,7 @@ are high. Once the block raises an output valid, it holds valid and the payload 
 transfer, and a source driving an input stream must do the same. The block never waits for an input
 valid before raising an input ready, and an input ready may be high while valid is low.
 
-``o_rx_ready`` is driven from a flop. When the block stops taking receive events (``CTRL.ENABLE``
+``o_rx_ready`` is driven from a flop through the reset gate (see Clock and reset). When the block stops taking receive events (``CTRL.ENABLE``
 cleared, a fatal error, a command entering the pipeline, a full ordering-queue share or a nearly full
 queue behind the context lookup), it falls one cycle after the cause, and an event accepted in that
 cycle is handled like any other. For a command it stays low until the command is done, which for a
@@ -218,8 +253,9 @@ including its first.
 Time and event order
 --------------------
 
-A free-running cycle count starts at zero at the first rising edge at which ``i_rst_n`` is sampled high
-and increases by one at every later edge. An event accepted at an edge where the count is ``c`` gets
+A free-running cycle count is zero at the edge at which the block leaves reset, the second rising
+edge after the first one that samples ``i_rst_n`` high (see Clock and reset), and increases by one at
+every later edge. An event accepted at an edge where the count is ``c`` gets
 the stamp
 
 * ``tick = (c >> TB_SHIFT) mod 2^16`` and
@@ -611,7 +647,7 @@ Registers
 Registers are 32 bits wide. Every read and write takes exactly one wait state, so ``o_pready`` is
 low in the first access cycle and high in the second. A write to ``TB_SHIFT``, ``QP_COUNT`` or
 ``SWEEP_INTERVAL`` that passes its other checks takes four wait states instead, while the sweep rule
-is checked. ``o_prdata``, ``o_pready`` and ``o_pslverr`` are driven from flops.
+is checked. ``o_prdata`` and ``o_pslverr`` are driven from flops, and ``o_pready`` from a flop through the reset gate.
 
 A read returns the value that the register holds in the first access cycle. ``o_prdata`` is valid
 only in the PREADY cycle of a read. A write that is kept is stored at the end of its PREADY cycle, so

@@ -132,8 +132,12 @@ The timing step (``syn/synth_timing.tcl``, run by the ORFS ``run`` target) reads
 macros. It buffers high-fanout nets and fixes slew and capacitance with ``repair_design
 -pre_placement``, and then times every endpoint at 600 MHz (1,667 ps). The plain ``repair_design``
 would insert no buffers here, because every cell still sits at the origin. On the large build the
-step takes about 11 minutes. Inputs arrive and outputs are required at 30% of the
-period. The reset port is not timed, because the synchronous reset is not buffered until placement.
+step takes about 11 minutes. Inputs arrive and outputs are required at 30% of the period, and the
+minimum input and output delays are 20 ps, which only hold checks use. The SDC has no timing
+exception, so ``i_rst_n`` is timed like every other input. It reaches only two flops, the pin flop
+and the port gate of ``gv_reset_tree``, and the high-fanout reset nets start at the unit copies,
+which the repair step buffers like any other net. A unit's reset pins are among its endpoints in the
+unit table, and the copies and the gate are counted in the top's row.
 There is no placement, and the ASAP7 Liberty files have no wire-load model, so nets carry only their
 pin loads. The numbers are therefore optimistic, and a path needs margin to survive placement.
 

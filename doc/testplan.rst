@@ -304,7 +304,9 @@ Tests
        QPN after its own stray completion
      - ``test_tx``
    * - ``ResetFirstCycleAccess``
-     - APB read and write in the first cycle after reset; a command during initialisation
+     - APB reads set up in each of the first three cycles after ``i_rst_n`` rises, each with its
+       ``o_pready`` edge from the interface specification (Clock and reset), a ``STATUS`` read and a write in the first
+       cycle, and a command during initialisation
      - ``test_reset``
    * - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetShortPulses``
      - Reset with traffic and grants out, with AXI writes outstanding, and one-cycle pulses
