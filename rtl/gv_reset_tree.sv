@@ -34,10 +34,13 @@ module gv_reset_tree #(
   assign o_ports_live = ports_live_r;
 
 `ifndef SYNTHESIS
-  // The units hold their power-up state until the copies bring them the first reset, and their
-  // checks would fire on it. Assertions are therefore off until an edge at which every unit
-  // samples its reset low.
+  // The units run for two edges after the pin falls, and a source reset by the pin may drop
+  // its valid at once, which their stream checks would flag. The units also hold random state
+  // at power-up until the first reset reaches them. Assertions are therefore off from power-up
+  // and from every fall of the pin until an edge at which every unit samples its reset low.
   initial $assertoff;
+
+  always @(negedge i_rst_n) $assertoff;
 
   always_ff @(posedge i_clk) begin
     if (copy_r == '0) $asserton;
