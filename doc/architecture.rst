@@ -104,9 +104,9 @@ Top level
 ---------
 
 ``gv_top`` instantiates the units and connects them by name. The glue that belongs to no single
-unit sits in three small modules, so the top itself holds only the port conditions of the
-transmit side and the receive intake, the scrub start pulse and the QPN widths of the handed-back
-doorbells.
+unit sits in four small modules, so the top itself holds only the port conditions of the
+transmit side and the receive intake, the reset gate of the ports, the scrub start pulse and the QPN
+widths of the handed-back doorbells.
 
 .. list-table:: Glue modules of ``gv_top``
    :header-rows: 1
@@ -114,6 +114,11 @@ doorbells.
 
    * - Module
      - Contents
+   * - ``gv_reset_tree``
+     - The reset distribution. ``i_rst_n`` is registered once, and that flop drives one kept
+       registered copy per unit, so every unit leaves reset at the same edge, two edges after the
+       pin. A gate flop closes the ports from the edge that samples ``i_rst_n`` low until the units
+       show their own reset values.
    * - ``gv_cfg_apply``
      - The configuration that every unit runs on. It is the register file's configuration with
        ``TIMER`` and ``timer_recip`` replaced by the last pair that ``gv_timer_recip`` finished, so
