@@ -671,7 +671,8 @@ module gv_top
 
 `ifndef SYNTHESIS
   // Port rules. After every edge that samples i_rst_n low, the handshakes stay low for two
-  // cycles behind the gate and for one more while the units show their reset values.
+  // cycles behind the gate and for one more while the units show their reset values. Assertions
+  // are off for the first two edges of a reset, so in practice this checks the release.
   logic port_active;
 
   assign port_active = o_pready || o_irq || o_rx_ready || o_cpl_ready || o_db_ready ||
