@@ -40,7 +40,7 @@ SLOT_BYTES = 32
 # A paused class gets no new grant offer from this cycle after its i_xoff bit is sampled high
 XOFF_LATENCY = 4
 # Count of the first edge that samples i_rst_n high. The units leave reset two edges later, at
-# count 0, where the time base starts.
+# count 0, where the time base starts and in_reset clears.
 STAMP_OFFSET = -2
 
 
@@ -525,9 +525,10 @@ class Bench(uvm_component):
                 self.in_reset = True
                 self.cycle = STAMP_OFFSET
                 continue
-            if self.in_reset:
+            # The block is in reset until count 0, so tests start their traffic there
+            if self.in_reset and self.cycle == 0:
                 self.logger.info(f"cycle 0 is the edge at {get_sim_time('ns') + CLOCK_PS / 1000:.2f} ns")
-            self.in_reset = False
+            self.in_reset = self.cycle < 0
             try:
                 self._sample()
             except Ambiguous as exc:
