@@ -84,8 +84,8 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle, `o_rx_ready` is low in 271 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`, fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (5 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | never back-pressured, 4 to 4,096 QPs | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle, `o_rx_ready` is low in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`, fails). Handled cuts of each QP every 32 cycles (the condition's limit) and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind six cuts of another QP at `HOLDOFF` 0 (below the cut-loop condition) the ports see 24 (fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
