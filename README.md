@@ -158,8 +158,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   34,000 (`TxPauseCascade`, 23 before the dispatch stage). In `TxPauseCascade` a completion waits
   in lane T for a sweeper visit of its own QP, because lane T runs the updates of one QP one after
   another. The larger loss under the flood has not been traced. A six-entry main window gave the
-  same figures when the block left reset two edges earlier, so the shorter buffering in front of
-  lane T is not its cause. With 4,096 resident QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 2,197 of 6,000
+  same figures when the block left reset two edges earlier, so the shorter buffering in front of lane T is not its cause. With 4,096 resident
+  QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 2,197 of 6,000
   cycles and `o_cpl_ready` in 164, though no grant slot is lost
   (`TargetTransmit4096Qps`).
 - With 4,096 resident QPs the grant rate is 0.938 per cycle with 78 lost slots in 40,000 cycles,
