@@ -1155,18 +1155,18 @@ top-level test ran.
    * - ``TargetRxFourQps``, ``TargetRx64Qps``, ``TargetRx4096Qps``
      - Pass (before the dispatch stage ``o_rx_ready`` was low in 2,821, 2,124 and 1,146 cycles)
    * - ``CacheCnpBehindCompletionEveryQp``
-     - Fails. ``o_rx_ready`` is low in 271 of 6,000 cycles (1,854 before the dispatch stage) with a
+     - Fails. ``o_rx_ready`` is low in 238 of 6,000 cycles (1,854 before the dispatch stage) with a
        CNP one cycle behind a completion of its QP in every cycle, because the cut queue fills
    * - ``PerfGrantRateFourQps``
-     - Fails. Under a CNP flood over 4 QPs the grant port idles in 5 of 3,000 cycles with a node
+     - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch
        stage)
    * - ``TxPauseCascade``
      - Fails. While a class is paused, 10 of 34,000 cycles are lost for a lone node of another class
        (23 before the dispatch stage)
    * - ``TargetTransmit4096Qps``
-     - Fails. ``o_db_ready`` is low in 2,197 of 6,000 cycles and ``o_cpl_ready`` in 164. No grant
-       slot is lost (0.973 grants per cycle)
+     - Fails. ``o_db_ready`` is low in 2,095 of 6,000 cycles and ``o_cpl_ready`` in 73, one every 96
+       cycles. No grant slot is lost (0.988 grants per cycle)
    * - ``ReviewCnpLatencyBehindSameQpCuts``
      - Fails. Behind six cuts of another QP in consecutive cycles (``HOLDOFF`` 0), the cut rate of an
        idle resident QP is usable only 24 cycles after its CNP. Behind cuts of six QPs in turn

@@ -511,7 +511,7 @@ A receive event counts as a CNP, because its kind is not known when the ready is
 mark can be refused while the cut queue is nearly full. The cut queue therefore has 16 entries.
 With a completion of QP k mod 64 in every cycle k and a CNP of the same QP a cycle later
 (``CacheCnpBehindCompletionEveryQp``), each cut waits about ten cycles for the completion's RP
-write, so about twelve cuts are queued at a time. The receive port still closes there in 271 of
+write, so about twelve cuts are queued at a time. The receive port still closes there in 238 of
 6,000 cycles (listed in ``dv/known_issues.txt``), because bank clashes with the main slot keep the
 cut path below one issue per cycle and the queue slowly fills. A 24-entry queue only brings this
 down to 95 cycles, so we keep 16.
@@ -807,7 +807,7 @@ Known limitations
   queue is nearly full, which a CE mark never was before the dispatch stage.
 * The completion credit keeps about three events of room in front of the four-entry main window,
   where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
-  port idles in 5 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and
+  port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and
   in 2 without the flood (none with the skid). A larger window is the likely cure, at the cost of
   its hazard checks.
 * Every victim is written back; there is no dirty bit.

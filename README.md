@@ -146,21 +146,21 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   register file, the sweeper and the intake no longer fail. The bank scheduler misses by 10 ps
   alone after it was made smaller (14 ps of slack before). `make pnr` has not been run.
 - With a completion of QP k mod 64 in every cycle k and a CNP of that QP in the next, the receive
-  port closes in 271 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`), because the receive
+  port closes in 238 of 6,000 cycles (`CacheCnpBehindCompletionEveryQp`), because the receive
   credit counts every receive event as a CNP and the 16-entry cut queue fills when bank clashes
   with the main slot delay the cuts. CE marks are refused with it, since the credit cannot know the
   kind of the next event. In the random mixes over 4 and 64 QPs and the `TargetRx*` tests it no
   longer closes.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
-  or more). Under a CNP flood over 4 QPs 5 of 3,000 cycles are lost and 2 without the flood
+  or more). Under a CNP flood over 4 QPs 39 of 3,000 cycles are lost and 2 without the flood
   (`PerfGrantRateFourQps`; 7 and none before the dispatch stage), and with a class paused 10 of
   34,000 (`TxPauseCascade`, 23 before the dispatch stage). In `TxPauseCascade` a completion waits
   in lane T for a sweeper visit of its own QP, because lane T runs the updates of one QP one after
-  another. The larger loss under the flood has not been traced. A six-entry main window gave the
-  same figures when the block left reset two edges earlier, so the shorter buffering in front of lane T is not its cause. With 4,096 resident
-  QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 2,197 of 6,000
-  cycles and `o_cpl_ready` in 164, though no grant slot is lost
+  another. The larger loss under the flood has not been traced. A six-entry main window gives the
+  same figures, so the shorter buffering in front of lane T is not its cause. With 4,096 resident
+  QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 2,095 of 6,000
+  cycles and `o_cpl_ready` in 73, one every sweep interval, though no grant slot is lost
   (`TargetTransmit4096Qps`).
 - With 4,096 resident QPs the grant rate is 0.938 per cycle with 78 lost slots in 40,000 cycles,
   and 0.957 with one lost slot in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
