@@ -57,7 +57,9 @@ While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o
 ``o_cpl_ready`` must be low. The reset check starts one cycle into the reset, because outputs only
 change on the edge that samples ``i_rst_n`` low. The RTL assertions are off from power-up and from every fall
 of ``i_rst_n`` until an edge at which every unit samples its reset copy low, because the units run
-for two edges after the pin falls while a source may already drop its valid. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
+for two edges after the pin falls while a source may already drop its valid. The testbench numbers
+cycles with the block's own count, so the first edge that samples ``i_rst_n`` high is cycle -2,
+and the tests start their traffic at cycle 0, when the block leaves reset. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
 high in the same cycle. AXI requests must be single 32-byte INCR beats inside the context slots.
 
 What the model checks
