@@ -55,12 +55,14 @@ after the stall instead of at the drain's limit, with the same summary of the po
 Outputs are checked for a held offer (valid and payload stable until taken) and for X after reset.
 While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o_db_ready`` and
 ``o_cpl_ready`` must be low. The reset check starts one cycle into the reset, because outputs only
-change on the edge that samples ``i_rst_n`` low. The RTL assertions are off from power-up and from every fall
-of ``i_rst_n`` until an edge at which every unit samples its reset copy low, because the units run
-for two edges after the pin falls while a source may already drop its valid. The testbench numbers
-cycles with the block's own count, so the first edge that samples ``i_rst_n`` high is cycle -2,
-and the tests start their traffic at cycle 0, when the block leaves reset. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
+change on the edge that samples ``i_rst_n`` low. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
 high in the same cycle. AXI requests must be single 32-byte INCR beats inside the context slots.
+
+The RTL assertions are off from power-up and from every fall of ``i_rst_n`` until an edge at which
+every unit samples its reset copy low, because the units run for two edges after the pin falls while
+a source may already drop its valid. The testbench numbers cycles with the block's own count, so the
+first edge that samples ``i_rst_n`` high is cycle -2, and the tests start their traffic at cycle 0,
+when the block leaves reset.
 
 What the model checks
 ---------------------
