@@ -65,8 +65,9 @@ The ports do not lag like this. From the edge that samples ``i_rst_n`` low until
 own reset values, a gate flop holds ``o_pready``, ``o_irq``, the input readies ``o_rx_ready``,
 ``o_cpl_ready`` and ``o_db_ready``, the output valids ``o_gnt_valid``, ``o_cnp_valid`` and
 ``o_dbr_valid``, and the AXI ``AWVALID``, ``WVALID``, ``ARVALID``, ``BREADY`` and ``RREADY`` low. Each
-of these outputs passes one AND gate with the gate flop. No transfer happens at any port from the edge
-that samples ``i_rst_n`` low through edge 2.
+of these outputs passes one AND gate with the gate flop. No transfer happens at any port from the
+edge after the one that samples ``i_rst_n`` low through edge 2, and the edge that samples it low
+still sees the outputs from before the reset.
 
 After reset the block clears its cache tags and builds its alpha tables. This takes at most 8,192
 cycles from edge 2, and ``STATUS.INIT_BUSY`` is set meanwhile. Until it clears, ``o_rx_ready``,
