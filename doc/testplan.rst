@@ -58,6 +58,12 @@ While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o
 change on the edge that samples ``i_rst_n`` low. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
 high in the same cycle. AXI requests must be single 32-byte INCR beats inside the context slots.
 
+The RTL assertions are off from power-up and from every fall of ``i_rst_n`` until an edge at which
+every unit samples its reset copy low, because the units run for two edges after the pin falls while
+a source may already drop its valid. The testbench numbers cycles with the block's own count, so the
+first edge that samples ``i_rst_n`` high is cycle -2, and the tests start their traffic at cycle 0,
+when the block leaves reset.
+
 What the model checks
 ---------------------
 
@@ -327,7 +333,9 @@ Tests
        one share ``r`` with bytes within ``QUANTUM[c] + allowance`` of ``r * QUANTUM[c]`` for each
      - ``test_arb``
    * - ``ResetFirstCycleAccess``
-     - APB read and write in the first cycle after reset; a command during initialisation
+     - APB reads set up in each of the first three cycles after ``i_rst_n`` rises, each with its
+       ``o_pready`` edge from the interface specification (Clock and reset), a ``STATUS`` read and a write in the first
+       cycle, and a command during initialisation
      - ``test_reset``
    * - ``ResetMidTraffic``, ``ResetMidScrub``, ``ResetShortPulses``
      - Reset with traffic and grants out, with AXI writes outstanding, and one-cycle pulses
