@@ -340,4 +340,4 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel_cursor | M067 | unit/wheel | 2.9 min | no, time |
 | gv_byte_step | M071, M072 | unit/rp | 7.6 to 8.0 min | no, time |
 | gv_rp_cut | M073, M122 | unit/rp | 6.9 to 8.9 min | no, time |
-| gv_cut_queue | M159, M160 | unit/cut_queue | 0.6 min | no |
+| gv_cut_queue | M159, M160 | unit/cut_queue | 0.6 min | yes |
