@@ -8,6 +8,7 @@ from gv_model import COMPLETION_FINISH, CUT_FINISH, DOORBELL_FINISH
 from gv_stimulus import grant_out, record_completions, release_completion
 from test_cache_cases import ReadyWatch
 from test_review import send_in_order
+import test_mix
 from test_targets import record_cuts, record_doorbells
 
 NORMAL_LATENCY = (4, 12)
@@ -237,10 +238,11 @@ class CnpAfterCompletion:
         env.bench.rx.source = self.next
 
     def next(self, cycle):
-        if not self.active or not self.accepted or self.accepted[-1][0] != cycle - 1:
+        last = self.accepted[-1] if self.active and self.accepted else None
+        if last is None or last[0] != cycle - 1:
             return None
         self.sent += 1
-        return {"qpn": self.accepted[-1][1], "ecn": 0, "cnp": 1, "tc": 0, "len": 64}
+        return {"qpn": last[1], "cnp": 1, "len": 64}
 
 
 @pyuvm.test()
@@ -252,10 +254,10 @@ class CutBehindCompletionEveryQp(GvTest):
     cycles = 6000
 
     async def body(self):
+        count = 64
         env = self.env
         bench = env.bench
         engine = env.engine
-        count = 64
         await self.standard_setup(qp_count=count, tb_shift=4, timer=64)
         await env.configure(HOLDOFF=2, TPB=0, SLACK=0, GRANT_BYTES=100, ALLOW_MIN=100)
         await create_many(self, range(count), tc_of=lambda qpn: qpn % 8)
@@ -300,78 +302,44 @@ class CutBehindCompletionEveryQp(GvTest):
 class RxHoldoffZero(GvTest):
     """Random receive events in every cycle over resident backlogged QPs at HOLDOFF 0, 20% CNPs, 50% CE
     marks and the rest neither, in ten windows of 2,000 cycles with NP_INTERVAL stepping through 0 to 8.
-    o_rx_ready must never be low."""
+    Completions come back 1 to 3 cycles after their grants, and around half of them the receive
+    events are a pattern of the completion's own QP. o_rx_ready must never be low."""
 
     qp_count = 4
+    backlog = 4
     windows = 10
     window = 2000
 
     async def body(self):
         env = self.env
-        bench = env.bench
         count = self.qp_count
         qpns = list(range(count))
         await self.standard_setup(qp_count=count, tb_shift=4, timer=64)
-        await env.configure(HOLDOFF=0, TPB=200)
+        await env.configure(HOLDOFF=0, GRANT_BYTES=512, ALLOW_MIN=64)
         await create_many(self, sorted(qpns, key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
         rng = env.random(271 + count)
-        engine = env.engine
-        engine.latency = (2, 8)
-        for qpn in qpns:
-            engine.start_endless(bench.cycle, qpn, rng.choice((64, 256, 1024)))
-        await env.cycles(200)
-
-        def events(cycle):
-            roll = rng.random()
-            qpn = rng.choice(qpns)
-            if roll < 0.2:
-                return {"qpn": qpn, "ecn": rng.randrange(4), "cnp": 1, "tc": rng.randrange(8), "len": 64}
-            ecn = 3 if roll < 0.7 else rng.randrange(3)
-            return {"qpn": qpn, "ecn": ecn, "cnp": 0, "tc": rng.randrange(8), "len": rng.choice((64, 1024))}
-
-        watch = ReadyWatch(bench)
-        before = await env.read_counters()
+        watch = test_mix.MixWatch(env.bench)
         report = []
         for index in range(self.windows):
-            interval = index % 9
-            await env.configure(NP_INTERVAL=interval)
-            low = len(watch.low)
-            bench.rx.source = events
-            watch.active = True
-            await env.cycles(self.window)
-            watch.active = False
-            bench.rx.source = None
-            report.append((interval, len(watch.low) - low))
-            # NP_INTERVAL is written only once every mark taken has been applied
-            while bench.rx.busy():
-                await env.cycles(1)
-            await env.cycles(100)
-        for qpn in qpns:
-            engine.stop(qpn)
-        await env.drain(limit=40000)
-        for qpn in rng.sample(qpns, min(count, 8)):
-            await env.read_qp(qpn)
-        seen = await env.check_counters()
-        if seen["CACHE_MISSES"] != before["CACHE_MISSES"]:
-            bench.fail(f"{seen['CACHE_MISSES'] - before['CACHE_MISSES']} misses, so not every context was resident")
-        handled = seen["CNP_HANDLED"] - before["CNP_HANDLED"]
-        cycles = self.windows * self.window
-        self.logger.info(f"{count} QPs: {handled} CNPs handled, o_rx_ready low in {len(watch.low)} of {cycles} "
-                         f"cycles (first {watch.low[:4]}), by window (NP_INTERVAL, cycles low): {report}")
-        if handled < cycles // 8:
-            bench.fail(f"test defect: only {handled} CNPs handled in {cycles} cycles")
-        if watch.low:
-            bench.fail(f"o_rx_ready low in {len(watch.low)} of {cycles} cycles at HOLDOFF 0 with every context "
-                       f"resident, first at cycle {watch.low[0]}")
-        env.check()
+            shape = {"ce": 0.5, "cnp": 0.2, "meet": 0.5, "meetings": test_mix.MEETINGS,
+                     "doorbell_meetings": test_mix.MEETINGS, "doorbell": 0.3, "burst": 1, "gap": 0.0,
+                     "group": min(count, 16), "latency": (1, 3), "np_interval": index % 9, "holdoff": 0,
+                     "tpb": 200, "busy": self.backlog}
+            low = len(watch.rx_low)
+            await test_mix.mix_window(self, watch, rng, shape, self.window, qpns)
+            report.append((shape["np_interval"], len(watch.rx_low) - low))
+        self.logger.info(f"{count} QPs: o_rx_ready low in {len(watch.rx_low)} of {self.windows * self.window} "
+                         f"cycles (first {watch.rx_low[:4]}), by window (NP_INTERVAL, cycles low): {report}")
+        test_mix.check_receive(self, watch, {"cnp cpl -1": 20, "cnp cpl +0": 20, "ce cpl +0": 20})
 
 
 @pyuvm.test()
 class TargetRxHoldoffZero(RxHoldoffZero):
-    qp_count = 4
+    pass
 
 
 @pyuvm.test()
 class TargetRxHoldoffZero4096Qps(RxHoldoffZero):
     qp_count = 4096
+    backlog = 1024
     windows = 5
