@@ -242,7 +242,7 @@ class CnpAfterCompletion:
         if last is None or last[0] != cycle - 1:
             return None
         self.sent += 1
-        return {"qpn": last[1], "cnp": 1, "len": 64}
+        return {"qpn": last[1], "ecn": 0, "cnp": 1, "tc": 0, "len": 64}
 
 
 @pyuvm.test()
