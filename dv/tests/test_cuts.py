@@ -97,7 +97,9 @@ class CutBehindOtherQpCuts(GvTest):
                          + ", ".join(f"({row['n']}, {row['kind']}, {row['cnp']}, {row['taken']}, {row['grant']}, "
                                      f"{row['bound']}, {row['over']:+d})" for row in table))
         for kind, label in (("completion", f"QP {self.busy} completion"), ("doorbell", f"QP {self.other} doorbell")):
+            latency = {row["n"]: row["grant"] - row["cnp"] for row in table if row["kind"] == kind}
             figures = {row["n"]: row["over"] for row in table if row["kind"] == kind}
+            self.logger.info(f"{label} probe, cycles from the last CNP of its QP to the grant by n: {latency}")
             self.logger.info(f"{label} probe, grant past its bound by n: {figures}")
         await env.check_counters()
         if late:
