@@ -2,13 +2,13 @@
 
 import pyuvm
 
+import test_mix
 from gv_env import GvTest
 from gv_measure import PRESENTATION_BOUND, check_grant_slots, create_many, watch_grant_slots
 from gv_model import COMPLETION_FINISH, CUT_FINISH, DOORBELL_FINISH
 from gv_stimulus import grant_out, record_completions, release_completion
 from test_cache_cases import ReadyWatch
 from test_review import send_in_order
-import test_mix
 from test_targets import record_cuts, record_doorbells
 
 NORMAL_LATENCY = (4, 12)
@@ -250,8 +250,9 @@ class CnpAfterCompletion:
 @pyuvm.test()
 class CutBehindCompletionEveryQp(GvTest):
     """64 resident QPs with endless work at a zero TPB and 100-byte grants, every completion one cycle
-    after its grant and a CNP of the same QP one cycle after the completion. HOLDOFF 2 at TB_SHIFT 4
-    keeps HOLDOFF * 2^TB_SHIFT at 32 cycles, so o_rx_ready must stay high for 6,000 cycles."""
+    after its grant and a CNP of the same QP one cycle after the completion, at HOLDOFF 2 and TB_SHIFT 4.
+    Each QP comes round about every 64 cycles, so every CNP is handled. o_rx_ready must stay high for
+    6,000 cycles."""
 
     cycles = 6000
 
@@ -293,8 +294,8 @@ class CutBehindCompletionEveryQp(GvTest):
         if handled < self.cycles // 4:
             bench.fail(f"test defect: only {handled} CNPs handled, the pattern did not run")
         if watch.low:
-            bench.fail(f"o_rx_ready low in {len(watch.low)} of {self.cycles} cycles with every context resident and "
-                       f"HOLDOFF * 2^TB_SHIFT = 32, first at cycle {watch.low[0]}")
+            bench.fail(f"o_rx_ready low in {len(watch.low)} of {self.cycles} cycles with every context resident, "
+                       f"first at cycle {watch.low[0]}")
         env.check()
 
 
