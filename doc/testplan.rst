@@ -994,6 +994,47 @@ trip an RTL assertion or hang.
        burst of CNPs over four QPs in every cycle. Each must be done within 2,000 cycles of the
        ``CMD`` write, and the receive port must have closed before some write
 
+Cut queue cases
+---------------
+
+These tests load the cut path with handled CNPs of one QP or of several, at ``HOLDOFF`` 0 where the
+hold-off lets a QP be cut in every cycle, and check the three targets at the ports. Eligibility and
+the bounds follow the specification: a cut finishes at most 20 cycles after its CNP, a doorbell 8 and
+a completion 24 cycles after the later of its acceptance and the finish of its QP's previous event,
+and the grant is presented within 16 cycles after that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and check
+   * - ``CutBehindOtherQpCuts``
+     - QPs 9 and 10 at ``TB_SHIFT`` 4, zero ``TPB`` and ``SLACK``. For n from 0 to 16, CNPs of QP 10
+       in n consecutive cycles, then a CNP of QP 9 whose grant is out, and QP 9's completion (more
+       work) offered one cycle after that CNP is taken. QP 9's next grant must be presented within
+       60 cycles of its CNP. A second trial per n offers a doorbell of idle QP 10 one cycle after its
+       last CNP instead, and its grant must be presented within 44 cycles of that CNP with the
+       allowance of all n cuts. The cycles from the CNP to the grant and past the bound are logged
+       per n
+   * - ``CutFloodFourQps``
+     - Four QPs of four classes with endless work, ``GRANT_BYTES`` 1,000, ``NP_INTERVAL`` 0,
+       completions 1 to 3 cycles after their grants carrying exactly the allowance, and a receive
+       event in every cycle for a random one of them, half CNPs and half CE marks, for 12,000 cycles.
+       The sweeper visits none of them in the window. No grant slot may be lost and ``o_rx_ready``
+       must stay high
+   * - ``CutBehindCompletionEveryQp``
+     - 64 QPs with endless work, zero ``TPB``, 100-byte grants, ``HOLDOFF`` 2 at ``TB_SHIFT`` 4. Every
+       completion is offered one cycle after its grant and a CNP of its QP one cycle after the
+       completion is taken, for 6,000 cycles. ``o_rx_ready`` must stay high
+   * - ``TargetRxHoldoffZero``, ``TargetRxHoldoffZero4096Qps``
+     - The mixed traffic of ``test_mix`` over 4 backlogged QPs (1,024 of 4,096) at ``TB_SHIFT`` 4,
+       ``TIMER`` 64, ``TPB`` 200: a receive event in every cycle (20% CNPs, 50% CE marks), receive
+       patterns of a QP around half its completions and doorbells, ten windows of 2,000 cycles (five
+       for 4,096 QPs) with ``NP_INTERVAL`` stepping through 0 to 8. ``o_rx_ready`` must stay high
+
+Each test reads back the QPs it used and checks the counters against the model after a drain.
+
 Protocol-model cases
 --------------------
 
@@ -1177,6 +1218,14 @@ top-level test ran.
    * - ``ReviewVisitsMissingSlowStore``
      - Pass. ``o_cpl_ready`` is high in 0.946 of 30,103 cycles and 207 visits are taken against 313
        due (logged only)
+   * - ``CutBehindOtherQpCuts``, ``CutFloodFourQps``, ``CutBehindCompletionEveryQp``,
+       ``TargetRxHoldoffZero`` (run alone on the design with the dispatch stage)
+     - Fail. QP 9's grant comes 44 cycles after its CNP for n up to 4, then 8 cycles more per cut of
+       QP 10 ahead of it, past the bound from n = 7 (77 cycles past at n = 16). QP 10's grant comes
+       past its bound from n = 3 (106 cycles at n = 16). Under the flood the grant rate is 0.052 per
+       cycle with 6,177 lost slots in 12,000 cycles and ``o_rx_ready`` low in 4,742. Behind
+       completions of every QP ``o_rx_ready`` is low in 773 of 6,000 cycles, and at ``HOLDOFF`` 0 in
+       the mixed traffic in 44 of 20,000. ``TargetRxHoldoffZero4096Qps`` passes
    * - ``PerfGrantRateOneSlot`` and the other top-level tests, including ``test_cache_cases``,
        ``test_targets`` and ``test_review``
      - Pass
