@@ -997,11 +997,10 @@ trip an RTL assertion or hang.
 Cut queue cases
 ---------------
 
-These tests load the cut path with handled CNPs of one QP or of several, at ``HOLDOFF`` 0 where the
-hold-off lets a QP be cut in every cycle, and check the three targets at the ports. Eligibility and
-the bounds follow the specification: a cut finishes at most 20 cycles after its CNP, a doorbell 8 and
-a completion 24 cycles after the later of its acceptance and the finish of its QP's previous event,
-and the grant is presented within 16 cycles after that.
+These tests load the cut path with handled CNPs of one QP or of several, mostly at ``HOLDOFF`` 0,
+where a QP can be cut in every cycle, and check the three targets at the ports. A node's eligibility
+and the finish of each event are taken from the interface specification (Scheduling and pacing), as
+the model computes them.
 
 .. list-table::
    :header-rows: 1
