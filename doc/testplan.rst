@@ -1030,7 +1030,9 @@ the model computes them.
      - The mixed traffic of ``test_mix`` over 4 backlogged QPs (1,024 of 4,096) at ``TB_SHIFT`` 4,
        ``TIMER`` 64, ``TPB`` 200: a receive event in every cycle (20% CNPs, 50% CE marks), receive
        patterns of a QP around half its completions and doorbells, ten windows of 2,000 cycles (five
-       for 4,096 QPs) with ``NP_INTERVAL`` stepping through 0 to 8. ``o_rx_ready`` must stay high
+       for 4,096 QPs) with ``NP_INTERVAL`` stepping through 0 to 8. Over 4,096 QPs the receive events
+       stay on one or two random QPs for up to 200 cycles at a time, because spread evenly they
+       seldom load the cuts of any one QP. ``o_rx_ready`` must stay high
 
 Each test reads back the QPs it used and checks the counters against the model after a drain.
 
@@ -1218,13 +1220,14 @@ top-level test ran.
      - Pass. ``o_cpl_ready`` is high in 0.946 of 30,103 cycles and 207 visits are taken against 313
        due (logged only)
    * - ``CutBehindOtherQpCuts``, ``CutFloodFourQps``, ``CutBehindCompletionEveryQp``,
-       ``TargetRxHoldoffZero`` (run alone on the design with the dispatch stage)
+       ``TargetRxHoldoffZero``, ``TargetRxHoldoffZero4096Qps`` (run alone on the design with the
+       dispatch stage)
      - Fail. QP 9's grant comes 44 cycles after its CNP for n up to 4, then 8 cycles more per cut of
        QP 10 ahead of it, past the bound from n = 7 (77 cycles past at n = 16). QP 10's grant comes
        past its bound from n = 3 (106 cycles at n = 16). Under the flood the grant rate is 0.052 per
        cycle with 6,177 lost slots in 12,000 cycles and ``o_rx_ready`` low in 4,742. Behind
        completions of every QP ``o_rx_ready`` is low in 773 of 6,000 cycles, and at ``HOLDOFF`` 0 in
-       the mixed traffic in 44 of 20,000. ``TargetRxHoldoffZero4096Qps`` passes
+       the mixed traffic in 44 of 20,000 cycles over 4 QPs and 16 of 10,000 over 4,096
    * - ``PerfGrantRateOneSlot`` and the other top-level tests, including ``test_cache_cases``,
        ``test_targets`` and ``test_review``
      - Pass

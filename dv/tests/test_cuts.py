@@ -312,6 +312,8 @@ class RxHoldoffZero(GvTest):
     backlog = 4
     windows = 10
     window = 2000
+    group = 4
+    burst = 1
 
     async def body(self):
         env = self.env
@@ -325,9 +327,9 @@ class RxHoldoffZero(GvTest):
         report = []
         for index in range(self.windows):
             shape = {"ce": 0.5, "cnp": 0.2, "meet": 0.5, "meetings": test_mix.MEETINGS,
-                     "doorbell_meetings": test_mix.MEETINGS, "doorbell": 0.3, "burst": 1, "gap": 0.0,
-                     "group": min(count, 16), "latency": (1, 3), "np_interval": index % 9, "holdoff": 0,
-                     "tpb": 200, "busy": self.backlog}
+                     "doorbell_meetings": test_mix.MEETINGS, "doorbell": 0.3, "burst": self.burst,
+                     "gap": 0.0, "group": self.group, "latency": (1, 3), "np_interval": index % 9,
+                     "holdoff": 0, "tpb": 200, "busy": self.backlog}
             low = len(watch.rx_low)
             await test_mix.mix_window(self, watch, rng, shape, self.window, qpns)
             report.append((shape["np_interval"], len(watch.rx_low) - low))
@@ -341,8 +343,12 @@ class TargetRxHoldoffZero(RxHoldoffZero):
     pass
 
 
+# Spread evenly over 4,096 QPs, the receive events rarely come back to a QP soon enough to load its
+# cuts, so they stay on one or two random QPs for up to 200 cycles at a time
 @pyuvm.test()
 class TargetRxHoldoffZero4096Qps(RxHoldoffZero):
     qp_count = 4096
     backlog = 1024
     windows = 5
+    group = 2
+    burst = 200
