@@ -196,6 +196,9 @@ class GvModel:
         self.cnp_spare = 1
         self.cnp_ready_low = False  # the testbench holds i_cnp_ready low
         self.node_free_lag = 64  # cycles after which a freed node is surely reusable
+        # Set where doorbells may be applied long after their acceptance, behind slow fills, so
+        # that doorbells and completions of other QPs can take or free nodes of the class first
+        self.doorbell_outcome_open = False
         self.presentation_bound = None  # set by tests where no other node competes
         self.store_dirty = False
         self.reset()
@@ -531,7 +534,9 @@ class GvModel:
         sure, maybe, pool_sure, pool_maybe = self._node_counts(q.tc, cycle)
         quota = self.regs[f"NODE_QUOTA{q.tc}"]
         pool = self.figures["nodes"]
-        if sure + maybe < quota and pool_sure + pool_maybe < pool:
+        if self.doorbell_outcome_open:
+            q.deferred = node
+        elif sure + maybe < quota and pool_sure + pool_maybe < pool:
             q.node = node
             q.state = STATE_BUSY
         elif sure >= quota or pool_sure >= pool:

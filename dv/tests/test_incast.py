@@ -212,6 +212,10 @@ async def incast_with_transmit(test, seed, cycles, reads, stretches=False):
     rng = env.random(seed)
     quotas = {f"NODE_QUOTA{tc}": 2 for tc in range(8)} if stretches else {}
     qpns = await setup_incast(test, **quotas)
+
+    # Two nodes a class and doorbells that wait behind reads of up to 2,500 cycles, while other
+    # QPs of the class are granted and completed, so whether a doorbell gets a node is timing
+    env.model.doorbell_outcome_open = stretches
     for qpn in qpns:
         env.engine.configure(qpn, packet=rng.choice((256, 1024)))
     env.engine.latency = (4, 40)
