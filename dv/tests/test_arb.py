@@ -29,7 +29,7 @@ class Backlog:
         self.paused = {tc: [] for tc in classes}
         self.granted = {tc: [] for tc in classes}
         self.allowance = {tc: 0 for tc in classes}
-        self.taken = 0
+        self.taken = len(self.bench.grants)
         self.active = True
         self.bench.listeners.append(self.sample)
 
