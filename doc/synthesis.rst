@@ -166,26 +166,25 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build on the landed design, with
-the dispatch stage in front of the cache's lanes and the smaller miss unit, write-back, ordering
-queue, arrays, tags and bank scheduler. It has 217,270 standard cells without macros (25,035 of
-them flops), 815 macros, and ``repair_design`` added 42,806 buffers. The worst slack is -931 ps,
-with 5,198 violating endpoints and a total negative slack of -3.0 us. Both figures miss their
-targets. The run before these changes gave 237,535 cells and -973 ps with 5,363 violating
-endpoints. The worst path starts at a view of the main slot's issue window, runs through the hazard
-checks, the cut path and the bank scheduler, and ends at the read enable of the NP array's second
-copy, which a sweep reads at issue. The small build, synthesized from the same design with ``make
-synth SYNTH_BUILD=small``, has 205,171 cells and a worst slack of -883 ps with 4,361 violating
-endpoints (215,609 cells, -951 ps and 4,395 before).
+The last full run is a hierarchical ``make synth`` of the large build on the landed design, with the
+registered reset copies, the cut queue's leader window and chained cuts, and the NP array in four
+banks. It has 222,184 standard cells without macros (25,515 of them flops), 815 macros, and
+``repair_design`` added 43,175 buffers. The worst slack is -1,002 ps, with 5,454 violating endpoints
+and a total negative slack of -3.5 us. Both figures miss their targets. The run before these changes
+gave 217,270 cells and -931 ps with 5,198 violating endpoints. Of the 4,900 added cells, the cut path
+and its queue account for about 2,800 and the hazard checks for about 1,700. The worst path ends at
+the read enable of an RP bank in the arrays, as before behind the hazard checks, the cut path and
+the bank scheduler. The reset paths all meet the clock, the worst of them (the port gate to
+``o_pready``) with 940 ps to spare. A run of the reset change alone moved the worst slack from -931 ps
+to -1,059 ps with no change to the logic on the failing paths, which synthesis mapped differently,
+so run-to-run changes of about 100 ps are not traced to a cause here. SMALL_BUILD_SENTENCE
 
 The table lists the units of the run by size. Cells are counted before ``repair_design``, and a unit
-name with a dot is a unit whose parent was flattened into the top. This time the flow kept the
-cache's parts as rows of their own, so the logic of ``gv_ctx_cache`` and ``gv_ctx_arrays`` outside
-their parts (about 1,100 cells, from ``make synth SYNTH_TOP=gv_ctx_cache``) falls into the top's
-row, together with the wheel's own logic (1,127 cells alone), the intake, the CNP queue, the
-timebase and the glue. Two of the top's three failing endpoints (``np2_bypass_r`` of the arrays
-among them) belong to the cache. ``u_ctx_cache.u_miss`` holds the miss unit's table and read side,
-the write-back and the ordering queue, and ``u_ctx_cache.u_main.u_lane_t`` the byte step.
+name with a dot is a unit whose parent was flattened into the top. The logic of ``gv_ctx_cache``
+outside its parts, the wheel's own logic, the reset tree, the intake, the CNP queue, the timebase and
+the glue fall into the top's row. ``u_ctx_cache.u_miss`` holds the miss unit's table and read side,
+the write-back and the ordering queue, ``u_ctx_cache.u_main.u_lane_t`` the byte step, and
+``u_ctx_cache.u_cut_path`` the cut queue.
 
 .. list-table:: Large build per unit, slow corner, 1,667 ps
    :header-rows: 1
@@ -196,112 +195,100 @@ the write-back and the ordering queue, and ``u_ctx_cache.u_main.u_lane_t`` the b
      - Worst slack (ps)
      - Violating endpoints
    * - ``u_ctx_cache.u_miss``
-     - 39,759
-     - -647
+     - 39,715
+     - -638
      - 272
    * - ``u_ctx_cache.u_hazard``
-     - 30,950
+     - 32,690
      - no endpoint
      - 0
    * - ``u_ctx_cache.u_rp_cut``
-     - 14,063
-     - 151
+     - 14,362
+     - 134
      - 0
    * - ``u_scheduler.u_wheel.u_levels``
-     - 13,975
-     - 226
+     - 13,994
+     - 232
      - 0
    * - ``u_ctx_cache.u_lane_light``
-     - 13,385
-     - -869
-     - 476
-   * - ``u_scheduler.u_wheel.u_ready``
-     - 12,464
-     - -82
-     - 17
-   * - ``u_ctx_cache.u_main.u_lane_t``
-     - 11,787
-     - -779
-     - 576
-   * - ``u_ctx_cache.u_park``
-     - 10,788
-     - -354
-     - 1,713
+     - 13,303
+     - -933
+     - 480
    * - ``u_ctx_cache.u_cut_path``
-     - 10,138
-     - -644
-     - 982
+     - 12,914
+     - -862
+     - 1,246
+   * - ``u_scheduler.u_wheel.u_ready``
+     - 12,311
+     - 4
+     - 0
+   * - ``u_ctx_cache.u_main.u_lane_t``
+     - 11,786
+     - -846
+     - 576
+   * - ``u_ctx_cache.u_arrays``
+     - 11,611
+     - -1002
+     - 1,152
+   * - ``u_ctx_cache.u_park``
+     - 9,953
+     - -362
+     - 1,713
    * - ``u_ctx_cache.u_main.u_catchup``
-     - 9,364
-     - 165
+     - 9,549
+     - 152
      - 0
    * - ``u_regs``
-     - 8,405
-     - 122
+     - 8,432
+     - 150
      - 0
    * - ``u_ctx_cache.u_main.u_pacer``
-     - 6,817
-     - 197
+     - 6,530
+     - 173
      - 0
-   * - ``u_ctx_cache.u_arrays.u_rp``
-     - 5,674
-     - -916
-     - 556
    * - ``u_scheduler.u_tc_arb``
-     - 5,459
-     - 76
+     - 5,594
+     - 67
      - 0
    * - ``(top)``
-     - 3,727
-     - -929
-     - 3
+     - 3,086
+     - 115
+     - 0
    * - ``u_scheduler.u_wheel.u_pool``
-     - 2,928
-     - 295
+     - 3,011
+     - 214
      - 0
    * - ``u_tombstones``
      - 2,841
-     - 179
+     - 79
      - 0
    * - ``u_ctx_cache.u_sched``
-     - 2,536
-     - -243
+     - 2,547
+     - -309
      - 10
-   * - ``u_ctx_cache.u_arrays.u_tx``
-     - 2,444
-     - -900
-     - 300
-   * - ``u_ctx_cache.u_tags``
-     - 1,983
-     - 96
-     - 0
    * - ``u_ctx_cache.u_lane_f``
-     - 1,894
-     - 302
+     - 2,055
+     - 324
+     - 0
+   * - ``u_ctx_cache.u_tags``
+     - 1,979
+     - 137
      - 0
    * - ``u_sweeper``
      - 1,485
-     - 560
+     - 556
      - 0
    * - ``u_cmd``
-     - 1,208
-     - 440
+     - 1,192
+     - 467
      - 0
-   * - ``u_ctx_cache.u_arrays.u_np_lane_f``
-     - 976
-     - 1274
-     - 0
-   * - ``u_ctx_cache.u_arrays.u_np_sweep``
-     - 976
-     - -931
-     - 288
    * - ``u_ctx_cache.u_dispatch.u_order``
      - 692
-     - -521
+     - -508
      - 5
    * - ``u_scheduler.u_wheel.u_allowance_copy``
      - 550
-     - 440
+     - 441
      - 0
 
 The register file, the sweeper and the intake no longer fail in the full chip. Before the dispatch
@@ -343,7 +330,8 @@ arbiter met in the top, and the move changed none of their logic. The worst one 
 ``walk_tc_r`` in the ready lists, whose fanout alone takes about 550 ps of buffers, and runs through
 a head flag into the arbiter's choice and back into ``buffer_count_r`` of the ready lists. In the
 full run before the RAM wrappers' change ``u_wheel.u_ready`` had 43 ps of slack, and in the last one
-``u_scheduler.u_wheel.u_ready`` has -82 ps with 17 violating endpoints. The clear QPN to the tombstones misses only against
+``u_scheduler.u_wheel.u_ready`` has 4 ps of slack (-82 ps with 17 violating endpoints in the run
+before). The clear QPN to the tombstones misses only against
 the output delay of the alone run. In the block it ends in ``u_tombstones``.
 
 .. list-table:: Parts of the large build against their shares of the cell budget
@@ -356,32 +344,32 @@ the output delay of the alone run. In the block it ends in ``u_tombstones``.
      - Source
    * - Cache control
      - 45,000
-     - about 133,300
-     - The ``u_ctx_cache`` rows of the full run (164,226) and the cache's logic outside its parts
+     - about 138,600
+     - The ``u_ctx_cache`` rows of the full run (169,686) and the cache's logic outside its parts
        (about 1,100), less the arithmetic inside it
    * - Arithmetic
      - 28,000
-     - about 31,950
-     - ``u_ctx_cache.u_rp_cut`` 14,063, ``u_ctx_cache.u_main.u_catchup`` 9,364 and
-       ``u_ctx_cache.u_main.u_pacer`` 6,817 of the full run, and the byte step alone (1,714)
+     - about 32,150
+     - ``u_ctx_cache.u_rp_cut`` 14,362, ``u_ctx_cache.u_main.u_catchup`` 9,549 and
+       ``u_ctx_cache.u_main.u_pacer`` 6,530 of the full run, and the byte step alone (1,714)
    * - Scheduler
      - 22,000
-     - about 33,900
-     - The wheel's parts in the full run (29,917), the wheel's own logic alone (1,127) and
+     - about 33,800
+     - The wheel's parts in the full run (29,866), the wheel's own logic alone (1,127) and
        ``u_tombstones`` (2,841)
    * - Arbiter
      - 6,000
-     - 5,459
+     - 5,594
      - ``u_scheduler.u_tc_arb`` of the full run
    * - Periphery
      - 14,000
-     - about 12,600
+     - about 12,000
      - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the top's row of the full run, less the cache's and
        the wheel's own logic in that row. The intake, the CNP queue, the timebase and the glue
        modules count with the top's row
    * - Total
      - 120,000
-     - 217,270
+     - 222,184
      - The full run
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro

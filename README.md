@@ -84,15 +84,15 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle no cycle is refused either (`CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), nor under a flood of handled CNPs over 4 QPs at `HOLDOFF` 0 (`CutFloodFourQps`) or random receive events at `HOLDOFF` 0 over 4 and 4,096 QPs (`TargetRxHoldoffZero*`). Handled cuts of each QP every 32 cycles and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle no cycle is refused either (`CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), nor under a flood of handled CNPs over 4 QPs at `HOLDOFF` 0 (`CutFloodFourQps`) or random receive events at `HOLDOFF` 0 over 4 and 4,096 QPs (`TargetRxHoldoffZero*`), nor over 64 QPs with `HOLDOFF * 2^TB_SHIFT` at 16, 8 and 0 cycles (`TargetRxBelowCondition`). Handled cuts of each QP every 32 cycles and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind 1 to 16 queued cuts of another QP at `HOLDOFF` 0 the QP's next grant comes 15 or 16 cycles inside the bound the specification gives; after 16 CNPs of its own QP in consecutive cycles, which chain two cycles apart, a doorbell is granted 1 cycle past it (`CutBehindOtherQpCuts`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `CutBehindOtherQpCuts` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 217,270, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -931 ps, 5,198 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -883 ps with 4,361 violating endpoints (a miss) | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 222,184, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -1,002 ps, 5,454 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build SMALLFIG (a miss). The reset is timed like every other input and its paths meet the clock | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -130,26 +130,27 @@ under the 300 s limit. Neither models the light slot's issue window.
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 217,270 standard cells against the 120,000 target (`make synth`, 237,535
-  before this round). The context cache is about 165,300 of them, about 133,300 without the
-  arithmetic inside it, against the cache control's share of 45,000. The cache keeps order in two
-  steps now: a dispatch stage that every port reaches one cycle after acceptance, and behind it the
-  acceptance keys, hazard checks, park queues and order hold of the earlier design. The per-line
-  tickets and the victim choice at dispatch of the revised plan, which would replace those, are not
-  built, and the hazard checks (30,950 cells), the miss unit with its lookup CAM, write-back and
-  ordering queue (39,759) and the park queues (10,788) hold most of the cache control's cells. The
-  other parts against their shares: the scheduler about 33,900 against 22,000, the arithmetic about
-  31,950 against 28,000, the arbiter 5,459 against 6,000, and the periphery about 12,600 against
-  14,000. The per-unit table and the parts table are on the Memories and synthesis page.
-- Timing misses 600 MHz after synthesis: a worst slack of -931 ps with 5,198 violating endpoints at
-  the slow corner (`make synth`; -973 ps and 5,363 before this round). The small build gives 205,171
-  cells, -883 ps and 4,361 violating endpoints (`make synth SYNTH_BUILD=small`). The worst path runs
-  from a view of the main slot's issue window through the hazard checks, the cut path and the bank
-  scheduler to the read enable of the NP array's second copy, inside the context cache. Outside the
-  cache, the wheel's ready lists now miss by 82 ps (17 endpoints, 43 ps of slack in the run before),
-  on the loop through the arbiter's head flags that misses in `gv_scheduler` alone (-70 ps). The
-  register file, the sweeper and the intake no longer fail. The bank scheduler misses by 10 ps
-  alone after it was made smaller (14 ps of slack before). `make pnr` has not been run.
+- The large build has 222,184 standard cells against the 120,000 target (`make synth`, 217,270
+  before the cut queue, the NP banks and the reset tree). The context cache is about 170,800 of
+  them, about 138,600 without the arithmetic inside it, against the cache control's share of 45,000.
+  The cache keeps order in two steps: a dispatch stage that every port reaches one cycle after
+  acceptance, and behind it the acceptance keys, hazard checks, park queues and order hold of the
+  earlier design. The per-line tickets and the victim choice at dispatch of the revised plan, which
+  would replace those, are not built, and the hazard checks (32,690 cells), the miss unit with its
+  lookup CAM, write-back and ordering queue (39,715) and the park queues (9,953) hold most of the
+  cache control's cells. The other parts against their shares: the scheduler about 33,800 against
+  22,000, the arithmetic about 32,150 against 28,000, the arbiter 5,594 against 6,000, and the
+  periphery about 12,000 against 14,000. The per-unit table and the parts table are on the Memories
+  and synthesis page.
+- Timing misses 600 MHz after synthesis: a worst slack of -1,002 ps with 5,454 violating endpoints
+  at the slow corner (`make synth`; -931 ps and 5,198 before the cut queue, the NP banks and the
+  reset tree). The small build gives SMALLFIG2 (`make synth SYNTH_BUILD=small`). The worst path runs
+  from the hazard checks through the cut path and the bank scheduler to the read enable of an RP
+  bank, inside the context cache. A run of the reset tree alone gave -1,059 ps where the design
+  before it gave -931 ps, with no change to the logic on the failing paths, which synthesis mapped
+  differently. That shift has not been traced. The hazard checks miss by 106 ps when synthesized
+  alone (-88 ps before the cut queue's four added views). Outside the cache every unit meets the
+  clock. `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 39 of 3,000 cycles are lost and 2 without the flood
@@ -179,28 +180,36 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - Each sweeper visit takes a main-slot cycle, so under a full completion load one grant slot in
   every `SWEEP_INTERVAL` cycles goes to the sweeper. Visits owed are made up at one every second
   cycle.
-- `NP_INTERVAL` can be written up to 65,535 ticks, but the sweep keeps `t_last_cnp` readable only
-  while `NP_INTERVAL` is at most 36,864 ticks (2^16 minus the 7 * 2^12 ticks a visit may take). No
-  write rule enforces that. This was found by reasoning and has no test.
+- `NP_INTERVAL` is limited to 4,096 ticks by a write rule, because a sweeper visit sets `np_stale`
+  only while the age is below 2^15, and a QP is visited within 7 * 2^12 ticks.
 - A destroyed QP's node waiting in a paused class is freed while the class stays paused, within the
   bound that the specification gives. Under a grant in every cycle from other classes, the walk that
   finds it takes the read port only after 30 refused cycles, which can cost one grant in 32 while
   such a walk runs. A walk started by a push alone gets no such share. The bounded proofs in
   `dv/formal/wheel` tie `i_xoff` low, so the walk is covered by the cocotb tests only.
-- With `HOLDOFF * 2^TB_SHIFT` below 32 cycles receive events can be refused, which the receive
-  requirement does not allow, because the cut path is built for handled cuts of one QP at least 32
-  cycles apart. The refused cycles on the current design have not yet been measured
-  (`TargetRxBelowCondition` logs them at 16, 8 and 0 cycles without failing). With handled cuts at
-  20% of receive events, receive events are refused in about 3% of cycles. At 32 cycles or more no
-  cycle is refused in the `PerfRxCutLimit*` and `TargetRx*` tests.
+- One QP's cuts land at least two cycles apart (chained cuts), and at least nine apart when their
+  stamps lie `TIMER` or more ticks apart or another event of the QP lies between them. A run of
+  handled CNPs of one QP faster than that therefore misses the 20-cycle target: after 16 CNPs of
+  one QP in consecutive cycles at `HOLDOFF` 0 its doorbell is granted 1 cycle past the bound, the
+  16th cut landing about 27 cycles after its CNP (`CutBehindOtherQpCuts`, fails). A cut behind a
+  completion that itself waits for a cut of the QP lands about 28 cycles after its CNP. Cuts of
+  other QPs no longer delay a CNP, and no receive cycle is refused in the cut tests.
+- A posted NP update (a fill's or a sweeper visit's) that has waited 32 cycles for its NP bank
+  closes `o_rx_ready` for one cycle, and it lands within 48 cycles. With every context resident this
+  needs at least 31 NP-writing receive events in 32 cycles, so random receive traffic does not meet
+  it in the tests, but a flood of CE marks that all ask for CNPs on QPs of one cache way does, and a
+  fill waiting behind it closes the doorbell, completion and command readies for up to about 30
+  cycles (`test_np_bank_flood` in `dv/unit/cache`: 17 refused receive cycles in 3,000).
+- The DWRR bound is two quanta plus one allowance per class, one quantum wider than plain DWRR,
+  because the arbiter grants a class that will have credit after the round rather than idle the
+  port while a backlogged class with credit refills its head. The share tests stay within one
+  quantum plus one allowance (`ArbBacklogEarn`, `TxDwrrEightfoldPause`).
 - A command holds receive events for about 20 cycles, and for its whole context read when its QP is
   not resident.
 - A review of the dispatch stage against the documents (rows 60 to 72 of the design review) found
-  faults that remain and have no test yet. A fill queue full of fills of one set whose ways are all
-  pinned by parked events of resident QPs can hang when every event MSHR is taken. Under a CE incast
-  that writes the NP array in every cycle, the posted NP updates of sweeps and fills never land, and
-  after 16 cycles the waiting fill closes the doorbell, completion and command ports. Both were
-  found by reading the RTL only.
+  a fault that remains and has no test yet. A fill queue full of fills of one set whose ways are all
+  pinned by parked events of resident QPs can hang when every event MSHR is taken. This was found by
+  reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
 - CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 21 min 18 s
   on an 8-core machine with `JOBS` at its default (8), while a mutant run used five more cores. It
@@ -213,12 +222,13 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
   skids lie outside the proof. Every property of the ordering-queue proof also runs as a concurrent
   assertion in the `sva` variant of `dv/unit/order_queue`.
-- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 70 rows) is killed or
+- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 72 rows) is killed or
   equivalent at its last run. Seven equivalent rows are waived with reasons in `dv/mutants/waived.txt`
   (M016, M028, M045, M069, M080, M121 and M151), against the limit of two. Only M121 was checked by a
   tool (a Yosys `sat` miter of the function in both forms, whose script is not in the repository).
-  The rows of the cache's changed units were drawn or run again on their current RTL, each on the
-  commit in its row. CI runs only the units of `dv/mutants/enabled.txt`, because a mutant of the
+  The rows of `gv_cut_path` (M011, M016 and M043), `gv_tc_arb` (M054, M055) and `gv_reg_rules`
+  (M080, M083, M084) were not run again after those units changed.
+  The cut queue's rows M159 and M160 are new and killed, and run in CI. CI runs only the units of `dv/mutants/enabled.txt`, because a mutant of the
   cache or of the register file takes 4 to 8 minutes.
 - The specification leaves several bounds open that tests would need: when `o_rx_ready` must be high
   again after a fill while events of the missing QP keep arriving, what "every context resident"
@@ -227,9 +237,8 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   visit or a command may take, whether visits in flight at a legal static write use the old or the
   new value, and a grant presentation bound with competing nodes. The store checks of
   `test_cache_cases` assume the written-back slot is current.
-- Some units meet the clock alone with little margin: the arbiter by 9 ps on `o_grant_tc`, which
-  rests on a `keep` attribute on its second copy of the eligible classes, and the cut by 33 ps on
-  its catch-up's stage-5 sum.
+- Some units meet the clock alone with little margin: the arbiter by 30 ps on `o_grant_tc`, which
+  rests on a `keep` attribute on its second copy of the eligible classes.
 - The closed loop passes with little margin (0.467 against the 0.45 bound in the long run). The
   senders' shares differ by 7 points (0.538 and 0.467), against 1 point in the model's own loop
   (0.499 and 0.509).
