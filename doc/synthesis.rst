@@ -172,12 +172,15 @@ banks. It has 222,184 standard cells without macros (25,515 of them flops), 815 
 ``repair_design`` added 43,175 buffers. The worst slack is -1,002 ps, with 5,454 violating endpoints
 and a total negative slack of -3.5 us. Both figures miss their targets. The run before these changes
 gave 217,270 cells and -931 ps with 5,198 violating endpoints. Of the 4,900 added cells, the cut path
-and its queue account for about 2,800 and the hazard checks for about 1,700. The worst path ends at
-the read enable of an RP bank in the arrays, as before behind the hazard checks, the cut path and
-the bank scheduler. The reset paths all meet the clock, the worst of them (the port gate to
-``o_pready``) with 940 ps to spare. A run of the reset change alone moved the worst slack from -931 ps
-to -1,059 ps with no change to the logic on the failing paths, which synthesis mapped differently,
-so run-to-run changes of about 100 ps are not traced to a cause here. SMALL_BUILD_SENTENCE
+and its queue account for about 2,800 and the hazard checks for about 1,700. The worst path starts at a view
+of the main slot's issue window, runs through the hazard checks, the cut path and the bank
+scheduler, and ends at the read enable of an RP bank in the arrays. A run of the reset change alone
+moved the worst slack from -931 ps to -1,059 ps with no change to the logic on the failing paths,
+which synthesis mapped differently, so run-to-run changes of about 100 ps are not traced to a cause
+here. In that run every reset path met the clock, the worst of them (the port gate to ``o_pready``)
+with 940 ps to spare. The small build, synthesized from the same design with ``make synth SYNTH_BUILD=small``, has 209,529
+cells and a worst slack of -977 ps with 4,692 violating endpoints (205,171 cells, -883 ps and 4,361
+before).
 
 The table lists the units of the run by size. Cells are counted before ``repair_design``, and a unit
 name with a dot is a unit whose parent was flattened into the top. The logic of ``gv_ctx_cache``

@@ -92,7 +92,7 @@ schedules the same way.
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
 | Standard cells, large build | under 120,000 without macros | 222,184, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -1,002 ps, 5,454 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build SMALLFIG (a miss). The reset is timed like every other input and its paths meet the clock | `make synth`, `make synth SYNTH_BUILD=small` |
+| Clock | 600 MHz on ASAP7 | worst slack -1,002 ps, 5,454 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -977 ps with 4,692 violating endpoints (a miss). The reset is timed like every other input, and its paths met the clock in the run of the reset tree alone | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -144,9 +144,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   and synthesis page.
 - Timing misses 600 MHz after synthesis: a worst slack of -1,002 ps with 5,454 violating endpoints
   at the slow corner (`make synth`; -931 ps and 5,198 before the cut queue, the NP banks and the
-  reset tree). The small build gives SMALLFIG2 (`make synth SYNTH_BUILD=small`). The worst path runs
-  from the hazard checks through the cut path and the bank scheduler to the read enable of an RP
-  bank, inside the context cache. A run of the reset tree alone gave -1,059 ps where the design
+  reset tree). The small build gives 209,529
+  cells, -977 ps and 4,692 violating endpoints (`make synth SYNTH_BUILD=small`; 205,171, -883 ps and
+  4,361 before). The worst path runs
+  from a view of the main slot's issue window through the hazard checks, the cut path and the bank
+  scheduler to the read enable of an RP bank, inside the context cache. A run of the reset tree alone gave -1,059 ps where the design
   before it gave -931 ps, with no change to the logic on the failing paths, which synthesis mapped
   differently. That shift has not been traced. The hazard checks miss by 106 ps when synthesized
   alone (-88 ps before the cut queue's four added views). Outside the cache every unit meets the
@@ -211,11 +213,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   pinned by parked events of resident QPs can hang when every event MSHR is taken. This was found by
   reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
-- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took 21 min 18 s
-  on an 8-core machine with `JOBS` at its default (8), while a mutant run used five more cores. It
-  printed 26 s for the tools and packages and 1,252 s for `make ci`: 1,116 s in `make test` (182
-  jobs passed, 5 known issues failed as listed), 136 s in `make mutants` (13 of 13 killed), and
-  133 s for lint, 148 s for elaboration and 95 s for the proofs beside the tests.
+- CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took about
+  16 minutes on an 8-core machine with `JOBS` at its default (8), while a synthesis ran beside it.
+  It printed 26 s for the tools and packages and 937 s for `make ci`: 822 s in `make test` (195
+  jobs passed, 4 known issues failed as listed), 115 s in `make mutants` (15 of 15 killed), and
+  120 s for lint, 131 s for elaboration and 60 s for the proofs beside the tests.
 - The coverage CI target does not exist yet. `make formal` runs in CI: the ordering-queue proof is
   bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
   every cover reached. The wheel proof's progress property cannot fire within depth 16, so progress
