@@ -151,8 +151,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   scheduler to the read enable of an RP bank, inside the context cache. A run of the reset tree alone gave -1,059 ps where the design
   before it gave -931 ps, with no change to the logic on the failing paths, which synthesis mapped
   differently. That shift has not been traced. The hazard checks miss by 106 ps when synthesized
-  alone (-88 ps before the cut queue's four added views). Outside the cache every unit meets the
-  clock. `make pnr` has not been run.
+  alone (-88 ps before the cut queue's four added views). Outside the cache every unit of the
+  large build meets the clock, and in the small build the wheel's ready lists miss by 2 ps.
+  `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 39 of 3,000 cycles are lost and 2 without the flood
