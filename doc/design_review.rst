@@ -632,8 +632,8 @@ Review of the cut path revision
 -------------------------------
 
 The cut path was revised so that handled CNPs of one QP no longer hold up cuts of other QPs and
-chain two cycles apart. The revised design was reviewed before its RTL by a reviewer who had only
-the requirements, the revised cut path section and the specification.
+chain two cycles apart. The revised design was reviewed before its RTL against the requirements,
+the revised cut path section and the specification alone.
 
 .. list-table::
    :header-rows: 1
