@@ -667,8 +667,8 @@ stamp goes first.
        earlier has been applied and every context read and write-back has completed, and then clears
        the cache tags, which takes 1,024 cycles (256 in the small build).
 
-Every command needs ``CMD_QPN < QP_COUNT`` (scrub excepted), else ``RANGE``. After a fatal error every
-command ends with ``FATAL``.
+Every command needs ``CMD_QPN < QP_COUNT`` (scrub excepted), else ``RANGE``. The outcome of a
+command after a fatal error is given under Errors.
 
 A tombstone stands for the node of a destroyed QP. Exactly one of two things exists for it: the node in
 the scheduler, or a grant outstanding at the transmit engine. The node is freed without a grant at the
@@ -1071,7 +1071,8 @@ the same cycle, the read is latched. Later error responses are not latched. ``o_
 ``STATUS.FATAL`` and ``IRQ_STATUS.FATAL`` read as set, and ``o_irq`` is high if
 ``IRQ_ENABLE.FATAL`` is set, from the third cycle after the error cycle. From that cycle on no
 ``o_gnt_valid`` or ``o_cnp_valid`` rises, but a transfer already presented stays presented until taken. The APB port
-keeps working, so the counters and error registers can be read. Commands end with ``FATAL``. Only a
+keeps working, so the counters and error registers can be read. Commands end with ``FATAL``,
+except one already applied, which ends with its own result. Only a
 reset leaves this state, after which the backing store must be scrubbed.
 
 The AXI valids are registered, so what is presented in the error cycle was decided before the

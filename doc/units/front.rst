@@ -212,8 +212,8 @@ destroy that ends with ``OK``. The count drives ``STATUS.QP_VALID_ANY`` and the 
 assumes the backing store was scrubbed after reset. A stale context that software destroys without a
 scrub would otherwise take the count below zero, so the count stops at zero instead.
 
-A fatal error ends a command in any state with ``FATAL``, and a command presented to lane F but not
-yet taken is withdrawn. Lane F stops taking events after a fatal error, and without this a command
+A fatal error ends a command with ``FATAL`` unless lane F has already answered it, and a command
+presented to lane F but not yet taken is withdrawn. Lane F stops taking events after a fatal error, and without this a command
 would stay busy until reset.
 
 The modify rate check (``CMD_RATE`` within ``RATE_MIN`` to ``RATE_MAX``) is made in lane F, after
