@@ -24,12 +24,29 @@ package gv_cache_pkg;
     logic [RANK_W-1:0] rank;
   } key_t;
 
-  // Acceptance order of two events, modulo the sequence wrap
+  // Acceptance order of two events, modulo the sequence wrap. First is older
+  // when second - first lies in the lower half of the wrap. The top bit of
+  // that difference comes from a compare tree over the lower bits, because a
+  // subtract would become a ripple chain on the paths of the hazard checks.
+  localparam int SEQ_LOW_W = SEQ_W - 1;
+
   function automatic logic key_older(key_t first, key_t second);
-    seq_t distance;
-    distance = second.seq - first.seq;
-    if (distance == '0) return first.rank < second.rank;
-    return !distance[SEQ_W-1];
+    logic [SEQ_LOW_W-1:0] greater;
+    logic [SEQ_LOW_W-1:0] equal;
+    logic low_at_least;
+    logic same_seq;
+    greater = second.seq[SEQ_LOW_W-1:0] & ~first.seq[SEQ_LOW_W-1:0];
+    equal = ~(second.seq[SEQ_LOW_W-1:0] ^ first.seq[SEQ_LOW_W-1:0]);
+    for (int span = 1; span < SEQ_LOW_W; span = span * 2) begin
+      for (int low = 0; low + span < SEQ_LOW_W; low = low + 2 * span) begin
+        greater[low] = greater[low+span] || (equal[low+span] && greater[low]);
+        equal[low] = equal[low+span] && equal[low];
+      end
+    end
+    low_at_least = greater[0] || equal[0];
+    same_seq = equal[0] && (second.seq[SEQ_W-1] == first.seq[SEQ_W-1]);
+    if (same_seq) return first.rank < second.rank;
+    return second.seq[SEQ_W-1] ^ first.seq[SEQ_W-1] ^ low_at_least;
   endfunction
 
   function automatic key_t fev_key(fev_kind_e kind, seq_t seq);
