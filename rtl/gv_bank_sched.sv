@@ -104,15 +104,15 @@ module gv_bank_sched
     end
   end
 
-  // Write offsets of the requests, one-hot, none for an array a request does
-  // not write. A lookup reads bits 0 to SLOTS - 1, a booking bits 1 and up.
+  // Write offsets of the requests, one-hot. A lookup reads bits 0 to
+  // SLOTS - 1, a booking bits 1 and up.
   logic [REQUESTERS-1:0][HORIZON-1:0] rp_at;
   logic [REQUESTERS-1:0][HORIZON-1:0] tx_at;
 
   always_comb begin
     for (int req = 0; req < REQUESTERS; req++) begin
-      rp_at[req] = i_req[req].rp_write ? (HORIZON'(1) << i_req[req].rp_offset) : '0;
-      tx_at[req] = i_req[req].tx_write ? (HORIZON'(1) << i_req[req].tx_offset) : '0;
+      rp_at[req] = HORIZON'(1) << i_req[req].rp_offset;
+      tx_at[req] = HORIZON'(1) << i_req[req].tx_offset;
     end
   end
 
@@ -144,8 +144,8 @@ module gv_bank_sched
       for (int bank = 0; bank < WAYS; bank++) begin
         pending_bank_r[req][bank] <= (i_req[req].bank == WAY_W'(bank));
       end
-      pending_rp_due_r[req] <= rp_at[req][HORIZON-1:1];
-      pending_tx_due_r[req] <= tx_at[req][HORIZON-1:1];
+      pending_rp_due_r[req] <= i_req[req].rp_write ? rp_at[req][HORIZON-1:1] : '0;
+      pending_tx_due_r[req] <= i_req[req].tx_write ? tx_at[req][HORIZON-1:1] : '0;
     end
     for (int bank = 0; bank < WAYS; bank++) begin
       alt_bank_r[bank] <= (i_alt_req.bank == WAY_W'(bank));
@@ -174,10 +174,14 @@ module gv_bank_sched
   end
 
   // Promised writes, tables and pending writes together, looked up by offset
-  // for every bank and then by bank
+  // for every bank and then by bank. The bank, the write flags and the valid
+  // of a request arrive late, so they enter after the offset lookup.
   logic [WAYS-1:0][SLOTS-1:0] rp_booked;
   logic [WAYS-1:0][SLOTS-1:0] tx_booked;
-  logic [REQUESTERS-1:0][WAYS-1:0] booked;
+  logic [REQUESTERS-1:0][WAYS-1:0] rp_busy;
+  logic [REQUESTERS-1:0][WAYS-1:0] tx_busy;
+  logic [REQUESTERS-1:0][WAYS-1:0] bank_onehot;
+  logic [REQUESTERS-1:0] booked;
   logic [REQUESTERS-1:0] able;
 
   assign rp_booked = rp_table_r | rp_pending;
@@ -185,11 +189,16 @@ module gv_bank_sched
 
   always_comb begin
     for (int req = 0; req < REQUESTERS; req++) begin
+      booked[req] = 1'b0;
       for (int bank = 0; bank < WAYS; bank++) begin
-        booked[req][bank] = (|(rp_booked[bank] & rp_at[req][SLOTS-1:0]))
-            || (|(tx_booked[bank] & tx_at[req][SLOTS-1:0]));
+        rp_busy[req][bank] = |(rp_booked[bank] & rp_at[req][SLOTS-1:0]);
+        tx_busy[req][bank] = |(tx_booked[bank] & tx_at[req][SLOTS-1:0]);
+        bank_onehot[req][bank] = (i_req[req].bank == WAY_W'(bank));
+        booked[req] |= bank_onehot[req][bank]
+            && ((i_req[req].rp_write && rp_busy[req][bank])
+                || (i_req[req].tx_write && tx_busy[req][bank]));
       end
-      able[req] = i_req[req].valid && !booked[req][i_req[req].bank];
+      able[req] = i_req[req].valid && !booked[req];
     end
   end
 
@@ -217,8 +226,18 @@ module gv_bank_sched
   end
 
   // Alternate, looked up in the main slot's booking row
-  assign o_alt_grant = i_alt_req.valid && !booked[REQ_MAIN][i_alt_req.bank]
-      && !(|(o_grant & alt_clash));
+  logic alt_booked;
+
+  always_comb begin
+    alt_booked = 1'b0;
+    for (int bank = 0; bank < WAYS; bank++) begin
+      alt_booked |= (i_alt_req.bank == WAY_W'(bank))
+          && ((i_alt_req.rp_write && rp_busy[REQ_MAIN][bank])
+              || (i_alt_req.tx_write && tx_busy[REQ_MAIN][bank]));
+    end
+  end
+
+  assign o_alt_grant = i_alt_req.valid && !alt_booked && !(|(o_grant & alt_clash));
 
   // Booked writes move a cycle closer
   always_comb begin
