@@ -1174,12 +1174,22 @@ beside lint and elaboration, and ``.ci/run`` stops before the checks if ``sby`` 
      - 16
      - 65
      - As above
+   * - ``dv/formal/key_order``
+     - none
+     - 1
+     - under 1
+     - None, the simulations use the compare tree itself
 
-The seconds are from the CI run of ``.ci/run`` on an 8-core machine that other runs kept busy. The
-wheel proof wraps ``gv_wheel_levels`` with 8 nodes and 2 classes, 4 or 8 slots a level, and checks
-at the release port into the ready lists. Step 17 took more than 8 minutes, so the depth is 16. The
-progress property cannot fire within that depth, so progress rests on the concurrent assertion in
-the unit testbench. The ready lists, the node pool and the insert skids lie outside the proof.
+The seconds are from the CI run of ``.ci/run`` on an 8-core machine that other runs kept busy,
+except for the key order proof, which is newer than that run and takes under a second in ``make
+formal``. It proves ``key_older`` of ``gv_cache_pkg``, a compare tree, equal to the subtraction of
+the two sequence numbers for every pair of keys.
+
+The wheel proof wraps ``gv_wheel_levels`` with 8 nodes and 2 classes, 4 or 8 slots a level, and
+checks at the release port into the ready lists. Step 17 took more than 8 minutes, so the depth
+is 16. The progress property cannot fire within that depth, so progress rests on the concurrent
+assertion in the unit testbench. The ready lists, the node pool and the insert skids lie outside
+the proof.
 
 Every property of the ordering-queue proof is also a concurrent assertion. The ``sva`` variant of
 ``dv/unit/order_queue`` runs them in Verilator under random legal stimulus with 2, 4 and 72 lists,
