@@ -80,9 +80,16 @@ module gv_ctx_ram
   logic [WAYS-1:0][WIDTH-1:0] bank_rdata;
   logic [WAYS-1:0][WIDTH-1:0] bank_word;
 
+  // Each requester's set is compared with the landing word before the read
+  // address is selected, which keeps the address multiplexer off the compare
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      fresh[bank] = (|write_hit[bank]) && (bank_raddr[bank] == bank_waddr[bank]);
+      fresh[bank] = 1'b0;
+      for (int req = 0; req < REQUESTERS; req++) begin
+        fresh[bank] |= read_hit[bank][req]
+            && (i_rline[req].set[SET_BITS-1:0] == bank_waddr[bank]);
+      end
+      fresh[bank] = fresh[bank] && (|write_hit[bank]);
     end
   end
 
