@@ -114,6 +114,24 @@ module gv_ctx_hazard
     end
   end
 
+  // Main and light views, compared once per pair. Their keys never match,
+  // because completions and sweeps rank apart from doorbells, so one order
+  // bit serves both directions.
+  logic [MAIN_WINDOW:0][LIGHT_WINDOW:0] main_light_same;
+  logic [MAIN_WINDOW:0][LIGHT_WINDOW:0] main_first;
+
+  always_comb begin
+    for (int main_view = 0; main_view <= MAIN_WINDOW; main_view++) begin
+      for (int light_view = 0; light_view <= LIGHT_WINDOW; light_view++) begin
+        main_light_same[main_view][light_view] = i_main_views[main_view].valid
+            && i_light_views[light_view].valid
+            && (i_main_views[main_view].qpn == i_light_views[light_view].qpn);
+        main_first[main_view][light_view] =
+            key_older(i_main_views[main_view].key, i_light_views[light_view].key);
+      end
+    end
+  end
+
   // Lane T issue: shared part for both slots. The lane F views leave out CE
   // marks, which only a sweep has to wait for.
   function automatic logic lane_t_clear(
@@ -170,9 +188,7 @@ module gv_ctx_hazard
         o_main_ok[entry] = 1'b0;
       end
       for (int view = 0; view <= LIGHT_WINDOW; view++) begin
-        if (older_same_qp(i_light_views[view], i_main_views[entry+1])) begin
-          o_main_ok[entry] = 1'b0;
-        end
+        if (main_light_same[entry+1][view] && !main_first[entry+1][view]) o_main_ok[entry] = 1'b0;
       end
     end
     for (int entry = 0; entry < LIGHT_WINDOW; entry++) begin
@@ -186,7 +202,7 @@ module gv_ctx_hazard
         i_light_lines
       );
       for (int view = 0; view <= MAIN_WINDOW; view++) begin
-        if (older_same_qp(i_main_views[view], i_light_views[entry+1])) o_light_ok[entry] = 1'b0;
+        if (main_light_same[view][entry+1] && main_first[view][entry+1]) o_light_ok[entry] = 1'b0;
       end
     end
   end
