@@ -40,7 +40,6 @@ module gv_park_arb
     output logic [PARK_W-1:0] o_park_ev
 );
 
-  localparam int SLOT_W = $clog2(SLOTS);
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int PTR_W = $clog2(DEPTH);
 
@@ -49,57 +48,61 @@ module gv_park_arb
   logic [SLOTS-1:0][COUNT_W-1:0] count_r;
   logic [SLOTS-1:0] pop;
   logic holding_r;
-  logic [SLOT_W-1:0] held_r;
+  logic [SLOTS-1:0] held_r;
 
-  // Oldest head
-  logic [SLOT_W-1:0] oldest;
-  logic any_head;
+  // Oldest head, from the order of every pair of heads. Heads of different
+  // queues come from different ports, so their keys never match.
+  logic [SLOTS-1:0] oldest;
+  logic [SLOTS-1:0] blocked;
   logic eligible;
-  logic [SLOT_W-1:0] chosen;
+  logic [SLOTS-1:0] chosen;
 
   always_comb begin
-    oldest   = '0;
-    any_head = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (valid_r[slot][0]) begin
-        if (!any_head || key_older(queue_r[slot][0].key, queue_r[oldest][0].key)) begin
-          oldest = SLOT_W'(slot);
+      oldest[slot] = valid_r[slot][0];
+      for (int other = 0; other < SLOTS; other++) begin
+        if ((other != slot) && valid_r[other][0]
+            && !key_older(queue_r[slot][0].key, queue_r[other][0].key)) begin
+          oldest[slot] = 1'b0;
         end
-        any_head = 1'b1;
       end
     end
   end
 
-  qpn_t head_qpn;
-  key_t head_key;
-
-  assign head_qpn  = queue_r[oldest][0].qpn;
-  assign head_key  = queue_r[oldest][0].key;
-
+  // Each head waits for older events of its QP in the other compare stages
   always_comb begin
-    eligible = any_head;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if ((SLOT_W'(slot) != oldest) && i_compare_views[slot].valid
-          && (i_compare_views[slot].qpn == head_qpn)
-          && key_older(
-              i_compare_views[slot].key, head_key
-          )) begin
-        eligible = 1'b0;
+      blocked[slot] = 1'b0;
+      for (int view = 0; view < SLOTS; view++) begin
+        if ((view != slot) && i_compare_views[view].valid
+            && (i_compare_views[view].qpn == queue_r[slot][0].qpn)
+            && key_older(i_compare_views[view].key, queue_r[slot][0].key)) begin
+          blocked[slot] = 1'b1;
+        end
       end
     end
   end
 
+  assign eligible = |(oldest & ~blocked);
   assign chosen = holding_r ? held_r : oldest;
   assign o_park_valid = holding_r || eligible;
-  assign o_park_lane = queue_r[chosen][0].lane;
-  assign o_park_resident = queue_r[chosen][0].resident;
-  assign o_park_sweep = queue_r[chosen][0].sweep;
-  assign o_park_qpn = queue_r[chosen][0].qpn;
-  assign o_park_ev = queue_r[chosen][0].ev;
 
   always_comb begin
-    pop = '0;
-    pop[chosen] = o_park_valid && i_park_ready;
+    o_park_lane = 1'b0;
+    o_park_resident = 1'b0;
+    o_park_sweep = 1'b0;
+    o_park_qpn = '0;
+    o_park_ev = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (chosen[slot]) begin
+        o_park_lane |= queue_r[slot][0].lane;
+        o_park_resident |= queue_r[slot][0].resident;
+        o_park_sweep |= queue_r[slot][0].sweep;
+        o_park_qpn |= queue_r[slot][0].qpn;
+        o_park_ev |= queue_r[slot][0].ev;
+      end
+    end
+    pop = chosen & {SLOTS{o_park_valid && i_park_ready}};
   end
 
   // Entries parked before their QP's fill installed still say not resident.
@@ -198,6 +201,17 @@ module gv_park_arb
       o_park_qpn
   )) || o_park_resident)
   else $error("parked event of QPN %0h not resident after its fill", o_park_qpn);
+
+  // The heads' keys never match and lie within half the wrap, so exactly
+  // one head is the oldest
+  logic [SLOTS-1:0] head_valid;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_head
+    assign head_valid[slot] = valid_r[slot][0];
+  end
+
+  a_one_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(oldest) || (head_valid == '0));
 
   a_park_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
