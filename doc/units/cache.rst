@@ -127,11 +127,13 @@ The NP array has one write register for lane F and commands, which the lanes als
 landing rules leave one writer per bank at most, so each bank picks its write with an AND-OR.
 ``gv_ctx_ram`` gives each of the three RP and TX requesters its own write register, which reaches
 its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. The
-scheduler lets one requester read and one write each bank in a cycle, so every bank compares its
-read address with the set of its landing word once. When they match, the read data of the next
-cycle comes from the bank's copy of that word (``landed_r``) instead of the macro. The lanes thus
-see the timing of an unregistered write, and the scoreboard and the bank tables need no extra
-cycle. Read data is valid in the cycle after the read only, which is when every lane takes it.
+scheduler lets one requester read and one write each bank in a cycle, so a read meets at most one
+landing word. Each bank compares every requester's set with the set of its landing word, beside the
+read address multiplexer rather than behind it, and the read enables pick the result. When the
+reader's set matches, the read data of the next cycle comes from the bank's copy of that word
+(``landed_r``) instead of the macro. The lanes thus see the timing of an unregistered write, and the
+scoreboard and the bank tables need no extra cycle. Read data is valid in the cycle after the read
+only, which is when every lane takes it.
 
 For example, the main slot writes line (way 2, set 17) in cycle 10 and the cut path reads it in
 cycle 11. In cycle 11 the word sits in the main slot's write register and goes into bank 2, so bank
@@ -632,18 +634,19 @@ slot (bank, offsets and the grant itself), so each grant drives a few flops rath
 bit. Bit k of a bank's table is a write due in k cycles. A pending register keeps its offsets
 decoded one-hot, the same decode that its request was looked up with, so the pending table bits
 are two gates behind flops. The tables ORed with the pending bits form one view. A lookup reads that
-view with its offset decoded one-hot, for every bank and then by bank, and the same view moves a
-cycle closer into the tables. A write booked at offset 31 is due in 30 cycles by the time it joins,
-so a table has 31 bits. ``o_rp_write_due`` and ``o_tx_write_due`` are bit 0 of the view. A granted
+view with its offset decoded one-hot for every bank, and the same view moves a cycle closer into the
+tables. The offsets are fixed for each kind of request, while the bank, the write flags and the
+valid arrive late in the cycle from the issue choices, so they select among the looked-up bits
+afterwards. A write booked at offset 31 is due in 30 cycles by the time it joins, so a table has 31
+bits. ``o_rp_write_due`` and ``o_tx_write_due`` are bit 0 of the view. A granted
 alternate books with the main request's offsets, which are its own (an assertion checks this), so
 the main slot's pending register only keeps the alternate's bank beside the main one. The granted
 one is picked a cycle later, and the main grant selects nothing on its way to the port.
 
-Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler had 3,497 cells and a
-worst slack of 14 ps before these changes, and has 2,523 cells and a worst slack of -10 ps now, with
-one violating endpoint. The worst path runs from lane F's RP offset through its lookup and the
-light slot's refusal to ``o_grant[2]``, between the default input and output delays of 500 ps
-each, so the scheduler alone misses 600 MHz by 10 ps.
+Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler has 2,664 cells and a
+worst slack of 18 ps. Its worst path there starts at the main slot's RP offset, which is a constant
+in the block, and ends at ``o_grant[2]``, between the default input and output delays of 500 ps
+each.
 
 Dispatch
 --------
