@@ -528,8 +528,47 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
    * - ``gv_bank_sched``
      - 3,497, 14, 0
      - 2,523, -10, 1
-     - Pending offsets kept decoded and looked up with the tables. It now misses the clock alone by
-       10 ps, from lane F's RP offset through the light slot's refusal to ``o_grant[2]``
+     - Pending offsets kept decoded and looked up with the tables, which left it 10 ps short alone,
+       from lane F's RP offset through the light slot's refusal to ``o_grant[2]``
+
+The worst path of the large build starts at a view of the main slot's issue window and runs
+through the hazard checks, the cut path's issue choice, the bank scheduler and the main slot's
+issue into the read enables of the RP banks. Four units on it and on the park path into the miss
+unit were changed without changing any cycle at their ports. The key order (``key_older`` in
+``gv_cache_pkg``) is now a compare tree over the lower sequence bits, because the subtract it
+replaces became a ripple chain of about 380 ps on the hazard checks. ``dv/formal/key_order`` proves
+the two equal for every pair of keys. Each unit was synthesized alone before and after with ``make
+synth SYNTH_TOP=<module>``, ``gv_ctx_hazard`` with ``SYNTH_PARAMS="LIGHT_WINDOW 4"`` as in the
+cache.
+
+.. list-table:: Units on the worst path alone, slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 22 22 22 34
+
+   * - Module
+     - Before: cells, slack (ps), violating
+     - After: cells, slack (ps), violating
+     - Change
+   * - ``gv_ctx_hazard``
+     - 32,523, -106, 12
+     - 25,254, 98, 0
+     - The key order as a compare tree, and one order bit for each pair of main and light views,
+       since a completion or sweep never shares its key with a doorbell
+   * - ``gv_bank_sched``
+     - 2,523, -10, 1
+     - 2,664, 18, 0
+     - Booked writes looked up by offset alone, with the late bank, write flags and valid of a
+       request selecting afterwards
+   * - ``gv_ctx_arrays``
+     - 11,612, 723, 0
+     - 11,757, 729, 0
+     - Each requester's set compared with a bank's landing word beside the read address
+       multiplexer, not behind it
+   * - ``gv_park_arb``
+     - 8,606, -504, 1,841
+     - 10,321, 188, 0
+     - Every pair of park queue heads compared at once, each head's order check made with its own
+       QPN and key, and the chosen head one-hot, besides the key order
 
 Three periphery units take inputs that arrive late from the context cache. The table gives them
 alone with those inputs at their arrival in the full run before these changes, set by a line added to the copy of
