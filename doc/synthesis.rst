@@ -531,15 +531,15 @@ far as it lies inside the unit. Runs of the same logic move by up to a few hundr
      - Pending offsets kept decoded and looked up with the tables, which left it 10 ps short alone,
        from lane F's RP offset through the light slot's refusal to ``o_grant[2]``
 
-The worst path of the large build starts at a view of the main slot's issue window and runs
-through the hazard checks, the cut path's issue choice, the bank scheduler and the main slot's
-issue into the read enables of the RP banks. Four units on it and on the park path into the miss
-unit were changed without changing any cycle at their ports. The key order (``key_older`` in
-``gv_cache_pkg``) is now a compare tree over the lower sequence bits, because the subtract it
-replaces became a ripple chain of about 380 ps on the hazard checks. ``dv/formal/key_order`` proves
-the two equal for every pair of keys. Each unit was synthesized alone before and after with ``make
-synth SYNTH_TOP=<module>``, ``gv_ctx_hazard`` with ``SYNTH_PARAMS="LIGHT_WINDOW 4"`` as in the
-cache.
+The worst path of the large build starts at a view of the main slot's issue window and runs through
+the hazard checks, the cut path's issue choice, the bank scheduler and the main slot's issue into
+the read enables of the RP banks. Four units on it and on the park path into the miss unit were
+changed, and none of them changes a handshake or a valid word at its ports. The key order
+(``key_older`` in ``gv_cache_pkg``) is now a compare tree over the lower sequence bits, because the
+subtract it replaces became a ripple chain of about 380 ps on the hazard checks.
+``dv/formal/key_order`` proves the two equal for every pair of keys. Each unit was synthesized alone
+before and after with ``make synth SYNTH_TOP=<module>``, ``gv_ctx_hazard`` with
+``SYNTH_PARAMS="LIGHT_WINDOW 4"`` as in the cache.
 
 .. list-table:: Units on the worst path alone, slow corner, 1,667 ps
    :header-rows: 1
