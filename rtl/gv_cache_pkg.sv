@@ -50,12 +50,22 @@ package gv_cache_pkg;
     return key;
   endfunction
 
-  // NP array word: the lane F copy of the QP validity beside the NP line
+  // NP array word: the lane F copy of the QP validity and the generation that
+  // tells whether the line's stale request still applies
   typedef struct packed {
     logic     qp_valid;
+    logic     gen;
     np_line_t line;
   } np_entry_t;
 
+  // Stale request of a line, written by sweeper visits only
+  typedef struct packed {
+    logic gen;
+    logic stale;
+    logic kill;
+  } np_request_t;
+
+  localparam int NP_REQUEST_W = $bits(np_request_t);
   localparam int NP_ENTRY_W = $bits(np_entry_t);
 
   // Parked event record, wide enough for either lane's event
@@ -99,16 +109,42 @@ package gv_cache_pkg;
     np_entry_t entry;
   } np_write_t;
 
-  // Newest NP value for a line read a cycle ago: pending side entries are
+  // Newest NP word for a line read a cycle ago: a pending fill entry is
   // younger than anything in the array, the write of the read cycle comes next
   function automatic np_entry_t np_forward(np_entry_t raw, line_t line, np_write_t last_write,
-                                           np_write_t fill_entry, np_write_t sweep_entry);
+                                           np_write_t fill_entry);
     np_entry_t result;
     result = raw;
     if (last_write.valid && (last_write.line == line)) result = last_write.entry;
     if (fill_entry.valid && (fill_entry.line == line)) result = fill_entry.entry;
-    if (sweep_entry.valid && (sweep_entry.line == line)) result = sweep_entry.entry;
     return result;
+  endfunction
+
+  // The view every reader works with. Its gen no longer matches the request,
+  // so writing the view back retires the request.
+  function automatic np_entry_t np_apply(np_entry_t word, np_request_t request);
+    np_entry_t view;
+    logic applies;
+    applies = (request.gen == word.gen);
+    view = word;
+    view.line.np.np_stale = word.line.np.np_stale || (applies && request.stale);
+    view.line.hold.cut_live = word.line.hold.cut_live && !(applies && request.kill);
+    view.gen = !request.gen;
+    return view;
+  endfunction
+
+  function automatic np_entry_t np_view(np_entry_t raw, line_t line, np_write_t last_write,
+                                        np_write_t fill_entry, np_request_t request);
+    return np_apply(np_forward(raw, line, last_write, fill_entry), request);
+  endfunction
+
+  // Request of a visit's posted view, whose gen is the inverse of the word's
+  function automatic np_request_t np_request_of(np_entry_t posted);
+    np_request_t request;
+    request.gen = !posted.gen;
+    request.stale = posted.line.np.np_stale;
+    request.kill = !posted.line.hold.cut_live;
+    return request;
   endfunction
 
   // Bank port requests of one issuing slot; writes come a fixed number of

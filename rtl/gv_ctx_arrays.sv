@@ -1,10 +1,12 @@
 // Context arrays of the cache. The NP array sits in four banks by way, each
-// with two copies (one read by lane F, one by sweeps and evictions), and two
-// side entries hold fill and sweep updates until a cycle in which lane F
-// writes another bank. An entry that has waited 32 cycles claims a cycle in
-// which lane F takes nothing. The RP and TX arrays each sit in four banks and
-// serve three requesters (0 lane F cut path, 1 lane T main slot, 2 lane T
-// light slot) whose port use the bank scheduler has already made conflict free.
+// with two copies (one read by lane F, one by sweeps, fills and evictions).
+// Sweeper visits never write it: they leave their change as a request in the
+// stale array, which every reader applies to the NP word it reads. A fill's NP
+// word waits in a side entry for a cycle in which lane F writes another bank,
+// and claims a lane F bubble after 32 cycles. The RP and TX arrays each sit in
+// four banks and serve three requesters (0 lane F cut path, 1 lane T main
+// slot, 2 lane T light slot) whose port use the bank scheduler has already
+// made conflict free.
 module gv_ctx_arrays
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -25,16 +27,17 @@ module gv_ctx_arrays
     input  np_write_t i_np_sweep,
     output np_write_t o_np_last,
     output np_write_t o_np_fill_entry,
-    output np_write_t o_np_sweep_entry,
     output logic      o_np_claim,
 
     // NP reads
-    input  logic      i_np1_re,
-    input  line_t     i_np1_line,
-    output np_entry_t o_np1_data,
-    input  logic      i_np2_re,
-    input  line_t     i_np2_line,
-    output np_entry_t o_np2_data,
+    input  logic        i_np1_re,
+    input  line_t       i_np1_line,
+    output np_entry_t   o_np1_data,
+    output np_request_t o_np1_request,
+    input  logic        i_np2_re,
+    input  line_t       i_np2_line,
+    output np_entry_t   o_np2_data,
+    output np_request_t o_np2_request,
 
     // RP and TX banks
     input  logic    [REQUESTERS-1:0] i_rp_re,
@@ -51,13 +54,22 @@ module gv_ctx_arrays
     input  tx_ctx_t [REQUESTERS-1:0] i_tx_wdata
 );
 
-  // An entry claims a cycle at this age, and lands by BOUND_AGE at the latest
+  // The fill entry claims a cycle at this age, and lands by BOUND_AGE at the latest
   localparam int AGE_W = 6;
   localparam int CLAIM_AGE = 32;
   localparam int BOUND_AGE = 46;
   localparam int CLAIM_SPACING = 4;
 
+  // Stale array geometry
+  localparam int SLOT_BITS = 4;
+  localparam int SLOTS = 1 << SLOT_BITS;
+  localparam int REQUEST_WORDS = LINES / SLOTS;
+  localparam int REQUEST_ADDR_W = LINE_BITS - SLOT_BITS;
+  localparam int REQUEST_WORD_W = SLOTS * NP_REQUEST_W;
+
   typedef logic [AGE_W-1:0] age_t;
+  typedef np_request_t [SLOTS-1:0] request_word_t;
+  typedef logic [REQUEST_ADDR_W-1:0] request_addr_t;
 
   function automatic logic [LINE_BITS-1:0] line_index(line_t line);
     return {line.way, line.set[SET_BITS-1:0]};
@@ -67,81 +79,52 @@ module gv_ctx_arrays
     return line_index(a) == line_index(b);
   endfunction
 
-  // Side entries. An entry is pending until it lands, and it is written from
-  // its own register in the cycle after, where readers still forward from it.
+  // A stale word holds 16 consecutive sets of one way
+  function automatic request_addr_t request_addr(line_t line);
+    return {line.way, line.set[SET_BITS-1:SLOT_BITS]};
+  endfunction
+
+  function automatic logic [SLOTS-1:0] request_slot(logic [SLOT_BITS-1:0] low_set);
+    return SLOTS'(1) << low_set;
+  endfunction
+
+  // Fill entry. It is pending until it lands, and it is written from its
+  // register in the cycle after, where readers still forward from it.
   np_write_t fill_entry_r;
-  np_write_t sweep_entry_r;
   logic fill_writing_r;
-  logic sweep_writing_r;
   age_t fill_age_r;
-  age_t sweep_age_r;
   logic [2:0] claim_wait_r;
-  logic fill_blocked;
-  logic sweep_blocked;
-  logic sweep_first;
   logic land_fill;
-  logic land_sweep;
   logic fill_dropped;
-  logic sweep_dropped;
-  logic sweep_written;
-  logic sweep_refilled;
   logic fill_pending_nxt;
-  logic sweep_pending_nxt;
 
-  assign fill_blocked = i_np_write.valid && (i_np_write.line.way == fill_entry_r.line.way);
-  assign sweep_blocked = i_np_write.valid && (i_np_write.line.way == sweep_entry_r.line.way);
-
-  // The older entry goes first in a bank. Only a sweep posted behind a fill
-  // of its line needs this order, and the fill is then always the older.
-  assign sweep_first = sweep_entry_r.valid && (!fill_entry_r.valid || (sweep_age_r > fill_age_r));
-  assign land_fill = fill_entry_r.valid && !fill_blocked
-      && !(sweep_first && (sweep_entry_r.line.way == fill_entry_r.line.way));
-  assign land_sweep = sweep_entry_r.valid && !sweep_blocked
-      && !(!sweep_first && fill_entry_r.valid && (fill_entry_r.line.way == sweep_entry_r.line.way));
-
-  // A lane F write of the line already holds the entry's word. A new fill
-  // of the line makes the sweep result stale, even while it lands.
+  // A lane F or command write of the line already holds the entry's word
+  assign land_fill = fill_entry_r.valid
+      && !(i_np_write.valid && (i_np_write.line.way == fill_entry_r.line.way));
   assign fill_dropped = i_np_write.valid && same_line(i_np_write.line, fill_entry_r.line);
-  assign sweep_written = i_np_write.valid && same_line(i_np_write.line, sweep_entry_r.line);
-  assign sweep_refilled = i_np_fill.valid && same_line(i_np_fill.line, sweep_entry_r.line);
-  assign sweep_dropped = sweep_written || sweep_refilled;
   assign fill_pending_nxt = i_np_fill.valid || (fill_entry_r.valid && !land_fill && !fill_dropped);
-  assign sweep_pending_nxt = i_np_sweep.valid
-      || (sweep_entry_r.valid && !land_sweep && !sweep_dropped);
 
   // Claim a lane F bubble for an old entry, at most once in five cycles,
-  // because a claim takes four cycles to empty lane F's decide stage
-  logic overdue;
-
-  assign overdue = (fill_entry_r.valid && (fill_age_r >= AGE_W'(CLAIM_AGE)))
-      || (sweep_entry_r.valid && (sweep_age_r >= AGE_W'(CLAIM_AGE)));
-  assign o_np_claim = overdue && (claim_wait_r == '0);
+  // because a claim takes four cycles to empty lane F's decide stage and a
+  // command's NP write can take the free cycle
+  assign o_np_claim = fill_entry_r.valid && (fill_age_r >= AGE_W'(CLAIM_AGE))
+      && (claim_wait_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_entry_r.valid <= 1'b0;
-      sweep_entry_r.valid <= 1'b0;
       fill_writing_r <= 1'b0;
-      sweep_writing_r <= 1'b0;
       fill_age_r <= '0;
-      sweep_age_r <= '0;
       claim_wait_r <= '0;
     end else begin
       fill_entry_r.valid <= fill_pending_nxt;
-      sweep_entry_r.valid <= sweep_pending_nxt;
       fill_writing_r <= land_fill;
-      sweep_writing_r <= land_sweep && !sweep_dropped;
 
       // A fill replacing a pending entry of its line keeps the entry's age
       if (!fill_pending_nxt || !fill_entry_r.valid || land_fill || fill_dropped) begin
         fill_age_r <= '0;
       end else if (fill_age_r != '1) begin
         fill_age_r <= fill_age_r + 1'b1;
-      end
-      if (!sweep_pending_nxt || !sweep_entry_r.valid) begin
-        sweep_age_r <= '0;
-      end else if (sweep_age_r != '1) begin
-        sweep_age_r <= sweep_age_r + 1'b1;
       end
 
       if (o_np_claim) begin
@@ -157,17 +140,11 @@ module gv_ctx_arrays
       fill_entry_r.line  <= i_np_fill.line;
       fill_entry_r.entry <= i_np_fill.entry;
     end
-    if (i_np_sweep.valid) begin
-      sweep_entry_r.line  <= i_np_sweep.line;
-      sweep_entry_r.entry <= i_np_sweep.entry;
-    end
   end
 
   always_comb begin
     o_np_fill_entry = fill_entry_r;
     o_np_fill_entry.valid = fill_entry_r.valid || fill_writing_r;
-    o_np_sweep_entry = sweep_entry_r;
-    o_np_sweep_entry.valid = sweep_entry_r.valid || sweep_writing_r;
   end
 
   // Write register of lane F and commands, seen by the lanes as o_np_last
@@ -188,8 +165,9 @@ module gv_ctx_arrays
 
   assign o_np_last = last_r;
 
-  // Bank write ports. The landing rules leave at most one writer per bank.
-  logic [WAYS-1:0][2:0] np_write_hit;
+  // Bank write ports. The fill entry lands only in a cycle without another
+  // write to its bank.
+  logic [WAYS-1:0][1:0] np_write_hit;
   logic [WAYS-1:0] np_we;
   logic [WAYS-1:0][SET_BITS-1:0] np_waddr;
   logic [WAYS-1:0][NP_ENTRY_W-1:0] np_wdata;
@@ -198,14 +176,11 @@ module gv_ctx_arrays
     for (int bank = 0; bank < WAYS; bank++) begin
       np_write_hit[bank][0] = last_r.valid && (last_r.line.way == WAY_W'(bank));
       np_write_hit[bank][1] = fill_writing_r && (fill_entry_r.line.way == WAY_W'(bank));
-      np_write_hit[bank][2] = sweep_writing_r && (sweep_entry_r.line.way == WAY_W'(bank));
       np_we[bank] = |np_write_hit[bank];
       np_waddr[bank] = ({SET_BITS{np_write_hit[bank][0]}} & last_r.line.set[SET_BITS-1:0])
-          | ({SET_BITS{np_write_hit[bank][1]}} & fill_entry_r.line.set[SET_BITS-1:0])
-          | ({SET_BITS{np_write_hit[bank][2]}} & sweep_entry_r.line.set[SET_BITS-1:0]);
+          | ({SET_BITS{np_write_hit[bank][1]}} & fill_entry_r.line.set[SET_BITS-1:0]);
       np_wdata[bank] = ({NP_ENTRY_W{np_write_hit[bank][0]}} & last_r.entry)
-          | ({NP_ENTRY_W{np_write_hit[bank][1]}} & fill_entry_r.entry)
-          | ({NP_ENTRY_W{np_write_hit[bank][2]}} & sweep_entry_r.entry);
+          | ({NP_ENTRY_W{np_write_hit[bank][1]}} & fill_entry_r.entry);
     end
   end
 
@@ -294,6 +269,119 @@ module gv_ctx_arrays
     end
   end
 
+  // Stale array. Sweeper visits write their requests and fills clear theirs.
+  // Both read the word beside their NP copy 2 read a cycle before, which the
+  // bank scheduler gives to one of them per cycle, merge their line into it
+  // and write the whole word back. The word thus reaches both copies alike,
+  // whatever their power-up contents. Reads forward the write register and
+  // the landed word, so a read sees every request made up to its own cycle.
+  typedef struct packed {
+    logic          valid;
+    request_addr_t addr;
+    request_word_t word;
+  } request_write_t;
+
+  request_write_t request_write_r;
+  request_word_t request_landed_r;
+  request_word_t request1_word;
+  request_word_t request2_word;
+  request_word_t request1_ram;
+  request_word_t request2_ram;
+  request_addr_t request1_addr_r;
+  request_addr_t request2_addr_r;
+  logic [SLOTS-1:0] request1_slot_r;
+  logic [SLOTS-1:0] request2_slot_r;
+  logic request1_fresh_r;
+  logic request2_fresh_r;
+  request_word_t request_merged;
+
+  line_t request_line;
+  np_request_t request_new;
+  logic [SLOTS-1:0] request_new_slot;
+
+  assign request_line = i_np_fill.valid ? i_np_fill.line : i_np_sweep.line;
+  assign request_new = i_np_fill.valid ? '0 : np_request_of(i_np_sweep.entry);
+  assign request_new_slot = request_slot(request_line.set[SLOT_BITS-1:0]);
+
+  always_comb begin
+    request_merged = request2_word;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (request_new_slot[slot]) request_merged[slot] = request_new;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_write_r.valid <= 1'b0;
+      request1_fresh_r <= 1'b0;
+      request2_fresh_r <= 1'b0;
+    end else begin
+      request_write_r.valid <= i_np_sweep.valid || i_np_fill.valid;
+      request1_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(i_np1_line));
+      request2_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(i_np2_line));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    request_write_r.addr <= request_addr(request_line);
+    request_write_r.word <= request_merged;
+    request_landed_r <= request_write_r.word;
+    request1_addr_r <= request_addr(i_np1_line);
+    request2_addr_r <= request_addr(i_np2_line);
+    request1_slot_r <= request_slot(i_np1_line.set[SLOT_BITS-1:0]);
+    request2_slot_r <= request_slot(i_np2_line.set[SLOT_BITS-1:0]);
+  end
+
+  gv_ram_1r1w #(
+      .WIDTH(REQUEST_WORD_W),
+      .DEPTH(REQUEST_WORDS)
+  ) u_request_lane_f (
+      .i_clk  (i_clk),
+      .i_we   (request_write_r.valid),
+      .i_waddr(request_write_r.addr),
+      .i_wdata(request_write_r.word),
+      .i_re   (i_np1_re),
+      .i_raddr(request_addr(i_np1_line)),
+      .o_rdata(request1_ram)
+  );
+
+  gv_ram_1r1w #(
+      .WIDTH(REQUEST_WORD_W),
+      .DEPTH(REQUEST_WORDS)
+  ) u_request_sweep (
+      .i_clk  (i_clk),
+      .i_we   (request_write_r.valid),
+      .i_waddr(request_write_r.addr),
+      .i_wdata(request_write_r.word),
+      .i_re   (i_np2_re),
+      .i_raddr(request_addr(i_np2_line)),
+      .o_rdata(request2_ram)
+  );
+
+  always_comb begin
+    if (request_write_r.valid && (request_write_r.addr == request1_addr_r)) begin
+      request1_word = request_write_r.word;
+    end else if (request1_fresh_r) begin
+      request1_word = request_landed_r;
+    end else begin
+      request1_word = request1_ram;
+    end
+    if (request_write_r.valid && (request_write_r.addr == request2_addr_r)) begin
+      request2_word = request_write_r.word;
+    end else if (request2_fresh_r) begin
+      request2_word = request_landed_r;
+    end else begin
+      request2_word = request2_ram;
+    end
+
+    o_np1_request = '0;
+    o_np2_request = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_np1_request |= {NP_REQUEST_W{request1_slot_r[slot]}} & request1_word[slot];
+      o_np2_request |= {NP_REQUEST_W{request2_slot_r[slot]}} & request2_word[slot];
+    end
+  end
+
   // RP and TX banks
   gv_ctx_ram #(
       .WIDTH     (RP_CTX_W),
@@ -326,8 +414,7 @@ module gv_ctx_arrays
   );
 
 `ifndef SYNTHESIS
-  // A fill entry is only replaced by a fill of its own line, and a sweep
-  // posts only into an empty entry
+  // A fill entry is only replaced by a fill of its own line
   a_fill_entry_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_np_fill.valid && (fill_entry_r.valid || fill_writing_r)
@@ -335,11 +422,7 @@ module gv_ctx_arrays
       i_np_fill.line, fill_entry_r.line
   ));
 
-  a_sweep_entry_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_np_sweep.valid |-> !sweep_entry_r.valid && !sweep_writing_r);
-
-  // A posted update lands within the bound whatever lane F does
+  // A fill's word lands within the bound whatever lane F does
   a_fill_entry_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_entry_r.valid |-> fill_age_r <= AGE_W'(BOUND_AGE))
@@ -348,13 +431,29 @@ module gv_ctx_arrays
         "NP fill entry for line %0h waits %0d cycles", line_index(fill_entry_r.line), fill_age_r
     );
 
-  a_sweep_entry_bound :
+  a_claim_for_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_np_claim |-> fill_entry_r.valid);
+
+  // A visit or fill merges into the word it read a cycle before
+  a_request_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_entry_r.valid |-> sweep_age_r <= AGE_W'(BOUND_AGE))
-  else
-    $error(
-        "NP sweep entry for line %0h waits %0d cycles", line_index(sweep_entry_r.line), sweep_age_r
-    );
+      i_np_sweep.valid || i_np_fill.valid |-> $past(i_np2_re) && same_line(
+      $past(i_np2_line), request_line
+  ));
+
+  a_request_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_np_sweep.valid && i_np_fill.valid));
+
+  // A read in the cycle a request is made returns it
+  a_request_seen_lane_f :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_np_sweep.valid && i_np1_re && same_line(i_np_sweep.line, i_np1_line)
+      |=> o_np1_request == $past(np_request_of(i_np_sweep.entry)));
+
+  a_request_seen_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_np_sweep.valid && i_np2_re && same_line(i_np_sweep.line, i_np2_line)
+      |=> o_np2_request == $past(np_request_of(i_np_sweep.entry)));
 
   a_np_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -193,16 +193,17 @@ module gv_ctx_cache
   np_write_t np_sweep;
   np_write_t np_last;
   np_write_t np_fill_entry;
-  np_write_t np_sweep_entry;
   logic np_claim;
   logic np1_re;
   line_t np1_line;
   np_entry_t np1_data;
+  np_request_t np1_request;
   logic main_np2_re;
   line_t main_np2_line;
   logic light_np2_re;
   line_t light_np2_line;
   np_entry_t np2_data;
+  np_request_t np2_request;
   logic [2:0] rp_re;
   line_t [2:0] rp_rline;
   rp_ctx_t [2:0] rp_rdata;
@@ -228,14 +229,15 @@ module gv_ctx_cache
       .i_np_sweep      (np_sweep),
       .o_np_last       (np_last),
       .o_np_fill_entry (np_fill_entry),
-      .o_np_sweep_entry(np_sweep_entry),
       .o_np_claim      (np_claim),
       .i_np1_re        (np1_re),
       .i_np1_line      (np1_line),
       .o_np1_data      (np1_data),
+      .o_np1_request   (np1_request),
       .i_np2_re        (main_np2_re || light_np2_re),
       .i_np2_line      (main_np2_re ? main_np2_line : light_np2_line),
       .o_np2_data      (np2_data),
+      .o_np2_request   (np2_request),
       .i_rp_re         (rp_re),
       .i_rp_rline      (rp_rline),
       .o_rp_rdata      (rp_rdata),
@@ -583,9 +585,9 @@ module gv_ctx_cache
       .o_np_re         (np1_re),
       .o_np_line       (np1_line),
       .i_np_data       (np1_data),
+      .i_np_request    (np1_request),
       .i_np_last       (np_last),
       .i_np_fill_entry (np_fill_entry),
-      .i_np_sweep_entry(np_sweep_entry),
       .o_np_write      (np_f_write),
       .i_np_claim      (np_claim),
       .o_cnp_push      (o_cnp_push),
@@ -769,9 +771,9 @@ module gv_ctx_cache
       .o_np2_re(main_np2_re),
       .o_np2_line(main_np2_line),
       .i_np2_data(np2_data),
+      .i_np2_request(np2_request),
       .i_np_last(np_last),
       .i_np_fill_entry(np_fill_entry),
-      .i_np_sweep_entry(np_sweep_entry),
       .o_np_sweep(np_sweep),
       .o_ins_valid(o_ins_valid[0]),
       .i_ins_ready(i_ins_ready[0]),
@@ -871,9 +873,9 @@ module gv_ctx_cache
       .o_np2_re          (light_np2_re),
       .o_np2_line        (light_np2_line),
       .i_np2_data        (np2_data),
+      .i_np2_request     (np2_request),
       .i_np_last         (np_last),
       .i_np_fill_entry   (np_fill_entry),
-      .i_np_sweep_entry  (np_sweep_entry),
       .o_np_fill         (np_fill),
       .o_alloc_valid     (o_alloc_valid),
       .o_alloc_tc        (o_alloc_tc),

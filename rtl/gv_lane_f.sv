@@ -46,14 +46,14 @@ module gv_lane_f
     output park_t       o_park,
 
     // NP array
-    output logic      o_np_re,
-    output line_t     o_np_line,
-    input  np_entry_t i_np_data,
-    input  np_write_t i_np_last,
-    input  np_write_t i_np_fill_entry,
-    input  np_write_t i_np_sweep_entry,
-    output np_write_t o_np_write,
-    input  logic      i_np_claim,
+    output logic        o_np_re,
+    output line_t       o_np_line,
+    input  np_entry_t   i_np_data,
+    input  np_request_t i_np_request,
+    input  np_write_t   i_np_last,
+    input  np_write_t   i_np_fill_entry,
+    output np_write_t   o_np_write,
+    input  logic        i_np_claim,
 
     // CNP requests
     output logic o_cnp_push,
@@ -227,7 +227,7 @@ module gv_lane_f
       compare_valid_r <= incoming.valid;
       read_valid_r <= compare_pass;
       decide_valid_r <= read_valid_r;
-      // An NP side entry's claim leaves the decide stage empty four cycles on
+      // A fill entry's claim leaves the decide stage empty four cycles on
       rx_ready_r <= room && !reserve && !o_rx_hold && !i_np_claim;
       cmd_ready_r <= room && !reserve && o_rx_hold && !cmd_take && !cmd_block_r && !i_np_claim;
       cmd_gap_r <= i_cmd_done;
@@ -265,7 +265,7 @@ module gv_lane_f
   logic wants_cnp;
   logic holdoff;
 
-  assign entry = np_forward(i_np_data, decide_r.line, i_np_last, i_np_fill_entry, i_np_sweep_entry);
+  assign entry = np_view(i_np_data, decide_r.line, i_np_last, i_np_fill_entry, i_np_request);
   assign now = decide_r.ev.stamp.tick;
   assign ce = decide_valid_r && (decide_r.ev.kind == FEV_CE);
   assign cnp = decide_valid_r && (decide_r.ev.kind == FEV_CNP);
@@ -408,14 +408,14 @@ module gv_lane_f
   a_port_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rx_ev_ready && o_cmd_ev_ready));
 
-  // The cycle an NP side entry claimed has no lane F write
+  // The cycle the NP fill entry claimed has no lane F write
   a_claim_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid_r |-> !$past(
       i_np_claim, 4
   ));
 
   // Replays are never refused for park space, only while the slot holds, the
-  // cut queue is short, an unparked command runs or an NP side entry claims
+  // cut queue is short, an unparked command runs or the NP fill entry claims
   a_replay_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rpl_valid && !o_rpl_ready |-> i_block || rx_take || cmd_take

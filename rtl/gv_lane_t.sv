@@ -83,13 +83,13 @@ module gv_lane_t
     output logic      o_tx_we,
     output line_t     o_tx_wline,
     output tx_ctx_t   o_tx_wdata,
-    output logic      o_np2_re,
-    output line_t     o_np2_line,
-    input  np_entry_t i_np2_data,
-    input  np_write_t i_np_last,
-    input  np_write_t i_np_fill_entry,
-    input  np_write_t i_np_sweep_entry,
-    output np_write_t o_np_sweep,
+    output logic        o_np2_re,
+    output line_t       o_np2_line,
+    input  np_entry_t   i_np2_data,
+    input  np_request_t i_np2_request,
+    input  np_write_t   i_np_last,
+    input  np_write_t   i_np_fill_entry,
+    output np_write_t   o_np_sweep,
 
     // gv_catchup
     output logic                      o_catch_valid,
@@ -307,7 +307,6 @@ module gv_lane_t
   logic [WINDOW-1:0] window_valid;
   logic [WINDOW-1:0] entry_ready;
   logic insert_room;
-  logic sweep_room;
   logic [INSERT_COUNT_W-1:0] insert_count;
   logic [INSERT_COUNT_W-1:0] in_flight;
   logic pick_valid;
@@ -338,13 +337,9 @@ module gv_lane_t
   assign admit = ({1'b0, insert_count} + (INSERT_COUNT_W + 1)'(window_count))
       < (INSERT_COUNT_W + 1)'(QUEUE_LIMIT);
 
-  // One sweep NP update at a time
-  assign sweep_room = !i_np_sweep_entry.valid && !(stage_valid_r[1] && stage_r[1].sweep);
-
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
-      entry_ready[entry] = i_order_ok[entry] && insert_room
-          && (!o_window_sweep[entry] || sweep_room);
+      entry_ready[entry] = i_order_ok[entry] && insert_room;
     end
   end
 
@@ -467,15 +462,17 @@ module gv_lane_t
   assign o_catch_now = stage_r[1].ev.stamp.tick;
   assign o_catch_tag = {stage_r[1].sweep, stage_r[1].line};
 
-  // Sweep NP update: age out the hold copy and saturate the CNP age
+  // Sweep NP update: age out the hold copy and saturate the CNP age. The
+  // result becomes the line's stale request, which applies to the NP word the
+  // sweep read, so the posted view carries the inverse of that word's gen.
+  np_entry_t np_word;
   np_entry_t np_seen;
   np_entry_t np_aged;
   tick_t sweep_now;
 
   assign sweep_now = stage_r[1].ev.stamp.tick;
-  assign np_seen = np_forward(
-      i_np2_data, stage_r[1].line, i_np_last, i_np_fill_entry, i_np_sweep_entry
-  );
+  assign np_word = np_forward(i_np2_data, stage_r[1].line, i_np_last, i_np_fill_entry);
+  assign np_seen = np_apply(np_word, i_np2_request);
 
   // A younger lane F event may already have written the line; its time then
   // lies after the sweep's stamp and the age wraps, so such a field is left alone.
@@ -497,6 +494,7 @@ module gv_lane_t
         && (np_aged != np_seen);
     o_np_sweep.line = stage_r[1].line;
     o_np_sweep.entry = np_aged;
+    o_np_sweep.entry.gen = !np_word.gen;
   end
 
   // Byte step, three stages after the catch-up

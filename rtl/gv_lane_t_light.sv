@@ -95,13 +95,13 @@ module gv_lane_t_light
     output logic      o_tx_we,
     output line_t     o_tx_wline,
     output tx_ctx_t   o_tx_wdata,
-    output logic      o_np2_re,
-    output line_t     o_np2_line,
-    input  np_entry_t i_np2_data,
-    input  np_write_t i_np_last,
-    input  np_write_t i_np_fill_entry,
-    input  np_write_t i_np_sweep_entry,
-    output np_write_t o_np_fill,
+    output logic        o_np2_re,
+    output line_t       o_np2_line,
+    input  np_entry_t   i_np2_data,
+    input  np_request_t i_np2_request,
+    input  np_write_t   i_np_last,
+    input  np_write_t   i_np_fill_entry,
+    output np_write_t   o_np_fill,
 
     // Wheel and doorbell return
     output logic                  o_alloc_valid,
@@ -369,7 +369,7 @@ module gv_lane_t_light
       o_bank_req.bank = victim_r;
       o_bank_req.rp_read = victim_valid;
       o_bank_req.tx_read = victim_valid;
-      o_bank_req.np2_read = victim_valid;
+      o_bank_req.np2_read = 1'b1;
       o_bank_req.rp_write = 1'b1;
       o_bank_req.rp_offset = OFFSET_W'(FILL_WRITE);
       o_bank_req.tx_write = 1'b1;
@@ -393,7 +393,9 @@ module gv_lane_t_light
   assign o_rp_rline = issue_valid_r ? victim_line : pick_line;
   assign o_tx_re = o_rp_re;
   assign o_tx_rline = o_rp_rline;
-  assign o_np2_re = fill_issue && victim_valid;
+  // An empty victim way is read as well, because the fill clears the line's
+  // stale request in the word it reads
+  assign o_np2_re = fill_issue;
   assign o_np2_line = victim_line;
 
   always_ff @(posedge i_clk) begin
@@ -469,9 +471,7 @@ module gv_lane_t_light
   // Fill commit: tag, victim hand-off and the new context
   np_entry_t victim_np;
 
-  assign victim_np = np_forward(
-      i_np2_data, victim_line, i_np_last, i_np_fill_entry, i_np_sweep_entry
-  );
+  assign victim_np = np_view(i_np2_data, victim_line, i_np_last, i_np_fill_entry, i_np2_request);
 
   always_comb begin
     o_tag_wr_valid = fill_done;
@@ -492,6 +492,7 @@ module gv_lane_t_light
     o_np_fill.valid = fill_done;
     o_np_fill.line = victim_line;
     o_np_fill.entry.qp_valid = (fill_ctx_r.tx.state != QP_INVALID);
+    o_np_fill.entry.gen = 1'b0;
     o_np_fill.entry.line.np = fill_ctx_r.np;
     o_np_fill.entry.line.hold = hold_from_rp(fill_ctx_r.rp);
   end
@@ -578,8 +579,8 @@ module gv_lane_t_light
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, window_sweep, alt_valid,
-                           alt_line, alt_sweep, issue_ev, issue_line};
+  assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, victim_np.gen, window_sweep,
+                           alt_valid, alt_line, alt_sweep, issue_ev, issue_line};
 
 `ifndef SYNTHESIS
   a_replay_hits :
