@@ -275,6 +275,8 @@ module gv_ctx_arrays
   // and write the whole word back. The word thus reaches both copies alike,
   // whatever their power-up contents. Reads forward the write register and
   // the landed word, so a read sees every request made up to its own cycle.
+  // The address compares are made in the read cycle to keep them off the
+  // read data path.
   typedef struct packed {
     logic          valid;
     request_addr_t addr;
@@ -287,12 +289,12 @@ module gv_ctx_arrays
   request_word_t request2_word;
   request_word_t request1_ram;
   request_word_t request2_ram;
-  request_addr_t request1_addr_r;
-  request_addr_t request2_addr_r;
   logic [SLOTS-1:0] request1_slot_r;
   logic [SLOTS-1:0] request2_slot_r;
   logic request1_fresh_r;
   logic request2_fresh_r;
+  logic request1_last_r;
+  logic request2_last_r;
   request_word_t request_merged;
 
   line_t request_line;
@@ -326,10 +328,10 @@ module gv_ctx_arrays
     request_write_r.addr <= request_addr(request_line);
     request_write_r.word <= request_merged;
     request_landed_r <= request_write_r.word;
-    request1_addr_r <= request_addr(i_np1_line);
-    request2_addr_r <= request_addr(i_np2_line);
     request1_slot_r <= request_slot(i_np1_line.set[SLOT_BITS-1:0]);
     request2_slot_r <= request_slot(i_np2_line.set[SLOT_BITS-1:0]);
+    request1_last_r <= (request_addr(request_line) == request_addr(i_np1_line));
+    request2_last_r <= (request_addr(request_line) == request_addr(i_np2_line));
   end
 
   gv_ram_1r1w #(
@@ -359,14 +361,14 @@ module gv_ctx_arrays
   );
 
   always_comb begin
-    if (request_write_r.valid && (request_write_r.addr == request1_addr_r)) begin
+    if (request_write_r.valid && request1_last_r) begin
       request1_word = request_write_r.word;
     end else if (request1_fresh_r) begin
       request1_word = request_landed_r;
     end else begin
       request1_word = request1_ram;
     end
-    if (request_write_r.valid && (request_write_r.addr == request2_addr_r)) begin
+    if (request_write_r.valid && request2_last_r) begin
       request2_word = request_write_r.word;
     end else if (request2_fresh_r) begin
       request2_word = request_landed_r;

@@ -1106,3 +1106,154 @@ async def test_np_bank_flood(dut):
     assert not early, f"receive credit low without the NP writes that allow it, at {early[:8]}"
     assert low, "test defect: no side entry claimed a cycle"
     assert evictions >= 50, f"test defect: only {evictions} evictions"
+
+
+@cocotb.test()
+async def test_np_way_flood_visits(dut):
+    """A CE mark in every cycle on the QPs of one way while visits age every QP.
+
+    Sixty-four QPs are resident, and QPN n sits in way n mod 4. Every mark asks for a CNP, so
+    lane F writes the NP bank of way 0 in every cycle, while visits set np_stale and clear
+    cut_live on the QPs of that way and of the others. The receive credit must never be low.
+    """
+    tb = await setup(dut, Config(np_interval=0, holdoff=4, byte_thresh=4000), seed=19)
+    qpns = list(range(64))
+    for qpn in qpns:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    await tb.cycles(50)
+
+    hot = [qpn for qpn in qpns if qpn % 8 == 0]
+    cold = [qpn for qpn in qpns if qpn % 8 == 4]
+    np_write = dut.u_cache.np_write
+    line_w = 2 + 10
+    entry_w = len(np_write) - 1 - line_w
+    flood = 4000
+    low = 0
+    bank_writes = [0] * 4
+    for step in range(flood):
+        if not tb.rx_queue:
+            roll = tb.rng.random()
+            if roll < 0.01:
+                tb.rx_queue.append((FEV_CNP, tb.rng.choice(hot + cold)))
+            elif roll < 0.97:
+                tb.rx_queue.append((FEV_CE, tb.rng.choice(hot)))
+            else:
+                tb.rx_queue.append((FEV_CE, tb.rng.choice(cold)))
+        if step % 12 == 0:
+            tb.sweep_queue.append(qpns[(step // 12) % len(qpns)])
+        await RisingEdge(dut.i_clk)
+        await Timer(2, unit="ps")
+        await ReadOnly()
+        if not int(dut.o_rx_ev_ready.value) and not int(dut.o_order_hold.value):
+            low += 1
+        value = int(np_write.value)
+        if value >> (line_w + entry_w):
+            bank_writes[(value >> (entry_w + 10)) & 3] += 1
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+
+    visits = sum(1 for ev in tb.events if ev.kind == "sweep")
+    dut._log.info(f"receive credit low in {low} of {flood} flood cycles, NP writes per bank "
+                  f"{bank_writes}, {visits} visits, {tb.counts['cnp_handled']} cuts")
+    assert bank_writes[0] >= 0.95 * flood, f"test defect: bank 0 written in {bank_writes[0]} cycles"
+    assert visits >= flood // 12 - 8, f"test defect: only {visits} visits"
+    assert low == 0, f"receive credit low in {low} cycles with every context resident"
+
+
+@cocotb.test()
+async def test_visit_beside_receive_event(dut):
+    """A visit and a receive event of one QP, accepted at every offset from -6 to 6 cycles.
+
+    Each visit finds both ages past their limits, so it sets np_stale and clears cut_live, while
+    the CE mark or handled CNP beside it writes the same NP line. A READ after each round shows
+    np_stale, and a second CNP four cycles after a handled one must fall in its hold-off, which
+    shows that the visit's cut_live change did not outlive the CNP. In the rounds with a lead, a
+    receive event of the other kind one cycle ahead of the visit holds its issue until the
+    younger event decides, so that lane F writes the line in the visit's read cycle.
+    """
+    tb = await setup(dut, Config(np_interval=8, holdoff=4), seed=20)
+    qpn = qpn_in_set(44, 2)
+    await tb.command(FEV_CREATE, qpn, tc=1)
+    lane_f_write = dut.u_cache.np_f_write
+    visit_read = dut.u_cache.main_np2_re
+    rounds = []
+    for kind, other in ((FEV_CE, FEV_CNP), (FEV_CNP, FEV_CE)):
+        for offset in range(-6, 7):
+            rounds.append([(0, "sweep", None), (offset, "rx", kind)])
+        for offset in range(1, 5):
+            rounds.append([(-1, "rx", other), (0, "sweep", None), (offset, "rx", kind)])
+    gaps = set()
+    for plan in rounds:
+        await tb.cycles(80)
+        first = min(step for step, _, _ in plan)
+        last = max(step for step, _, _ in plan)
+        if any(kind == FEV_CNP for _, _, kind in plan):
+            plan = plan + [(last + 4, "rx", FEV_CNP)]
+        visit_cycle = None
+        for step in range(first, last + 24):
+            for when, port, kind in plan:
+                if when != step:
+                    continue
+                if port == "sweep":
+                    tb.sweep_queue.append(qpn)
+                else:
+                    tb.rx_queue.append((kind, qpn))
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(visit_read.value):
+                visit_cycle = tb.cycle
+            if int(lane_f_write.value) >> (len(lane_f_write) - 1) and visit_cycle is not None:
+                gaps.add(tb.cycle - visit_cycle)
+        await tb.command(FEV_READ, qpn)
+    await tb.drain()
+    tb.check([qpn])
+    dut._log.info(f"lane F writes at {sorted(gaps)} cycles from the visit's read")
+    assert {0, 2, 3} <= gaps, f"test defect: lane F writes only at {sorted(gaps)} from the visit"
+
+
+@cocotb.test()
+async def test_pending_request_commands(dut):
+    """READ, eviction, DESTROY and CREATE of lines whose visit left a pending request.
+
+    Five QPs share one set. Visits set np_stale and clear cut_live on the four resident ones, and
+    nothing writes their NP words before the READs and the fifth QP's fill evict them. A QP
+    destroyed over a pending request and created again must take the new hold copy, so a CNP a
+    few ticks after the create falls in its hold-off.
+    """
+    tb = await setup(dut, Config(np_interval=8, holdoff=12), seed=21)
+    qpns = [qpn_in_set(90, upper) for upper in range(1, 6)]
+    for qpn in qpns[:4]:
+        await tb.command(FEV_CREATE, qpn, tc=qpn & 7)
+    await tb.cycles(80)
+    for qpn in qpns[:4]:
+        tb.sweep_queue.append(qpn)
+    await tb.drain()
+    for qpn in qpns[:2]:
+        await tb.command(FEV_READ, qpn)
+    await tb.command(FEV_MODIFY, qpns[2], set_rate=1, rate=0x8000)
+    await tb.command(FEV_CREATE, qpns[4], tc=4)
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    evictions = tb.counts["eviction"]
+
+    for qpn in qpns[:4]:
+        tb.sweep_queue.append(qpn)
+    await tb.cycles(80)
+    for qpn in qpns[:4]:
+        tb.sweep_queue.append(qpn)
+    await tb.drain()
+    victim = qpns[1]
+    await tb.command(FEV_READ, victim)
+    await tb.command(FEV_DESTROY, victim)
+    await tb.command(FEV_READ, victim)
+    await tb.command(FEV_CREATE, victim, tc=2)
+    await tb.cycles(8)
+    tb.rx_queue.extend([(FEV_CNP, victim), (FEV_CE, victim)])
+    await tb.drain()
+    for qpn in qpns:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns)
+    assert evictions >= 1, "test defect: no eviction"
+    assert tb.counts["cnp_ign_holdoff"] >= 1, "test defect: the CNP after the create was handled"
