@@ -23,6 +23,7 @@ module gv_ctx_arrays
 
     // NP writes
     input  np_write_t i_np_write,
+    input  logic      i_np_write_mark,
     input  np_write_t i_np_fill,
     input  np_write_t i_np_sweep,
     output np_write_t o_np_last,
@@ -56,8 +57,8 @@ module gv_ctx_arrays
 
   // The fill entry claims a cycle at this age, and lands by BOUND_AGE at the latest
   localparam int AGE_W = 6;
-  localparam int CLAIM_AGE = 32;
-  localparam int BOUND_AGE = 46;
+  localparam int CLAIM_AGE = 8;
+  localparam int BOUND_AGE = 22;
   localparam int CLAIM_SPACING = 4;
 
   // Stale array geometry
@@ -284,7 +285,11 @@ module gv_ctx_arrays
   } request_write_t;
 
   request_write_t request_write_r;
+  request_word_t request_write_word;
   request_word_t request_landed_r;
+  logic [SLOTS-1:0] request_write_slot_r;
+  logic rebase_r;
+  logic rebase_mark_r;
   request_word_t request1_word;
   request_word_t request2_word;
   request_word_t request1_ram;
@@ -319,6 +324,8 @@ module gv_ctx_arrays
       request2_fresh_r <= 1'b0;
     end else begin
       request_write_r.valid <= i_np_sweep.valid || i_np_fill.valid;
+      rebase_r <= i_np_sweep.valid && i_np_write.valid
+          && same_line(i_np_write.line, i_np_sweep.line);
       request1_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(i_np1_line));
       request2_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(i_np2_line));
     end
@@ -327,11 +334,28 @@ module gv_ctx_arrays
   always_ff @(posedge i_clk) begin
     request_write_r.addr <= request_addr(request_line);
     request_write_r.word <= request_merged;
-    request_landed_r <= request_write_r.word;
+    request_write_slot_r <= request_new_slot;
+    rebase_mark_r <= i_np_write_mark;
+    request_landed_r <= request_write_word;
     request1_slot_r <= request_slot(i_np1_line.set[SLOT_BITS-1:0]);
     request2_slot_r <= request_slot(i_np2_line.set[SLOT_BITS-1:0]);
     request1_last_r <= (request_addr(request_line) == request_addr(i_np1_line));
     request2_last_r <= (request_addr(request_line) == request_addr(i_np2_line));
+  end
+
+  // A lane F write of the visit's line in the visit's own cycle was decided
+  // from the same view, without the request. The request then moves onto
+  // lane F's word, less the field that write replaced: a CE mark's write
+  // ends a stale request, a handled CNP's hold write ends a kill request.
+  always_comb begin
+    request_write_word = request_write_r.word;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (rebase_r && request_write_slot_r[slot]) begin
+        request_write_word[slot].gen = last_r.entry.gen;
+        request_write_word[slot].stale = request_write_r.word[slot].stale && !rebase_mark_r;
+        request_write_word[slot].kill = request_write_r.word[slot].kill && rebase_mark_r;
+      end
+    end
   end
 
   gv_ram_1r1w #(
@@ -341,7 +365,7 @@ module gv_ctx_arrays
       .i_clk  (i_clk),
       .i_we   (request_write_r.valid),
       .i_waddr(request_write_r.addr),
-      .i_wdata(request_write_r.word),
+      .i_wdata(request_write_word),
       .i_re   (i_np1_re),
       .i_raddr(request_addr(i_np1_line)),
       .o_rdata(request1_ram)
@@ -354,7 +378,7 @@ module gv_ctx_arrays
       .i_clk  (i_clk),
       .i_we   (request_write_r.valid),
       .i_waddr(request_write_r.addr),
-      .i_wdata(request_write_r.word),
+      .i_wdata(request_write_word),
       .i_re   (i_np2_re),
       .i_raddr(request_addr(i_np2_line)),
       .o_rdata(request2_ram)
@@ -362,14 +386,14 @@ module gv_ctx_arrays
 
   always_comb begin
     if (request_write_r.valid && request1_last_r) begin
-      request1_word = request_write_r.word;
+      request1_word = request_write_word;
     end else if (request1_fresh_r) begin
       request1_word = request_landed_r;
     end else begin
       request1_word = request1_ram;
     end
     if (request_write_r.valid && request2_last_r) begin
-      request2_word = request_write_r.word;
+      request2_word = request_write_word;
     end else if (request2_fresh_r) begin
       request2_word = request_landed_r;
     end else begin
@@ -446,11 +470,13 @@ module gv_ctx_arrays
   a_request_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_np_sweep.valid && i_np_fill.valid));
 
-  // A read in the cycle a request is made returns it
+  // A read in the cycle a request is made returns it, moved onto a lane F
+  // write of that cycle if there was one
   a_request_seen_lane_f :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_np_sweep.valid && i_np1_re && same_line(i_np_sweep.line, i_np1_line)
-      |=> o_np1_request == $past(np_request_of(i_np_sweep.entry)));
+      |=> rebase_r ? (o_np1_request.gen == last_r.entry.gen)
+      : (o_np1_request == $past(np_request_of(i_np_sweep.entry))));
 
   a_request_seen_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -189,6 +189,7 @@ module gv_ctx_cache
   np_write_t np_f_write;
   np_write_t np_cmd_write;
   np_write_t np_write;
+  logic np_f_write_mark;
   np_write_t np_fill;
   np_write_t np_sweep;
   np_write_t np_last;
@@ -225,6 +226,7 @@ module gv_ctx_cache
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_np_write      (np_write),
+      .i_np_write_mark (!np_cmd_write.valid && np_f_write_mark),
       .i_np_fill       (np_fill),
       .i_np_sweep      (np_sweep),
       .o_np_last       (np_last),
@@ -589,6 +591,7 @@ module gv_ctx_cache
       .i_np_last       (np_last),
       .i_np_fill_entry (np_fill_entry),
       .o_np_write      (np_f_write),
+      .o_np_write_mark (np_f_write_mark),
       .i_np_claim      (np_claim),
       .o_cnp_push      (o_cnp_push),
       .o_cnp_qpn       (o_cnp_qpn),

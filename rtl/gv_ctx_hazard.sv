@@ -162,13 +162,6 @@ module gv_ctx_hazard
           o_main_ok[entry] = 1'b0;
       end
 
-      // A lane F event in its NP read would decide in the cycle the sweep
-      // posts its NP update, without seeing it, and its write would drop the
-      // update. The sweep therefore issues a cycle later.
-      if (i_main_window_sweep[entry] && i_f_line_views[0].valid
-          && (i_f_line_views[0].line == i_main_window_lines[entry])) begin
-        o_main_ok[entry] = 1'b0;
-      end
       for (int view = 0; view <= LIGHT_WINDOW; view++) begin
         if (older_same_qp(i_light_views[view], i_main_views[entry+1])) begin
           o_main_ok[entry] = 1'b0;

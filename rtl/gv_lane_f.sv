@@ -53,6 +53,7 @@ module gv_lane_f
     input  np_write_t   i_np_last,
     input  np_write_t   i_np_fill_entry,
     output np_write_t   o_np_write,
+    output logic        o_np_write_mark,
     input  logic        i_np_claim,
 
     // CNP requests
@@ -281,6 +282,7 @@ module gv_lane_f
     o_cnp_push = 1'b0;
     o_cut_push = 1'b0;
     o_np_write = '0;
+    o_np_write_mark = 1'b0;
     o_np_write.line = decide_r.line;
     entry_nxt = entry;
 
@@ -318,6 +320,7 @@ module gv_lane_f
     if (decide_valid_r && is_command(decide_r.ev.kind)) o_cut_push = 1'b1;
 
     o_np_write.entry = entry_nxt;
+    o_np_write_mark = ce;
 
     // Lookup outcome of new events
     o_cnt.cache_hit  = compare_pass && !compare_r.replay;

@@ -1056,9 +1056,9 @@ async def test_np_bank_flood(dut):
     """A CE mark that asks for a CNP in every cycle for one QP, while other QPs thrash three sets.
 
     Every mark writes the hot QP's NP bank, so a fill in that bank must claim a receive cycle to
-    land. Each cycle with the receive credit low must follow at least 31 NP writes in the 32
+    land. Each cycle with the receive credit low must follow at least 7 NP writes in the 8
     cycles that end five cycles before it. The doorbell port closes while a fill starves, and a
-    fill waits for the NP bank no longer than the 48 cycles of the specification's bound, so we
+    fill waits for the NP bank no longer than the 24 cycles of the specification's bound, so we
     allow the port 128 closed cycles in a row (the whole flood without the bound).
     """
     tb = await setup(dut, Config(np_interval=0, byte_thresh=4000), seed=17)
@@ -1098,7 +1098,7 @@ async def test_np_bank_flood(dut):
     # Every accepted mark of the hot QP asks for a CNP, so it writes the NP array
     writes = {ev.key[0] for ev in tb.events if ev.kind == "ce" and ev.qpn == hot}
     early = [cycle for cycle in low
-             if sum(1 for back in range(cycle - 36, cycle - 4) if back in writes) < 31]
+             if sum(1 for back in range(cycle - 12, cycle - 4) if back in writes) < 7]
     evictions = tb.counts["eviction"]
     dut._log.info(f"receive credit low in {len(low)} of {end - start} flood cycles, doorbell port "
                   f"closed for at most {db_closed_most} cycles in a row, {evictions} evictions")
@@ -1169,11 +1169,12 @@ async def test_visit_beside_receive_event(dut):
     Each visit finds both ages past their limits, so it sets np_stale and clears cut_live, while
     the CE mark or handled CNP beside it writes the same NP line. A READ after each round shows
     np_stale, and a second CNP four cycles after a handled one must fall in its hold-off, which
-    shows that the visit's cut_live change did not outlive the CNP. In the rounds with a lead, a
-    receive event of the other kind one cycle ahead of the visit holds its issue until the
-    younger event decides, so that lane F writes the line in the visit's read cycle.
+    shows that the visit's cut_live change did not outlive the CNP. In the rounds with a lead, an
+    older receive event of the other kind, one cycle ahead of the visit or beside it, holds the
+    visit's issue, so that lane F writes the line in the visit's read cycle or in the cycle the
+    visit makes its request.
     """
-    tb = await setup(dut, Config(np_interval=8, holdoff=4), seed=20)
+    tb = await setup(dut, Config(np_interval=8, holdoff=8), seed=20)
     qpn = qpn_in_set(44, 2)
     await tb.command(FEV_CREATE, qpn, tc=1)
     lane_f_write = dut.u_cache.np_f_write
@@ -1182,8 +1183,14 @@ async def test_visit_beside_receive_event(dut):
     for kind, other in ((FEV_CE, FEV_CNP), (FEV_CNP, FEV_CE)):
         for offset in range(-6, 7):
             rounds.append([(0, "sweep", None), (offset, "rx", kind)])
-        for offset in range(1, 5):
-            rounds.append([(-1, "rx", other), (0, "sweep", None), (offset, "rx", kind)])
+        for lead in (-1, 0):
+            for offset in range(1, 5):
+                rounds.append([(lead, "rx", other), (0, "sweep", None), (offset, "rx", kind)])
+    # A lead CNP inside the hold-off of a cut 19 cycles earlier is ignored, so it holds the visit
+    # without a cut, and the visit still sets np_stale for the CE mark behind it
+    for offset in range(1, 5):
+        rounds.append([(-20, "rx", FEV_CNP), (-1, "rx", FEV_CNP), (0, "sweep", None),
+                       (offset, "rx", FEV_CE)])
     gaps = set()
     for plan in rounds:
         await tb.cycles(80)
@@ -1210,7 +1217,7 @@ async def test_visit_beside_receive_event(dut):
     await tb.drain()
     tb.check([qpn])
     dut._log.info(f"lane F writes at {sorted(gaps)} cycles from the visit's read")
-    assert {0, 2, 3} <= gaps, f"test defect: lane F writes only at {sorted(gaps)} from the visit"
+    assert {0, 1, 2} <= gaps, f"test defect: lane F writes only at {sorted(gaps)} from the visit"
 
 
 @cocotb.test()
