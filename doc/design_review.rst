@@ -684,3 +684,72 @@ the revised cut path section and the specification alone.
      - low
      - Text only, on the cache page.
      - None, text only
+
+Review of the NP stale array
+----------------------------
+
+Sweeper visits now leave their NP change as a request in a stale array instead of waiting for an
+NP bank (see the NP paragraphs of :doc:`units/cache`). The design was reviewed before its RTL
+against the requirements and the design text alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 78
+     - Neither array is reset and only visits write the stale array, so its two copies keep their
+       different power-up contents. Lane F applies a request from copy 1 that copy 2 does not
+       hold, or the eviction writes back one that lane F never saw, and CNPs are sent or cuts
+       handled against the interval and the hold-off.
+     - high
+     - A fill clears its line's request and writes the whole stale word to both copies. Every
+       line a reader uses was filled after the last reset or scrub, and every later write writes
+       both copies alike. The testbench's random initial state showed the fault at once.
+     - ``test_misses_and_evictions``, ``test_pending_request_commands`` (``dv/unit/cache``)
+   * - 79
+     - A visit does not issue while lane F's read stage holds its line, so a QP that takes a
+       receive event in every cycle holds its visit until the order hold closes ``o_rx_ready``.
+     - medium
+     - The check is removed. The lane F event that decides in the cycle the visit makes its request
+       is younger and decides the same way with or without the change, and the stale write
+       register moves the request onto its word, less the field that write replaced.
+     - ``test_visit_beside_receive_event`` (``dv/unit/cache``)
+   * - 80
+     - One fill entry that waits 32 cycles for a bank busy with CE marks holds every later fill, so
+       fills into that way run at one per 36 cycles against one miss per ten.
+     - medium
+     - The entry claims after 8 cycles and lands within 24 cycles of its fill, before a fill
+       behind it starves. A claim still needs a fill.
+     - ``test_np_bank_flood`` (``dv/unit/cache``)
+   * - 81
+     - The text has only lane F's write drop a pending fill entry, so a DESTROY of the line would be
+       overwritten when the entry lands.
+     - low
+     - None in the RTL, where any write through the NP write register, a command's included, drops
+       the entry. The cache page now says so.
+     - ``a_fill_entry_single``, ``test_pending_request_commands``
+   * - 82
+     - A visit of the victim that looks up between the fill's read and its commit writes a request
+       that applies to the new QP's word.
+     - low
+     - None needed. A lookup before the read cycle makes the victim busy, and one in the read cycle
+       compares in the commit cycle, where the new tag shows, so it parks.
+     - ``test_misses_and_evictions``
+   * - 83
+     - The NP macro count in the text was 128, where four banks in two copies of eight 128 x 64
+       macros make 64.
+     - low
+     - Text only.
+     - None, text only
+   * - 84
+     - Lane F synthesized alone misses 1,667 ps before and after with the unit input and output
+       delays, so its worst path says nothing about the clock.
+     - low
+     - ``gv_ctx_cache``, which holds lane F and the NP write register, is synthesized before and
+       after, and the slack of that path is given on the cache page.
+     - None, figures on the cache page

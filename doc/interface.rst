@@ -110,11 +110,11 @@ valid before raising an input ready, and an input ready may be high while valid 
 
 ``o_rx_ready`` is driven from a flop through the reset gate (see Clock and reset). When the block
 stops taking receive events (``CTRL.ENABLE`` cleared, a fatal error, a command entering the
-pipeline, a full ordering-queue share, a nearly full queue behind the context lookup, or an NP
-update that receive events have kept waiting, see Notification point), it falls one cycle after
-the cause, and an event accepted in that
-cycle is handled like any other. For a command it stays low until the command is done, which for a
-QP whose context is not resident includes the context read. The order hold
+pipeline, a full ordering-queue share, a nearly full queue behind the context lookup, or the NP
+update of a fetched context that receive events have kept waiting, see Notification point), it
+falls one cycle after the cause, and an event accepted in that cycle is handled like any other.
+For a command it stays low until the command is done, which for a QP whose context is not resident
+includes the context read. The order hold
 (see Time and event order) is the exception: ``o_rx_ready`` is low in every cycle of the hold,
 including its first.
 
@@ -377,15 +377,15 @@ and the context is not written. A mark that does not ask for a CNP is counted as
 A mark for a QP that is not valid is counted as suppressed by invalid QP.
 
 The on-chip NP state of a QP is also written when its context is fetched and when a sweeper visit
-ages it. Such an update waits while the receive side writes the same part of the NP array, which it
-does for a CE mark that asks for a CNP and for a handled CNP, and it reaches the array no later than
-48 cycles after it is made. To keep
-this bound, an update that has waited 32 cycles closes ``o_rx_ready`` for one cycle, and again every
-fifth cycle while it still waits, three times at most. Apart from one cycle, the update can only
-have waited in cycles in which receive events wrote the NP array. With every context resident and
-no command running, a cycle with ``o_rx_ready`` low for this reason therefore follows 32 cycles
-(those ending five cycles before it) in which at least 31 accepted receive events wrote the NP
-array. A testbench that never accepts 31 such events within 32 cycles never sees this refusal.
+ages it. A visit's change applies to every later event of the QP at once. A fetched context's NP
+state waits while receive events write the same part of the NP array, and it reaches the array no
+later than 24 cycles after the fetch completes, the block using it meanwhile as if it were there. To
+keep this bound, a fetch's update that has waited 8 cycles closes ``o_rx_ready`` for one cycle, and
+again every fifth cycle while it still waits, three times at most. Apart from one cycle, the update
+can only have waited in cycles in which receive events or a command wrote the NP array. With no
+command running, such a cycle with ``o_rx_ready`` low therefore follows 8 cycles (those ending five
+cycles before it) in which at least 7 accepted receive events wrote the NP array. It also needs a
+context being fetched, so with every context resident ``o_rx_ready`` is never low for this reason.
 
 The CNP queue drains through ``o_cnp_*``. While ``i_xoff[CNP_TC]`` is set the output stage takes no
 request, so the queue holds 64. ``CNP_SENT`` counts transfers on that port. At every moment

@@ -21,7 +21,7 @@ to the miss unit (see :doc:`memory`), and the arithmetic lives in the plug-ins `
    * - ``gv_ctx_tags``
      - Tags, one copy per lookup port, and the clear walk after reset
    * - ``gv_ctx_arrays``
-     - NP array (two copies, two side entries, one write register), RP and TX arrays
+     - NP array (two copies, fill entry, one write register), stale array, RP and TX arrays
    * - ``gv_ctx_ram``
      - RP or TX array: four banks, a write register per requester, read bypass
    * - ``gv_bank_sched``
@@ -74,9 +74,13 @@ of any tag can be rebuilt from its tag and set, which the victim choice needs.
      - 1,024 sets, 3 copies
      - Each lookup slot reads its own copy; only fills write, all copies at once
    * - NP
-     - {qp_valid, np_line_t}, 35 bits
+     - {qp_valid, gen, np_line_t}, 36 bits
      - 4 banks of 1,024, 2 copies
-     - Copy 1 read by lane F, copy 2 by sweeps and evictions; one write port per bank
+     - Copy 1 read by lane F, copy 2 by sweeps, fills and evictions; one write port per bank
+   * - Stale
+     - 16 requests {gen, stale, kill}, 48 bits
+     - 256 words, 2 copies
+     - Read beside the NP copies; only sweeps and fills write, one per cycle
    * - RP
      - ``rp_ctx_t``, 124 bits
      - 4 banks of 1,024
@@ -91,39 +95,115 @@ from the NP array alone. Only commands and fills change it, and it always equals
 ``state != INVALID`` in the TX array (an assertion in the cut path checks this for every command).
 
 Lane F may write the NP array in every cycle (a CE mark that asks for a CNP writes ``t_last_cnp``,
-a handled CNP the hold copy), so fills and sweeps post their NP updates into two side entries
-instead. The NP array is banked by way like the RP and TX arrays, and both copies of a bank share
-its write port. An entry lands in the first cycle in which lane F does not write its bank, and when
-both entries wait for one bank the older goes first. That order matters only for one line, where a
-sweep posted behind a fill has forwarded the fill's word. Every NP reader forwards from a side entry
-while it waits and in the cycle it is written, so a posted update is visible at once. A lane F write
-to the line drops a pending entry, because lane F wrote a value that already included it.
+a handled CNP the hold copy), and each NP bank has one write port. A sweeper visit only ever sets
+``np_stale`` and clears ``cut_live``, so we keep it out of the NP array. It leaves its change as a
+request in the stale array, which lane F never writes, and every reader applies a pending request
+to the NP word it reads.
 
-Under an incast over many QPs lane F writes a given bank in about one cycle in four, so an entry
-seldom waits more than a cycle or two. A flood of CE marks on QPs of one way can keep a bank busy
-for as long as it lasts, though, and a fill behind its entry would then close the doorbell,
-completion and command readies after 16 cycles. An entry that has waited 32 cycles therefore claims
-a cycle. ``o_np_claim`` keeps lane F from taking a receive event, a command or a replay in the next
-cycle, so its decide stage is empty three cycles later and the entry lands there. The claim
-repeats every fifth cycle while an entry is 32 cycles old or more, because the free cycle can go to
-the older entry or to a command's NP write. An entry thus lands no later than 47 cycles after it was posted,
-which ``a_fill_entry_bound`` and ``a_sweep_entry_bound`` check.
+A request applies while its ``gen`` equals the ``gen`` bit of the line's NP word. The value every
+reader works with, the NP view (``gv_cache_pkg::np_view``), is the word with ``np_stale`` set by an
+applying ``stale``, ``cut_live`` cleared by an applying ``kill``, and ``gen`` the inverse of the
+request's. Lane F and commands write back the view they have changed, so the written word no longer
+matches the request. The write folds the request into the word and retires it without touching the
+stale array. A handled CNP that writes the hold copy therefore keeps a visit's ``np_stale``, and a
+CE mark keeps its ``cut_live``.
+
+A visit ages the view as before. When its QP is valid and the view changes, it writes the request
+{``gen`` of the NP word it read, aged ``np_stale``, inverse of aged ``cut_live``}, which applies to
+exactly that word and carries every earlier request of the line. A fill clears its line's request.
+Both write in the cycle after their NP copy 2 read, in which they also read the stale word, and the
+bank scheduler gives that read to one slot per cycle, so the stale array has one writer per cycle.
+The writer merges its line into the word it read and writes the whole word to both copies. Reads
+forward the stale write register and the word landed in the previous cycle, so a read returns every
+request made up to its own cycle (``a_request_seen_lane_f``, ``a_request_seen_sweep``).
+
+For example, line (way 1, set 40) holds ``gen`` 0, ``np_stale`` 0 and ``cut_live`` 1, and its
+request has ``gen`` 1, so it does not apply. A visit finds both ages past their limits and writes
+{0, 1, 1}. Every reader now sees ``np_stale`` 1 and ``cut_live`` 0. A handled CNP of the QP then
+writes ``t_cut = now``, ``cut_live`` 1, ``np_stale`` 1 and ``gen`` 1, which retires the request.
+
+A visit waits for every older lane F event of its QP, CE marks included. A lane F write in the
+visit's read cycle is forwarded to the visit, and a lane F read in the cycle the visit makes its
+request, or later, gets the request. The one lane F event in between reads in the visit's read
+cycle and decides in the cycle the visit makes its request, from the same view and without the
+request. That event is younger than the visit, and its decision is the same either way, because
+the visit sets ``np_stale`` only for a CNP age of at least ``NP_INTERVAL`` (and below 2^15) and
+clears ``cut_live`` only for a cut age of at least ``HOLDOFF``, and the event's ages are a few ticks
+larger. Only its written word lacks the visit's change. The stale write register therefore moves
+the request onto that word in the next cycle: the request takes the word's ``gen`` and drops the
+field lane F replaced, so a CE mark's write ends a stale request and a handled CNP's hold write a
+kill request (``i_np_write_mark`` tells the two apart).
+
+A fill writes a whole NP word, which waits in the fill entry for a cycle in which lane F and
+commands leave its bank alone. Every NP reader forwards from the entry while it waits and in the
+cycle it is written, and any NP write of the line, lane F's or a command's, drops it, because that
+write holds a view of the entry's word. An entry that has waited 8 cycles claims a cycle.
+``o_np_claim`` keeps lane F from taking a receive event, a command or a replay in the next cycle, so
+its decide stage is empty three cycles later and the entry lands there. The claim repeats every
+fifth cycle while the entry waits, because a command's NP write can take the free cycle. An entry
+thus lands no later than 23 cycles after its fill, which ``a_fill_entry_bound`` checks, and a fill
+behind it waits less than the 16 cycles after which a starving fill closes the doorbell, completion
+and command readies. A fill follows a miss, so with every
+context resident nothing claims a receive cycle (``a_claim_for_fill``).
 
 For example, a fill posts its NP word for (way 1, set 40) in cycle 100 while CE marks of a QP in way
-1 are decided in every cycle. The entry is pending from cycle 101 and 32 cycles old in cycle 133,
-where it claims. The receive credit is low in cycle 134, lane F's decide stage is empty in cycle 137,
-the entry lands there and its word reaches bank 1 in cycle 138. A claim needs lane F writes to one
-bank in at least 31 of 32 cycles. Receive traffic over QPs spread across the four ways writes a bank
-in about a quarter of the cycles at most, but a few hot QPs that share a way can reach it.
+1 are decided in every cycle. The entry is pending from cycle 101 and 8 cycles old in cycle 109,
+where it claims. The receive credit is low in cycle 110, lane F's decide stage is empty in cycle 113,
+the entry lands there and its word reaches bank 1 in cycle 114.
 
-The banks cost no macro, because each NP copy was already tiled from 128-row macros. Synthesized
-alone (``make synth SYNTH_TOP=gv_ctx_arrays``), ``gv_ctx_arrays`` grew from 10,883 to 11,612 cells
-(the bank write selects, four landed words and the entry ages), and its worst slack went from 717
-to 723 ps.
+The stale array costs four 128 x 64 macros in the large build and two 64 x 64 in the small build,
+and the NP word's ``gen`` bit fits in the padding of the NP macros (eight 128 x 64 per bank and
+copy, 64 in all). The table gives the changed units synthesized alone in the large build
+(``make synth SYNTH_TOP=<module>``) before and after the stale array. Lane F alone misses the clock
+with the unit synthesis's input and output delays both times, because its decide path runs from
+``gv_ctx_arrays`` back into it. Inside ``gv_ctx_cache`` that path, from the NP macros through lane F's
+decision to the NP write register, has 271 ps of slack (381 before), and the stale write register
+has 179 ps. The stale copy 2 read selects sit on the NP copy 2 read path of lane T's issue, which
+is the worst path of the cache before and after.
+
+.. list-table:: Cells without macros, macros and worst slack at the slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Module
+     - Cells before
+     - Slack before (ps)
+     - Cells after
+     - Slack after (ps)
+   * - ``gv_ctx_arrays``
+     - 11,612 (160 macros)
+     - 723
+     - 12,653 (164 macros)
+     - 658
+   * - ``gv_lane_f``
+     - 2,031
+     - -372
+     - 1,907
+     - -431
+   * - ``gv_lane_t``
+     - 11,750
+     - -414
+     - 11,714
+     - -344
+   * - ``gv_lane_t_light``
+     - 10,424
+     - 62
+     - 10,379
+     - 62
+   * - ``gv_ctx_hazard``
+     - 21,533
+     - -76
+     - 20,870
+     - -67
+   * - ``gv_ctx_cache``
+     - 171,848 (236 macros)
+     - -970
+     - 171,192 (240 macros)
+     - -898
 
 Every write is registered before it reaches the macros, so their write pins are driven from flops.
 The NP array has one write register for lane F and commands, which the lanes also read as
-``o_np_last``, and a landed side entry is written from its own register in the next cycle. The
+``o_np_last``, and a landed fill entry is written from its own register in the next cycle. The
 landing rules leave one writer per bank at most, so each bank picks its write with an AND-OR.
 ``gv_ctx_ram`` gives each of the three RP and TX requesters its own write register, which reaches
 its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. The
@@ -225,8 +305,8 @@ below.
 The decision uses ``gv_pkg::np_wants_cnp`` for a CE and ``gv_pkg::in_holdoff`` for a CNP. A handled
 CNP writes the hold copy ``{t_cut = now, cut_live = 1}`` in cycle 3, so the next CNP of the same QP
 already sees the cut in flight. Forwarding closes the one-cycle loop: the value read in cycle 2 is
-replaced by the NP write of cycle 2 when it hits the same line, and pending side entries win over
-both. A QP can take a CE in every cycle.
+replaced by the NP write of cycle 2 when it hits the same line, a pending fill entry wins over
+both, and the line's stale request is applied last. A QP can take a CE in every cycle.
 
 The receive and command readies are credits (see Dispatch). A replay takes a cycle in which no
 port event arrives, and a replay refused for a port event has the next cycle to itself, because
@@ -514,7 +594,7 @@ the four cycles.
    * - 0
      - RP and TX read (and NP copy 2 for a sweep)
    * - 1
-     - Stray check, ``gv_catchup`` starts; a sweep ages its NP line and posts the side entry
+     - Stray check, ``gv_catchup`` starts; a sweep ages its NP view and writes its stale request
    * - 2
      - A sweep raises a ``t_next`` older than now - SLACK
    * - 7 to 9
@@ -576,8 +656,10 @@ slot and goes back to the end of the miss unit's fill queue (``o_fill_retry``), 
 replays which release pinned lines can pass it and the fills behind it can install.
 
 Once a victim passes, its NP, RP and TX words are read in the same cycle, and one cycle later the
-fill commits. The tag changes, the victim context goes to the miss unit on ``i_evict_*``, the new
-RP and TX words are written and the NP word is posted as a side entry. While a fill holds a
+fill commits. The NP and stale words are read for an empty way as well, because the fill rewrites
+the stale word. The tag changes, the victim context goes to the miss unit on ``i_evict_*``, the new
+RP and TX words are written, the NP word is posted as the fill entry and the line's stale request
+is cleared. While a fill holds a
 candidate, a compare stage with that QPN refuses the way, and the fill tries the next one. An event
 that looked the victim up in the cycle of the fill's grant compares in the commit cycle, where the
 tag install already shows, so it misses and parks like any other miss. No compare stage waits for a
@@ -666,8 +748,8 @@ because the slot's readies are low for it.
 Every port ready is a credit, formed in the cycle before from the registers of the places behind
 dispatch and from what was taken in that cycle, so that every event already accepted has room. The
 order hold, the block gating (reset, tag walk, alpha table build, scrub, fatal error) and a fill
-that has starved for 16 cycles close the readies as well. They are registers too. An NP side entry's
-claim closes the receive and command credits for one cycle (see Lines, tags and arrays).
+that has starved for 16 cycles close the readies as well. They are registers too. The NP fill
+entry's claim closes the receive and command credits for one cycle (see Lines, tags and arrays).
 
 .. list-table:: Port credits
    :header-rows: 1
@@ -678,7 +760,7 @@ claim closes the receive and command credits for one cycle (see Lines, tags and 
    * - ``o_rx_ev_ready``
      - Park queue F has room for the events in the compare stage and taken now, and one more. The
        cut backlog has room for every CNP and command in the compare, read and decide stages and
-       taken now, and one more. No command holds the port, and no NP side entry claims a cycle.
+       taken now, and one more. No command holds the port, and the NP fill entry claims no cycle.
    * - ``o_cmd_ev_ready``
      - The same room and no claim, ``o_rx_hold`` is high in this cycle, no command runs and none is
        taken now.
@@ -933,6 +1015,12 @@ After reset the tags are cleared by a walk over all sets, one set per cycle. ``o
 high during the walk and while ``gv_rp_cut`` builds its alpha tables, and every input ready of the
 cache is low meanwhile. After ``o_fatal`` the inputs stay closed as well.
 
+The NP and stale arrays are not cleared. Every line gets its NP word from a fill before any reader
+uses it, and the same fill clears the line's request and writes its stale word to both copies. The
+two copies of the stale array thus agree on every word a reader can use, although they power up
+with different contents, and no request left from before the reset or from an earlier occupant of
+the line applies to the new QP.
+
 A scrub must empty the cache too. A line is written back whenever it is evicted, changed or not, so
 a line left valid would later overwrite its zeroed slot, and the next create of its QP would toggle
 the old incarnation. On ``i_scrub_req`` the cache therefore first waits until every event a lane has
@@ -963,8 +1051,21 @@ sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy 
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, commands that issue past an older cut
 still waiting for a completion of its QP, sweeper visits offered while the main window is full, a
 CE flood on one QP's NP bank while other QPs thrash three sets, and the throughput figures below.
-In the flood (``test_np_bank_flood``, 3,000 cycles) side entries claim 17 receive cycles, each after
-the NP writes that allow it, and the doorbell port closes for 21 cycles in a row at most.
+In the flood (``test_np_bank_flood``, 3,000 cycles) the fill entry claims 15 receive cycles, each
+after 7 NP writes of its bank in the 8 cycles that end five cycles before it, and the doorbell port
+never closes.
+
+Three tests cover the stale array. In ``test_np_way_flood_visits`` 64 QPs are resident, a CE mark
+that asks for a CNP arrives in every cycle for the QPs of way 0, and visits age every QP, one every
+12 cycles. Lane F writes bank 0 in 3,997 of the 4,000 flood cycles, and the receive credit must never
+be low.
+``test_visit_beside_receive_event`` accepts a visit and a CE mark or handled CNP of the same QP at
+every offset from -6 to 6 cycles, and again behind an older event (a CE mark, a handled CNP or a
+CNP in its hold-off), so that lane F writes the line in the visit's read cycle, in the cycle the
+visit makes its request and later. A READ after each round shows ``np_stale``, and a second CNP
+four cycles after a handled one must fall in its hold-off.
+``test_pending_request_commands`` reads, evicts, destroys and creates QPs whose visits left pending
+requests. All three are checked against the model like the other tests.
 
 The results do not show which slot got a bank port first, so ``dv/unit/bank_sched`` runs
 ``gv_bank_sched`` alone against a cycle model of the precedence, clash and booking rules above. It
@@ -1015,9 +1116,8 @@ Known limitations
 * A command closes the receive port from the cycle after its valid until its answer, with one open
   cycle between back-to-back commands. That is about 20 cycles on a hit, but a command on a QP that
   is not resident keeps the port closed for its whole context read.
-* A flood of CE marks that ask for CNPs, all on QPs of one way, keeps that NP bank busy. A side
-  entry for the bank then claims a receive cycle after 32 cycles, and a fill waiting behind it
-  closes the doorbell, completion and command readies for up to about 30 cycles.
+* A flood of CE marks that ask for CNPs, all on QPs of one way, keeps that NP bank busy. A fill
+  into that bank then claims a receive cycle after 8 cycles.
 * A fill refused by all four ways goes back behind the other fills, which does not help when every
   fill in the full fill queue belongs to the pinned set. If the pins are parked events of resident
   QPs waiting for an event MSHR, and every MSHR waits for a read that ``RREADY`` holds back, the

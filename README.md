@@ -197,12 +197,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   16th cut landing about 27 cycles after its CNP (`CutBehindOtherQpCuts`, fails). A cut behind a
   completion that itself waits for a cut of the QP lands about 28 cycles after its CNP. Cuts of
   other QPs no longer delay a CNP, and no receive cycle is refused in the cut tests.
-- A posted NP update (a fill's or a sweeper visit's) that has waited 32 cycles for its NP bank
-  closes `o_rx_ready` for one cycle, and it lands within 48 cycles. With every context resident this
-  needs at least 31 NP-writing receive events in 32 cycles, so random receive traffic does not meet
-  it in the tests, but a flood of CE marks that all ask for CNPs on QPs of one cache way does, and a
-  fill waiting behind it closes the doorbell, completion and command readies for up to about 30
-  cycles (`test_np_bank_flood` in `dv/unit/cache`: 17 refused receive cycles in 3,000).
+- While a context is fetched, its NP state waits for a cycle in which receive events leave its NP
+  bank alone, and after 8 cycles it closes `o_rx_ready` for one cycle, landing within 24 cycles. A
+  flood of CE marks that all ask for CNPs on QPs of one cache way, with misses into that way, meets
+  this (`test_np_bank_flood` in `dv/unit/cache`: 15 refused receive cycles in 3,000). With every
+  context resident it never happens.
 - The DWRR bound is two quanta plus one allowance per class, one quantum wider than plain DWRR,
   because the arbiter grants a class that will have credit after the round rather than idle the
   port while a backlogged class with credit refills its head. The share tests stay within one
