@@ -141,9 +141,9 @@ package gv_cache_pkg;
   // Request of a visit's posted view, whose gen is the inverse of the word's
   function automatic np_request_t np_request_of(np_entry_t posted);
     np_request_t request;
-    request.gen = !posted.gen;
+    request.gen   = !posted.gen;
     request.stale = posted.line.np.np_stale;
-    request.kill = !posted.line.hold.cut_live;
+    request.kill  = !posted.line.hold.cut_live;
     return request;
   endfunction
 

@@ -324,10 +324,15 @@ module gv_ctx_arrays
       request2_fresh_r <= 1'b0;
     end else begin
       request_write_r.valid <= i_np_sweep.valid || i_np_fill.valid;
-      rebase_r <= i_np_sweep.valid && i_np_write.valid
-          && same_line(i_np_write.line, i_np_sweep.line);
-      request1_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(i_np1_line));
-      request2_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(i_np2_line));
+      rebase_r <= i_np_sweep.valid && i_np_write.valid && same_line(
+          i_np_write.line, i_np_sweep.line
+      );
+      request1_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(
+          i_np1_line
+      ));
+      request2_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(
+          i_np2_line
+      ));
     end
   end
 
@@ -351,9 +356,9 @@ module gv_ctx_arrays
     request_write_word = request_write_r.word;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (rebase_r && request_write_slot_r[slot]) begin
-        request_write_word[slot].gen = last_r.entry.gen;
+        request_write_word[slot].gen   = last_r.entry.gen;
         request_write_word[slot].stale = request_write_r.word[slot].stale && !rebase_mark_r;
-        request_write_word[slot].kill = request_write_r.word[slot].kill && rebase_mark_r;
+        request_write_word[slot].kill  = request_write_r.word[slot].kill && rebase_mark_r;
       end
     end
   end
@@ -463,7 +468,9 @@ module gv_ctx_arrays
   // A visit or fill merges into the word it read a cycle before
   a_request_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_np_sweep.valid || i_np_fill.valid |-> $past(i_np2_re) && same_line(
+      i_np_sweep.valid || i_np_fill.valid |-> $past(
+      i_np2_re
+  ) && same_line(
       $past(i_np2_line), request_line
   ));
 
@@ -474,14 +481,19 @@ module gv_ctx_arrays
   // write of that cycle if there was one
   a_request_seen_lane_f :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_np_sweep.valid && i_np1_re && same_line(i_np_sweep.line, i_np1_line)
-      |=> rebase_r ? (o_np1_request.gen == last_r.entry.gen)
-      : (o_np1_request == $past(np_request_of(i_np_sweep.entry))));
+      i_np_sweep.valid && i_np1_re && same_line(
+      i_np_sweep.line, i_np1_line
+  ) |=> rebase_r ? (o_np1_request.gen == last_r.entry.gen) : (o_np1_request == $past(
+      np_request_of(i_np_sweep.entry)
+  )));
 
   a_request_seen_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_np_sweep.valid && i_np2_re && same_line(i_np_sweep.line, i_np2_line)
-      |=> o_np2_request == $past(np_request_of(i_np_sweep.entry)));
+      i_np_sweep.valid && i_np2_re && same_line(
+      i_np_sweep.line, i_np2_line
+  ) |=> o_np2_request == $past(
+      np_request_of(i_np_sweep.entry)
+  ));
 
   a_np_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
