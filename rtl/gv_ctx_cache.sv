@@ -189,20 +189,22 @@ module gv_ctx_cache
   np_write_t np_f_write;
   np_write_t np_cmd_write;
   np_write_t np_write;
+  logic np_f_write_mark;
   np_write_t np_fill;
   np_write_t np_sweep;
   np_write_t np_last;
   np_write_t np_fill_entry;
-  np_write_t np_sweep_entry;
   logic np_claim;
   logic np1_re;
   line_t np1_line;
   np_entry_t np1_data;
+  np_request_t np1_request;
   logic main_np2_re;
   line_t main_np2_line;
   logic light_np2_re;
   line_t light_np2_line;
   np_entry_t np2_data;
+  np_request_t np2_request;
   logic [2:0] rp_re;
   line_t [2:0] rp_rline;
   rp_ctx_t [2:0] rp_rdata;
@@ -221,33 +223,35 @@ module gv_ctx_cache
   gv_ctx_arrays #(
       .BUILD(BUILD)
   ) u_arrays (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_np_write      (np_write),
-      .i_np_fill       (np_fill),
-      .i_np_sweep      (np_sweep),
-      .o_np_last       (np_last),
-      .o_np_fill_entry (np_fill_entry),
-      .o_np_sweep_entry(np_sweep_entry),
-      .o_np_claim      (np_claim),
-      .i_np1_re        (np1_re),
-      .i_np1_line      (np1_line),
-      .o_np1_data      (np1_data),
-      .i_np2_re        (main_np2_re || light_np2_re),
-      .i_np2_line      (main_np2_re ? main_np2_line : light_np2_line),
-      .o_np2_data      (np2_data),
-      .i_rp_re         (rp_re),
-      .i_rp_rline      (rp_rline),
-      .o_rp_rdata      (rp_rdata),
-      .i_rp_we         (rp_we),
-      .i_rp_wline      (rp_wline),
-      .i_rp_wdata      (rp_wdata),
-      .i_tx_re         (tx_re),
-      .i_tx_rline      (tx_rline),
-      .o_tx_rdata      (tx_rdata),
-      .i_tx_we         (tx_we),
-      .i_tx_wline      (tx_wline),
-      .i_tx_wdata      (tx_wdata)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_np_write     (np_write),
+      .i_np_write_mark(!np_cmd_write.valid && np_f_write_mark),
+      .i_np_fill      (np_fill),
+      .i_np_sweep     (np_sweep),
+      .o_np_last      (np_last),
+      .o_np_fill_entry(np_fill_entry),
+      .o_np_claim     (np_claim),
+      .i_np1_re       (np1_re),
+      .i_np1_line     (np1_line),
+      .o_np1_data     (np1_data),
+      .o_np1_request  (np1_request),
+      .i_np2_re       (main_np2_re || light_np2_re),
+      .i_np2_line     (main_np2_re ? main_np2_line : light_np2_line),
+      .o_np2_data     (np2_data),
+      .o_np2_request  (np2_request),
+      .i_rp_re        (rp_re),
+      .i_rp_rline     (rp_rline),
+      .o_rp_rdata     (rp_rdata),
+      .i_rp_we        (rp_we),
+      .i_rp_wline     (rp_wline),
+      .i_rp_wdata     (rp_wdata),
+      .i_tx_re        (tx_re),
+      .i_tx_rline     (tx_rline),
+      .o_tx_rdata     (tx_rdata),
+      .i_tx_we        (tx_we),
+      .i_tx_wline     (tx_wline),
+      .i_tx_wdata     (tx_wdata)
   );
 
   // Miss unit
@@ -583,10 +587,11 @@ module gv_ctx_cache
       .o_np_re         (np1_re),
       .o_np_line       (np1_line),
       .i_np_data       (np1_data),
+      .i_np_request    (np1_request),
       .i_np_last       (np_last),
       .i_np_fill_entry (np_fill_entry),
-      .i_np_sweep_entry(np_sweep_entry),
       .o_np_write      (np_f_write),
+      .o_np_write_mark (np_f_write_mark),
       .i_np_claim      (np_claim),
       .o_cnp_push      (o_cnp_push),
       .o_cnp_qpn       (o_cnp_qpn),
@@ -769,9 +774,9 @@ module gv_ctx_cache
       .o_np2_re(main_np2_re),
       .o_np2_line(main_np2_line),
       .i_np2_data(np2_data),
+      .i_np2_request(np2_request),
       .i_np_last(np_last),
       .i_np_fill_entry(np_fill_entry),
-      .i_np_sweep_entry(np_sweep_entry),
       .o_np_sweep(np_sweep),
       .o_ins_valid(o_ins_valid[0]),
       .i_ins_ready(i_ins_ready[0]),
@@ -871,9 +876,9 @@ module gv_ctx_cache
       .o_np2_re          (light_np2_re),
       .o_np2_line        (light_np2_line),
       .i_np2_data        (np2_data),
+      .i_np2_request     (np2_request),
       .i_np_last         (np_last),
       .i_np_fill_entry   (np_fill_entry),
-      .i_np_sweep_entry  (np_sweep_entry),
       .o_np_fill         (np_fill),
       .o_alloc_valid     (o_alloc_valid),
       .o_alloc_tc        (o_alloc_tc),
