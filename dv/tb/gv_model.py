@@ -139,6 +139,9 @@ class Ctx:
     t_next_err: Fraction  # the block's t_next lies within this of ours
     rc_written: int  # rc at the last write we know of; the stored rc is between it and rc
     np_alt: object = None  # (np_last, np_stale) if a mark with an open outcome was suppressed
+    np_cycle: object = None  # cycle of the last CE mark that wrote the NP fields
+    np_open: bool = False  # a tracked sweeper visit may have set np_stale, or may not
+    visit: object = None  # (first, last) cycle in which the latest tracked visit can have been taken
 
 
 @dataclass
@@ -200,6 +203,9 @@ class GvModel:
         # that doorbells and completions of other QPs can take or free nodes of the class first
         self.doorbell_outcome_open = False
         self.presentation_bound = None  # set by tests where no other node competes
+        # Set by tests that follow the sweeper through SWEEP_VISITS and report every visit, which
+        # makes np_stale exact in read-backs
+        self.visits_tracked = False
         self.store_dirty = False
         self.reset()
 
@@ -395,6 +401,9 @@ class GvModel:
         ask = asks(c.np_last, c.np_stale)
         if c.np_alt is not None and asks(*c.np_alt) != ask:
             raise Ambiguous(f"CE mark for QP {qpn} depends on a CNP queue outcome still open")
+        if c.np_open and not ask:
+            raise Ambiguous(f"CE mark for QP {qpn} at cycle {cycle} depends on whether a sweeper visit "
+                            f"in cycles {c.visit} came before it")
         if not ask:
             self.counters["CE_SUPP_INTERVAL"] += 1
             return
@@ -406,11 +415,71 @@ class GvModel:
             c.np_alt = (c.np_last, c.np_stale)
             c.np_last = tick
             c.np_stale = False
+            self._np_written(c, cycle)
         else:
             self.cnp_pushed += 1
             q.cnp_due += 1
             c.np_last = tick
             c.np_stale = False
+            self._np_written(c, cycle)
+
+    # Sweeper visits, as far as tests report them. A visit sets np_stale when the age of
+    # t_last_cnp, read modulo 2^16 at the visit's stamp, is at least NP_INTERVAL and below 2^15.
+    # Only the order of a visit against the QP's marks matters: marks that write the NP fields
+    # after it undo it, and the rest of the visit has no effect a read-back can tell apart.
+
+    def _visit_sets(self, c, cycle):
+        if c.np_last is None:
+            return True
+        age = (self.tick(cycle) - c.np_last) % TICK_MOD
+        return self.regs["NP_INTERVAL"] <= age < 1 << 15
+
+    def _visit_outcome(self, c, first, last, later=False):
+        """Apply a visit taken in cycles first to last, or after them if later is set."""
+        outcomes = set()
+        if later or (c.np_cycle is not None and c.np_cycle > first):
+            outcomes.add(False)
+        start = first if c.np_cycle is None else max(first, c.np_cycle)
+        for cycle in range(start, last + 1):
+            outcomes.add(self._visit_sets(c, cycle))
+        if c.np_stale or True not in outcomes:
+            return
+        if outcomes == {True}:
+            c.np_stale = True
+            c.np_open = False
+        else:
+            c.np_open = True
+
+    def _np_written(self, c, cycle):
+        """A mark wrote the NP fields; a visit reported earlier may still come at or after it."""
+        c.np_cycle = cycle
+        c.np_open = False
+        if c.visit is not None and c.visit[1] >= cycle:
+            self._visit_outcome(c, *c.visit)
+
+    def sweep_visit(self, cycle, qpn, last):
+        """The visit of qpn was taken at an edge from cycle to last."""
+        if self._hold(qpn, "sweep_visit_held", (cycle, qpn, last)):
+            return
+        self.sweep_visit_held(cycle, qpn, last)
+
+    def sweep_visit_held(self, cycle, qpn, last, before=None):
+        q = self.qps.get(qpn)
+        if q is None or q.state == STATE_INVALID or self.fatal:
+            return
+        c = q.ctx
+        c.visit = (cycle, last)
+        if before is not None and last > before:
+            self._visit_outcome(c, cycle, before, later=True)
+        else:
+            self._visit_outcome(c, cycle, last)
+
+    def np_expected(self, qpn):
+        """np_stale a read-back must show now, or None where a visit leaves it open."""
+        q = self.qps.get(qpn)
+        if q is None or q.ctx is None or q.ctx.np_open or q.ctx.np_alt is not None:
+            return None
+        return q.ctx.np_stale
 
     def settle_cnp(self):
         """At quiescence with the queue drained, a mark still open was suppressed."""
@@ -745,7 +814,10 @@ class GvModel:
         self.command_cycle_last = at
         held = sorted(cmd.held, key=lambda item: item[0])
         for cycle, name, args in held:
-            if cycle <= at:
+            if name == "sweep_visit_held" and cycle <= at < args[2]:
+                # The visit may come after the command, so the read-back may show either
+                self.sweep_visit_held(*args, before=at)
+            elif cycle <= at:
                 getattr(self, name)(*args)
         self._apply_command(cmd, at, words)
         if cmd.op == OP_DESTROY:
@@ -885,6 +957,9 @@ class GvModel:
             return "rate bounds broken"
         # The sweeper may set np_stale once the age reaches the interval
         age = None if c.np_last is None else tick - c.np_last
+        if self.visits_tracked and not c.np_open and seen["np_stale"] != c.np_stale:
+            return (f"np_stale is {seen['np_stale']}, expected {int(c.np_stale)} (last CNP request at "
+                    f"cycle {c.np_cycle}, last visit in cycles {c.visit})")
         if c.np_stale and not seen["np_stale"]:
             return "np_stale is 0, expected 1"
         if not c.np_stale and seen["np_stale"] and age < self.regs["NP_INTERVAL"]:

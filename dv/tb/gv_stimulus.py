@@ -3,6 +3,8 @@
 from cocotb.triggers import ClockCycles
 
 from gv_env import SLOT_BYTES, read_int
+from gv_model import Ambiguous
+from gv_regmap import OP_READ
 
 HELD = 1 << 30
 
@@ -241,3 +243,84 @@ async def quiesce(env, step=500, limit=60000):
         if seen["CE_RX"] == marks + queued and seen["CNP_RX"] == cnps:
             return
         await env.cycles(step)
+
+
+class VisitTracker:
+    """Sweeper visits found by reading SWEEP_VISITS, each handed to the model with the cycles in
+    which it can have been taken. The first poll must come while CTRL.ENABLE is clear, because the
+    sweeper starts again at QPN 0 when enabled."""
+
+    def __init__(self, env):
+        self.env = env
+        self.bench = env.bench
+        self.model = env.model
+        self.base = None
+        self.found = 0
+        self.since = None
+        self.polls = 0
+        self.widest = 0
+        env.model.visits_tracked = True
+
+    async def poll(self):
+        bench = self.bench
+        await bench.host.read(bench.addr("SWEEP_VISITS"))
+        record = bench.apb_done.popleft()
+        if record["write"] or record["addr"] != bench.addr("SWEEP_VISITS"):
+            raise AssertionError(f"APB monitor out of step: {record}")
+        self.polls += 1
+
+        # A visit taken at edge e shows to a read whose access phase starts at e + 2, the cycle
+        # before PREADY. We allow two cycles either side of that.
+        counted_by = record["cycle"] - 1
+        count = record["data"]
+        if self.base is None:
+            if self.model.regs["CTRL"] & 1:
+                raise AssertionError("the first poll of the sweeper must come before CTRL.ENABLE")
+            self.base = count
+            self.since = counted_by
+            return
+        visits = count - self.base
+        if visits < self.found:
+            bench.fail(f"cycle {record['cycle']}: SWEEP_VISITS went back from {self.base + self.found} to {count}")
+            return
+        qp_count = self.model.regs["QP_COUNT"]
+        first = self.since - 3
+        last = counted_by
+        for index in range(self.found, visits):
+            self.model.sweep_visit(first, index % qp_count, last)
+        if visits > self.found:
+            self.widest = max(self.widest, last - first)
+        self.found = visits
+        self.since = counted_by
+
+    async def run(self, until, step=None):
+        """Poll back to back until the cycle; step(cycle) runs after every poll."""
+        while self.bench.cycle < until:
+            await self.poll()
+            if step is not None:
+                step(self.bench.cycle)
+
+    async def read_qp(self, qpn, limit=5000):
+        """A read command whose read-back the model checks after the visits up to its DONE.
+        Returns the np_stale the model held certain before the command, or None, and the words."""
+        env = self.env
+        await self.poll()
+        expected = self.model.np_expected(qpn)
+        await env.start_command(OP_READ, qpn)
+        for _ in range(limit):
+            status = await env.apb.read("CMD_STATUS", check=False)
+            if not status & 1 and status & 2:
+                break
+        else:
+            self.bench.fail(f"read of QP {qpn} did not finish within {limit} polls")
+            env.check()
+        done = self.bench.cycle
+        await self.poll()
+        stamp = await env.apb.read("CMD_STAMP", check=False)
+        words = [await env.apb.read(f"CMD_DATA{index}", check=False) for index in range(5)]
+        try:
+            self.model.command_done(done, (status >> 4) & 0xF, stamp, words)
+        except Ambiguous as exc:
+            self.bench.fail(f"test defect: {exc}")
+        env.check()
+        return expected, words

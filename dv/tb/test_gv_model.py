@@ -1,5 +1,6 @@
 """Self-checks of the reference model against worked examples of the specification (pytest)."""
 
+import copy
 from fractions import Fraction
 
 import pytest
@@ -204,6 +205,76 @@ def test_cnp_queue_spare_place_unused():
     # A request beyond the 65 places is an error
     model.cnp_request_out(500, 0)
     assert model.errors
+
+
+def read_back(model, cycle, qpn, np_stale):
+    """A read at cycle whose words are the model's own context with np_stale forced."""
+    probe = copy.deepcopy(model.qps[qpn].ctx)
+    model.catch_up(probe, model.tick(cycle + 2))
+    fields = {
+        "t_next": int(probe.t_next * (1 << 16)) % (1 << 32), "tc": 0, "incarnation": 1, "state": STATE_IDLE,
+        "t_ref": probe.t_ref % (1 << 16), "byte_count": 0, "b_stage": 0, "t_stage": probe.t_stage,
+        "alpha_cut": probe.alpha_cut, "rt": probe.rt, "rc": probe.rc, "np_stale": np_stale,
+        "t_last_cnp": 0 if probe.np_last is None else probe.np_last % (1 << 16),
+    }
+    value = ctx_pack(fields)
+    model.command_start(cycle, OP_READ, qpn, 0, 0)
+    model.command_done(cycle + 4, ERR_OK, model.stamp_of(cycle + 2),
+                       [(value >> (32 * i)) & 0xFFFFFFFF for i in range(5)])
+
+
+def test_tracked_visits_make_np_stale_exact():
+    model = GvModel("small")
+    bring_up(model)
+    model.apb_write(model.regmap.addr("NP_INTERVAL"), 10)
+    model.visits_tracked = True
+    run_command(model, 0, OP_CREATE, 5)
+    model.rx_event(100, 5, 3, 0, 0, 64)
+    assert model.np_expected(5) is False
+
+    # A visit well after the interval sets np_stale, and the read must show it
+    model.sweep_visit(200, 5, 204)
+    assert model.np_expected(5) is True
+    read_back(model, 300, 5, 0)
+    assert model.errors and "np_stale is 0" in model.errors[0]
+    model.errors.clear()
+    read_back(model, 320, 5, 1)
+    assert not model.errors, model.errors
+
+    # A mark inside the visit's window: the visit after it is too young to set np_stale
+    model.rx_event(402, 5, 3, 0, 0, 64)
+    model.sweep_visit(400, 5, 404)
+    assert model.np_expected(5) is False
+    read_back(model, 420, 5, 1)
+    assert model.errors and "np_stale is 1" in model.errors[0]
+    model.errors.clear()
+
+    # With a zero interval the same meeting is open, and the next mark settles it
+    model.apb_write(model.regmap.addr("NP_INTERVAL"), 0)
+    model.rx_event(502, 5, 3, 0, 0, 64)
+    model.sweep_visit(500, 5, 504)
+    assert model.np_expected(5) is None
+    model.rx_event(600, 5, 3, 0, 0, 64)
+    assert model.np_expected(5) is False
+    model.sweep_visit(604, 5, 608)
+    assert model.np_expected(5) is True
+
+
+def test_visit_held_by_a_read():
+    model = GvModel("small")
+    bring_up(model)
+    model.visits_tracked = True
+    run_command(model, 0, OP_CREATE, 6)
+    model.rx_event(100, 6, 3, 0, 0, 64)
+
+    # The visit's window spans the read's stamp, so either value passes
+    model.command_start(200, OP_READ, 6, 0, 0)
+    model.sweep_visit(196, 6, 230)
+    value = ctx_pack({"t_next": 0, "tc": 0, "incarnation": 1, "state": STATE_IDLE, "t_ref": 0,
+                      "byte_count": 0, "b_stage": 0, "t_stage": 0, "alpha_cut": 1023, "rt": 0xFFFFF,
+                      "rc": 0xFFFFF, "np_stale": 0, "t_last_cnp": model.tick(100)})
+    model.command_done(240, ERR_OK, model.stamp_of(210), [(value >> (32 * i)) & 0xFFFFFFFF for i in range(5)])
+    assert not [error for error in model.errors if "np_stale" in error], model.errors
 
 
 if __name__ == "__main__":

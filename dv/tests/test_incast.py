@@ -5,7 +5,7 @@ import pyuvm
 from gv_env import GvTest, read_int
 from gv_measure import create_many
 from gv_regmap import ERR_OK, OP_READ
-from gv_stimulus import port_summary, quiesce
+from gv_stimulus import VisitTracker, port_summary, quiesce
 
 INCAST_QPS = 48
 READS = (50, 300)
@@ -254,3 +254,136 @@ class HoldLeaveRecentSlowReads(GvTest):
     async def body(self):
         await incast_with_transmit(self, 123, 30000, (900, 2500), stretches=True)
 
+
+
+# One way of the cache under a CE flood: QPs 0 to 63 created in order put QPs 0, 4, ..., 60 in one
+# way, and nearly every mark goes to half of them
+WAY_HEAVY = list(range(0, 64, 8))
+WAY_LIGHT = list(range(4, 64, 8))
+FLOOD_CYCLES = 20000
+
+
+class ReceiveWatch:
+    """Cycles with o_rx_ready low while switched on."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.on = False
+        self.cycles = 0
+        self.low = []
+        bench.listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if not self.on:
+            return
+        self.cycles += 1
+        if not read_int(self.bench.dut.o_rx_ready):
+            self.low.append(cycle)
+
+
+async def one_way_flood(test, tb_shift, seed, light_tail=True):
+    """Every cycle a CE mark, 97% on QPs 0, 8, ..., 56 and the rest on 4, 12, ..., 60, from 2,000
+    cycles after the enable. With light_tail the light QPs get no marks for the last pass and a
+    half, so that each must show a visit's np_stale in its read-back. Returns the watch."""
+    env = test.env
+    bench = env.bench
+    rng = env.random(seed)
+    await env.configure(QP_COUNT=64, TB_SHIFT=tb_shift, SWEEP_INTERVAL=96, TIMER=64, HOLDOFF=0,
+                        NP_INTERVAL=0, TPB=200)
+    err = await env.scrub()
+    if err != ERR_OK:
+        raise AssertionError(f"scrub failed with {err}")
+    await create_many(test, range(64))
+    tracker = VisitTracker(env)
+    await tracker.poll()
+    await env.configure(CTRL=1)
+    enable = bench.ctrl_changed + 1
+    await tracker.run(enable + 2000)
+
+    # Marks
+    misses = await env.apb.read("CACHE_MISSES", check=False)
+    sweep_pass = 64 * 96
+    tail = sweep_pass * 3 // 2 if light_tail else 0
+    start = bench.cycle
+    watch = ReceiveWatch(bench)
+    watch.on = True
+
+    def mark(cycle):
+        if cycle >= start + FLOOD_CYCLES + tail:
+            return None
+        light = cycle < start + FLOOD_CYCLES and rng.random() >= 0.97
+        return {"qpn": rng.choice(WAY_LIGHT if light else WAY_HEAVY), "ecn": 3, "cnp": 0, "tc": 0, "len": 1024}
+
+    bench.rx.source = mark
+    await tracker.run(start + FLOOD_CYCLES + tail)
+    watch.on = False
+    while bench.rx.busy() or env.model.outstanding():
+        await tracker.poll()
+    bench.rx.source = None
+
+    # Read-backs with np_stale exact, the light QPs first
+    certain = []
+    for qpn in WAY_LIGHT + WAY_HEAVY + [1, 2, 63]:
+        expected, _ = await tracker.read_qp(qpn)
+        certain.append((qpn, expected))
+    seen = await env.check_counters()
+    if seen["CNP_SENT"] != seen["CE_RX"]:
+        bench.fail(f"CE_RX {seen['CE_RX']} but CNP_SENT {seen['CNP_SENT']} with NP_INTERVAL 0 and a queue that "
+                   f"never fills")
+    stale = [qpn for qpn, expected in certain if qpn in WAY_LIGHT and expected]
+    mixed = sum(1 for cycle in watch.low if cycle < start + FLOOD_CYCLES)
+    test.logger.info(f"TB_SHIFT {tb_shift}: o_rx_ready low in {mixed} of the first {FLOOD_CYCLES} cycles and "
+                     f"{len(watch.low)} of all {watch.cycles} (first {watch.low[:6]}), {seen['CE_RX']} marks, {tracker.found} visits in {tracker.polls} "
+                     f"polls (widest window {tracker.widest} cycles), np_stale certain before the read "
+                     f"{certain}, misses {seen['CACHE_MISSES'] - misses}")
+    if watch.low:
+        bench.fail(f"TB_SHIFT {tb_shift}: o_rx_ready low in {mixed} of the first {FLOOD_CYCLES} cycles of the "
+                   f"flood and {len(watch.low)} of all {watch.cycles} with every context resident, first at "
+                   f"cycles {watch.low[:6]}")
+    if seen["CACHE_MISSES"] != misses:
+        bench.fail(f"{seen['CACHE_MISSES'] - misses} misses from the flood on, so not every context was resident")
+    if light_tail and len(stale) < len(WAY_LIGHT):
+        bench.fail(f"only the light QPs {stale} had a visit after their last mark that the model is sure of")
+    env.check()
+    return watch
+
+
+@pyuvm.test()
+class IncastOneWayShift0(GvTest):
+    """A CE mark every cycle on the QPs of one cache way, TB_SHIFT 0: o_rx_ready never low, requests,
+    counters and every read-back exact, np_stale included."""
+
+    async def body(self):
+        await one_way_flood(self, 0, 130)
+
+
+@pyuvm.test()
+class IncastOneWayShift1(GvTest):
+    """The same at TB_SHIFT 1."""
+
+    async def body(self):
+        await one_way_flood(self, 1, 131)
+
+
+@pyuvm.test()
+class IncastOneWayShift2(GvTest):
+    """The same at TB_SHIFT 2."""
+
+    async def body(self):
+        await one_way_flood(self, 2, 132)
+
+
+@pyuvm.test()
+class IncastOneWayShift3(GvTest):
+    """The same at TB_SHIFT 3."""
+
+    async def body(self):
+        await one_way_flood(self, 3, 133)
+
+
+@pyuvm.test()
+class IncastOneWayShift4(GvTest):
+    """The same at TB_SHIFT 4."""
+
+    async def body(self):
+        await one_way_flood(self, 4, 134)
