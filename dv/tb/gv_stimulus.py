@@ -259,6 +259,7 @@ class VisitTracker:
         self.since = None
         self.polls = 0
         self.widest = 0
+        self.windows = []
         env.model.visits_tracked = True
 
     async def poll(self):
@@ -287,11 +288,22 @@ class VisitTracker:
         first = self.since - 3
         last = counted_by
         for index in range(self.found, visits):
+            self.windows.append((first, last))
             self.model.sweep_visit(first, index % qp_count, last)
         if visits > self.found:
             self.widest = max(self.widest, last - first)
         self.found = visits
         self.since = counted_by
+
+    def due(self, index):
+        """Latest due cycle of visit index that the visits found so far allow, since every visit is
+        taken at or after its due cycle and the due cycles lie SWEEP_INTERVAL apart."""
+        interval = self.model.regs["SWEEP_INTERVAL"]
+        first = min(last - number * interval for number, (_, last) in enumerate(self.windows))
+        return first + index * interval
+
+    def window(self, index):
+        return self.windows[index] if index < len(self.windows) else None
 
     async def run(self, until, step=None):
         """Poll back to back until the cycle; step(cycle) runs after every poll."""

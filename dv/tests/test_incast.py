@@ -387,3 +387,64 @@ class IncastOneWayShift4(GvTest):
 
     async def body(self):
         await one_way_flood(self, 4, 134)
+
+
+@pyuvm.test()
+class IncastOneWayMisses(GvTest):
+    """QPs 0 to 63 created in order and 48 more at random QPNs from 1,024 to 2,047 (QP_COUNT 2,048,
+    TB_SHIFT 4, reads of 50 to 300 cycles). A CE mark in every cycle, 97% on QPs 0, 8, ..., 56 and
+    the rest on the 48, which miss, with work for three of the 48 every 100 cycles and a read every
+    2,000. Completions, doorbells and commands keep moving within the bounds of IncastPortsOpen."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(135)
+        await env.configure(QP_COUNT=2048, TB_SHIFT=4, SWEEP_INTERVAL=96, NP_INTERVAL=0, TPB=50, HOLDOFF=8)
+        err = await env.scrub()
+        if err != ERR_OK:
+            raise AssertionError(f"scrub failed with {err}")
+        await env.configure(CTRL=1)
+        others = sorted(rng.sample(range(1024, 2048), INCAST_QPS))
+        await create_many(self, list(range(64)) + others, tc_of=lambda qpn: qpn % 8)
+        env.model.cnp_queue_full = lambda: False
+        for qpn in others:
+            env.engine.configure(qpn, packet=1024)
+        bench.store.read_latency = READS
+        watch = ReadyWatch(env)
+        watch.limit = PORT_LIMIT
+        misses = await env.apb.read("CACHE_MISSES", check=False)
+        switch = {"on": True}
+
+        def mark(cycle):
+            if not switch["on"]:
+                return None
+            qpn = rng.choice(WAY_HEAVY) if rng.random() < 0.97 else rng.choice(others)
+            return {"qpn": qpn, "ecn": 3, "cnp": 0, "tc": 0, "len": 1024}
+
+        bench.rx.source = mark
+        commands = []
+
+        async def read_command(index):
+            if index % 20 != 10:
+                return
+            qpn = rng.choice(others)
+            await env.start_command(OP_READ, qpn)
+            written = bench.cycle
+            await env.finish_command(OP_READ, limit=20000)
+            commands.append((bench.cycle - written, written, qpn))
+            if bench.cycle - written > COMMAND_LIMIT:
+                bench.fail(f"a read of QP {qpn} written at cycle {written} took {bench.cycle - written} cycles, "
+                           f"limit {COMMAND_LIMIT}")
+                env.check()
+
+        await transmit_work(env, others, rng, 20000, each_period=read_command)
+        watch.active = False
+        fills = await env.apb.read("CACHE_MISSES", check=False) - misses
+        self.logger.info(f"{watch.summary()}, {fills} misses, {len(commands)} reads, slowest (cycles, "
+                         f"written at, QP) {max(commands) if commands else None}")
+        await finish(self, switch, list(range(0, 64, 4)) + others)
+        if fills < 100 or watch.accepted["cpl"] < 50 or len(commands) < 5:
+            bench.fail(f"{fills} misses, {watch.accepted['cpl']} completions and {len(commands)} commands, "
+                       f"too few to judge")
+        env.check()

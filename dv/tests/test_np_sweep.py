@@ -1,0 +1,366 @@
+"""Sweeper visits against the NP traffic of their QP, with the visits followed through SWEEP_VISITS."""
+
+import heapq
+import itertools
+
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from gv_env import GvTest, read_int
+from gv_measure import create_many
+from gv_regmap import ERR_OK
+from gv_stimulus import VisitTracker, same_set, slot_writes
+
+SWEEP_INTERVAL = 96
+
+
+class ReceiveSchedule:
+    """Receive events placed at cycles, each offered from its cycle on, and a background event in
+    every other cycle while the background is on."""
+
+    def __init__(self, env, background=None):
+        self.bench = env.bench
+        self.events = []
+        self.order = itertools.count()
+        self.background = background
+        self.background_on = background is not None
+        env.bench.rx.source = self.next
+
+    def add(self, cycle, qpn, ecn=0, cnp=0, tag=None):
+        item = {"qpn": qpn, "ecn": ecn, "cnp": cnp, "tc": 0, "len": 256, "tag": tag}
+        heapq.heappush(self.events, (cycle, next(self.order), item))
+
+    def next(self, cycle):
+        if self.events and self.events[0][0] <= cycle:
+            return heapq.heappop(self.events)[2]
+        if self.background_on:
+            return self.background(cycle)
+        return None
+
+    def busy(self):
+        return bool(self.events) or self.bench.rx.busy()
+
+    def accepted(self, tag):
+        return [cycle for cycle, item in self.bench.rx_seen if item.get("tag") == tag]
+
+
+async def np_setup(test, qp_count, tb_shift, qpns=None, **registers):
+    """Configure, scrub, create the QPs in the order given, then enable with the visits tracked."""
+    env = test.env
+    await env.configure(QP_COUNT=qp_count, TB_SHIFT=tb_shift, SWEEP_INTERVAL=SWEEP_INTERVAL)
+    if registers:
+        await env.configure(**registers)
+    err = await env.scrub()
+    if err != ERR_OK:
+        raise AssertionError(f"scrub failed with {err}")
+    await create_many(test, range(qp_count) if qpns is None else qpns)
+    tracker = VisitTracker(env)
+    await tracker.poll()
+    await env.configure(CTRL=1)
+    return tracker
+
+
+async def finish(test, tracker, schedule, qpns):
+    env = test.env
+    schedule.background_on = False
+    while schedule.busy() or env.model.outstanding():
+        await tracker.poll()
+    for qpn in qpns:
+        await tracker.read_qp(qpn)
+    seen = await env.check_counters()
+    env.check()
+    return seen
+
+
+def phases(accepted, dues):
+    """Offsets of accepted events from the due cycle of their round's visit."""
+    found = []
+    for cycle in accepted:
+        due = min(dues, key=lambda value: abs(value - cycle))
+        found.append(cycle - due)
+    return found
+
+
+@pyuvm.test()
+class SweepMeetsMarksAndCnps(GvTest):
+    """QP 5 of 16 (TB_SHIFT 0, NP_INTERVAL 48, HOLDOFF 0) gets a CE mark and a CNP, then a second
+    mark inside the interval and a second CNP, in consecutive cycles from -12 to 12 cycles of a
+    visit's due cycle, in either order, while handled CNPs of QPs 1, 9 and 13 fill every other
+    cycle. Every second mark must be suppressed, and each round ends with a read-back."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(150)
+        qp_count = 16
+        target = 5
+        flooders = [1, 9, 13]
+        tracker = await np_setup(self, qp_count, 0, NP_INTERVAL=48, HOLDOFF=0, TIMER=64)
+        sweep_pass = qp_count * SWEEP_INTERVAL
+        await tracker.run(bench.cycle + 2 * sweep_pass)
+
+        def background(cycle):
+            return {"qpn": rng.choice(flooders), "ecn": 0, "cnp": 1, "tc": 0, "len": 256}
+
+        schedule = ReceiveSchedule(env, background)
+        cases = [(offset, order) for offset in range(-12, 13) for order in ("mark", "cnp")]
+        rng.shuffle(cases)
+        first_pass = len(tracker.windows) // qp_count + 1
+        for number, (offset, order) in enumerate(cases):
+            due = tracker.due((first_pass + number) * qp_count + target)
+            schedule.add(due - 200, target, ecn=3, tag="early")
+            kinds = [(3, 0), (0, 1), (3, 0), (0, 1)] if order == "mark" else [(0, 1), (3, 0), (0, 1), (3, 0)]
+            for step, (ecn, cnp) in enumerate(kinds):
+                schedule.add(due + offset + step, target, ecn=ecn, cnp=cnp, tag=f"{order}{step}")
+            await tracker.run(due + 300)
+            await tracker.read_qp(target)
+        seen = await finish(self, tracker, schedule, range(qp_count))
+
+        # Where the first event of each round landed against its visit's due cycle, which the
+        # later visits tell more exactly
+        dues = [tracker.due((first_pass + number) * qp_count + target) for number in range(len(cases))]
+        firsts = {order: phases(schedule.accepted(f"{order}0"), dues) for order in ("mark", "cnp")}
+        missing = {order: [offset for offset in range(-8, 9) if offset not in found]
+                   for order, found in firsts.items()}
+        self.logger.info(f"{len(cases)} rounds, {tracker.found} visits, widest window {tracker.widest}, "
+                         f"first events at offsets {firsts}, CNP_HANDLED {seen['CNP_HANDLED']}, CE_SUPP_INTERVAL "
+                         f"{seen['CE_SUPP_INTERVAL']}")
+        if any(missing.values()):
+            bench.fail(f"no round put its first event at these offsets from a visit's due cycle: {missing}")
+        if seen["CE_SUPP_INTERVAL"] < len(cases):
+            bench.fail(f"only {seen['CE_SUPP_INTERVAL']} marks suppressed by interval for {len(cases)} rounds")
+        env.check()
+
+
+@pyuvm.test()
+class SweepStaleReadAndEviction(GvTest):
+    """Small build, QP_COUNT 1,088 (TB_SHIFT 3, NP_INTERVAL 0), five valid QPs in each of 13 cache
+    sets. Each victim gets a CE mark 150 cycles before its visit, which then sets np_stale. Round by
+    round the victim is read a few cycles after the visit, or the other four QPs of its set get CE
+    marks 0 to 24 cycles after it, with or without a mark of the victim first, so that misses push
+    the victim out. Two passes. Read-backs exact, np_stale included, and write-backs of victims
+    within 64 cycles of their visit must occur."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qp_count = 1088
+        victims = list(range(12, 64, 4))
+        sets = {victim: [victim] + same_set(env, victim, 4, limit=qp_count) for victim in victims}
+        short = {victim: members for victim, members in sets.items() if len(members) != 5}
+        if short:
+            raise AssertionError(f"sets without five QPNs below {qp_count}: {short}")
+        qpns = sorted(set(itertools.chain(*sets.values())))
+        tracker = await np_setup(self, qp_count, 3, qpns, NP_INTERVAL=0, HOLDOFF=0)
+        schedule = ReceiveSchedule(env)
+        await tracker.run(bench.cycle + 6 * SWEEP_INTERVAL)
+
+        kinds = ("read", "evict", "marked")
+        rounds = []
+        for sweep in range(2):
+            for number, victim in enumerate(victims):
+                index = sweep * qp_count + victim
+                due = tracker.due(index)
+                kind = kinds[(number + sweep) % 3]
+                offset = 2 * (number % 13)
+                others = [qpn for qpn in sets[victim] if qpn != victim]
+                schedule.add(due - 150, victim, ecn=3)
+                if kind == "marked":
+                    schedule.add(due + offset, victim, ecn=3)
+                if kind != "read":
+                    for step, qpn in enumerate(others):
+                        schedule.add(due + offset + 1 + step, qpn, ecn=3)
+                        schedule.add(due + offset + 9 + step, qpn, ecn=3)
+                if kind == "read":
+                    # The CMD write comes four APB writes after the start
+                    await tracker.run(due + offset - 12)
+                    stamp = await read_stamped(tracker, victim)
+                    rounds.append((kind, victim, due, stamp, None))
+                    await tracker.run(due + 100)
+                else:
+                    await tracker.run(due + 100)
+                    writes = slot_writes(env, victim, due - 150)
+                    stamp = await read_stamped(tracker, victim)
+                    rounds.append((kind, victim, due, stamp, writes[0] if writes else None))
+            if sweep == 0:
+                await tracker.run(tracker.due(qp_count + victims[0]) - 300)
+        seen = await finish(self, tracker, schedule, [])
+
+        near = [(victim, written - due) for kind, victim, due, _, written in rounds
+                if written is not None and written - due <= 64]
+        reads = [(victim, stamp - due) for kind, victim, due, stamp, _ in rounds if kind == "read"]
+        self.logger.info(f"{len(rounds)} rounds, write-backs of the victim (QP, cycles after the due cycle) "
+                         f"{[(victim, None if written is None else written - due) for _, victim, due, _, written in rounds]}, "
+                         f"reads (QP, stamp after the due cycle) {reads}, evictions {seen['EVICTIONS']}, "
+                         f"misses {seen['CACHE_MISSES']}, widest window {tracker.widest}")
+        if len(near) < 4:
+            bench.fail(f"only {len(near)} victims written back within 64 cycles of their visit's due cycle: {near}")
+        env.check()
+
+
+async def read_stamped(tracker, qpn):
+    """A tracked read; returns the cycle of its stamp."""
+    env = tracker.env
+    await tracker.read_qp(qpn)
+    stamp = env.model.command_cycle_last
+    return stamp
+
+
+class RefusalWatch:
+    """Cycles with o_rx_ready low while switched on and no command runs."""
+
+    def __init__(self, env):
+        self.env = env
+        self.on = False
+        self.low = []
+        self.cycles = 0
+        env.bench.listeners.append(self.sample)
+
+    def sample(self, cycle):
+        if not self.on or self.env.model.command is not None:
+            return
+        self.cycles += 1
+        if not read_int(self.env.bench.dut.o_rx_ready):
+            self.low.append(cycle)
+
+
+@pyuvm.test()
+class SweepStaleAcrossWrap(GvTest):
+    """TB_SHIFT 0, QP_COUNT 32, NP_INTERVAL 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to 9,000
+    ticks apart, and now and then one 2^16 to 2^16 + 4,000 ticks after the last, where only the
+    sweeper's np_stale makes it ask. Handled CNPs of QPs 17, 21, 25 and 29, of the same way, fill every
+    other cycle. 150,000 cycles, so the tick wraps twice, with read-backs every 20,000 cycles.
+    o_rx_ready must stay high outside the reads."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(160)
+        qp_count = 32
+        targets = [1, 5, 9, 13]
+        flooders = [17, 21, 25, 29]
+        tracker = await np_setup(self, qp_count, 0, NP_INTERVAL=4096, HOLDOFF=0, TIMER=1024)
+        await tracker.run(bench.cycle + 400)
+
+        def background(cycle):
+            return {"qpn": rng.choice(flooders), "ecn": 0, "cnp": 1, "tc": 0, "len": 256}
+
+        schedule = ReceiveSchedule(env, background)
+        watch = RefusalWatch(env)
+        watch.on = True
+        end = bench.cycle + 150000
+        long_gaps = []
+        for qpn in targets:
+            cycle = bench.cycle + rng.randrange(100, 3000)
+            while cycle < end - 2000:
+                schedule.add(cycle, qpn, ecn=3)
+                if rng.random() < 0.12:
+                    gap = (1 << 16) + rng.randrange(0, 4000)
+                    long_gaps.append((qpn, cycle + gap))
+                else:
+                    gap = rng.randrange(1000, 9000)
+                cycle += gap
+        while bench.cycle < end:
+            await tracker.run(min(end, bench.cycle + 20000))
+            for qpn in targets:
+                await tracker.read_qp(qpn)
+        watch.on = False
+        seen = await finish(self, tracker, schedule, range(qp_count))
+        requests = {qpn: sum(1 for _, out in bench.cnp_out if out == qpn) for qpn in targets}
+        self.logger.info(f"CNP requests {requests}, marks after a gap past the wrap {long_gaps}, "
+                         f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles outside reads "
+                         f"(first {watch.low[:6]}), {tracker.found} visits, CE_SUPP_INTERVAL {seen['CE_SUPP_INTERVAL']}")
+        if len([item for item in long_gaps if item[1] < end - 2000]) < 3 or not seen["CE_SUPP_INTERVAL"]:
+            bench.fail(f"too few marks past the wrap ({long_gaps}) or none suppressed by interval")
+        if watch.low:
+            bench.fail(f"o_rx_ready low in {len(watch.low)} cycles outside reads with every context resident, "
+                       f"first at {watch.low[:6]}")
+        env.check()
+
+
+@pyuvm.test()
+class SweepEndsHoldoff(GvTest):
+    """QP 5 of 8 (TB_SHIFT 0, HOLDOFF and TIMER 32, NP_INTERVAL 0) gets a CNP whose hold-off ends
+    -6 to 6 cycles from its next visit's due cycle, then two CNPs two cycles apart at -6 to 6 cycles
+    from that due cycle, while CE marks of QP 1, of the same way, fill every other cycle. The model
+    decides each hold-off; read-back every round."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(170)
+        qp_count = 8
+        target = 5
+        tracker = await np_setup(self, qp_count, 0, TIMER=32, HOLDOFF=32, NP_INTERVAL=0)
+        sweep_pass = qp_count * SWEEP_INTERVAL
+        await tracker.run(bench.cycle + 2 * sweep_pass)
+
+        def background(cycle):
+            return {"qpn": 1, "ecn": 3, "cnp": 0, "tc": 0, "len": 256}
+
+        schedule = ReceiveSchedule(env, background)
+        cases = [(end, offset) for end in range(-6, 7) for offset in range(-6, 7)]
+        rng.shuffle(cases)
+        cases = cases[:80]
+        first_pass = len(tracker.windows) // qp_count + 1
+        for number, (end, offset) in enumerate(cases):
+            due = tracker.due((first_pass + number) * qp_count + target)
+            schedule.add(due + end - 32, target, cnp=1, tag="cut")
+            schedule.add(due + offset, target, cnp=1, tag="probe")
+            schedule.add(due + offset + 2, target, cnp=1, tag="inside")
+            await tracker.run(due + 200)
+            await tracker.read_qp(target)
+        seen = await finish(self, tracker, schedule, range(qp_count))
+        dues = [tracker.due((first_pass + number) * qp_count + target) for number in range(len(cases))]
+        probes = phases(schedule.accepted("probe"), dues)
+        self.logger.info(f"{len(cases)} rounds, CNP_HANDLED {seen['CNP_HANDLED']}, CNP_IGN_HOLDOFF "
+                         f"{seen['CNP_IGN_HOLDOFF']}, probe offsets {sorted(set(probes))}")
+        if seen["CNP_IGN_HOLDOFF"] < len(cases) or seen["CNP_HANDLED"] < len(cases) + len(cases) // 4:
+            bench.fail(f"CNP_HANDLED {seen['CNP_HANDLED']} and CNP_IGN_HOLDOFF {seen['CNP_IGN_HOLDOFF']} do not "
+                       f"show both outcomes in {len(cases)} rounds")
+        env.check()
+
+
+@pyuvm.test()
+class SweepFloodReset(GvTest):
+    """The one-way flood of IncastOneWayShift0 for 6,000 cycles, then a reset in its middle. After
+    the scrub and the same creates, the flood runs 12,000 cycles more: o_rx_ready never low,
+    requests, counters and read-backs exact."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(180)
+        heavy = list(range(0, 64, 8))
+        light = list(range(4, 64, 8))
+
+        def mark(cycle):
+            group = heavy if rng.random() < 0.97 else light
+            return {"qpn": rng.choice(group), "ecn": 3, "cnp": 0, "tc": 0, "len": 256}
+
+        registers = dict(TIMER=64, HOLDOFF=0, NP_INTERVAL=0, TPB=200)
+        tracker = await np_setup(self, 64, 0, **registers)
+        await tracker.run(bench.cycle + 2000)
+        bench.rx.source = mark
+        await tracker.run(bench.cycle + 6000)
+        bench.rx.source = None
+        self.logger.info(f"reset at cycle {bench.cycle}, {bench.rx.accepted} receive events so far")
+        bench.assert_reset(3)
+        while not bench.in_reset:
+            await RisingEdge(bench.dut.i_clk)
+        await env.wait_ready()
+
+        tracker = await np_setup(self, 64, 0, **registers)
+        await tracker.run(bench.cycle + 2000)
+        watch = RefusalWatch(env)
+        watch.on = True
+        schedule = ReceiveSchedule(env, mark)
+        await tracker.run(bench.cycle + 12000)
+        watch.on = False
+        await finish(self, tracker, schedule, light + heavy)
+        self.logger.info(f"after the reset o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles "
+                         f"(first {watch.low[:6]})")
+        if watch.low:
+            bench.fail(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles of the flood after a reset, "
+                       f"first at {watch.low[:6]}")
+        env.check()
