@@ -77,7 +77,7 @@ What the model checks
      - Every field bit-exact against the model caught up to the command's stamp, except
        ``t_next`` (within the accumulated pacer tolerance, or raised by the sweeper up to
        ``now - SLACK``) and ``np_stale`` (may be set by the sweeper once the age reaches
-       ``NP_INTERVAL``)
+       ``NP_INTERVAL``, and exact in tests that follow the visits)
    * - CNP requests
      - Per QP, the exact number predicted from the CE marks, none unasked for. With
        ``i_cnp_ready`` held low the block may hold 64 or 65 requests (the arbiter's output stage
@@ -102,6 +102,13 @@ What the model checks
        the two counter equations hold
    * - Rates
      - ``RATE_MIN <= rc <= rt <= RATE_MAX`` after every model step and in every read-back
+
+Tests that follow the sweeper read ``SWEEP_VISITS`` back to back (``VisitTracker`` in
+``gv_stimulus.py``) and hand each visit to the model with the cycles in which it can have been taken,
+two cycles wider on each side than the counter's lag allows. The model then sets ``np_stale`` where
+the visit's age test passes after the QP's last requesting mark, and checks it exactly in read-backs.
+Where a mark falls inside the visit's window and the order decides, either value passes until the
+next requesting mark.
 
 Events of a QP accepted while one of its commands is open are held and applied on the side of the
 command that ``CMD_STAMP`` gives. A destroy takes effect by its DONE at the latest, so a node of the
@@ -612,6 +619,40 @@ Tests
        from a store answering in 300 to 500 cycles. Over two passes no visit may wait half the bound
        and ``SWEEP_LATE`` must stay clear
      - ``test_sweep``
+   * - ``SweepMeetsMarksAndCnps``
+     - ``QP_COUNT`` 16, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 48, ``HOLDOFF`` 0. In 50 rounds, one a pass,
+       QP 5 gets a CE mark and a CNP in either order and then a second mark and a second CNP, in
+       consecutive cycles starting -12 to 12 cycles from its visit's due cycle, while handled CNPs of
+       QPs 1, 9 and 13 (the same way) take every other cycle. Each second mark is inside the interval
+       and must be suppressed. Read-back every round, and the first events must land at every offset
+       from -8 to 8 in both orders
+     - ``test_np_sweep``
+   * - ``SweepStaleReadAndEviction``
+     - Small build, ``QP_COUNT`` 1,088, ``TB_SHIFT`` 3, ``NP_INTERVAL`` 0, five valid QPs in each of 13
+       cache sets. Over two passes each victim gets a CE mark 150 cycles before its visit, and then
+       either a read whose stamp falls 9 to 33 cycles after the visit's due cycle, or CE marks of the
+       other four QPs of its set, twice, 1 to 36 cycles after it, with or without a second mark of the victim
+       first. Read-backs exact, and at least four victims must be written back within 64 cycles of
+       their visit's due cycle
+     - ``test_np_sweep``
+   * - ``SweepStaleAcrossWrap``
+     - ``QP_COUNT`` 32, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to
+       9,000 ticks apart, and about one in eight 2^16 to 2^16 + 4,000 ticks after the last, where
+       only ``np_stale`` makes it ask. Handled CNPs of QPs 17, 21, 25 and 29 (the same way) take every
+       other cycle. 150,000 cycles, read-backs every 20,000, and ``o_rx_ready`` must stay high
+       outside the reads
+     - ``test_np_sweep``
+   * - ``SweepEndsHoldoff``
+     - ``QP_COUNT`` 8, ``TB_SHIFT`` 0, ``HOLDOFF`` and ``TIMER`` 32. In 80 rounds QP 5 gets a CNP whose
+       hold-off ends -6 to 6 cycles from its visit's due cycle, then two CNPs two cycles apart from
+       -6 to 6 cycles of it, while CE marks of QP 1 take every other cycle. Counters and a read-back
+       every round, with both hold-off outcomes seen
+     - ``test_np_sweep``
+   * - ``SweepFloodReset``
+     - The flood of ``IncastOneWayShift0`` for 6,000 cycles and a reset in it. After the scrub and
+       the same creates, 12,000 cycles more of the flood with ``o_rx_ready`` never low, and requests,
+       counters and read-backs against the model
+     - ``test_np_sweep``
    * - ``OrderCompletionModifySameCycle``
      - A modify (alternating rates) of a QP whose completion with a byte firing comes 0 to 15
        cycles after the ``CMD`` write, 32 rounds, read-back each round. The completion and the
@@ -719,6 +760,22 @@ Tests
        reads of 50 to 300 cycles, or of 900 to 2,500 with ``NODE_QUOTA`` 2 in every class and
        ``i_dbr_ready`` low for 3,000 of every 4,000 cycles. No RTL assertion, every per-QP check of
        the model, counters and read-backs of the 48 QPs
+     - ``test_incast``
+   * - ``IncastOneWayShift0`` to ``IncastOneWayShift4``
+     - ``QP_COUNT`` 64 with QPs 0 to 63 created in order, so that QPs 0, 4, ..., 60 share a cache
+       way, ``TB_SHIFT`` 0 to 4, ``SWEEP_INTERVAL`` 96, ``HOLDOFF`` 0, ``TIMER`` 64, ``NP_INTERVAL``
+       0, ``TPB`` 200 and ``i_cnp_ready`` high. From 2,000 cycles after the enable a CE mark in every
+       cycle, 97% on QPs 0, 8, ..., 56 and the rest on QPs 4, 12, ..., 60, for 20,000 cycles, and then
+       for 9,216 more on QPs 0, 8, ..., 56 alone. ``o_rx_ready`` must never be low and no miss may
+       occur. Requests, counters and read-backs against the model with the visits followed, so each
+       of QPs 4, 12, ..., 60 must show the ``np_stale`` that a visit under the flood set
+     - ``test_incast``
+   * - ``IncastOneWayMisses``
+     - ``QP_COUNT`` 2,048, ``TB_SHIFT`` 4, reads of 50 to 300 cycles. QPs 0 to 63 created in order,
+       then 48 QPs at random QPNs from 1,024 up. A CE mark in every cycle, 97% on QPs 0, 8, ..., 56
+       and the rest on the 48, which miss, with work for three of the 48 every 100 cycles and a read
+       every 2,000, for 20,000 cycles. The bounds of ``IncastPortsOpen`` apply, and there must be at
+       least 100 misses
      - ``test_incast``
    * - ``MixReceiveRandom``
      - Four resident QPs (``QP_COUNT`` 4), 16 windows of 1,500 cycles with a receive event in nearly

@@ -260,6 +260,7 @@ class VisitTracker:
         self.polls = 0
         self.widest = 0
         self.windows = []
+        self.enable = None
         env.model.visits_tracked = True
 
     async def poll(self):
@@ -279,7 +280,10 @@ class VisitTracker:
                 raise AssertionError("the first poll of the sweeper must come before CTRL.ENABLE")
             self.base = count
             self.since = counted_by
+            self.enable = None
             return
+        if self.enable is None:
+            self.enable = self.bench.ctrl_changed + 1
         visits = count - self.base
         if visits < self.found:
             bench.fail(f"cycle {record['cycle']}: SWEEP_VISITS went back from {self.base + self.found} to {count}")
@@ -296,11 +300,12 @@ class VisitTracker:
         self.since = counted_by
 
     def due(self, index):
-        """Latest due cycle of visit index that the visits found so far allow, since every visit is
-        taken at or after its due cycle and the due cycles lie SWEEP_INTERVAL apart."""
+        """Due cycle of visit index. The visits fall due SWEEP_INTERVAL apart on a grid that starts
+        in the cycle after the write of CTRL.ENABLE, and the visits found so far tell whether the
+        first is due there or one interval later."""
         interval = self.model.regs["SWEEP_INTERVAL"]
-        first = min(last - number * interval for number, (_, last) in enumerate(self.windows))
-        return first + index * interval
+        lag = min(last - self.enable - number * interval for number, (_, last) in enumerate(self.windows))
+        return self.enable + (index + lag // interval) * interval
 
     def window(self, index):
         return self.windows[index] if index < len(self.windows) else None

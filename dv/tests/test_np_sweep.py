@@ -103,32 +103,38 @@ class SweepMeetsMarksAndCnps(GvTest):
             return {"qpn": rng.choice(flooders), "ecn": 0, "cnp": 1, "tc": 0, "len": 256}
 
         schedule = ReceiveSchedule(env, background)
-        cases = [(offset, order) for offset in range(-12, 13) for order in ("mark", "cnp")]
-        rng.shuffle(cases)
+
+        # Refused receive cycles can move an event off its cycle, so rounds go on, up to a limit,
+        # until the first events have landed at every offset in both orders
+        wanted = [(offset, order) for offset in range(-12, 13) for order in ("mark", "cnp")]
+        rng.shuffle(wanted)
+        landed = set()
         first_pass = len(tracker.windows) // qp_count + 1
-        for number, (offset, order) in enumerate(cases):
-            due = tracker.due((first_pass + number) * qp_count + target)
+        rounds = 0
+        while rounds < 90 and (rounds < len(wanted) or not {case for case in wanted if abs(case[0]) <= 8} <= landed):
+            left = [case for case in wanted if case not in landed]
+            offset, order = left[0] if left else wanted[rounds % len(wanted)]
+            due = tracker.due((first_pass + rounds) * qp_count + target)
             schedule.add(due - 200, target, ecn=3, tag="early")
             kinds = [(3, 0), (0, 1), (3, 0), (0, 1)] if order == "mark" else [(0, 1), (3, 0), (0, 1), (3, 0)]
+            tag = f"{order}{rounds}"
             for step, (ecn, cnp) in enumerate(kinds):
-                schedule.add(due + offset + step, target, ecn=ecn, cnp=cnp, tag=f"{order}{step}")
+                schedule.add(due + offset + step, target, ecn=ecn, cnp=cnp, tag=tag if step == 0 else None)
             await tracker.run(due + 300)
             await tracker.read_qp(target)
+            accepted = schedule.accepted(tag)
+            landed.add((accepted[0] - due, order))
+            rounds += 1
         seen = await finish(self, tracker, schedule, range(qp_count))
 
-        # Where the first event of each round landed against its visit's due cycle, which the
-        # later visits tell more exactly
-        dues = [tracker.due((first_pass + number) * qp_count + target) for number in range(len(cases))]
-        firsts = {order: phases(schedule.accepted(f"{order}0"), dues) for order in ("mark", "cnp")}
-        missing = {order: [offset for offset in range(-8, 9) if offset not in found]
-                   for order, found in firsts.items()}
-        self.logger.info(f"{len(cases)} rounds, {tracker.found} visits, widest window {tracker.widest}, "
-                         f"first events at offsets {firsts}, CNP_HANDLED {seen['CNP_HANDLED']}, CE_SUPP_INTERVAL "
-                         f"{seen['CE_SUPP_INTERVAL']}")
-        if any(missing.values()):
-            bench.fail(f"no round put its first event at these offsets from a visit's due cycle: {missing}")
-        if seen["CE_SUPP_INTERVAL"] < len(cases):
-            bench.fail(f"only {seen['CE_SUPP_INTERVAL']} marks suppressed by interval for {len(cases)} rounds")
+        missing = sorted(case for case in wanted if abs(case[0]) <= 8 and case not in landed)
+        self.logger.info(f"{rounds} rounds, {tracker.found} visits, widest window {tracker.widest}, first events "
+                         f"landed at (offset, order) {sorted(landed)}, CNP_HANDLED {seen['CNP_HANDLED']}, "
+                         f"CE_SUPP_INTERVAL {seen['CE_SUPP_INTERVAL']}")
+        if missing:
+            bench.fail(f"in {rounds} rounds no first event landed at these offsets from a visit's due cycle: {missing}")
+        if seen["CE_SUPP_INTERVAL"] < rounds:
+            bench.fail(f"only {seen['CE_SUPP_INTERVAL']} marks suppressed by interval for {rounds} rounds")
         env.check()
 
 
@@ -363,4 +369,35 @@ class SweepFloodReset(GvTest):
         if watch.low:
             bench.fail(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles of the flood after a reset, "
                        f"first at {watch.low[:6]}")
+        env.check()
+
+
+@pyuvm.test()
+class SweepUnderCnpFlood(GvTest):
+    """QP_COUNT 4 (TB_SHIFT 4, HOLDOFF 0, NP_INTERVAL 0, SWEEP_INTERVAL 96), a handled CNP in every
+    cycle for one of the four QPs for 12,000 cycles, so every visit meets cuts of its QP. o_rx_ready
+    must never be low, and counters and read-backs must match the model."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(190)
+        qpns = list(range(4))
+        tracker = await np_setup(self, 4, 4, HOLDOFF=0, NP_INTERVAL=0)
+        await tracker.run(bench.cycle + 1000)
+
+        def flood(cycle):
+            return {"qpn": rng.choice(qpns), "ecn": 0, "cnp": 1, "tc": 0, "len": 256}
+
+        watch = RefusalWatch(env)
+        watch.on = True
+        schedule = ReceiveSchedule(env, flood)
+        await tracker.run(bench.cycle + 12000)
+        watch.on = False
+        seen = await finish(self, tracker, schedule, qpns)
+        self.logger.info(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles (first {watch.low[:8]}), "
+                         f"{tracker.found} visits, CNP_HANDLED {seen['CNP_HANDLED']}")
+        if watch.low:
+            bench.fail(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles of a CNP flood over four "
+                       f"resident QPs with sweeper visits, first at {watch.low[:8]}")
         env.check()
