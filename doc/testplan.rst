@@ -620,12 +620,13 @@ Tests
        and ``SWEEP_LATE`` must stay clear
      - ``test_sweep``
    * - ``SweepMeetsMarksAndCnps``
-     - ``QP_COUNT`` 16, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 48, ``HOLDOFF`` 0. In 50 rounds, one a pass,
+     - ``QP_COUNT`` 16, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 48, ``HOLDOFF`` 0. In rounds of one pass each,
        QP 5 gets a CE mark and a CNP in either order and then a second mark and a second CNP, in
        consecutive cycles starting -12 to 12 cycles from its visit's due cycle, while handled CNPs of
        QPs 1, 9 and 13 (the same way) take every other cycle. Each second mark is inside the interval
-       and must be suppressed. Read-back every round, and the first events must land at every offset
-       from -8 to 8 in both orders
+       and must be suppressed. Read-back every round. Refused receive cycles can move the events, so
+       the rounds go on (at most 90) until the first events have landed at every offset from -8 to 8
+       in both orders
      - ``test_np_sweep``
    * - ``SweepStaleReadAndEviction``
      - Small build, ``QP_COUNT`` 1,088, ``TB_SHIFT`` 3, ``NP_INTERVAL`` 0, five valid QPs in each of 13
@@ -638,8 +639,8 @@ Tests
    * - ``SweepStaleAcrossWrap``
      - ``QP_COUNT`` 32, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to
        9,000 ticks apart, and about one in eight 2^16 to 2^16 + 4,000 ticks after the last, where
-       only ``np_stale`` makes it ask. Handled CNPs of QPs 17, 21, 25 and 29 (the same way) take every
-       other cycle. 150,000 cycles, read-backs every 20,000, and ``o_rx_ready`` must stay high
+       only ``np_stale`` makes it ask. Handled CNPs and CE marks of QPs 17, 21, 25 and 29 (the same
+       way) take every other cycle. 150,000 cycles, read-backs every 20,000, and ``o_rx_ready`` must stay high
        outside the reads
      - ``test_np_sweep``
    * - ``SweepEndsHoldoff``
@@ -647,6 +648,11 @@ Tests
        hold-off ends -6 to 6 cycles from its visit's due cycle, then two CNPs two cycles apart from
        -6 to 6 cycles of it, while CE marks of QP 1 take every other cycle. Counters and a read-back
        every round, with both hold-off outcomes seen
+     - ``test_np_sweep``
+   * - ``SweepUnderCnpFlood``
+     - ``QP_COUNT`` 4, ``TB_SHIFT`` 4, ``HOLDOFF`` 0, ``SWEEP_INTERVAL`` 96. A handled CNP in every cycle
+       for one of the four QPs for 12,000 cycles, so every visit meets cuts of its QP. ``o_rx_ready``
+       must never be low, counters and read-backs against the model
      - ``test_np_sweep``
    * - ``SweepFloodReset``
      - The flood of ``IncastOneWayShift0`` for 6,000 cycles and a reset in it. After the scrub and

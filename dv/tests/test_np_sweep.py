@@ -86,7 +86,8 @@ class SweepMeetsMarksAndCnps(GvTest):
     """QP 5 of 16 (TB_SHIFT 0, NP_INTERVAL 48, HOLDOFF 0) gets a CE mark and a CNP, then a second
     mark inside the interval and a second CNP, in consecutive cycles from -12 to 12 cycles of a
     visit's due cycle, in either order, while handled CNPs of QPs 1, 9 and 13 fill every other
-    cycle. Every second mark must be suppressed, and each round ends with a read-back."""
+    cycle. Every second mark must be suppressed, and each round ends with a read-back. The first
+    events must land at every offset from -8 to 8 in both orders."""
 
     async def body(self):
         env = self.env
@@ -234,8 +235,8 @@ class RefusalWatch:
 class SweepStaleAcrossWrap(GvTest):
     """TB_SHIFT 0, QP_COUNT 32, NP_INTERVAL 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to 9,000
     ticks apart, and now and then one 2^16 to 2^16 + 4,000 ticks after the last, where only the
-    sweeper's np_stale makes it ask. Handled CNPs of QPs 17, 21, 25 and 29, of the same way, fill every
-    other cycle. 150,000 cycles, so the tick wraps twice, with read-backs every 20,000 cycles.
+    sweeper's np_stale makes it ask. Handled CNPs and CE marks of QPs 17, 21, 25 and 29, of the same
+    way, fill every other cycle. 150,000 cycles, so the tick wraps twice, with read-backs every 20,000 cycles.
     o_rx_ready must stay high outside the reads."""
 
     async def body(self):
@@ -248,8 +249,11 @@ class SweepStaleAcrossWrap(GvTest):
         tracker = await np_setup(self, qp_count, 0, NP_INTERVAL=4096, HOLDOFF=0, TIMER=1024)
         await tracker.run(bench.cycle + 400)
 
+        # Half handled CNPs, because a flood of nothing but handled CNPs is refused receive cycles
+        # for reasons of its own (SweepUnderCnpFlood)
         def background(cycle):
-            return {"qpn": rng.choice(flooders), "ecn": 0, "cnp": 1, "tc": 0, "len": 256}
+            cnp = int(rng.random() < 0.5)
+            return {"qpn": rng.choice(flooders), "ecn": 3 - 3 * cnp, "cnp": cnp, "tc": 0, "len": 256}
 
         schedule = ReceiveSchedule(env, background)
         watch = RefusalWatch(env)
