@@ -623,7 +623,7 @@ Tests
      - ``QP_COUNT`` 16, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 48, ``HOLDOFF`` 0. In rounds of one pass each,
        QP 5 gets a CE mark and a CNP in either order and then a second mark and a second CNP, in
        consecutive cycles starting -12 to 12 cycles from its visit's due cycle, while handled CNPs of
-       QPs 1, 9 and 13 (the same way) take every other cycle. Each second mark is inside the interval
+       QPs 1, 9 and 13 (the same way) take the remaining cycles. Each second mark is inside the interval
        and must be suppressed. Read-back every round. Refused receive cycles can move the events, so
        the rounds go on (at most 90) until the first events have landed at every offset from -8 to 8
        in both orders
@@ -640,13 +640,13 @@ Tests
      - ``QP_COUNT`` 32, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to
        9,000 ticks apart, and about one in eight 2^16 to 2^16 + 4,000 ticks after the last, where
        only ``np_stale`` makes it ask. Handled CNPs and CE marks of QPs 17, 21, 25 and 29 (the same
-       way) take every other cycle. 150,000 cycles, read-backs every 20,000, and ``o_rx_ready`` must stay high
-       outside the reads
+       way) take the remaining cycles. 150,000 cycles, read-backs every 20,000, and ``o_rx_ready``
+       must stay high outside the reads
      - ``test_np_sweep``
    * - ``SweepEndsHoldoff``
      - ``QP_COUNT`` 8, ``TB_SHIFT`` 0, ``HOLDOFF`` and ``TIMER`` 32. In 80 rounds QP 5 gets a CNP whose
        hold-off ends -6 to 6 cycles from its visit's due cycle, then two CNPs two cycles apart from
-       -6 to 6 cycles of it, while CE marks of QP 1 take every other cycle. Counters and a read-back
+       -6 to 6 cycles of it, while CE marks of QP 1 take the remaining cycles. Counters and a read-back
        every round, with both hold-off outcomes seen
      - ``test_np_sweep``
    * - ``SweepUnderCnpFlood``

@@ -333,8 +333,8 @@ async def one_way_flood(test, tb_shift, seed, light_tail=True):
     stale = [qpn for qpn, expected in certain if qpn in WAY_LIGHT and expected]
     mixed = sum(1 for cycle in watch.low if cycle < start + FLOOD_CYCLES)
     test.logger.info(f"TB_SHIFT {tb_shift}: o_rx_ready low in {mixed} of the first {FLOOD_CYCLES} cycles and "
-                     f"{len(watch.low)} of all {watch.cycles} (first {watch.low[:6]}), {seen['CE_RX']} marks, {tracker.found} visits in {tracker.polls} "
-                     f"polls (widest window {tracker.widest} cycles), np_stale certain before the read "
+                     f"{len(watch.low)} of all {watch.cycles} (first {watch.low[:6]}), {seen['CE_RX']} marks, "
+                     f"{tracker.found} visits in {tracker.polls} polls (widest window {tracker.widest} cycles), np_stale certain before the read "
                      f"{certain}, misses {seen['CACHE_MISSES'] - misses}")
     if watch.low:
         bench.fail(f"TB_SHIFT {tb_shift}: o_rx_ready low in {mixed} of the first {FLOOD_CYCLES} cycles of the "

@@ -16,7 +16,7 @@ SWEEP_INTERVAL = 96
 
 class ReceiveSchedule:
     """Receive events placed at cycles, each offered from its cycle on, and a background event in
-    every other cycle while the background is on."""
+    each remaining cycle while the background is on."""
 
     def __init__(self, env, background=None):
         self.bench = env.bench
@@ -85,8 +85,8 @@ def phases(accepted, dues):
 class SweepMeetsMarksAndCnps(GvTest):
     """QP 5 of 16 (TB_SHIFT 0, NP_INTERVAL 48, HOLDOFF 0) gets a CE mark and a CNP, then a second
     mark inside the interval and a second CNP, in consecutive cycles from -12 to 12 cycles of a
-    visit's due cycle, in either order, while handled CNPs of QPs 1, 9 and 13 fill every other
-    cycle. Every second mark must be suppressed, and each round ends with a read-back. The first
+    visit's due cycle, in either order, while handled CNPs of QPs 1, 9 and 13 fill the remaining
+    cycles. Every second mark must be suppressed, and each round ends with a read-back. The first
     events must land at every offset from -8 to 8 in both orders."""
 
     async def body(self):
@@ -196,8 +196,9 @@ class SweepStaleReadAndEviction(GvTest):
         near = [(victim, written - due) for kind, victim, due, _, written in rounds
                 if written is not None and written - due <= 64]
         reads = [(victim, stamp - due) for kind, victim, due, stamp, _ in rounds if kind == "read"]
+        written = [(victim, None if cycle is None else cycle - due) for _, victim, due, _, cycle in rounds]
         self.logger.info(f"{len(rounds)} rounds, write-backs of the victim (QP, cycles after the due cycle) "
-                         f"{[(victim, None if written is None else written - due) for _, victim, due, _, written in rounds]}, "
+                         f"{written}, "
                          f"reads (QP, stamp after the due cycle) {reads}, evictions {seen['EVICTIONS']}, "
                          f"misses {seen['CACHE_MISSES']}, widest window {tracker.widest}")
         if len(near) < 4:
@@ -236,8 +237,8 @@ class SweepStaleAcrossWrap(GvTest):
     """TB_SHIFT 0, QP_COUNT 32, NP_INTERVAL 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to 9,000
     ticks apart, and now and then one 2^16 to 2^16 + 4,000 ticks after the last, where only the
     sweeper's np_stale makes it ask. Handled CNPs and CE marks of QPs 17, 21, 25 and 29, of the same
-    way, fill every other cycle. 150,000 cycles, so the tick wraps twice, with read-backs every 20,000 cycles.
-    o_rx_ready must stay high outside the reads."""
+    way, fill the remaining cycles. 150,000 cycles, so the tick wraps twice, with read-backs every
+    20,000 cycles. o_rx_ready must stay high outside the reads."""
 
     async def body(self):
         env = self.env
@@ -279,7 +280,8 @@ class SweepStaleAcrossWrap(GvTest):
         requests = {qpn: sum(1 for _, out in bench.cnp_out if out == qpn) for qpn in targets}
         self.logger.info(f"CNP requests {requests}, marks after a gap past the wrap {long_gaps}, "
                          f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles outside reads "
-                         f"(first {watch.low[:6]}), {tracker.found} visits, CE_SUPP_INTERVAL {seen['CE_SUPP_INTERVAL']}")
+                         f"(first {watch.low[:6]}), {tracker.found} visits, CE_SUPP_INTERVAL "
+                         f"{seen['CE_SUPP_INTERVAL']}")
         if len([item for item in long_gaps if item[1] < end - 2000]) < 3 or not seen["CE_SUPP_INTERVAL"]:
             bench.fail(f"too few marks past the wrap ({long_gaps}) or none suppressed by interval")
         if watch.low:
@@ -292,7 +294,7 @@ class SweepStaleAcrossWrap(GvTest):
 class SweepEndsHoldoff(GvTest):
     """QP 5 of 8 (TB_SHIFT 0, HOLDOFF and TIMER 32, NP_INTERVAL 0) gets a CNP whose hold-off ends
     -6 to 6 cycles from its next visit's due cycle, then two CNPs two cycles apart at -6 to 6 cycles
-    from that due cycle, while CE marks of QP 1, of the same way, fill every other cycle. The model
+    from that due cycle, while CE marks of QP 1, of the same way, fill the remaining cycles. The model
     decides each hold-off; read-back every round."""
 
     async def body(self):
