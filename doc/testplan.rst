@@ -631,7 +631,7 @@ Tests
    * - ``SweepStaleReadAndEviction``
      - Small build, ``QP_COUNT`` 1,088, ``TB_SHIFT`` 3, ``NP_INTERVAL`` 0, five valid QPs in each of 13
        cache sets. Over two passes each victim gets a CE mark 150 cycles before its visit, and then
-       either a read whose stamp falls 9 to 33 cycles after the visit's due cycle, or CE marks of the
+       either a read whose stamp falls 7 to 31 cycles after the visit's due cycle, or CE marks of the
        other four QPs of its set, twice, 1 to 36 cycles after it, with or without a second mark of the victim
        first. Read-backs exact, and at least four victims must be written back within 64 cycles of
        their visit's due cycle
