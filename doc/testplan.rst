@@ -210,6 +210,9 @@ Tests
    * - ``NpTwoMarksBackToBack``
      - Bursts of CE marks of one QP in consecutive cycles
      - ``test_np``
+   * - ``NpOneWayFlood``
+     - The flood of ``IncastOneWayShift2`` in the large build, with the same checks
+     - ``test_np``
    * - ``NpIntervalLimit``
      - ``TB_SHIFT`` 0, 64 QPNs, ``SWEEP_INTERVAL`` 384. Writes of 4,097 to 65,535 to
        ``NP_INTERVAL`` must give PSLVERR and leave the register, and 4,096 must be kept. Then 16 QPs

@@ -3,6 +3,7 @@
 import pyuvm
 
 from gv_env import GvTest
+from test_incast import one_way_flood
 
 
 async def read_all(env, qpns):
@@ -199,3 +200,12 @@ class NpIntervalLimit(GvTest):
         await env.drain()
         await read_all(env, qpns)
         await env.check_counters()
+
+
+@pyuvm.test()
+class NpOneWayFlood(GvTest):
+    """The one-way CE flood of IncastOneWayShift2 in the large build: o_rx_ready never low, requests,
+    counters and read-backs exact, np_stale included."""
+
+    async def body(self):
+        await one_way_flood(self, 2, 136)
