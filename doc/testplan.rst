@@ -639,6 +639,13 @@ Tests
        first. Read-backs exact, and at least four victims must be written back within 64 cycles of
        their visit's due cycle
      - ``test_np_sweep``
+   * - ``SweepRandomWithEvictions``
+     - Small build, ``QP_COUNT`` 1,088, ``TB_SHIFT`` 3, ``NP_INTERVAL`` 0, five valid QPs in each of 16
+       cache sets, reads of 20 to 200 cycles. Random receive events over the 80 QPs in about two
+       cycles of three, transmit work, and a read 24 cycles after each visit of a valid QP or else
+       every 300 cycles, for 60,000 cycles. Read-backs exact, with at least 1,000 evictions, half the
+       reads with ``np_stale`` certain and ten of them set
+     - ``test_np_sweep``
    * - ``SweepStaleAcrossWrap``
      - ``QP_COUNT`` 32, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to
        9,000 ticks apart, and about one in eight 2^16 to 2^16 + 4,000 ticks after the last, where

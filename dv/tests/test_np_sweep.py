@@ -407,3 +407,73 @@ class SweepUnderCnpFlood(GvTest):
             bench.fail(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles of a CNP flood over four "
                        f"resident QPs with sweeper visits, first at {watch.low[:8]}")
         env.check()
+
+
+@pyuvm.test()
+class SweepRandomWithEvictions(GvTest):
+    """Small build, QP_COUNT 1,088 (TB_SHIFT 3, NP_INTERVAL 0, HOLDOFF 2), five valid QPs in each of
+    16 cache sets, so lines are evicted all the time, reads of 20 to 200 cycles. Random receive
+    events over the 80 QPs in about two cycles of three, transmit work for some of them, and a read
+    24 cycles after each visit of a valid QP or, when none falls due within 300 cycles, of a random
+    QP, for 60,000 cycles. Every read-back exact, np_stale included."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(200)
+        qp_count = 1088
+        anchors = list(range(0, 64, 4))
+        qpns = sorted(set(itertools.chain(*([anchor] + same_set(env, anchor, 4, limit=qp_count)
+                                            for anchor in anchors))))
+        if len(qpns) != 5 * len(anchors):
+            raise AssertionError(f"{len(qpns)} QPNs for {len(anchors)} sets of five")
+        tracker = await np_setup(self, qp_count, 3, qpns, NP_INTERVAL=0, HOLDOFF=2)
+        env.model.cnp_queue_full = lambda: False
+        bench.store.read_latency = (20, 200)
+        env.engine.latency = (4, 40)
+        for qpn in qpns:
+            env.engine.configure(qpn, packet=rng.choice((256, 1024)))
+
+        def receive(cycle):
+            if rng.random() < 0.35:
+                return None
+            roll = rng.random()
+            cnp = int(roll < 0.15)
+            ecn = 3 if 0.15 <= roll < 0.8 else rng.randrange(3)
+            return {"qpn": rng.choice(qpns), "ecn": ecn, "cnp": cnp, "tc": 0, "len": 256}
+
+        await tracker.run(bench.cycle + 4 * SWEEP_INTERVAL)
+        schedule = ReceiveSchedule(env, receive)
+        end = bench.cycle + 60000
+        reads = []
+        valid = set(qpns)
+        while bench.cycle < end:
+            for qpn in rng.sample(qpns, 2):
+                env.engine.add_work(bench.cycle, qpn, packets=rng.randint(1, 4))
+
+            # A read right after the next visit of a valid QP if it falls due soon, else of a random QP
+            index = tracker.found
+            while index % qp_count not in valid:
+                index += 1
+            visit_read = tracker.due(index) + 24
+            if visit_read < bench.cycle + 300:
+                await tracker.run(visit_read)
+                qpn = index % qp_count
+            else:
+                await tracker.run(bench.cycle + 300)
+                qpn = rng.choice(qpns)
+            reads.append((qpn, await tracker.read_qp(qpn)))
+        certain = sum(1 for _, (expected, _) in reads if expected is not None)
+        stale = sum(1 for _, (expected, _) in reads if expected)
+        while not env.engine.idle():
+            await tracker.poll()
+        seen = await finish(self, tracker, schedule, qpns)
+        self.logger.info(f"{len(reads)} reads, {certain} with np_stale certain, {stale} of them set, "
+                         f"{tracker.found} visits, "
+                         f"widest window {tracker.widest}, misses {seen['CACHE_MISSES']}, evictions "
+                         f"{seen['EVICTIONS']}, CE_RX {seen['CE_RX']}, CNP_HANDLED {seen['CNP_HANDLED']}, "
+                         f"completions {seen['COMPLETIONS']}")
+        if seen["EVICTIONS"] < 1000 or certain < len(reads) // 2 or stale < 10:
+            bench.fail(f"{seen['EVICTIONS']} evictions and {certain} of {len(reads)} reads with np_stale certain, "
+                       f"{stale} of them set, too few to judge")
+        env.check()
