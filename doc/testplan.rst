@@ -664,6 +664,12 @@ Tests
        for one of the four QPs for 12,000 cycles, so every visit meets cuts of its QP. ``o_rx_ready``
        must never be low, counters and read-backs against the model
      - ``test_np_sweep``
+   * - ``SweepOneQpEveryCycle``
+     - ``QP_COUNT`` 4, ``TB_SHIFT`` 4, ``NP_INTERVAL`` 0, ``HOLDOFF`` and ``TIMER`` 64. QP 2 takes a
+       receive event in every cycle for 20,000 cycles, 70% CE marks and 30% CNPs, most of them in the
+       hold-off. Its visits must be counted within ``SWEEP_INTERVAL`` cycles of their due cycles,
+       ``o_rx_ready`` must never be low, and requests, counters and read-backs must match the model
+     - ``test_np_sweep``
    * - ``SweepFloodReset``
      - The flood of ``IncastOneWayShift0`` for 6,000 cycles and a reset in it. After the scrub and
        the same creates, 12,000 cycles more of the flood with ``o_rx_ready`` never low, and requests,

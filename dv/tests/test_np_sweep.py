@@ -477,3 +477,42 @@ class SweepRandomWithEvictions(GvTest):
             bench.fail(f"{seen['EVICTIONS']} evictions and {certain} of {len(reads)} reads with np_stale certain, "
                        f"{stale} of them set, too few to judge")
         env.check()
+
+
+@pyuvm.test()
+class SweepOneQpEveryCycle(GvTest):
+    """QP_COUNT 4 (TB_SHIFT 4, NP_INTERVAL 0, HOLDOFF and TIMER 64), and QP 2 takes a receive event
+    in every cycle for 20,000 cycles, CE marks and CNPs that mostly fall in the hold-off. Its visits
+    must keep their due times, o_rx_ready must never be low, and requests, counters and read-backs
+    must match the model."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(210)
+        tracker = await np_setup(self, 4, 4, NP_INTERVAL=0, TIMER=64, HOLDOFF=64)
+        await tracker.run(bench.cycle + 1000)
+
+        def receive(cycle):
+            cnp = int(rng.random() < 0.3)
+            return {"qpn": 2, "ecn": 3 - 3 * cnp, "cnp": cnp, "tc": 0, "len": 256}
+
+        watch = RefusalWatch(env)
+        watch.on = True
+        schedule = ReceiveSchedule(env, receive)
+        start = tracker.found
+        await tracker.run(bench.cycle + 20000)
+        watch.on = False
+        late = [(number, last - tracker.due(number)) for number, (_, last) in enumerate(tracker.windows)
+                if number >= start and number % 4 == 2]
+        worst = max(late, key=lambda item: item[1])
+        seen = await finish(self, tracker, schedule, range(4))
+        self.logger.info(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles (first {watch.low[:8]}), "
+                         f"{len(late)} visits of QP 2, the latest counted {worst[1]} cycles after its due cycle, "
+                         f"CNP_HANDLED {seen['CNP_HANDLED']}, CNP_IGN_HOLDOFF {seen['CNP_IGN_HOLDOFF']}")
+        if worst[1] > SWEEP_INTERVAL:
+            bench.fail(f"visit {worst[0]} of QP 2 counted {worst[1]} cycles after its due cycle")
+        if watch.low:
+            bench.fail(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles with one resident QP taking a "
+                       f"receive event in every cycle, first at {watch.low[:8]}")
+        env.check()
