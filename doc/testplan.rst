@@ -646,6 +646,21 @@ Tests
        every 300 cycles, for 60,000 cycles. Read-backs exact, with at least 1,000 evictions, half the
        reads with ``np_stale`` certain and ten of them set
      - ``test_np_sweep``
+   * - ``SweepStaleLineReused``
+     - Small build, ``QP_COUNT`` 1,088, ``TB_SHIFT`` 3, ``NP_INTERVAL`` 0, five valid QPs in each of 7
+       cache sets, two passes. The four other QPs of a victim's set get a CE mark, then the victim,
+       and the victim's visit sets its ``np_stale``. From 4 cycles after the visit's due cycle the
+       four others are read, so that their fills push lines out of the set, and then the victim.
+       Read-backs exact, so no QP may show another's ``np_stale``
+     - ``test_np_sweep``
+   * - ``SweepVisitThenRecreate``
+     - ``QP_COUNT`` 16, ``TB_SHIFT`` 2, ``HOLDOFF`` and ``TIMER`` 16, ``NP_INTERVAL`` 8. QP 5 is cut long
+       before its visit, which finds the hold-off over and the CNP age past the interval. In 13 rounds
+       QP 5 is destroyed and created again from 0 to 24 cycles after the visit's due cycle, and a CNP
+       and two CE marks follow the create at once. The CNP falls in the create's hold-off and must be
+       ignored, the first mark asks and the second must not. CE marks of QPs 1, 9 and 13 take the
+       remaining cycles
+     - ``test_np_sweep``
    * - ``SweepStaleAcrossWrap``
      - ``QP_COUNT`` 32, ``TB_SHIFT`` 0, ``NP_INTERVAL`` 4,096. QPs 1, 5, 9 and 13 get CE marks 1,000 to
        9,000 ticks apart, and about one in eight 2^16 to 2^16 + 4,000 ticks after the last, where

@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 
 from gv_env import GvTest, read_int
 from gv_measure import create_many
-from gv_regmap import ERR_OK
+from gv_regmap import ERR_OK, OP_CREATE, OP_DESTROY
 from gv_stimulus import VisitTracker, same_set, slot_writes
 
 SWEEP_INTERVAL = 96
@@ -515,4 +515,99 @@ class SweepOneQpEveryCycle(GvTest):
         if watch.low:
             bench.fail(f"o_rx_ready low in {len(watch.low)} of {watch.cycles} cycles with one resident QP taking a "
                        f"receive event in every cycle, first at {watch.low[:8]}")
+        env.check()
+
+
+@pyuvm.test()
+class SweepVisitThenRecreate(GvTest):
+    """QP_COUNT 16 (TB_SHIFT 2, HOLDOFF and TIMER 16, NP_INTERVAL 8). QP 5 is cut long before its
+    visit, which finds its hold-off over and its CNP age past the interval. From 0 to 24 cycles after
+    the visit's due cycle QP 5 is destroyed and created again, and a CNP, then two CE marks, follow
+    the create at once. The CNP falls in the create's hold-off and must be ignored, the first mark
+    asks for a CNP and the second must not. CE marks of QPs 1, 9 and 13 fill the remaining cycles."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        rng = env.random(220)
+        qp_count = 16
+        target = 5
+        flooders = [1, 9, 13]
+        tracker = await np_setup(self, qp_count, 2, NP_INTERVAL=8, TIMER=16, HOLDOFF=16)
+        sweep_pass = qp_count * SWEEP_INTERVAL
+        await tracker.run(bench.cycle + 2 * sweep_pass)
+
+        def background(cycle):
+            return {"qpn": rng.choice(flooders), "ecn": 3, "cnp": 0, "tc": 0, "len": 256}
+
+        schedule = ReceiveSchedule(env, background)
+        first_pass = len(tracker.windows) // qp_count + 1
+        offsets = list(range(0, 25, 2))
+        ignored = 0
+        for number, offset in enumerate(offsets):
+            due = tracker.due((first_pass + number) * qp_count + target)
+            schedule.add(due - 600, target, cnp=1)
+            schedule.add(due - 560, target, ecn=3)
+            await tracker.run(due + offset)
+            before = env.model.counters["CNP_IGN_HOLDOFF"]
+            for op in (OP_DESTROY, OP_CREATE):
+                err, _ = await env.command(op, target)
+                if err != ERR_OK:
+                    raise AssertionError(f"command {op} on QP {target} ended with {err}")
+            now = bench.cycle
+            schedule.add(now, target, cnp=1)
+            schedule.add(now, target, ecn=3)
+            schedule.add(now, target, ecn=3)
+            await tracker.run(now + 100)
+            ignored += env.model.counters["CNP_IGN_HOLDOFF"] - before
+            await tracker.read_qp(target)
+        seen = await finish(self, tracker, schedule, range(qp_count))
+        self.logger.info(f"{len(offsets)} rounds, {ignored} CNPs after a create ignored, CNP_HANDLED "
+                         f"{seen['CNP_HANDLED']}, CNP_IGN_HOLDOFF {seen['CNP_IGN_HOLDOFF']}")
+        if ignored != len(offsets):
+            bench.fail(f"the model ignored {ignored} of the {len(offsets)} CNPs right after a create, so the "
+                       f"test did not reach the create's hold-off")
+        env.check()
+
+
+@pyuvm.test()
+class SweepStaleLineReused(GvTest):
+    """Small build, QP_COUNT 1,088 (TB_SHIFT 3, NP_INTERVAL 0), five valid QPs in each of 7 cache
+    sets. The other four QPs of a victim's set get a CE mark, then the victim one, so that none has
+    np_stale set, and the victim's visit sets it. From 4 cycles after the visit's due cycle the four
+    others are read, so that their fills push lines out of the set, and then the victim. No QP may
+    show another's np_stale. Two passes."""
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qp_count = 1088
+        victims = list(range(12, 64, 8))
+        sets = {victim: [victim] + same_set(env, victim, 4, limit=qp_count) for victim in victims}
+        qpns = sorted(set(itertools.chain(*sets.values())))
+        if len(qpns) != 5 * len(victims):
+            raise AssertionError(f"{len(qpns)} QPNs for {len(victims)} sets of five")
+        tracker = await np_setup(self, qp_count, 3, qpns, NP_INTERVAL=0, HOLDOFF=0)
+        schedule = ReceiveSchedule(env)
+        await tracker.run(bench.cycle + 6 * SWEEP_INTERVAL)
+        shown = []
+        for sweep in range(2):
+            for victim in victims:
+                due = tracker.due(sweep * qp_count + victim)
+                others = [qpn for qpn in sets[victim] if qpn != victim]
+                for step, qpn in enumerate(others):
+                    schedule.add(due - 300 + 8 * step, qpn, ecn=3)
+                schedule.add(due - 150, victim, ecn=3)
+                await tracker.run(due + 4)
+                for qpn in others + [victim]:
+                    expected, _ = await tracker.read_qp(qpn)
+                    shown.append((qpn, expected))
+            if sweep == 0:
+                await tracker.run(tracker.due(qp_count + victims[0]) - 400)
+        seen = await finish(self, tracker, schedule, [])
+        victim_set = sum(1 for qpn, expected in shown if qpn in sets and expected)
+        self.logger.info(f"{len(shown)} reads, victims certain to show np_stale {victim_set}, evictions "
+                         f"{seen['EVICTIONS']}, misses {seen['CACHE_MISSES']}, widest window {tracker.widest}")
+        if victim_set < len(victims):
+            bench.fail(f"only {victim_set} victim reads with np_stale certain to be set")
         env.check()
