@@ -280,13 +280,13 @@ class VisitTracker:
                 raise AssertionError("the first poll of the sweeper must come before CTRL.ENABLE")
             self.base = count
             self.since = counted_by
-            self.enable = None
             return
         if self.enable is None:
             self.enable = self.bench.ctrl_changed + 1
         visits = count - self.base
         if visits < self.found:
-            bench.fail(f"cycle {record['cycle']}: SWEEP_VISITS went back from {self.base + self.found} to {count}")
+            bench.fail(f"cycle {record['cycle']}: SWEEP_VISITS went back from {self.base + self.found} "
+                       f"to {count}")
             return
         qp_count = self.model.regs["QP_COUNT"]
         first = self.since - 3
@@ -307,15 +307,10 @@ class VisitTracker:
         lag = min(last - self.enable - number * interval for number, (_, last) in enumerate(self.windows))
         return self.enable + (index + lag // interval) * interval
 
-    def window(self, index):
-        return self.windows[index] if index < len(self.windows) else None
-
-    async def run(self, until, step=None):
-        """Poll back to back until the cycle; step(cycle) runs after every poll."""
+    async def run(self, until):
+        """Poll back to back until the cycle."""
         while self.bench.cycle < until:
             await self.poll()
-            if step is not None:
-                step(self.bench.cycle)
 
     async def read_qp(self, qpn, limit=5000):
         """A read command whose read-back the model checks after the visits up to its DONE.
