@@ -628,7 +628,7 @@ Tests
        consecutive cycles starting -12 to 12 cycles from its visit's due cycle, while handled CNPs of
        QPs 1, 9 and 13 (the same way) take the remaining cycles. Each second mark is inside the interval
        and must be suppressed. Read-back every round. Refused receive cycles can move the events, so
-       the rounds go on (at most 90) until the first events have landed at every offset from -8 to 8
+       the rounds go on (at most 120) until the first events have landed at every offset from -8 to 8
        in both orders
      - ``test_np_sweep``
    * - ``SweepStaleReadAndEviction``

@@ -106,15 +106,19 @@ class SweepMeetsMarksAndCnps(GvTest):
         schedule = ReceiveSchedule(env, background)
 
         # Refused receive cycles can move an event off its cycle, so rounds go on, up to a limit,
-        # until the first events have landed at every offset in both orders
+        # until the first events have landed at every offset in both orders. A case that missed
+        # is aimed again by the distance it moved.
         wanted = [(offset, order) for offset in range(-12, 13) for order in ("mark", "cnp")]
         rng.shuffle(wanted)
         landed = set()
+        aim = {}
         first_pass = len(tracker.windows) // qp_count + 1
         rounds = 0
-        while rounds < 90 and (rounds < len(wanted) or not {case for case in wanted if abs(case[0]) <= 8} <= landed):
+        while rounds < 120 and (rounds < len(wanted) or not {case for case in wanted if abs(case[0]) <= 8} <= landed):
             left = [case for case in wanted if case not in landed]
-            offset, order = left[0] if left else wanted[rounds % len(wanted)]
+            case = rng.choice(left) if left else wanted[rounds % len(wanted)]
+            order = case[1]
+            offset = aim.get(case, case[0])
             due = tracker.due((first_pass + rounds) * qp_count + target)
             schedule.add(due - 200, target, ecn=3, tag="early")
             kinds = [(3, 0), (0, 1), (3, 0), (0, 1)] if order == "mark" else [(0, 1), (3, 0), (0, 1), (3, 0)]
@@ -123,8 +127,10 @@ class SweepMeetsMarksAndCnps(GvTest):
                 schedule.add(due + offset + step, target, ecn=ecn, cnp=cnp, tag=tag if step == 0 else None)
             await tracker.run(due + 300)
             await tracker.read_qp(target)
-            accepted = schedule.accepted(tag)
-            landed.add((accepted[0] - due, order))
+            moved = schedule.accepted(tag)[0] - due - offset
+            landed.add((offset + moved, order))
+            if moved:
+                aim[case] = max(case[0] - 6, min(case[0] + 6, offset - moved))
             rounds += 1
         seen = await finish(self, tracker, schedule, range(qp_count))
 
