@@ -628,8 +628,8 @@ Tests
        consecutive cycles starting -12 to 12 cycles from its visit's due cycle, while handled CNPs of
        QPs 1, 9 and 13 (the same way) take the remaining cycles. Each second mark is inside the interval
        and must be suppressed. Read-back every round. Refused receive cycles can move the events, so
-       the rounds go on (at most 120) until the first events have landed at every offset from -8 to 8
-       in both orders
+       the rounds go on (at most 90) until every offset from -8 to 8 in both orders has had its first
+       event accepted or refused there
      - ``test_np_sweep``
    * - ``SweepStaleReadAndEviction``
      - Small build, ``QP_COUNT`` 1,088, ``TB_SHIFT`` 3, ``NP_INTERVAL`` 0, five valid QPs in each of 13

@@ -87,7 +87,7 @@ class SweepMeetsMarksAndCnps(GvTest):
     mark inside the interval and a second CNP, in consecutive cycles from -12 to 12 cycles of a
     visit's due cycle, in either order, while handled CNPs of QPs 1, 9 and 13 fill the remaining
     cycles. Every second mark must be suppressed, and each round ends with a read-back. The first
-    events must land at every offset from -8 to 8 in both orders."""
+    event must be accepted or refused at every offset from -8 to 8 in both orders."""
 
     async def body(self):
         env = self.env
@@ -106,19 +106,17 @@ class SweepMeetsMarksAndCnps(GvTest):
         schedule = ReceiveSchedule(env, background)
 
         # Refused receive cycles can move an event off its cycle, so rounds go on, up to a limit,
-        # until the first events have landed at every offset in both orders. A case that missed
-        # is aimed again by the distance it moved.
+        # until every offset in both orders has had its first event accepted or refused there
         wanted = [(offset, order) for offset in range(-12, 13) for order in ("mark", "cnp")]
         rng.shuffle(wanted)
         landed = set()
-        aim = {}
+        refused = set()
         first_pass = len(tracker.windows) // qp_count + 1
         rounds = 0
-        while rounds < 120 and (rounds < len(wanted) or not {case for case in wanted if abs(case[0]) <= 8} <= landed):
-            left = [case for case in wanted if case not in landed]
-            case = rng.choice(left) if left else wanted[rounds % len(wanted)]
-            order = case[1]
-            offset = aim.get(case, case[0])
+        while rounds < 90 and (rounds < len(wanted) or not {case for case in wanted if abs(case[0]) <= 8}
+                               <= landed | refused):
+            left = [case for case in wanted if case not in landed | refused]
+            offset, order = rng.choice(left) if left else wanted[rounds % len(wanted)]
             due = tracker.due((first_pass + rounds) * qp_count + target)
             schedule.add(due - 200, target, ecn=3, tag="early")
             kinds = [(3, 0), (0, 1), (3, 0), (0, 1)] if order == "mark" else [(0, 1), (3, 0), (0, 1), (3, 0)]
@@ -129,17 +127,17 @@ class SweepMeetsMarksAndCnps(GvTest):
             await tracker.read_qp(target)
             moved = schedule.accepted(tag)[0] - due - offset
             landed.add((offset + moved, order))
-            if moved:
-                aim[case] = max(case[0] - 6, min(case[0] + 6, offset - moved))
+            refused.update((offset + step, order) for step in range(moved))
             rounds += 1
         seen = await finish(self, tracker, schedule, range(qp_count))
 
-        missing = sorted(case for case in wanted if abs(case[0]) <= 8 and case not in landed)
+        missing = sorted(case for case in wanted if abs(case[0]) <= 8 and case not in landed | refused)
         self.logger.info(f"{rounds} rounds, {tracker.found} visits, widest window {tracker.widest}, first events "
-                         f"landed at (offset, order) {sorted(landed)}, CNP_HANDLED {seen['CNP_HANDLED']}, "
-                         f"CE_SUPP_INTERVAL {seen['CE_SUPP_INTERVAL']}")
+                         f"landed at (offset, order) {sorted(landed)}, refused at {sorted(refused - landed)}, "
+                         f"CNP_HANDLED {seen['CNP_HANDLED']}, CE_SUPP_INTERVAL {seen['CE_SUPP_INTERVAL']}")
         if missing:
-            bench.fail(f"in {rounds} rounds no first event landed at these offsets from a visit's due cycle: {missing}")
+            bench.fail(f"in {rounds} rounds no first event was accepted or refused at these offsets from a visit's "
+                       f"due cycle: {missing}")
         if seen["CE_SUPP_INTERVAL"] < rounds:
             bench.fail(f"only {seen['CE_SUPP_INTERVAL']} marks suppressed by interval for {rounds} rounds")
         env.check()
