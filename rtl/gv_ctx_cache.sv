@@ -548,7 +548,7 @@ module gv_ctx_cache
   fev_t cut_ev;
   line_t cut_line;
   np_entry_t cut_np;
-  logic cut_near;
+  firings_t cut_firings;
 
   gv_lane_f #(
       .CUT_DEPTH(CUT_DEPTH)
@@ -596,7 +596,7 @@ module gv_ctx_cache
       .o_cut_ev        (cut_ev),
       .o_cut_line      (cut_line),
       .o_cut_np        (cut_np),
-      .o_cut_near      (cut_near),
+      .o_cut_firings   (cut_firings),
       .i_cmd_done      (o_cmd_rsp_valid),
       .o_compare_busy  (compare_busy[SLOT_F]),
       .o_compare_view  (compare_views[SLOT_F]),
@@ -614,6 +614,8 @@ module gv_ctx_cache
   logic cut_valid;
   rp_op_e cut_op;
   logic cut_chain;
+  distance_t cut_chain_distance;
+  firings_t cut_chain_firings;
   rp_ctx_t cut_rp;
   tick_t cut_now;
   logic [CUT_TAG_W-1:0] cut_tag;
@@ -632,7 +634,7 @@ module gv_ctx_cache
       .i_push            (cut_push),
       .i_push_ev         (cut_ev),
       .i_push_line       (cut_line),
-      .i_push_near       (cut_near),
+      .i_push_firings    (cut_firings),
       .i_push_np         (cut_np),
       .i_np_sweep        (np_sweep),
       .o_free            (cut_free),
@@ -663,6 +665,8 @@ module gv_ctx_cache
       .o_cut_valid       (cut_valid),
       .o_cut_op          (cut_op),
       .o_cut_chain       (cut_chain),
+      .o_cut_chain_distance(cut_chain_distance),
+      .o_cut_chain_firings(cut_chain_firings),
       .o_cut_rp          (cut_rp),
       .o_cut_now         (cut_now),
       .o_cut_tag         (cut_tag),
@@ -692,6 +696,8 @@ module gv_ctx_cache
       .i_valid  (cut_valid),
       .i_op     (cut_op),
       .i_chain  (cut_chain),
+      .i_chain_distance(cut_chain_distance),
+      .i_chain_firings(cut_chain_firings),
       .i_rp     (cut_rp),
       .i_now    (cut_now),
       .i_tag    (cut_tag),

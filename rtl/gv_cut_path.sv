@@ -2,7 +2,7 @@
 // from its window into gv_rp_cut once every older lane T event of their QP has
 // issued and no older write to their line is pending, apart from a main slot
 // RP write due in the next cycle, whose word a cut takes from the write port,
-// and the writes of a chain of cuts of one QP issued two cycles apart. A cut
+// and for a chained cut the writes of the cuts of its QP that it follows. A cut
 // writes its result back to the RP bank; a command runs a catch-up, applies
 // itself to the whole context, writes it back and answers gv_cmd.
 module gv_cut_path
@@ -25,7 +25,7 @@ module gv_cut_path
     input  logic                   i_push,
     input  fev_t                   i_push_ev,
     input  line_t                  i_push_line,
-    input  logic                   i_push_near,
+    input  firings_t               i_push_firings,
     input  np_entry_t              i_push_np,
     input  np_write_t              i_np_sweep,
     output logic      [FREE_W-1:0] o_free,
@@ -59,16 +59,18 @@ module gv_cut_path
     output np_write_t o_np_write,
 
     // gv_rp_cut
-    output logic                    o_cut_valid,
-    output rp_op_e                  o_cut_op,
-    output logic                    o_cut_chain,
-    output rp_ctx_t                 o_cut_rp,
-    output tick_t                   o_cut_now,
-    output logic    [CUT_TAG_W-1:0] o_cut_tag,
-    input  logic                    i_cut_valid,
-    input  rp_ctx_t                 i_cut_rp,
-    input  logic    [CUT_TAG_W-1:0] i_cut_tag,
-    input  logic                    i_cut_busy,
+    output logic                      o_cut_valid,
+    output rp_op_e                    o_cut_op,
+    output logic                      o_cut_chain,
+    output distance_t                 o_cut_chain_distance,
+    output firings_t                  o_cut_chain_firings,
+    output rp_ctx_t                   o_cut_rp,
+    output tick_t                     o_cut_now,
+    output logic      [CUT_TAG_W-1:0] o_cut_tag,
+    input  logic                      i_cut_valid,
+    input  rp_ctx_t                   i_cut_rp,
+    input  logic      [CUT_TAG_W-1:0] i_cut_tag,
+    input  logic                      i_cut_busy,
 
     // Tombstones
     output logic o_tomb_ins_valid,
@@ -91,15 +93,37 @@ module gv_cut_path
 );
 
   typedef struct packed {
-    logic  cmd;
-    logic  chain;
-    line_t line;
-    tick_t now;
+    logic      cmd;
+    logic      chain;
+    distance_t distance;
+    firings_t  firings;
+    line_t     line;
+    tick_t     now;
   } pipe_t;
 
   function automatic logic is_command(fev_kind_e kind);
     return (kind != FEV_CE) && (kind != FEV_CNP);
   endfunction
+
+  // Delay line beside gv_rp_cut, stage 1 is the cycle after the issue
+  logic [WRITE_OFFSET:1] pipe_valid_r;
+  pipe_t [WRITE_OFFSET:1] pipe_r;
+
+  // A CNP pushed while its predecessor is in the pipe counts from that issue.
+  // The youngest entry of the line is its predecessor.
+  distance_t push_since;
+  logic push_pred_cut;
+
+  always_comb begin
+    push_since = distance_t'(SINCE_NONE);
+    push_pred_cut = 1'b0;
+    for (int stage = CHAIN_DISTANCE_MAX - 1; stage >= 1; stage--) begin
+      if (pipe_valid_r[stage] && (pipe_r[stage].line == i_push_line)) begin
+        push_since = distance_t'(stage);
+        push_pred_cut = !pipe_r[stage].cmd;
+      end
+    end
+  end
 
   // Queue
   logic [LOOKAHEAD-1:0] window_valid;
@@ -108,7 +132,10 @@ module gv_cut_path
   tick_t [LOOKAHEAD-1:0] window_tick;
   seq_t [LOOKAHEAD-1:0] window_seq;
   line_t [LOOKAHEAD-1:0] window_line;
-  logic [LOOKAHEAD-1:0] window_near;
+  logic [LOOKAHEAD-1:0] window_chain;
+  logic [LOOKAHEAD-1:0] window_last;
+  distance_t [LOOKAHEAD-1:0] window_since;
+  firings_t [LOOKAHEAD-1:0] window_firings;
   logic pop;
   logic [PICK_W-1:0] pick;
 
@@ -121,7 +148,9 @@ module gv_cut_path
       .i_push            (i_push),
       .i_push_ev         (i_push_ev),
       .i_push_line       (i_push_line),
-      .i_push_near       (i_push_near),
+      .i_push_firings    (i_push_firings),
+      .i_push_since      (push_since),
+      .i_push_pred_cut   (push_pred_cut),
       .o_free            (o_free),
       .o_window_valid    (window_valid),
       .o_window_cmd      (window_cmd),
@@ -129,60 +158,65 @@ module gv_cut_path
       .o_window_tick     (window_tick),
       .o_window_seq      (window_seq),
       .o_window_line     (window_line),
-      .o_window_near     (window_near),
+      .o_window_chain    (window_chain),
+      .o_window_last     (window_last),
+      .o_window_since    (window_since),
+      .o_window_firings  (window_firings),
       .i_pop             (pop),
       .i_pop_slot        (pick),
       .o_cut_views       (o_cut_views),
       .o_queue_line_views(o_queue_line_views)
   );
 
-  // Delay line beside gv_rp_cut, stage 1 is the cycle after the issue
-  logic [WRITE_OFFSET:1] pipe_valid_r;
-  pipe_t [WRITE_OFFSET:1] pipe_r;
-
-  // A CNP near its predecessor's stamp chains on the cut issued two cycles
-  // ago when that cut is of its line, and takes rc and alpha from its result
-  logic chain_source;
-
-  assign chain_source = pipe_valid_r[2] && !pipe_r[2].cmd;
-
-  always_comb begin
-    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      o_head_chain[slot] = window_valid[slot] && !window_cmd[slot]
-          && window_near[slot] && chain_source && (pipe_r[2].line == window_line[slot]);
-    end
-  end
-
-  // Pick the first window entry that passes its checks. A chained cut has
-  // only this cycle to chain and goes first. At most one entry can chain,
-  // because only one line sits in stage 2, so its slot comes from flops.
+  // A window entry chains on the cut it follows when its own flags allow, so
+  // the hazard check gets the flag from flops. The pick takes the first ready
+  // entry in window order. Only an entry in its last cycle to chain goes ahead,
+  // and its flag comes from flops as well. At most one entry is in that cycle,
+  // because one entry issued six cycles ago. The pick is one-hot, so the late
+  // ready bits only pass AND-OR levels on their way to the bank request.
   logic [LOOKAHEAD-1:0] ready;
-  logic [PICK_W-1:0] first_ready;
-  logic [PICK_W-1:0] chain_slot;
+  logic [LOOKAHEAD-1:0] first_ready;
+  logic [LOOKAHEAD-1:0] picked;
+  logic last_take;
   tick_t head_tick;
   seq_t head_seq;
   line_t head_line;
   logic head_cmd;
   logic head_chain;
+  distance_t head_since;
+  firings_t head_firings;
+
+  assign o_head_chain = window_chain;
 
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       ready[slot] = window_valid[slot] && i_order_ok[slot] && !i_cut_busy;
     end
-    first_ready = '0;
-    chain_slot  = '0;
-    for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin
-      if (ready[slot]) first_ready = PICK_W'(slot);
-      if (o_head_chain[slot]) chain_slot = PICK_W'(slot);
-    end
-    pick = ready[chain_slot] && o_head_chain[chain_slot] ? chain_slot : first_ready;
-  end
+    first_ready = ready & ~(ready - 1'b1);
+    last_take = |(ready & window_last);
+    picked = last_take ? window_last : first_ready;
 
-  assign head_tick  = window_tick[pick];
-  assign head_seq   = window_seq[pick];
-  assign head_line  = window_line[pick];
-  assign head_cmd   = window_cmd[pick];
-  assign head_chain = o_head_chain[pick];
+    pick = '0;
+    head_tick = '0;
+    head_seq = '0;
+    head_line = '0;
+    head_cmd = 1'b0;
+    head_chain = 1'b0;
+    head_since = '0;
+    head_firings = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (picked[slot]) begin
+        pick = pick | PICK_W'(slot);
+        head_tick = head_tick | window_tick[slot];
+        head_seq = head_seq | window_seq[slot];
+        head_line = head_line | window_line[slot];
+        head_cmd = head_cmd | window_cmd[slot];
+        head_chain = head_chain | window_chain[slot];
+        head_since = head_since | window_since[slot];
+        head_firings = head_firings | window_firings[slot];
+      end
+    end
+  end
 
   // Issue
   always_comb begin
@@ -196,7 +230,7 @@ module gv_cut_path
     end
 
     o_bank_req = '0;
-    o_bank_req.valid = ready[pick];
+    o_bank_req.valid = |ready;
     o_bank_req.bank = head_line.way;
     o_bank_req.rp_read = 1'b1;
     o_bank_req.tx_read = head_cmd;
@@ -224,10 +258,12 @@ module gv_cut_path
   end
 
   always_ff @(posedge i_clk) begin
-    pipe_r[1].cmd   <= head_cmd;
+    pipe_r[1].cmd <= head_cmd;
     pipe_r[1].chain <= head_chain;
-    pipe_r[1].line  <= head_line;
-    pipe_r[1].now   <= head_tick;
+    pipe_r[1].distance <= head_since;
+    pipe_r[1].firings <= head_firings;
+    pipe_r[1].line <= head_line;
+    pipe_r[1].now <= head_tick;
     for (int stage = 2; stage <= WRITE_OFFSET; stage++) pipe_r[stage] <= pipe_r[stage-1];
   end
 
@@ -243,6 +279,8 @@ module gv_cut_path
   assign o_cut_valid = pipe_valid_r[1];
   assign o_cut_op = pipe_r[1].cmd ? RP_OP_CATCHUP : RP_OP_CUT;
   assign o_cut_chain = pipe_r[1].chain;
+  assign o_cut_chain_distance = pipe_r[1].distance;
+  assign o_cut_chain_firings = pipe_r[1].firings;
   assign o_cut_rp = rp_read;
   assign o_cut_now = pipe_r[1].now;
   assign o_cut_tag = {pipe_r[1].cmd, pipe_r[1].line};
@@ -421,7 +459,7 @@ module gv_cut_path
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain};
+  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, done.distance, done.firings};
 
 `ifndef SYNTHESIS
   // Fixed latency of the plug-in
@@ -464,13 +502,41 @@ module gv_cut_path
       i_push_ev.kind
   ) |-> !command_queued);
 
-  // A chained cut follows the cut of its line issued two cycles earlier, with
-  // no firing between their stamps, and nothing of its line issued in between
-  a_chain_near :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_chain |-> tick_age(
-      head_tick, pipe_r[2].now
-  ) < i_cfg.timer)
-  else $error("cut of line %0h chained across a timer firing", head_line);
+  // A chained cut follows the youngest issued entry of its line, a cut, and
+  // its firing count matches the two stamps
+  logic chain_found;
+  logic chain_firings_match;
+  logic [19:0] firings_low;
+  logic [19:0] firings_high;
+  always_comb begin
+    chain_found = (head_since >= distance_t'(2)) && (head_since <= distance_t'(CHAIN_DISTANCE_MAX));
+    for (int stage = 1; stage <= CHAIN_DISTANCE_MAX; stage++) begin
+      if (stage < int'(head_since) && pipe_valid_r[stage] && (pipe_r[stage].line == head_line)) begin
+        chain_found = 1'b0;
+      end
+      if ((stage == int'(head_since))
+          && !(pipe_valid_r[stage] && (pipe_r[stage].line == head_line) && !pipe_r[stage].cmd)) begin
+        chain_found = 1'b0;
+      end
+    end
+    firings_low = 20'(head_firings) * 20'(i_cfg.timer);
+    firings_high = firings_low + 20'(i_cfg.timer);
+    chain_firings_match = 1'b0;
+    for (int stage = 2; stage <= CHAIN_DISTANCE_MAX; stage++) begin
+      if (stage == int'(head_since)) begin
+        chain_firings_match = (20'(tick_age(head_tick, pipe_r[stage].now)) >= firings_low) &&
+            (20'(tick_age(head_tick, pipe_r[stage].now)) < firings_high);
+      end
+    end
+  end
+
+  a_chain_predecessor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_chain |-> chain_found)
+  else $error("cut of line %0h chained on an entry that is not its predecessor", head_line);
+
+  a_chain_firings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_chain |-> chain_firings_match)
+  else $error("cut of line %0h chained with a firing count its stamps do not give", head_line);
 
   a_chain_adjacent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -482,10 +548,10 @@ module gv_cut_path
 
   // Only the window issues, and its entries lead their QPs (gv_cut_queue)
   a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ready[pick]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ready[pick] && $onehot(picked));
 
-  a_one_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_head_chain));
+  a_one_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(window_last));
 
   // The lane F copy of the validity matches the TX state
   a_np_valid_matches :

@@ -3,6 +3,8 @@
 // one entry per QP and a QP with a pile of cuts never blocks the others. A
 // backlog follower becomes a leader in the cycle after its QP's window entry
 // issues, and the oldest backlog leader moves into the window whenever it has room.
+// Every entry counts the cycles since its predecessor issued, which tells the
+// cut path when it may chain on that cut.
 module gv_cut_queue
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -18,11 +20,13 @@ module gv_cut_queue
     input logic i_rst_n,
 
     // From lane F
-    input  logic               i_push,
-    input  fev_t               i_push_ev,
-    input  line_t              i_push_line,
-    input  logic               i_push_near,
-    output logic  [FREE_W-1:0] o_free,
+    input  logic                   i_push,
+    input  fev_t                   i_push_ev,
+    input  line_t                  i_push_line,
+    input  firings_t               i_push_firings,
+    input  distance_t              i_push_since,
+    input  logic                   i_push_pred_cut,
+    output logic      [FREE_W-1:0] o_free,
 
     // Window
     output logic [LOOKAHEAD-1:0] o_window_valid,
@@ -31,7 +35,10 @@ module gv_cut_queue
     output tick_t [LOOKAHEAD-1:0] o_window_tick,
     output seq_t [LOOKAHEAD-1:0] o_window_seq,
     output line_t [LOOKAHEAD-1:0] o_window_line,
-    output logic [LOOKAHEAD-1:0] o_window_near,
+    output logic [LOOKAHEAD-1:0] o_window_chain,
+    output logic [LOOKAHEAD-1:0] o_window_last,
+    output distance_t [LOOKAHEAD-1:0] o_window_since,
+    output firings_t [LOOKAHEAD-1:0] o_window_firings,
     input logic i_pop,
     input logic [PICK_W-1:0] i_pop_slot,
 
@@ -43,15 +50,32 @@ module gv_cut_queue
   // A command's arguments and full stamp wait in gv_cut_path, so an entry
   // keeps only what issue and the order checks need
   typedef struct packed {
-    logic  valid;
-    logic  follower;
-    logic  near_cut;
-    logic  cmd;
-    qpn_t  qpn;
-    tick_t tick;
-    seq_t  seq;
-    line_t line;
+    logic      valid;
+    logic      follower;
+    logic      cmd;
+    qpn_t      qpn;
+    tick_t     tick;
+    seq_t      seq;
+    line_t     line;
+    firings_t  firings;
+    distance_t since;
+    logic      pred_cut;
+    logic      chain;
+    logic      last;
   } entry_t;
+
+  // One cycle later: the distance to the predecessor grows, and with it the chain flags
+  function automatic entry_t aged(entry_t entry);
+    entry_t result;
+    result = entry;
+    if (entry.since != distance_t'(SINCE_NONE)) result.since = entry.since + 1'b1;
+    result.chain = entry.valid && !entry.cmd && entry.pred_cut
+        && (entry.firings <= firings_t'(CHAIN_FIRINGS_MAX))
+        && (result.since >= chain_distance_min(entry.firings)) &&
+        (result.since <= distance_t'(CHAIN_DISTANCE_MAX));
+    result.last = result.chain && (result.since == distance_t'(CHAIN_DISTANCE_MAX));
+    return result;
+  endfunction
 
   function automatic logic is_command(fev_kind_e kind);
     return (kind != FEV_CE) && (kind != FEV_CNP);
@@ -77,8 +101,10 @@ module gv_cut_queue
   logic [WINDOW_W-1:0] window_count_r;
   entry_t [CUT_DEPTH-1:0] backlog_r;
   entry_t [CUT_DEPTH-1:0] backlog_nxt;
+  entry_t [CUT_DEPTH-1:0] released;
   logic [FREE_W-1:0] backlog_count_r;
   logic issued_valid_r;
+  logic issued_cut_r;
   line_t issued_line_r;
 
   // Release: the oldest follower of the line issued last cycle
@@ -114,7 +140,7 @@ module gv_cut_queue
     move = leader_waiting && window_room;
     moved = '0;
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      if (move_sel[slot]) moved = moved | backlog_r[slot];
+      if (move_sel[slot]) moved = moved | released[slot];
     end
     moved.follower = 1'b0;
   end
@@ -136,10 +162,13 @@ module gv_cut_queue
     push_window = i_push && !push_match && !leader_waiting && window_room;
     push_backlog = i_push && !push_window;
 
+    pushed = '0;
     pushed.valid = 1'b1;
     pushed.follower = push_match;
-    pushed.near_cut = i_push_near;
     pushed.cmd = is_command(i_push_ev.kind);
+    pushed.firings = i_push_firings;
+    pushed.since = push_match ? distance_t'(SINCE_NONE) : i_push_since;
+    pushed.pred_cut = i_push_pred_cut && !push_match;
     pushed.qpn = i_push_ev.qpn;
     pushed.tick = i_push_ev.stamp.tick;
     pushed.seq = i_push_ev.seq;
@@ -171,12 +200,14 @@ module gv_cut_queue
 
   assign backlog_tail = backlog_count_r - FREE_W'(move);
 
-  entry_t [CUT_DEPTH-1:0] released;
-
   always_comb begin
     released = backlog_r;
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      if (release_sel[slot]) released[slot].follower = 1'b0;
+      if (release_sel[slot]) begin
+        released[slot].follower = 1'b0;
+        released[slot].since = distance_t'(1);
+        released[slot].pred_cut = issued_cut_r;
+      end
     end
     backlog_nxt = released;
     if (move) begin
@@ -195,13 +226,15 @@ module gv_cut_queue
       backlog_r <= '0;
       backlog_count_r <= '0;
       issued_valid_r <= 1'b0;
+      issued_cut_r <= 1'b0;
       issued_line_r <= '0;
     end else begin
-      window_r <= window_nxt;
+      for (int slot = 0; slot < LOOKAHEAD; slot++) window_r[slot] <= aged(window_nxt[slot]);
       window_count_r <= window_tail + WINDOW_W'(move || push_window);
-      backlog_r <= backlog_nxt;
+      for (int slot = 0; slot < CUT_DEPTH; slot++) backlog_r[slot] <= aged(backlog_nxt[slot]);
       backlog_count_r <= backlog_tail + FREE_W'(push_backlog);
       issued_valid_r <= i_pop;
+      issued_cut_r <= !window_r[i_pop_slot].cmd;
       issued_line_r <= window_r[i_pop_slot].line;
     end
   end
@@ -216,12 +249,15 @@ module gv_cut_queue
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       o_window_valid[slot] = window_r[slot].valid;
-      o_window_cmd[slot]   = window_r[slot].cmd;
-      o_window_qpn[slot]   = window_r[slot].qpn;
-      o_window_tick[slot]  = window_r[slot].tick;
-      o_window_seq[slot]   = window_r[slot].seq;
-      o_window_line[slot]  = window_r[slot].line;
-      o_window_near[slot]  = window_r[slot].near_cut;
+      o_window_cmd[slot] = window_r[slot].cmd;
+      o_window_qpn[slot] = window_r[slot].qpn;
+      o_window_tick[slot] = window_r[slot].tick;
+      o_window_seq[slot] = window_r[slot].seq;
+      o_window_line[slot] = window_r[slot].line;
+      o_window_chain[slot] = window_r[slot].valid && window_r[slot].chain;
+      o_window_last[slot] = window_r[slot].valid && window_r[slot].last;
+      o_window_since[slot] = window_r[slot].since;
+      o_window_firings[slot] = window_r[slot].firings;
     end
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       o_cut_views[slot] = cut_view(window_r[slot].valid, window_r[slot].line, window_r[slot].cmd,

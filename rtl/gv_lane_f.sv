@@ -66,7 +66,7 @@ module gv_lane_f
     output fev_t                                o_cut_ev,
     output line_t                               o_cut_line,
     output np_entry_t                           o_cut_np,
-    output logic                                o_cut_near,
+    output firings_t                            o_cut_firings,
     input  logic                                i_cmd_done,
 
     // Views for the order checks
@@ -272,9 +272,27 @@ module gv_lane_f
   assign wants_cnp = np_wants_cnp(entry.line.np, now, i_cfg.np_interval);
   assign holdoff = in_holdoff(entry.line.hold, now, i_cfg.holdoff);
 
-  // The hold copy's t_cut is the stamp of the QP's last handled CNP. A cut
-  // less than TIMER after it may chain on that cut in the cut path.
-  assign o_cut_near = (tick_age(now, entry.line.hold.t_cut) < i_cfg.timer);
+  // Timer firings since the QP's last handled CNP, whose stamp the hold copy's
+  // t_cut holds, up to one past what a chained cut can follow
+  localparam int MULTIPLE_W = TICK_W + 4;
+
+  logic [CHAIN_FIRINGS_MAX+1:1][MULTIPLE_W-1:0] timer_multiple_r;
+  tick_t cut_age;
+
+  always_ff @(posedge i_clk) begin
+    for (int count = 1; count <= CHAIN_FIRINGS_MAX + 1; count++) begin
+      timer_multiple_r[count] <= MULTIPLE_W'(count) * MULTIPLE_W'(i_cfg.timer);
+    end
+  end
+
+  assign cut_age = tick_age(now, entry.line.hold.t_cut);
+
+  always_comb begin
+    o_cut_firings = '0;
+    for (int count = 1; count <= CHAIN_FIRINGS_MAX + 1; count++) begin
+      if (MULTIPLE_W'(cut_age) >= timer_multiple_r[count]) o_cut_firings = firings_t'(count);
+    end
+  end
 
   always_comb begin
     o_cnt = '0;

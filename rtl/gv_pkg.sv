@@ -263,6 +263,21 @@ package gv_pkg;
     RP_OP_CUT     = 1'b1
   } rp_op_e;
 
+  // Chained cuts: timer firings between a cut and its follower, saturating
+  // one past the most a chain link applies, and issue distance in cycles
+  localparam int CHAIN_FIRINGS_MAX = 8;
+  localparam int CHAIN_DISTANCE_MAX = 6;
+  localparam int SINCE_NONE = 7;
+
+  typedef logic [3:0] firings_t;
+  typedef logic [2:0] distance_t;
+
+  // Fewest cycles from a cut to a follower chained across this many firings,
+  // set by the two alpha decay steps the link applies per cycle
+  function automatic distance_t chain_distance_min(firings_t firings);
+    return (firings <= 4'd2) ? distance_t'(2) : distance_t'((firings + 4'd3) >> 1);
+  endfunction
+
   // Counter events, one strobe each, collected by the register file
   typedef struct packed {
     logic ce_rx;

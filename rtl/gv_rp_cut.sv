@@ -2,9 +2,9 @@
 // Every op is caught up to its stamp by gv_catchup while gv_alpha_decay looks up
 // decay^t_stage(alpha_cut) for the new t_stage. A CUT then sets rt = rc,
 // rc = max(RMIN, rc - (rc*alpha >> 11)) and the new alpha_cut, and restarts the
-// stage counts at the stamp. A chained cut follows a cut of its QP by two cycles
-// with no timer firing between their stamps, so it multiplies the previous
-// result's rc and alpha_cut instead of its own caught-up context.
+// stage counts at the stamp. A chained cut follows a cut of its QP by two to six
+// cycles, at most eight firings after its stamp, and multiplies the rc and alpha
+// that gv_cut_link derives from that cut instead of its own caught-up context.
 module gv_rp_cut
   import gv_pkg::*;
 #(
@@ -16,6 +16,8 @@ module gv_rp_cut
     input logic                i_valid,
     input rp_op_e              i_op,
     input logic                i_chain,
+    input distance_t           i_chain_distance,
+    input firings_t            i_chain_firings,
     input rp_ctx_t             i_rp,
     input tick_t               i_now,
     input logic    [TAG_W-1:0] i_tag,
@@ -106,19 +108,74 @@ module gv_rp_cut
       .o_alpha_cut(alpha_stored)
   );
 
-  // Last result of the cut stage, the source of a chained cut
-  rate_t chain_rc_r;
-  alpha_t chain_alpha_r;
-  logic [ALPHA_W+1:0] chain_triple_r;
+  // Chain bookkeeping. A follower marks the op that entered i_chain_distance
+  // cycles before it, so its firing count reaches the link when that op enters
+  // the multiply stage. The follower's own distance selects its operand a cycle
+  // before its multiply stage.
+  localparam int MARK_FIRST = 3;
+  localparam int MARK_LAST = CATCHUP_LAT;
+  localparam int PICK_AT = CATCHUP_LAT - 1;
+
+  logic [MARK_LAST:MARK_FIRST] mark_valid_r;
+  firings_t [MARK_LAST:MARK_FIRST] mark_firings_r;
+  logic [PICK_AT:1] follow_valid_r;
+  distance_t [PICK_AT:1] follow_distance_r;
+  logic link_valid;
+  firings_t link_firings;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= '0;
+      follow_valid_r <= '0;
+    end else begin
+      for (int stage = MARK_FIRST; stage <= MARK_LAST; stage++) begin
+        if (i_valid && i_chain && (i_chain_distance == distance_t'(stage - 1))) begin
+          mark_valid_r[stage] <= 1'b1;
+        end else if (stage == MARK_FIRST) begin
+          mark_valid_r[stage] <= 1'b0;
+        end else begin
+          mark_valid_r[stage] <= mark_valid_r[stage-1];
+        end
+      end
+      follow_valid_r <= {follow_valid_r[PICK_AT-1:1], i_valid && i_chain};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int stage = MARK_FIRST; stage <= MARK_LAST; stage++) begin
+      if (i_valid && i_chain && (i_chain_distance == distance_t'(stage - 1))) begin
+        mark_firings_r[stage] <= i_chain_firings;
+      end else if (stage > MARK_FIRST) begin
+        mark_firings_r[stage] <= mark_firings_r[stage-1];
+      end
+    end
+    follow_distance_r <= {follow_distance_r[PICK_AT-1:1], i_chain_distance};
+  end
+
+  // A follower six cycles behind marks the op in the multiply stage directly
+  always_comb begin
+    link_valid = mark_valid_r[MARK_LAST];
+    link_firings = mark_firings_r[MARK_LAST];
+    if (i_valid && i_chain && (i_chain_distance == distance_t'(CHAIN_DISTANCE_MAX))) begin
+      link_valid = 1'b1;
+      link_firings = i_chain_firings;
+    end
+    if (!link_valid) link_firings = '0;
+  end
+
+  // Operand of a chained cut
+  rate_t chain_rc;
+  alpha_t chain_alpha;
+  logic [ALPHA_W+1:0] chain_triple;
 
   // Multiply stage
   rate_t rate_in;
   alpha_t alpha_in;
   logic [ALPHA_W+1:0] triple_in;
 
-  assign rate_in = caught_ride.chain ? chain_rc_r : caught_rp.rc;
-  assign alpha_in = caught_ride.chain ? chain_alpha_r : alpha;
-  assign triple_in = caught_ride.chain ? chain_triple_r : alpha_triple;
+  assign rate_in = caught_ride.chain ? chain_rc : caught_rp.rc;
+  assign alpha_in = caught_ride.chain ? chain_alpha : alpha;
+  assign triple_in = caught_ride.chain ? chain_triple : alpha_triple;
 
   logic mul_valid_r;
   rp_ctx_t mul_rp_r;
@@ -170,13 +227,21 @@ module gv_rp_cut
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (mul_valid_r) begin
-      chain_rc_r <= result.rc;
-      chain_alpha_r <= result.alpha_cut;
-      chain_triple_r <= (ALPHA_W + 2)'(result.alpha_cut) + ((ALPHA_W + 2)'(result.alpha_cut) << 1);
-    end
-  end
+  gv_cut_link u_link (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_cfg     (i_cfg),
+      .i_rate    (rate_in),
+      .i_alpha   (alpha_in),
+      .i_firings (link_firings),
+      .i_drop    (drop),
+      .i_headroom(mul_headroom_r),
+      .i_load    (follow_valid_r[PICK_AT]),
+      .i_distance(follow_distance_r[PICK_AT]),
+      .o_rc      (chain_rc),
+      .o_alpha   (chain_alpha),
+      .o_triple  (chain_triple)
+  );
 
   // The cut result leaves unregistered. The array's write register is the
   // next flop, and a second one here would cost a cycle of CNP latency.
@@ -216,18 +281,30 @@ module gv_rp_cut
   a_drop_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> mul_drop_r == exact_drop_r);
 
-  // A chained cut takes the result of a cut that left the cut stage in the
-  // cycle before its multiply
-  logic source_cut_r;
+  // A chained cut multiplies the operand loaded for it, and its link started
+  // from a cut in the multiply stage
+  logic operand_loaded_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) source_cut_r <= 1'b0;
-    else source_cut_r <= mul_valid_r && (mul_ride_r.op == RP_OP_CUT);
+    if (!i_rst_n) operand_loaded_r <= 1'b0;
+    else operand_loaded_r <= follow_valid_r[PICK_AT];
   end
 
-  a_chain_source :
+  a_chain_operand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      caught_valid && caught_ride.chain |-> source_cut_r && (caught_ride.op == RP_OP_CUT));
+      caught_valid |-> (caught_ride.chain == operand_loaded_r)
+      && (!caught_ride.chain || (caught_ride.op == RP_OP_CUT)));
+
+  a_link_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_valid |-> caught_valid && (caught_ride.op == RP_OP_CUT));
+
+  a_chain_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_chain |-> (i_op == RP_OP_CUT)
+      && (i_chain_distance >= chain_distance_min(i_chain_firings))
+      && (i_chain_distance <= distance_t'(CHAIN_DISTANCE_MAX))
+      && (i_chain_firings <= firings_t'(CHAIN_FIRINGS_MAX)));
 
   a_no_issue_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !o_busy);

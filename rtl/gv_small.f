@@ -20,6 +20,7 @@ gv_alpha_decay.sv
 gv_catchup.sv
 gv_cut_queue.sv
 gv_cut_path.sv
+gv_cut_link.sv
 gv_rp_cut.sv
 gv_timer_recip.sv
 gv_cfg_apply.sv

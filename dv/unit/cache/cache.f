@@ -7,6 +7,7 @@
 ../../../rtl/gv_allowance.sv
 ../../../rtl/gv_alpha_decay.sv
 ../../../rtl/gv_catchup.sv
+../../../rtl/gv_cut_link.sv
 ../../../rtl/gv_rp_cut.sv
 ../../../rtl/gv_pacer.sv
 ../../../rtl/gv_miss_pkg.sv

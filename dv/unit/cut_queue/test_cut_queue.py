@@ -1,7 +1,8 @@
-"""gv_cut_queue against a model of the window, backlog, release and move rules, with random pushes
-of a few QPs and random issues from the window."""
+"""gv_cut_queue against a model of the window, backlog, release and move rules and of the chain
+flags, with random pushes of a few QPs and random issues from the window."""
 
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
@@ -16,6 +17,13 @@ SEQ_LSB = 25
 SEQ_MASK = (1 << 12) - 1
 QPN_LSB = 69
 KIND_LSB = 87
+FIRINGS_MAX = 8
+DISTANCE_MAX = 6
+SINCE_NONE = 7
+
+
+def min_distance(firings):
+    return max(2, (firings + 3) // 2)
 
 
 def pack_event(kind, qpn, seq):
@@ -23,9 +31,15 @@ def pack_event(kind, qpn, seq):
 
 
 class Entry:
-    def __init__(self, line, seq, near, kind):
-        self.line, self.seq, self.near, self.kind = line, seq, near, kind
+    def __init__(self, line, seq, firings, kind, since=SINCE_NONE, pred_cut=False):
+        self.line, self.seq, self.firings, self.kind = line, seq, firings, kind
+        self.since, self.pred_cut = since, pred_cut
         self.follower = False
+
+    def chain(self):
+        """May issue as a chained cut: a CNP behind a cut issued within its distance window."""
+        return (self.kind == KIND_CNP and self.pred_cut and self.firings <= FIRINGS_MAX
+                and min_distance(self.firings) <= self.since <= DISTANCE_MAX)
 
     def __repr__(self):
         return f"(line {self.line}, seq {self.seq}{', follower' if self.follower else ''})"
@@ -38,6 +52,7 @@ class QueueModel:
         self.window = []
         self.backlog = []
         self.issued_line = None
+        self.issued_cut = False
 
     def free(self):
         return DEPTH - len(self.backlog)
@@ -47,17 +62,25 @@ class QueueModel:
             for entry in self.backlog:
                 if entry.follower and entry.line == self.issued_line:
                     entry.follower = False
+                    entry.since = 1
+                    entry.pred_cut = self.issued_cut
                     break
         room = len(self.window) < LOOKAHEAD or pop_slot is not None
         leaders = [entry for entry in self.backlog if not entry.follower]
         queued_lines = {entry.line for entry in self.window + self.backlog}
         popped = self.window.pop(pop_slot) if pop_slot is not None else None
         self.issued_line = popped.line if popped is not None else None
+        self.issued_cut = popped is not None and popped.kind == KIND_CNP
         if leaders and room:
             self.backlog.remove(leaders[0])
             self.window.append(leaders[0])
+        for entry in self.window + self.backlog:
+            entry.since = min(SINCE_NONE, entry.since + 1)
         if push is not None:
             push.follower = push.line in queued_lines
+            if push.follower:
+                push.since, push.pred_cut = SINCE_NONE, False
+            push.since = min(SINCE_NONE, push.since + 1)
             if not push.follower and not leaders and room:
                 self.window.append(push)
             else:
@@ -77,6 +100,7 @@ class QueueBench:
         self.pushes = 0
         self.followers = 0
         self.full_windows = 0
+        self.chain_flags = Counter()
 
     async def reset(self):
         dut = self.dut
@@ -87,7 +111,9 @@ class QueueBench:
         dut.i_pop_slot.value = 0
         dut.i_push_ev.value = 0
         dut.i_push_line.value = 0
-        dut.i_push_near.value = 0
+        dut.i_push_firings.value = 0
+        dut.i_push_since.value = SINCE_NONE
+        dut.i_push_pred_cut.value = 0
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -103,7 +129,9 @@ class QueueBench:
         lines = int(dut.o_window_line.value)
         seqs = int(dut.o_window_seq.value)
         qpns = int(dut.o_window_qpn.value)
-        near = int(dut.o_window_near.value)
+        chain = int(dut.o_window_chain.value)
+        since = int(dut.o_window_since.value)
+        firings = int(dut.o_window_firings.value)
         cmd = int(dut.o_window_cmd.value)
         line_w = len(dut.i_push_line)
         qpn_w = len(dut.o_window_qpn) // LOOKAHEAD
@@ -113,17 +141,27 @@ class QueueBench:
             qpn = (qpns >> (slot * qpn_w)) & ((1 << qpn_w) - 1)
             assert (line, seq, qpn) == (want.line, want.seq & SEQ_MASK, want.line), \
                 f"window slot {slot}: line {line} seq {seq} QPN {qpn}, model {model.window}"
-            assert (near >> slot) & 1 == want.near
             assert (cmd >> slot) & 1 == int(want.kind != KIND_CNP)
+            assert (chain >> slot) & 1 == want.chain(), \
+                f"window slot {slot}: chain flag {(chain >> slot) & 1}, model {want.chain()} " \
+                f"(since {want.since}, firings {want.firings}, after a cut {want.pred_cut})"
+            if want.chain():
+                assert (since >> (3 * slot)) & 7 == want.since
+                assert (firings >> (4 * slot)) & 15 == want.firings
+                self.chain_flags[(want.firings, want.since)] += 1
         if len(model.window) == LOOKAHEAD:
             self.full_windows += 1
 
-    async def cycle(self, push_line=None, pop_slot=None, kind=KIND_CNP):
-        """Drive one cycle's push and issue, advance the model, and check after the edge."""
+    async def cycle(self, push_line=None, pop_slot=None, kind=KIND_CNP, firings=None,
+                    since=SINCE_NONE, pred_cut=False):
+        """Drive one cycle's push and issue, advance the model, and check after the edge. since
+        and pred_cut describe the push's predecessor in the cut pipe, as gv_cut_path finds it."""
         dut = self.dut
         push = None
+        if firings is None:
+            firings = self.rng.choice([0, 1, 2, 3, 4, 5, 6, 7, 8, 9, self.rng.randint(0, 9)])
         if push_line is not None and self.model.free() > 0:
-            push = Entry(push_line, self.seq, self.rng.getrandbits(1), kind)
+            push = Entry(push_line, self.seq, firings, kind, since, pred_cut)
             self.seq += 1
             self.pushes += 1
         if pop_slot is not None and pop_slot >= len(self.model.window):
@@ -132,7 +170,9 @@ class QueueBench:
         if push is not None:
             dut.i_push_ev.value = pack_event(push.kind, push.line, push.seq)
             dut.i_push_line.value = push.line
-            dut.i_push_near.value = push.near
+            dut.i_push_firings.value = push.firings
+            dut.i_push_since.value = push.since
+            dut.i_push_pred_cut.value = int(push.pred_cut)
         dut.i_pop.value = int(pop_slot is not None)
         dut.i_pop_slot.value = pop_slot or 0
         popped = self.model.step(push, pop_slot)
@@ -174,6 +214,49 @@ async def test_release_beside_push(dut):
 
 
 @cocotb.test()
+async def test_chain_flags(dut):
+    """A follower released behind a cut chains from its smallest distance to distance 6, one behind
+    a command never does, a leader pushed behind a cut in the pipe counts from that cut's issue,
+    and nine firings or more never chain."""
+    bench = QueueBench(dut, 3)
+    await bench.reset()
+
+    def flags():
+        return [(entry.line, entry.since, entry.chain()) for entry in bench.model.window]
+
+    for firings in (0, 2, 3, 5, 8, 9):
+        await bench.cycle(push_line=10, firings=0)
+        await bench.cycle(push_line=10, firings=firings)
+        await bench.cycle(pop_slot=0)
+        seen = []
+        for _ in range(8):
+            await bench.cycle()
+            seen.append(flags()[0][2])
+        # Released in the cycle after the issue, the follower is in the window from distance 2
+        want = [min_distance(firings) <= distance <= DISTANCE_MAX and firings <= FIRINGS_MAX
+                for distance in range(2, 10)]
+        assert seen == want, f"{firings} firings: chain flags {seen}, want {want}"
+        await bench.drain()
+
+    await bench.cycle(push_line=20, kind=KIND_MODIFY)
+    await bench.cycle(push_line=20, firings=0)
+    await bench.cycle(pop_slot=0)
+    for _ in range(6):
+        await bench.cycle()
+        assert not any(chain for _, _, chain in flags()), "chained behind a command"
+    await bench.drain()
+
+    await bench.cycle(push_line=30, firings=2, since=3, pred_cut=True)
+    assert flags() == [(30, 4, True)]
+    await bench.cycle()
+    await bench.cycle()
+    await bench.cycle()
+    assert flags() == [(30, 7, False)]
+    await bench.drain()
+    assert bench.chain_flags[(0, 2)] and bench.chain_flags[(8, 5)]
+
+
+@cocotb.test()
 async def test_random(dut):
     """Random pushes of four to twelve QPs, some in bursts of one QP, and random issues."""
     bench = QueueBench(dut, 2)
@@ -197,9 +280,14 @@ async def test_random(dut):
                     line = bench.rng.choice(lines)
             slot = bench.rng.randrange(LOOKAHEAD) if bench.rng.random() < pop_chance else None
             kind = KIND_MODIFY if bench.rng.random() < 0.02 else KIND_CNP
-            await bench.cycle(push_line=line, pop_slot=slot, kind=kind)
+            since = bench.rng.choice([SINCE_NONE, SINCE_NONE, bench.rng.randint(1, 6)])
+            await bench.cycle(push_line=line, pop_slot=slot, kind=kind, since=since,
+                              pred_cut=bench.rng.random() < 0.9)
         await bench.drain()
     dut._log.info("%d pushes, %d of them followers, %d cycles with a full window",
                   bench.pushes, bench.followers, bench.full_windows)
     assert bench.pops == bench.pushes
     assert bench.followers > 1000 and bench.full_windows > 1000, "the backlog was not exercised"
+    for firings in range(FIRINGS_MAX + 1):
+        for since in range(min_distance(firings), DISTANCE_MAX + 1):
+            assert bench.chain_flags[(firings, since)], f"no chain flag at {firings} firings, {since}"

@@ -10,6 +10,7 @@ VERILOG_SOURCES = $(RTL_DIR)/gv_pkg.sv \
                   $(RTL_DIR)/gv_timer_recip.sv \
                   $(RTL_DIR)/gv_catchup.sv \
                   $(RTL_DIR)/gv_alpha_decay.sv \
+                  $(RTL_DIR)/gv_cut_link.sv \
                   $(RTL_DIR)/gv_rp_cut.sv \
                   $(RTL_DIR)/gv_byte_step.sv
 COCOTB_TOPLEVEL = $(TOP)

@@ -1,6 +1,7 @@
 """Unit tests of gv_rp_cut (catch-up, current alpha and cut) against the stepwise model."""
 
 import random
+from collections import Counter
 from dataclasses import replace
 
 import cocotb
@@ -15,6 +16,13 @@ CUT_PATH_LAT = 7
 BUILD_LIMIT = 20000
 OP_CATCHUP = 0
 OP_CUT = 1
+CHAIN_FIRINGS_MAX = 8
+CHAIN_DISTANCE_MAX = 6
+
+
+def min_distance(firings):
+    """Fewest cycles between a cut and a follower that chains on it across this many firings."""
+    return max(2, (firings + 3) // 2)
 
 
 def compare(dut, item):
@@ -38,11 +46,14 @@ class CutBench(PipeBench):
         self.cfg = None
         self.build_cycles = []
         self.notes = set()
+        self.last_alpha = None
 
     async def start_with(self, cfg):
         self.dut.i_rebuild.value = 0
         self.dut.i_op.value = 0
         self.dut.i_chain.value = 0
+        self.dut.i_chain_distance.value = 2
+        self.dut.i_chain_firings.value = 0
         self.cfg = cfg
         self.dut.i_cfg.value = pack_cfg(cfg)
         await self.start()
@@ -74,20 +85,28 @@ class CutBench(PipeBench):
             await self.wait_built()
         await FallingEdge(self.dut.i_clk)
 
-    async def issue(self, rp, now, op, tag=None, chain_from=None):
-        """Drive one op in this cycle; the caller is on a falling edge. A chained cut
-        applies to chain_from, the result of the cut issued two cycles before, while
-        i_rp carries a stale context."""
+    async def issue(self, rp, now, op, tag=None, chain_from=None, distance=2):
+        """Drive one op in this cycle; the caller is on a falling edge. A chained cut applies to
+        chain_from, the result of the cut issued distance cycles before, while i_rp carries a
+        stale context."""
         tag = self.rng.getrandbits(32) & self.tag_mask if tag is None else tag
         source = rp if chain_from is None else chain_from
         want, alpha = rp_op(source, now, self.cfg, op == OP_CUT, self.notes)
+        firings = 0
+        if chain_from is not None:
+            firings = ((now - chain_from.t_ref) % TICK_MOD) // self.cfg.timer
+            assert firings <= CHAIN_FIRINGS_MAX and min_distance(firings) <= distance <= \
+                CHAIN_DISTANCE_MAX, f"no chain at {firings} firings and distance {distance}"
         self.dut.i_valid.value = 1
         self.dut.i_op.value = op
         self.dut.i_chain.value = int(chain_from is not None)
+        self.dut.i_chain_distance.value = distance
+        self.dut.i_chain_firings.value = firings
         self.dut.i_rp.value = pack_rp(rp)
         self.dut.i_now.value = now % TICK_MOD
         self.dut.i_tag.value = tag
         self.issued((want, alpha, tag, rp, now % TICK_MOD, op))
+        self.last_alpha = alpha
         return want
 
     async def idle(self):
@@ -363,49 +382,126 @@ async def test_reset_mid_traffic(dut):
     bench.assert_clean(600)
 
 
+def link_notes(pred, pred_alpha, firings, cfg):
+    """Cover bins of one chain link from the cut it follows: firings, phases, cap and clamp."""
+    notes = {f"link_k={firings}"}
+    if firings:
+        notes.add("link_additive" if firings > cfg.stage_f else "link_fast")
+    steps = [cfg.rate_ai * max(0, step - cfg.stage_f) for step in range(1, firings + 1)]
+    if any(pred.rt + step > cfg.rate_max for step in steps):
+        notes.add("link_cap")
+    if pred.rt - ((pred.rt * pred_alpha) >> 11) < cfg.rate_min:
+        notes.add("link_after_clamp")
+    return notes
+
+
+def chain_stamp(rng, pred, firings, cfg):
+    return (pred.t_ref + firings * cfg.timer + rng.randint(0, cfg.timer - 1)) % TICK_MOD
+
+
 @cocotb.test()
 async def test_chained_cuts(dut):
-    """Cuts that chain two cycles behind a cut of their QP, less than TIMER after it, match the
-    model applied to the earlier cut's result, whatever context the array read gives them. Other
-    ops issue in the cycles between, and chains run up to eight cuts long."""
+    """Chains of cuts across up to eight firings at every distance the link allows, several
+    chains overlapping and other ops between them. Each chained cut must match the model applied
+    to the result of the cut before it, whatever context the array read gives it."""
     bench = CutBench(dut, 12)
-    await bench.start_with(random_cfg(bench.rng))
-    chained = 0
-    for _ in range(12):
-        cfg = random_cfg(bench.rng, timer=bench.rng.choice([1, 2, 64, bench.rng.randint(1, 65535)]))
+    rng = bench.rng
+    await bench.start_with(random_cfg(rng))
+    links = Counter()
+    for _ in range(16):
+        timer = rng.choice([1, 2, 3, 64, rng.randint(1, 7000), 32768])
+        cfg = random_cfg(rng, timer=timer,
+                         stage_f=rng.choice([0, 1, 2, 3, 5, 8, rng.randint(0, 10), 1023]),
+                         rate_ai=rng.choice([1, 0x400, rng.randint(0, 3000),
+                                             rng.randint(0, RATE_MAX_VALUE)]))
         await bench.configure(cfg)
-        # Two interleaved streams: even cycles carry the chains, odd cycles other ops
-        link = None
-        for cycle in range(400):
+        allowed = [k for k in range(CHAIN_FIRINGS_MAX + 1) if (k + 1) * timer <= TICK_MOD]
+        chains = []
+        for cycle in range(500):
             await FallingEdge(dut.i_clk)
-            if cycle % 2:
-                if bench.rng.random() < 0.6:
-                    rp = random_ctx(bench.rng, cfg)
-                    await bench.issue(rp, rp.t_ref + random_age(bench.rng, cfg), random_op(bench.rng))
-                else:
-                    await bench.idle()
-                continue
-            if link is not None and bench.rng.random() < 0.85:
-                previous, stamp, length = link
-                now = (stamp + bench.rng.choice([0, cfg.timer - 1, bench.rng.randint(0, cfg.timer - 1)])) % TICK_MOD
-                stale = random_ctx(bench.rng, cfg)
-                result = await bench.issue(stale, now, OP_CUT, chain_from=previous)
-                chained += 1
-                link = (result, now, length + 1) if length < 7 else None
-            elif bench.rng.random() < 0.8:
-                rp = random_ctx(bench.rng, cfg)
-                now = rp.t_ref + random_age(bench.rng, cfg)
-                result = await bench.issue(rp, now, OP_CUT)
-                link = (result, now % TICK_MOD, 0)
+            chains = [chain for chain in chains if cycle - chain[0] <= CHAIN_DISTANCE_MAX]
+            ready = [chain for chain in chains if cycle - chain[0] >= 2]
+            if ready and rng.random() < 0.7:
+                chain = rng.choice(ready)
+                issued, pred, pred_alpha, length = chain
+                distance = cycle - issued
+                firings = rng.choice([k for k in allowed if min_distance(k) <= distance])
+                bench.notes.update(link_notes(pred, pred_alpha, firings, cfg))
+                now = chain_stamp(rng, pred, firings, cfg)
+                result = await bench.issue(random_ctx(rng, cfg), now, OP_CUT, chain_from=pred,
+                                           distance=distance)
+                links[(firings, distance)] += 1
+                chains.remove(chain)
+                if length < 12:
+                    chains.append((cycle, result, bench.last_alpha, length + 1))
+            elif rng.random() < 0.5 and len(chains) < 4:
+                rp = random_ctx(rng, cfg)
+                result = await bench.issue(rp, rp.t_ref + random_age(rng, cfg), OP_CUT)
+                chains.append((cycle, result, bench.last_alpha, 0))
+            elif rng.random() < 0.5:
+                rp = random_ctx(rng, cfg)
+                await bench.issue(rp, rp.t_ref + random_age(rng, cfg), random_op(rng))
             else:
                 await bench.idle()
-                link = None
         await FallingEdge(dut.i_clk)
         await bench.idle()
         await bench.drain()
-    dut._log.info("%d chained cuts", chained)
-    assert chained > 1500, f"only {chained} chained cuts"
-    bench.assert_clean(12 * 300)
+    dut._log.info("%d chained cuts, fewest at one firing count and distance %d",
+                  sum(links.values()), min(links.values()))
+    for firings in range(CHAIN_FIRINGS_MAX + 1):
+        for distance in range(min_distance(firings), CHAIN_DISTANCE_MAX + 1):
+            assert links[(firings, distance)] >= 5, \
+                f"{links[(firings, distance)]} links at k = {firings}, distance {distance}"
+    bench.assert_clean(16 * 400)
+    bench.assert_covered("link_fast", "link_additive", "link_cap", "link_after_clamp",
+                         *[f"link_k={k}" for k in range(CHAIN_FIRINGS_MAX + 1)])
+
+
+@cocotb.test()
+async def test_alpha_link_every_value(dut):
+    """Every gain, every alpha a cut starts from and every firing count up to eight: the chained
+    cut's alpha decay^k(upd(alpha)) and its own update, at the smallest distance and at random
+    larger ones, with pairs of cuts packed as tightly as their distances allow."""
+    bench = CutBench(dut, 13)
+    rng = bench.rng
+    await bench.start_with(random_cfg(rng, gain=0))
+    for gain in range(11):
+        cfg = random_cfg(rng, gain=gain, timer=rng.choice([1, 3, 100]))
+        await bench.configure(cfg)
+        pairs = [(alpha, firings) for alpha in range(1024)
+                 for firings in range(CHAIN_FIRINGS_MAX + 1)]
+        rng.shuffle(pairs)
+        schedule = {}
+        cursor = 0
+        for alpha, firings in pairs:
+            distance = min_distance(firings)
+            if rng.random() < 0.3:
+                distance = rng.randint(distance, CHAIN_DISTANCE_MAX)
+            start = cursor
+            while start in schedule or start + distance in schedule:
+                start += 1
+            schedule[start] = ("cut", alpha, firings)
+            schedule[start + distance] = ("chain", start)
+            while cursor in schedule:
+                cursor += 1
+        sources = {}
+        for cycle in range(max(schedule) + 1):
+            await FallingEdge(dut.i_clk)
+            action = schedule.get(cycle)
+            if action is None:
+                await bench.idle()
+            elif action[0] == "cut":
+                _, alpha, firings = action
+                rp = random_ctx(rng, cfg, alpha_cut=alpha, t_stage=0)
+                sources[cycle] = (await bench.issue(rp, rp.t_ref, OP_CUT), firings)
+            else:
+                pred, firings = sources.pop(action[1])
+                await bench.issue(random_ctx(rng, cfg), chain_stamp(rng, pred, firings, cfg),
+                                  OP_CUT, chain_from=pred, distance=cycle - action[1])
+        await FallingEdge(dut.i_clk)
+        await bench.idle()
+        await bench.drain()
+    bench.assert_clean(11 * 1024 * (CHAIN_FIRINGS_MAX + 1) * 2)
 
 
 # ---------------------------------------------------------------------------

@@ -17,7 +17,6 @@ run on. A row that survives is either equivalent, with the reason in
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 269 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 86d9cdc |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 146 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 258 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_set_thrash | 995c5e0 |
-| M016 | gv_cut_path | rtl/gv_cut_path.sv | 125 | `for (int slot = LOOKAHEAD - 1; slot >= 0; slot--) begin` | `for (int slot = LOOKAHEAD + 1; slot >= 0; slot--) begin` | data | unit/cache | equivalent (waived.txt) | c1c767a |
 | M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 50 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 995c5e0 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
@@ -311,7 +310,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_miss_table | M031, M037 | unit/ctx_miss | 3.5 to 3.9 min | no, time |
 | gv_ctx_miss | (M045 equivalent) | unit/ctx_miss | | no, time |
 | gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
-| gv_cut_path | M011, M043 (M016 equivalent) | unit/cache | 4.4 to 5.7 min | no, time |
+| gv_cut_path | M011, M043 | unit/cache | 4.4 to 5.7 min | no, time |
 | gv_lane_t | M153, M157 | unit/cache | 3.9 to 11.5 min | no, time |
 | gv_lane_t_light | M154 | unit/cache | 4.2 min | no, time |
 | gv_ctx_dispatch | M155 | unit/cache | 3.8 min | no, time |
