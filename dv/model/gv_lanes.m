@@ -44,10 +44,12 @@ const
   -- A cut may issue a cycle before a main slot RP write to its QPN and takes that word
   FORWARD_RP : true;
 
-  -- A cut may issue two cycles behind a cut of its QPN, past that cut's pending write, and
-  -- takes the result of that cut (the RTL adds that the stamps lie less than TIMER apart)
+  -- A cut may issue two or more cycles behind a cut of its QPN, past that cut's pending write,
+  -- and takes the result of that cut (the RTL bounds the firings between their stamps and the
+  -- distance by what its chain link computes)
   CHAIN_CUTS : true;
-  CHAIN_STAGE : 2;
+  CHAIN_FIRST : 2;
+  CHAIN_LAST : 3;
 
   -- A list stays open while a replay of its QPN is still on the way to dispatch. Set false
   -- to see a younger event hit and overtake that replay.
@@ -207,11 +209,29 @@ begin
   return exists a : array_t do a != NP & reads(kind, a) & pending(kind, a, q) endexists;
 end;
 
--- A chained cut follows the cut of its QPN issued CHAIN_STAGE cycles earlier
+-- The stage of the cut that a cut chains on, 0 if none: the youngest flight of its QPN in the
+-- cut pipe, when that is a cut between CHAIN_FIRST and CHAIN_LAST stages ahead
+function chain_stage(op : op_t) : 0..CUT_DIST;
+var found : 0..CUT_DIST;
+begin
+  found := 0;
+  if CHAIN_CUTS & op.kind = K_CUT then
+    for i := CUT_DIST to 1 by -1 do
+      if cut_pipe[i].valid & cut_pipe[i].q = op.q then
+        if i >= CHAIN_FIRST & i <= CHAIN_LAST & cut_pipe[i].kind = K_CUT then
+          found := i;
+        else
+          found := 0;
+        end;
+      end;
+    end;
+  end;
+  return found;
+end;
+
 function chained(op : op_t) : boolean;
 begin
-  return CHAIN_CUTS & op.kind = K_CUT & cut_pipe[CHAIN_STAGE].valid
-       & cut_pipe[CHAIN_STAGE].q = op.q & cut_pipe[CHAIN_STAGE].kind = K_CUT;
+  return chain_stage(op) != 0;
 end;
 
 -- The writes a chained cut still waits for: those of lane T
@@ -601,7 +621,7 @@ begin
         f.read[a] := main_pipe[RP_DIST - 1].read[a] + 1;
       end;
       if chained(op) & a = RP then
-        f.read[a] := cut_pipe[CHAIN_STAGE].read[a] + 1;
+        f.read[a] := cut_pipe[chain_stage(op)].read[a] + 1;
       end;
       assert f.read[a] = op.expect[a] "issue read misses an older write";
     else
