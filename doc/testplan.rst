@@ -1037,9 +1037,9 @@ trip an RTL assertion or hang.
        with ``o_cpl_ready`` high and the visits taken are logged, because the specification bounds
        neither with such a store. Completions must be taken in every 2,000 cycles
    * - ``ReviewCommandAfterRefusal``
-     - 64 QPs, ``HOLDOFF`` 0. Read, modify, destroy and create written 0, 8 and 20 cycles into a
-       burst of CNPs over four QPs in every cycle. Each must be done within 2,000 cycles of the
-       ``CMD`` write, and the receive port must have closed before some write
+     - 64 QPs, ``HOLDOFF`` 0. Read, modify, destroy and create written 40, 48 and 60 cycles into a
+       burst of CNPs of one QP in every cycle. Each must be done within 2,000 cycles of the ``CMD``
+       write, and the receive port must have closed before some write
 
 Cut queue cases
 ---------------

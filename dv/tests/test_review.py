@@ -541,10 +541,10 @@ class ReviewVisitsMissingSlowStore(GvTest):
 
 @pyuvm.test()
 class ReviewCommandAfterRefusal(GvTest):
-    """CMD written inside a burst of handled CNPs over four QPs in every cycle (HOLDOFF 0), which
-    fills the cut queue and closes the receive port. Each QP's CNPs are one tick apart with TIMER at
-    one tick, so no cut chains on the one before and the queue fills. Read, modify, create and
-    destroy must each end with CMD_STATUS.BUSY clear within 2,000 cycles of the write."""
+    """CMD written inside a burst of handled CNPs of one QP in every cycle (HOLDOFF 0), which fills
+    the cut queue and closes the receive port, because one QP's cuts issue two cycles apart at the
+    fastest. Read, modify, create and destroy must each end with CMD_STATUS.BUSY clear within 2,000
+    cycles of the write."""
 
     bound = 2000
 
@@ -559,10 +559,10 @@ class ReviewCommandAfterRefusal(GvTest):
         table = []
         steps = [(OP_READ, 10, {}), (OP_MODIFY, 10, {"set_rate": 1, "rate": 0x80000}), (OP_DESTROY, 10, {}),
                  (OP_CREATE, 10, {"tc": 2}), (OP_READ, 2, {}), (OP_MODIFY, 1, {"set_tc": 1, "tc": 5})]
-        for lead in (0, 8, 20):
+        for lead in (40, 48, 60):
             for op, qpn, fields in steps:
                 start = bench.cycle + 4
-                send_in_order(env, [(start + k, qpns[k % 4], 1) for k in range(lead + 60)])
+                send_in_order(env, [(start + k, qpns[0], 1) for k in range(lead + 60)])
                 while bench.cycle < start + lead:
                     await env.cycles(1)
                 await env.start_command(op, qpn, **fields)
