@@ -63,9 +63,10 @@ cycle. A CNP makes its hold-off decision on the same loop. A handled CNP writes 
 once, so the next CNP of that QP already sees the cut, and then joins the cut queue. The queue's issue
 window holds the oldest queued entry of up to four QPs, and later entries of a QP wait behind it in a
 backlog, so cuts of one QP never hold those of another. A window entry issues into the cut unit once
-every older lane T event of its QP has issued and no older write to the line is pending. A CNP less
-than ``TIMER`` after its QP's previous cut chains on that cut two cycles behind it and multiplies its
-result instead of waiting for its write. Only handled CNPs and commands touch the RP banks, so a flood of ignored CNPs cannot starve
+every older lane T event of its QP has issued and no older write to the line is pending. A CNP at
+most eight timer firings after its QP's previous cut chains on that cut two to six cycles behind it.
+It multiplies the rate and alpha that a short link derives from that cut's values instead of
+waiting for its write. Only handled CNPs and commands touch the RP banks, so a flood of ignored CNPs cannot starve
 lane T.
 
 Lane T has a main slot for completions and sweeper visits and a light slot for doorbells, fills and

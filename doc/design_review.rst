@@ -684,3 +684,77 @@ the revised cut path section and the specification alone.
      - low
      - Text only, on the cache page.
      - None, text only
+
+Review of the chain link
+------------------------
+
+The cut chain was revised so that a cut chains on its QP's previous cut across up to eight timer
+firings and two to six cycles behind it, through the chain link of ``gv_rp_cut``. The revised
+design was reviewed before its RTL against the requirements and the design text alone, with a small
+queue model of the issue rules for the figures. The arithmetic (the nested-floor form, the split at
+the clamp, the width of ``X``, both examples and the tick-to-cycle gap) was found correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 78
+     - A chain-first pick starves other entries. At ``TIMER`` 1,000 with a handled CNP in every
+       cycle over five QPs, a cut that waits for its predecessor's write is passed over by chained
+       followers from cycle 13 to 32 and lands 34 cycles after its CNP.
+     - high
+     - The pick takes the first ready entry in window order. Only an entry in its last chain cycle
+       (``since = 6``, one entry at most) goes ahead, from a flop.
+     - ``test_chain_flags`` (``dv/unit/cut_queue``), ``a_one_last`` in ``gv_cut_path``,
+       ``TargetRxShortTimer``, ``CutRunTwoCyclesApart``
+   * - 79
+     - Two handled CNPs of one QP in consecutive cycles lose an issue cycle, and with no idle
+       receive cycle the losses add up. A A B B A A B B at ``TIMER`` 1: the 18th cut lands 21
+       cycles after its CNP.
+     - high
+     - None. One QP's cuts are at least two cycles apart (multiply, then cut). Listed on the cache
+       page.
+     - ``CutBehindOtherQpCuts`` (fails), ``TargetRxShortTimerAllCnps`` (fails)
+   * - 80
+     - The listed misses are requirement misses: a burst of one QP's handled CNPs in consecutive
+       cycles, a cut behind a completion that waits for a cut of the QP (about 28 cycles), and a
+       receive stream of handled CNPs only.
+     - high
+     - None in this revision. Each is stated with its figure as a known limitation.
+     - ``CutBehindOtherQpCuts``, ``TargetRxShortTimerMixed``, ``TargetRxShortTimerAllCnps`` (fail)
+   * - 81
+     - At ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower with nine or more firings waits for the
+       write, and with handled CNPs in nine cycles of ten over four QPs the backlog grows.
+     - medium
+     - None. A full catch-up on the predecessor's result needs its ``rc``, which exists only in its
+       cut stage. Listed on the cache page.
+     - ``TargetRxShortTimerMixed``, ``TargetRxShortTimerAllCnps`` (fail at ``TB_SHIFT`` 0)
+   * - 82
+     - ``k`` is wrong if the hold copy's ``t_cut`` holds the decide time of a late CNP instead of
+       its stamp.
+     - low
+     - Text. Lane F writes ``t_cut`` from the CNP's stamp tick, and the cache page says so.
+     - ``a_chain_firings`` in ``gv_cut_path``, the ``CutChain`` tests
+   * - 83
+     - Widths of the static registers: ``8 * RATE_AI`` needs 23 bits and ``RMAX`` less a step can be
+       negative, and ``9 * TIMER`` needs 20 bits.
+     - low
+     - 23-bit steps with a flag for a step that reaches ``RMAX``, and 20-bit multiples of ``TIMER``.
+     - ``test_chained_cuts`` (``RATE_AI`` up to ``2^20 - 1`` with ``STAGE_F`` 0), ``a_link_exact``
+   * - 84
+     - ``since`` of a follower released while the window is full, and of a CNP pushed in the cycle
+       its predecessor issues.
+     - low
+     - Text. Release is always the cycle after the issue, ``since`` counts in the backlog too, and a
+       push in the issue cycle becomes a follower.
+     - ``test_chain_flags``, ``test_random`` (``dv/unit/cut_queue``)
+   * - 85
+     - The latency budget's end points: the receive port and the grant, not lane F and the write.
+     - low
+     - Text. The intake adds no cycle, and the interface defines a cut as finished at its RP write.
+     - None, text only

@@ -508,11 +508,8 @@ A node is eligible from the later of two cycles: the first cycle whose count ``c
 event that scheduled it. A doorbell finishes 8 cycles and a completion 24 cycles after its own
 acceptance, or later while an earlier event of its QP is still in the block, but no later than 8 or
 24 cycles after the finish of that event. A CNP's cut finishes when its new rate is written, which on
-a hit is at most 20 cycles after the CNP's acceptance (see Targets), and a sweeper visit when its context is written. The block writes one QP's cuts at least two cycles
-apart, and at least nine apart when their stamps lie ``TIMER`` or more ticks apart or another event
-of the QP lies between them, so a cut can finish later than 20 cycles behind a faster run of handled
-CNPs of its QP. A completion
-right behind a cut of its QP, for example, can finish 44 cycles after the CNP's acceptance, because
+a hit is at most 20 cycles after the CNP's acceptance (see Targets), and a sweeper visit when its
+context is written. A completion right behind a cut of its QP, for example, can finish 44 cycles after the CNP's acceptance, because
 the block processes one QP's context updates one after another. When no other node competes and the outputs are ready, the grant is
 presented within 16 cycles after the node becomes eligible. A node due more than 2^20 cycles ahead
 waits in the wheel's last slot and is rescheduled, which adds no delay. ``o_cpl_ready`` and

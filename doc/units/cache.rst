@@ -244,9 +244,11 @@ their QP anywhere in the queue, so its four entries always belong to four differ
 other entry waits in the backlog in acceptance order, and each backlog entry carries a follower bit
 that says whether an older entry of its QP is still queued. A window entry may issue when every
 older lane T event of its QP has issued and no older write to its line is pending (see Chained cuts
-for the one exception). The first such entry in window order goes first, except that an entry that
-can chain in this cycle goes ahead of all others. Only the window entries have hazard checks, four
-slots fed from flops.
+for the one exception). The first such entry in window order goes first. Only an entry in its last
+cycle to chain goes ahead of it, and at most one entry can be in that cycle. Only the window entries
+have hazard checks, four slots fed from flops. The pick is one-hot, and the flags it uses besides
+the hazard checks come from flops, so the late ready bits pass only AND-OR levels on their way to
+the bank request.
 
 An entry also waits while the main slot operation issued two cycles earlier sits on the entry's bank.
 That operation booked its RP write for the cycle in which the cut would write, so the bank scheduler
@@ -262,25 +264,30 @@ its issue cycles in ``CacheCnpBehindCompletionEveryQp``, and with it almost none
      - Holds
    * - ``window_r``
      - Up to four leaders in the order they entered the window, each with its command flag, QPN,
-       tick, sequence number, line and ``near_cut`` bit
+       tick, sequence number, line, firing count ``k``, the cycles since its predecessor issued
+       (``since``), whether that predecessor is a cut, and the chain flags for this cycle
    * - ``backlog_r``
      - Up to 16 entries in acceptance order, with the same fields and ``follower``
-   * - ``issued_valid_r``, ``issued_line_r``
-     - Valid and line of the entry issued in the previous cycle, for the follower release
+   * - ``issued_valid_r``, ``issued_cut_r``, ``issued_line_r``
+     - Valid, kind and line of the entry issued in the previous cycle, for the follower release
 
 The queue changes in these steps in every cycle. A window has room when it holds fewer than four
 entries or one of them issues in this cycle.
 
 * Release. In the cycle after a window entry issues, the oldest backlog follower with the issued
-  line becomes a leader. Its bit is cleared even if it cannot move yet.
+  line becomes a leader. Its bit is cleared even if it cannot move yet, and its ``since`` starts
+  at one.
 * Move. When the window has room, the oldest backlog leader moves to the end of the window, and the
   backlog closes the gap. The follower released in this cycle counts as a leader.
 * Push. Lane F pushes in its decide stage. The new entry is a follower when its line matches a
   window or backlog entry (a queued entry pins its line, so the line stands for the QP). A leader
   goes straight into the window when the window has room and no backlog leader is waiting, again
   counting the one released in this cycle. Everything else goes to the end of the backlog. At most
-  one entry therefore enters the window in a cycle.
+  one entry therefore enters the window in a cycle. A leader whose line is in the cut pipe's
+  stages 1 to 5 takes the youngest such stage as its ``since``.
 * Issue. The issued entry leaves the window, and the entries behind it close up.
+* Count. Every entry's ``since`` grows by one, up to 7, and its chain flags are set for the next
+  cycle.
 
 A QP whose cuts pile up therefore holds one window entry, and up to three other QPs issue beside
 it. For example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and
@@ -319,50 +326,128 @@ reader. Commands never take this path, since they also wait for the main slot's 
 Chained cuts
 ~~~~~~~~~~~~
 
-A cut that follows a cut of its own QP may issue two cycles behind it, while the older cut's RP
-write is still pending, instead of waiting for that write. This works because a freshly cut context
-has ``t_stage = b_stage = byte_count = 0`` and ``t_ref`` equal to the tick of the cut's stamp. When
-the second stamp is less than ``TIMER`` ticks later, its catch-up applies no firing, the decayed
-alpha is ``alpha_cut`` itself, and the second cut only needs the multiply and cut stages run on the
-first cut's result.
+A cut that follows a cut of its own QP may issue two to six cycles behind it, while the older cut's
+RP write is still pending, instead of waiting for that write. It ignores its own RP read and takes
+its pre-cut ``rc`` and alpha from a short computation on the older cut's values in ``gv_cut_link``,
+the chain link, which replaces the catch-up between the two cuts. This works because a freshly cut
+context is simple. The older cut (the predecessor) leaves ``t_stage = b_stage = byte_count = 0``,
+``rt = P`` (the ``rc`` it cut from), ``rc = C = max(RMIN, P - drop)``, ``alpha_cut = upd(alpha)``
+and ``t_ref`` at the tick of its stamp.
 
-Lane F marks such a CNP in its decide stage. The hold copy's ``t_cut`` there is the tick of the
-QP's last handled CNP, so ``near = (now - t_cut) mod 2^16 < TIMER``, with ``now`` the tick of the
-CNP's stamp, is computed beside the hold-off test and stored with the entry. A window entry issues as a chained cut when all of these hold.
+Lane F counts the firings between the two stamps in its decide stage. The hold copy's ``t_cut``
+there is the stamp tick of the QP's last handled CNP, so with ``now`` the tick of the CNP's stamp,
+``k = floor(((now - t_cut) mod 2^16) / TIMER)``. Lane F compares the age with ``j * TIMER`` for
+``j = 1 .. 9``, kept in 20-bit registers, and stores ``k``, saturated at 9, with the entry. A window
+entry has its chain flag set, and issues as a chained cut, when all of these hold.
 
-* It is a CNP with ``near`` set.
-* The cut path issued a cut (not a command) of the same line exactly two cycles earlier. That cut is
-  the entry's predecessor, because every older entry of the QP has already issued and the one issued
-  a cycle earlier cannot be of the same line.
+* It is a CNP, and its predecessor (the last entry of its QP that issued) is a cut.
+* ``k <= 8``.
+* Its predecessor issued ``d`` cycles ago, with ``dmin(k) <= d <= 6`` (table below).
 * Every older lane T event of its QP has issued. Such an event between the two cuts could only issue
   after the first cut's write, so any completion, sweeper visit or doorbell of the QP between them
   stops the chain.
 
-For a chained cut ``gv_ctx_hazard`` ignores the pending writes of the cut pipe on its line. They can
-only be the first cut and, in a longer chain, older links of the same chain. The main and light
-slot checks stay, although they cannot match, because no lane T operation of the line can issue
-while a cut write of the line is pending.
+.. list-table:: Smallest chain distance
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Firings ``k``
+     - ``dmin(k)``
+     - Alpha decay steps done
+   * - 0, 1, 2
+     - 2
+     - up to 2
+   * - 3, 4
+     - 3
+     - up to 4
+   * - 5, 6
+     - 4
+     - up to 6
+   * - 7, 8
+     - 5
+     - up to 8
+
+The queue keeps ``d`` in every entry as ``since``. A follower is released in exactly the cycle
+after its predecessor's issue, so its ``since`` is right from then on, in the backlog as well as in
+the window. A CNP pushed in the cycle of its predecessor's issue still sees the predecessor in the
+window and becomes a follower. A leader pushed later finds its predecessor in the cut pipe. The
+chain flags for the next cycle are formed from these fields, so the flag that goes into the hazard
+check comes from a flop. The last chain cycle (``since = 6``) belongs to one entry at most, because
+one entry issued six cycles ago, and that entry goes first if it is ready.
+
+For a chained cut ``gv_ctx_hazard`` ignores the pending writes of the cut pipe on its line. Within
+six cycles of a cut of the line they can only be that cut and older links of the same chain,
+because a command or a lane T operation of the line waits for a cut write. The main and light slot
+checks stay, although they cannot match.
+
+The link works on the nested floors of the catch-up (see :doc:`rp`). Firing ``i`` of the follower
+(``i = 1 .. k``) sets ``t_stage = i`` and is fast recovery while ``i <= STAGE_F`` and additive above,
+since ``b_stage = 0``, so ``rt_i = min(RMAX, P + RATE_AI * max(0, i - STAGE_F))`` depends on ``P``
+alone, and
+
+    ``rc_f = floor((C + S) / 2^k)``, with ``S = sum over i of rt_i * 2^(i-1)``.
+
+Floor is monotone, so this is ``floor((P + S - drop) / 2^k)``, or ``floor((RMIN + S) / 2^k)`` when
+the predecessor's cut was clamped at ``RMIN``. ``X = P + S`` needs no ``drop``, so the link forms it
+beside the predecessor's multiply, as ``P * 2^k`` plus the rows ``(rt_i - P) * 2^(i-1)``, kept in
+carry-save form. Each ``rt_i - P`` is ``RMAX - P`` or the static step ``RATE_AI * max(0, i - STAGE_F)``,
+whichever is smaller. The steps are kept in 23-bit registers, with a flag for a step that reaches
+``RMAX`` and otherwise ``RMAX`` less the step, so the choice is one compare of ``P``. The cut stage
+then adds ``-drop``, or ``RMIN - P``, to the two carry-save words, shifts by ``k`` and selects.
+``X`` is below ``2^28`` because ``k <= 8``. The new alpha is ``decay^k(upd(alpha))``. The link
+forms ``upd(alpha)`` and the first decay step beside the predecessor's multiply, the second in its
+cut stage and two a cycle after that. Each later step also updates three times the alpha
+(``3a - 3(a >> J) - 3`` if a bit was shifted out), so the triple for the radix-4 rows needs no add
+of its own. Five link stages follow the pipe, one per predecessor, and the follower loads the one
+that matches its distance into an operand register the cycle before its multiply stage.
+
+.. list-table:: One chain link, cycles after the predecessor's issue ``I``
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Work
+   * - ``I``
+     - Predecessor issues
+   * - ``I + d``
+     - Follower issues, ``2 <= d <= 6``. Its ``k`` and ``d`` reach ``gv_rp_cut`` with its op a
+       cycle later, where they mark the predecessor for the link.
+   * - ``I + 7``
+     - Predecessor's multiply stage. The link's rows from ``P`` and ``k``, ``upd(alpha)`` and the
+       first decay step.
+   * - ``I + 8``
+     - Predecessor's cut stage and RP write. The link's ``rc_f`` and second decay step.
+   * - ``I + 9`` to ``I + 11``
+     - Two decay steps per cycle
+   * - ``I + d + 6``
+     - The follower's operand register loads ``rc_f``, alpha and triple
+   * - ``I + d + 8``
+     - Follower's cut stage and RP write
+
+For example, take ``STAGE_F = 1``, ``RATE_AI = 100``, ``RMAX = 5000``, ``RMIN = 100``, ``J = 4`` and
+a predecessor with ``P = 4000`` and alpha 512. Its drop is 1000, so ``C = 3000`` and
+``upd(512) = 544``. A follower three firings later has ``rt_i`` = 4000, 4100 and 4200, so
+``S = 4000 + 8200 + 16800 = 29000`` and ``rc_f = (33000 - 1000) >> 3 = 4000``, which is what the
+firings give one at a time (3500, 3800, 4000). Its alpha decays 544, 510, 478, 448, and its own cut
+gives ``rt = 4000``, ``rc = 3125`` and ``alpha_cut = 484``. With ``RMAX = 4150`` the third target is
+capped, ``S = 28800`` and ``rc_f = 3975``. ``k = 3`` needs ``d >= 3``.
 
 The chained cut still reads the RP bank and runs through ``gv_catchup``, which only supplies the new
-``t_ref`` (a cut restarts it at its stamp). ``gv_rp_cut`` keeps the last result of its cut stage in
-three registers: ``rc``, the new ``alpha_cut`` and three times that alpha for the radix-4 rows. The
-first cut's cut stage is at issue + 8, and the chained cut's multiply stage at its own issue + 7,
-which is one cycle later, so the multiply takes ``rc``, alpha and the triple from these registers
-instead of the catch-up output and the alpha tables. The only addition to the multiply path is a
-2-to-1 select in front of the rows, and the triple is added in the cut stage from a flop. The chain
-flag rides with the tag through the catch-up.
+``t_ref`` (a cut restarts it at its stamp). The only addition to the multiply path is the 2-to-1
+select in front of the rows. Any other cut or command waits for the write as before, and a command
+never chains. A cut behind a completion, sweep or command of its QP still waits for that
+operation's RP write, less the one cycle of main slot forwarding. A cut with nine or more firings
+after its predecessor, or one held back for more than six cycles, issues in the cycle after the
+predecessor's write, nine cycles behind it.
 
-Any other cut or command waits for the write as before, and a command never chains. A cut behind a
-completion, sweep or command of its QP still waits for that operation's RP write, less the one cycle
-of main slot forwarding, and a cut whose stamp lies ``TIMER`` or more ticks after its predecessor's
-issues in the cycle after the predecessor's write, nine cycles behind it.
-
-Each unit synthesized alone with ``make synth SYNTH_TOP=<module>``, ``gv_cut_path`` with
-``CUT_DEPTH`` 16 and ``gv_ctx_hazard`` with the cache's parameters, gives the figures below before and
-after the leader window and chaining. Most of the growth of the cut path is the four window entries
-beside the 16 backlog entries, which now keep only the fields that issue and the order checks need.
-The hazard checks grow by the four extra cut views that every lane T slot compares, and their worst
-path, from the light slot's views to ``o_light_ok``, is 18 ps longer.
+Each unit synthesized alone with ``make synth SYNTH_TOP=<module>`` at the large build's defaults
+gives the figures below, before and after the chain link. The cut path grows by the firing count,
+distance and chain flags of its 20 entries, and its worst slack improves because the pick is
+one-hot. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
+sum of ``X``, the two 28-bit adds of the cut stage, eight decay steps with their triples, five link
+stages and the static steps. The link's latest path is its first decay step in the multiply stage.
+Timing in the block depends on more than these units, and the full build was not synthesized for
+this change.
 
 .. list-table:: Cells without macros and worst slack at the slow corner, 1,667 ps
    :header-rows: 1
@@ -374,20 +459,15 @@ path, from the light slot's views to ``o_light_ok``, is 18 ps longer.
      - Cells after
      - Slack after (ps)
    * - ``gv_cut_path`` with ``gv_cut_queue``
-     - 10,207
-     - 209
      - 13,106
      - 188
-   * - ``gv_ctx_hazard``
-     - 30,697
-     - -88
-     - 32,523
-     - -106
-   * - ``gv_rp_cut`` with its catch-up and alpha tables
-     - 13,435
-     - 33
+     - 14,316
+     - 240
+   * - ``gv_rp_cut`` with its catch-up, alpha tables and link
      - 14,346
      - 80
+     - 24,163
+     - 42
 
 Latency bounds
 ~~~~~~~~~~~~~~
@@ -444,28 +524,40 @@ main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 Queued cuts of other QPs add nothing to these figures while the window has room, which it always
 has while at most three other QPs have cuts queued, however many cuts each of them has. When four
 other QPs hold the window, a new leader waits until one of them issues and every older backlog
-leader has moved in, released followers included. Four QPs with chains of near CNPs issue one cut per
-cycle between them, so a leader behind n older backlog leaders enters the window about n cycles
-late. When the four wait for completions of their own instead, each issues no later than the busy
-line figure allows for its own CNP.
+leader has moved in, released followers included. Since the pick takes the first ready entry in
+window order, a ready entry waits only for the entries ahead of it, three at most, plus an entry in
+its last chain cycle. When the four wait for completions of their own instead, each issues no
+later than the busy line figure allows for its own CNP.
 
-A QP's own cuts chain two cycles apart. With near CNPs of one QP accepted in every cycle from cycle 0,
-cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, which is 12 + i cycles after its CNP, so the
-first nine cuts of such a burst meet the bound and later ones do not. A follower that chains lands
-two cycles after its predecessor, so its bound is its predecessor's latency plus two, less the
-cycles between the two CNPs. Any design in which one cut must see the previous cut's result falls
-behind a flood of one QP's handled CNPs that arrive faster than its cut recurrence. We therefore
-miss the bound for one QP's handled CNPs arriving faster than one every two cycles, and for CNPs of
-one QP whose stamps lie ``TIMER`` or more ticks apart, which chain nowhere and follow each other every
-nine cycles. ``HOLDOFF`` spaces one QP's handled CNPs by at least its own length only within one tick,
-so a small ``HOLDOFF`` does not prevent either case.
+A QP's own cuts chain, so they no longer wait nine cycles for each other. Stamps and cycles are tied
+by ``tick = c >> TB_SHIFT``, so a follower whose stamp lies ``k >= 1`` firings after its
+predecessor's was accepted at least ``(k * TIMER - 1) * 2^TB_SHIFT + 1 >= k`` cycles later. For
+``k >= 2`` that is at least ``dmin(k)``, so a follower that issues as soon as its distance allows
+lands no later after its own CNP than its predecessor did after its own. The same holds for
+``k = 0`` or 1 when the two CNPs lie two or more cycles apart, and for ``k >= 9``, where the
+follower was accepted at least nine cycles after its predecessor and issues nine cycles after it.
+Along a chain every cut therefore meets the bound of the first one, 12 cycles on an idle line and
+18 behind a completion. With CNPs of one QP every second cycle at ``TIMER`` 1 and ``TB_SHIFT`` 0
+(``k = 2``), cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, 12 cycles after its CNP,
+however long the run.
 
-A cut of QP q behind a completion of q that itself waits for an older cut of q is the third case that
-misses. The completion issues after the first cut's write and the second cut after the completion's
-RP write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
+Four cases still miss the bound or the receive target, and they are listed under Known
+limitations. Handled CNPs of one QP in consecutive cycles lose an issue cycle per pair, because one
+QP's cuts are at least two cycles apart (multiply, then cut). In a burst of one QP cut i lands
+12 + i cycles after its CNP, so the tenth misses, and with no idle receive cycle the lost cycles add
+up even without long bursts. ``HOLDOFF`` spaces one QP's handled CNPs by at least its own length only
+within one tick, so a small ``HOLDOFF`` does not prevent this. A receive stream of handled CNPs only
+(or nearly only) needs one cut per cycle, and every cycle in which no window entry can issue adds
+an entry to the queue for good, until the backlog fills and the receive credit closes. At ``TIMER``
+1 and ``TB_SHIFT`` 0 a follower queued behind its predecessor with nine or more firings waits for
+the write, which lowers the cut path's rate, so when handled CNPs fill most receive cycles the
+backlog can grow as well.
+
+A cut of QP q behind a completion of q that itself waits for an older cut of q is the fourth case.
+The completion issues after the first cut's write and the second cut after the completion's RP
+write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
 first cut's result and the second cut needs the completion's, and the specification's own example
 of a completion right behind a cut finishing 44 cycles after the CNP shows the same serialisation.
-The measured figures are listed under Known limitations.
 
 A command is stamped in the cycle lane F takes it, so it must not share that cycle with a receive
 event. ``o_rx_hold`` rises with the command's valid and closes the receive credit a cycle later,
@@ -971,7 +1063,7 @@ The results do not show which slot got a bank port first, so ``dv/unit/bank_sche
 checks every grant and every write-due bit, with requests shaped like the three slots' and with any
 bank and offset, and with all three slots asking for one bank in the first cycle after a reset.
 
-.. list-table:: Measured in ``test_resident_throughput`` (64 resident QPs, 2,000 cycles)
+.. list-table:: Measured in ``test_resident_throughput`` (64 resident QPs, 2,000 cycles, the share set by ``CACHE_CNP_SHARE``)
    :header-rows: 1
    :widths: 30 35 35
 
@@ -979,33 +1071,36 @@ bank and offset, and with all three slots asking for one bank in the first cycle
      - Completions taken
      - Cycles with a receive event refused
    * - 0 %
-     - 1,872
+     - 1,990
      - 0
    * - 2 %
-     - 1,836
+     - 1,982
      - 0
    * - 5 %
-     - 1,773
+     - 1,978
      - 0
    * - 20 %
-     - 1,427
-     - 66
+     - 1,945
+     - 0
 
 Known limitations
 -----------------
 
-* Under a CNP storm (a fifth of receive events handled as cuts) receive events are refused for a
-  few percent of cycles, and the main slot loses about a quarter of its rate, because every cut
-  holds its line for eight cycles against that QP's completions.
 * A receive event counts as a CNP for the cut queue credit, so a CE mark is refused while the cut
   backlog is nearly full.
-* Cuts of one QP chain two cycles apart only when their stamps lie less than ``TIMER`` ticks apart
-  and no lane T event of the QP lies between them. Otherwise each waits for the write of the one
-  before, nine cycles behind it, and behind a completion that itself waits for a cut of the QP the
-  new rate lands about 28 cycles after the CNP. A flood of one QP's handled CNPs faster than one
-  every two cycles also misses the 20-cycle bound, from the tenth cut of a burst in every cycle on.
-  After 16 such CNPs, a doorbell of the QP is granted one cycle past the bound of the specification
-  (``CutBehindOtherQpCuts``).
+* One QP's cuts follow each other two cycles apart at the fastest, so two handled CNPs of one QP in
+  consecutive cycles cost an issue cycle. A burst of such CNPs misses the 20-cycle bound from its
+  tenth cut on, and after 16 of them a doorbell of the QP is granted one cycle past the bound of the
+  specification (``CutBehindOtherQpCuts``). A cut behind a completion that itself waits for a cut of
+  the QP lands about 28 cycles after its CNP.
+* The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
+  completions of a QP between its cuts, can fill the backlog and close the receive credit. At
+  ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor still
+  waits for the write, which makes this worse. Over four QPs with a receive event in every cycle,
+  ``o_rx_ready`` is low in 2,475 of 20,000 cycles there when every event is a handled CNP, and in
+  891 with half CNPs among completions and doorbells of the same QPs, and in 13 to 111 at the other
+  settings of ``TargetRxShortTimerAllCnps`` and ``TargetRxShortTimerMixed``. With half CNPs and no
+  lane T traffic (``TargetRxShortTimer``) it is never low.
 * The completion credit keeps about three events of room in front of the four-entry main window,
   where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
   port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and

@@ -21,6 +21,9 @@ equal applying them one at a time, bit for bit. Four modules do this work.
      - ``CUT_PATH_LAT`` = 7
      - Lane F plug-in for CNPs and commands. It catches up, looks up the current alpha, and for a
        ``CUT`` applies the cut and the alpha update.
+   * - ``gv_cut_link``
+     - 2 to 6
+     - Inside ``gv_rp_cut``. The pre-cut ``rc`` and alpha of a chained cut from the cut it follows.
    * - ``gv_alpha_decay``
      - 6
      - Tables that give ``decay^t(alpha)`` for the current gain ``J`` in two dependent reads.
@@ -475,6 +478,30 @@ Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut 
 From the receive handshake to the written-back rate a cut takes at most 14 cycles on an idle line
 and 20 on a busy one. The cut path section of :doc:`cache` breaks these figures down.
 
+Chained cuts
+~~~~~~~~~~~~
+
+A chained cut follows a cut of its QP by ``d`` cycles (2 to 6) with ``k`` timer firings (0 to 8)
+between their stamps, and the cut path gives both with the op (``i_chain_distance``,
+``i_chain_firings``). Its own catch-up runs on a stale read and only supplies ``t_ref``. The multiply
+takes ``rc``, alpha and the triple from an operand register instead, which ``gv_cut_link`` loads
+from the predecessor's values. The follower marks the op that entered ``d`` cycles before it, and
+the mark reaches the predecessor's multiply stage through a short shift register, or directly for
+``d = 6``, when the follower enters in that very cycle.
+
+The link forms ``X = P * 2^k + sum of (rt_i - P) * 2^(i-1)`` in the predecessor's multiply stage,
+where ``P`` is the predecessor's pre-cut ``rc`` and ``rt_i - P`` is the smaller of ``RMAX - P`` and
+the static step ``RATE_AI * max(0, i - STAGE_F)``. It keeps ``X`` as two carry-save words. In the
+cut stage it takes ``(X - drop) >> k``, or ``(X - P + RMIN) >> k`` when the cut is clamped at
+``RMIN``, which equals ``k`` firings one at a time on the cut result by the nested floors above.
+The alpha starts as ``upd(alpha)`` with one decay step in the multiply stage, takes one more in the
+cut stage and two a cycle after that. From the cut stage on every step is also applied to three
+times the alpha, so the triple for the radix-4 rows needs no add after the last step. The cache page gives the derivation, the distance rule ``dmin(k)`` and an example.
+
+The long adds of the link use a prefix adder. A ripple carry over the 28 bits of ``X`` would not fit
+in the cut stage, and the steps, ``RMAX`` less each step, ``RATE_MIN``, ``RATE_MAX`` and the gain
+are kept in registers one cycle behind ``i_cfg``, like the catch-up's static copies.
+
 The byte step
 -------------
 
@@ -502,7 +529,12 @@ Assertions
        reciprocal.
    * - ``gv_rp_cut``
      - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, both copies of
-       the new ``t_stage`` agree, and the drop equals the plain product shifted.
+       the new ``t_stage`` agree, and the drop equals the plain product shifted. A chained cut is a
+       cut within its distance window, multiplies an operand loaded for it, and its link started
+       from a cut in the multiply stage.
+   * - ``gv_cut_link``
+     - Every operand it loads equals ``k`` firings and decay steps applied one at a time to the
+       predecessor's result (``a_link_exact``), and the distance is 2 to 6.
    * - ``gv_alpha_decay``
      - Every node joins exactly one path, ladder and jump writes stay inside their tables, the
        ladders fill exactly ``2 * (decay(1023) + 1)`` entries, and no query arrives while busy.
@@ -548,6 +580,13 @@ closed form above. ``make regress`` in that folder runs everything below.
        ``t_stage`` saturation, ``TIMER`` 1 and 65,535, ``k`` up to 65,535, alpha decaying to 0, the
        ``RMIN`` clamp, gap fixed points, 2,500 alpha queries for every gain, rebuilds during a
        build, reset with ops in flight, and 30 random configurations
+   * - ``test_chained_cuts``
+     - 16 configurations with up to four chains overlapping and other ops between, every firing
+       count from 0 to 8 at every distance it allows, with the cap, the clamp and both phases,
+       against the model applied to the previous cut's result
+   * - ``test_alpha_link_every_value``
+     - Every gain, every alpha a cut starts from and every firing count up to 8 (101,376 chained
+       cuts), at the smallest distance and at random larger ones
 
 Each directed test also checks that the model saw the cases it targets (phases and their
 crossings, cap position, saturation, clamp and wrap, a capped byte count and a byte firing at
@@ -571,11 +610,12 @@ reciprocal multiply of stage 2, with its addend and the extraction shift by ``l`
 The catch-up is exact only for contexts that satisfy ``RMIN <= rc <= rt <= RMAX``, which the block
 keeps at all times.
 
-Lane F's ``gv_rp_cut`` takes 13,776 cells plus the table macros (9,374 in its catch-up, whose
-tag carries only the op, 2,727 in the alpha tables and 1,675 in the cut) with 33 ps to spare, on
-the stage 5 sum of its catch-up. The tables map to 16 one-port macros (512 x 8) and 8
-register-file tiles. Its catch-up still carries ``b_stage`` and ``byte_count``, which only a
-``CATCHUP`` op needs.
+Lane F's ``gv_rp_cut`` (``make synth SYNTH_TOP=gv_rp_cut``) takes 24,163 cells plus the table
+macros, 9,400 in its catch-up, 2,461 in the alpha tables, 10,221 in the chain link and the rest in
+the cut, and meets the clock with 42 ps to spare, on the link's first decay step in the multiply
+stage. Before the link it took 14,346 cells with 80 ps to spare. The tables map to 16 one-port
+macros (512 x 8) and 8 register-file tiles. Its catch-up still carries ``b_stage`` and
+``byte_count``, which only a ``CATCHUP`` op needs.
 
 The byte step takes 1,714 cells, 317 of them flops, mostly the seven adders and compares of one
 byte firing and the three copies of the fields it passes on unchanged.

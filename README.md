@@ -122,7 +122,7 @@ port's output splits evenly between the senders even when the queue grows withou
 
 The Murphi models pass (`make model`, last run on a machine loaded by other simulations): the
 cache model explores 324,094 states in 127 s, the lanes model (dispatch with its credits, the
-cut's forward of the main slot's RP word and chained cuts) 507,761 in 11 s (run alone) and the order-hold model 17,580 states in
+cut's forward of the main slot's RP word and chained cuts) 507,757 in 12 s (run alone) and the order-hold model 17,580 states in
 2 s. The lanes model was cut from four events to three and the cache model from five to four to stay
 under the 300 s limit. Neither models the light slot's issue window.
 
@@ -190,13 +190,19 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   finds it takes the read port only after 30 refused cycles, which can cost one grant in 32 while
   such a walk runs. A walk started by a push alone gets no such share. The bounded proofs in
   `dv/formal/wheel` tie `i_xoff` low, so the walk is covered by the cocotb tests only.
-- One QP's cuts land at least two cycles apart (chained cuts), and at least nine apart when their
-  stamps lie `TIMER` or more ticks apart or another event of the QP lies between them. A run of
-  handled CNPs of one QP faster than that therefore misses the 20-cycle target: after 16 CNPs of
-  one QP in consecutive cycles at `HOLDOFF` 0 its doorbell is granted 1 cycle past the bound, the
-  16th cut landing about 27 cycles after its CNP (`CutBehindOtherQpCuts`, fails). A cut behind a
-  completion that itself waits for a cut of the QP lands about 28 cycles after its CNP. Cuts of
-  other QPs no longer delay a CNP, and no receive cycle is refused in the cut tests.
+- One QP's cuts chain on each other across up to eight timer firings, two cycles apart at the
+  fastest, so two handled CNPs of one QP in consecutive cycles cost an issue cycle. A burst of one
+  QP's handled CNPs in consecutive cycles misses the 20-cycle target from its tenth cut: after 16
+  such CNPs at `HOLDOFF` 0 its doorbell is granted 1 cycle past the bound (`CutBehindOtherQpCuts`,
+  fails). A cut behind a completion that itself waits for a cut of the QP lands about 28 cycles
+  after its CNP. A receive stream of handled CNPs only, or one with completions of the QP between
+  its cuts, can outrun the cut path's one cut per cycle, and at `TIMER` 1 with `TB_SHIFT` 0 a
+  follower nine or more firings behind its predecessor still waits for the write, so the receive
+  credit then closes (`TargetRxShortTimerAllCnps` and `TargetRxShortTimerMixed`, `make test`: low in
+  2,475 and 891 of 20,000 cycles at `TB_SHIFT` 0 and `TIMER` 1, and in 13 to 111 at the other
+  settings). Half-CNP random
+  receive traffic over four QPs is never refused at any of the tested `TIMER` and `TB_SHIFT`
+  settings (`TargetRxShortTimer`).
 - A posted NP update (a fill's or a sweeper visit's) that has waited 32 cycles for its NP bank
   closes `o_rx_ready` for one cycle, and it lands within 48 cycles. With every context resident this
   needs at least 31 NP-writing receive events in 32 cycles, so random receive traffic does not meet
