@@ -95,6 +95,7 @@ module gv_cut_path
   typedef struct packed {
     logic      cmd;
     logic      chain;
+    logic      take_result;
     distance_t distance;
     firings_t  firings;
     line_t     line;
@@ -111,15 +112,15 @@ module gv_cut_path
 
   // A CNP pushed while its predecessor is in the pipe counts from that issue.
   // The youngest entry of the line is its predecessor.
-  distance_t push_since;
+  since_t push_since;
   logic push_pred_cut;
 
   always_comb begin
-    push_since = distance_t'(SINCE_NONE);
+    push_since = since_t'(SINCE_NONE);
     push_pred_cut = 1'b0;
-    for (int stage = CHAIN_DISTANCE_MAX - 1; stage >= 1; stage--) begin
+    for (int stage = FORWARD_DISTANCE - 1; stage >= 1; stage--) begin
       if (pipe_valid_r[stage] && (pipe_r[stage].line == i_push_line)) begin
-        push_since = distance_t'(stage);
+        push_since = since_t'(stage);
         push_pred_cut = !pipe_r[stage].cmd;
       end
     end
@@ -134,7 +135,8 @@ module gv_cut_path
   line_t [LOOKAHEAD-1:0] window_line;
   logic [LOOKAHEAD-1:0] window_chain;
   logic [LOOKAHEAD-1:0] window_last;
-  distance_t [LOOKAHEAD-1:0] window_since;
+  since_t [LOOKAHEAD-1:0] window_since;
+  logic [LOOKAHEAD-1:0] window_take;
   firings_t [LOOKAHEAD-1:0] window_firings;
   logic pop;
   logic [PICK_W-1:0] pick;
@@ -161,6 +163,7 @@ module gv_cut_path
       .o_window_chain    (window_chain),
       .o_window_last     (window_last),
       .o_window_since    (window_since),
+      .o_window_take     (window_take),
       .o_window_firings  (window_firings),
       .i_pop             (pop),
       .i_pop_slot        (pick),
@@ -183,10 +186,12 @@ module gv_cut_path
   line_t head_line;
   logic head_cmd;
   logic head_chain;
-  distance_t head_since;
+  logic head_take;
+  since_t head_since;
   firings_t head_firings;
 
-  assign o_head_chain = window_chain;
+  // A cut in its predecessor's write cycle passes that write as well
+  assign o_head_chain = window_chain | window_take;
 
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
@@ -202,6 +207,7 @@ module gv_cut_path
     head_line = '0;
     head_cmd = 1'b0;
     head_chain = 1'b0;
+    head_take = 1'b0;
     head_since = '0;
     head_firings = '0;
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
@@ -212,6 +218,7 @@ module gv_cut_path
         head_line = head_line | window_line[slot];
         head_cmd = head_cmd | window_cmd[slot];
         head_chain = head_chain | window_chain[slot];
+        head_take = head_take | window_take[slot];
         head_since = head_since | window_since[slot];
         head_firings = head_firings | window_firings[slot];
       end
@@ -241,7 +248,7 @@ module gv_cut_path
   end
 
   assign pop = o_bank_req.valid && i_grant;
-  assign o_issue_chain = pop && head_chain;
+  assign o_issue_chain = pop && (head_chain || head_take);
   assign o_leave_valid = pop;
   assign o_leave_seq = head_seq;
   assign o_rp_re = pop;
@@ -260,7 +267,8 @@ module gv_cut_path
   always_ff @(posedge i_clk) begin
     pipe_r[1].cmd <= head_cmd;
     pipe_r[1].chain <= head_chain;
-    pipe_r[1].distance <= head_since;
+    pipe_r[1].take_result <= head_take;
+    pipe_r[1].distance <= distance_t'(head_since);
     pipe_r[1].firings <= head_firings;
     pipe_r[1].line <= head_line;
     pipe_r[1].now <= head_tick;
@@ -274,7 +282,20 @@ module gv_cut_path
   rp_ctx_t rp_read;
 
   assign forward = i_main_rp_we && (i_main_rp_wline == pipe_r[1].line);
-  assign rp_read = forward ? i_main_rp_wdata : i_rp_rdata;
+
+  // A cut issued in its predecessor's write cycle reads the array before that
+  // word lands, so it takes the predecessor's result from a register
+  rp_ctx_t cut_result_r;
+
+  always_ff @(posedge i_clk) begin
+    cut_result_r <= i_cut_rp;
+  end
+
+  always_comb begin
+    rp_read = i_rp_rdata;
+    if (forward) rp_read = i_main_rp_wdata;
+    if (pipe_r[1].take_result) rp_read = cut_result_r;
+  end
 
   assign o_cut_valid = pipe_valid_r[1];
   assign o_cut_op = pipe_r[1].cmd ? RP_OP_CATCHUP : RP_OP_CUT;
@@ -459,7 +480,7 @@ module gv_cut_path
   end
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, done.distance, done.firings};
+  assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, done.take_result, done.distance, done.firings};
 
 `ifndef SYNTHESIS
   // Fixed latency of the plug-in
@@ -509,8 +530,9 @@ module gv_cut_path
   logic [19:0] firings_low;
   logic [19:0] firings_high;
   always_comb begin
-    chain_found = (head_since >= distance_t'(2)) && (head_since <= distance_t'(CHAIN_DISTANCE_MAX));
-    for (int stage = 1; stage <= CHAIN_DISTANCE_MAX; stage++) begin
+    chain_found = head_take ? (head_since == since_t'(FORWARD_DISTANCE))
+        : (head_since >= since_t'(2)) && (head_since <= since_t'(CHAIN_DISTANCE_MAX));
+    for (int stage = 1; stage <= FORWARD_DISTANCE; stage++) begin
       if (stage < int'(head_since) && pipe_valid_r[stage] && (pipe_r[stage].line == head_line)) begin
         chain_found = 1'b0;
       end
@@ -535,12 +557,19 @@ module gv_cut_path
   else $error("cut of line %0h chained on an entry that is not its predecessor", head_line);
 
   a_chain_firings :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_chain |-> chain_firings_match)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && head_chain |-> chain_firings_match)
   else $error("cut of line %0h chained with a firing count its stamps do not give", head_line);
 
   a_chain_adjacent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_issue_chain |-> !(pipe_valid_r[1] && (pipe_r[1].line == head_line)));
+
+  a_one_chain_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(window_chain & window_take)));
+
+  a_result_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe_valid_r[1] && pipe_r[1].take_result |-> !forward && !pipe_r[1].cmd);
 
   a_chain_not_forwarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

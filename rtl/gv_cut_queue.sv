@@ -20,13 +20,13 @@ module gv_cut_queue
     input logic i_rst_n,
 
     // From lane F
-    input  logic                   i_push,
-    input  fev_t                   i_push_ev,
-    input  line_t                  i_push_line,
-    input  firings_t               i_push_firings,
-    input  distance_t              i_push_since,
-    input  logic                   i_push_pred_cut,
-    output logic      [FREE_W-1:0] o_free,
+    input  logic                  i_push,
+    input  fev_t                  i_push_ev,
+    input  line_t                 i_push_line,
+    input  firings_t              i_push_firings,
+    input  since_t                i_push_since,
+    input  logic                  i_push_pred_cut,
+    output logic     [FREE_W-1:0] o_free,
 
     // Window
     output logic [LOOKAHEAD-1:0] o_window_valid,
@@ -37,7 +37,8 @@ module gv_cut_queue
     output line_t [LOOKAHEAD-1:0] o_window_line,
     output logic [LOOKAHEAD-1:0] o_window_chain,
     output logic [LOOKAHEAD-1:0] o_window_last,
-    output distance_t [LOOKAHEAD-1:0] o_window_since,
+    output since_t [LOOKAHEAD-1:0] o_window_since,
+    output logic [LOOKAHEAD-1:0] o_window_take,
     output firings_t [LOOKAHEAD-1:0] o_window_firings,
     input logic i_pop,
     input logic [PICK_W-1:0] i_pop_slot,
@@ -50,30 +51,33 @@ module gv_cut_queue
   // A command's arguments and full stamp wait in gv_cut_path, so an entry
   // keeps only what issue and the order checks need
   typedef struct packed {
-    logic      valid;
-    logic      follower;
-    logic      cmd;
-    qpn_t      qpn;
-    tick_t     tick;
-    seq_t      seq;
-    line_t     line;
-    firings_t  firings;
-    distance_t since;
-    logic      pred_cut;
-    logic      chain;
-    logic      last;
+    logic     valid;
+    logic     follower;
+    logic     cmd;
+    qpn_t     qpn;
+    tick_t    tick;
+    seq_t     seq;
+    line_t    line;
+    firings_t firings;
+    since_t   since;
+    logic     pred_cut;
+    logic     chain;
+    logic     last;
+    logic     take_result;
   } entry_t;
 
   // One cycle later: the distance to the predecessor grows, and with it the chain flags
   function automatic entry_t aged(entry_t entry);
     entry_t result;
     result = entry;
-    if (entry.since != distance_t'(SINCE_NONE)) result.since = entry.since + 1'b1;
+    if (entry.since != since_t'(SINCE_NONE)) result.since = entry.since + 1'b1;
     result.chain = entry.valid && !entry.cmd && entry.pred_cut
         && (entry.firings <= firings_t'(CHAIN_FIRINGS_MAX))
-        && (result.since >= chain_distance_min(entry.firings)) &&
-        (result.since <= distance_t'(CHAIN_DISTANCE_MAX));
-    result.last = result.chain && (result.since == distance_t'(CHAIN_DISTANCE_MAX));
+        && (result.since >= since_t'(chain_distance_min(entry.firings))) &&
+        (result.since <= since_t'(CHAIN_DISTANCE_MAX));
+    result.last = result.chain && (result.since == since_t'(CHAIN_DISTANCE_MAX));
+    result.take_result = entry.valid && !entry.cmd && entry.pred_cut
+        && (result.since == since_t'(FORWARD_DISTANCE));
     return result;
   endfunction
 
@@ -167,7 +171,7 @@ module gv_cut_queue
     pushed.follower = push_match;
     pushed.cmd = is_command(i_push_ev.kind);
     pushed.firings = i_push_firings;
-    pushed.since = push_match ? distance_t'(SINCE_NONE) : i_push_since;
+    pushed.since = push_match ? since_t'(SINCE_NONE) : i_push_since;
     pushed.pred_cut = i_push_pred_cut && !push_match;
     pushed.qpn = i_push_ev.qpn;
     pushed.tick = i_push_ev.stamp.tick;
@@ -205,7 +209,7 @@ module gv_cut_queue
     for (int slot = 0; slot < CUT_DEPTH; slot++) begin
       if (release_sel[slot]) begin
         released[slot].follower = 1'b0;
-        released[slot].since = distance_t'(1);
+        released[slot].since = since_t'(1);
         released[slot].pred_cut = issued_cut_r;
       end
     end
@@ -257,6 +261,7 @@ module gv_cut_queue
       o_window_chain[slot] = window_r[slot].valid && window_r[slot].chain;
       o_window_last[slot] = window_r[slot].valid && window_r[slot].last;
       o_window_since[slot] = window_r[slot].since;
+      o_window_take[slot] = window_r[slot].valid && window_r[slot].take_result;
       o_window_firings[slot] = window_r[slot].firings;
     end
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin

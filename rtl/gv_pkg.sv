@@ -264,13 +264,16 @@ package gv_pkg;
   } rp_op_e;
 
   // Chained cuts: timer firings between a cut and its follower, saturating
-  // one past the most a chain link applies, and issue distance in cycles
+  // one past the most a chain link applies, and issue distance in cycles. A
+  // cut issued in its predecessor's write cycle takes that result instead.
   localparam int CHAIN_FIRINGS_MAX = 8;
   localparam int CHAIN_DISTANCE_MAX = 6;
-  localparam int SINCE_NONE = 7;
+  localparam int FORWARD_DISTANCE = CUT_PATH_LAT + 1;
+  localparam int SINCE_NONE = 15;
 
   typedef logic [3:0] firings_t;
   typedef logic [2:0] distance_t;
+  typedef logic [3:0] since_t;
 
   // Fewest cycles from a cut to a follower chained across this many firings,
   // set by the two alpha decay steps the link applies per cycle

@@ -744,6 +744,45 @@ async def test_back_to_back_cuts(dut):
 
 
 @cocotb.test()
+async def test_cut_chain_spacing(dut):
+    """TB_SHIFT 0, TIMER 1, HOLDOFF 0: runs of 16 CNPs of one QP every g cycles (g = 2 to 10), the
+    cycles between filled with CE marks of another QP, so that g timer firings lie between two cuts.
+    Every cut must be written 12 cycles after lane F takes its CNP, as on an idle line, except at
+    g = 7, where a follower that could issue seven cycles after its predecessor waits one more cycle
+    and is written 13 cycles after its CNP. The contexts must match the model."""
+    tb = await setup(dut, Config(tb_shift=0, timer=1, holdoff=0, stage_f=1, rate_ai=0x2000,
+                                 rate_min=0x10, np_interval=0), seed=18)
+    qpn, other = 0x21, 0x22
+    for number in (qpn, other):
+        await tb.command(FEV_CREATE, number, tc=1)
+    await tb.cycles(20)
+    cut_path = dut.u_cache.u_cut_path
+    latencies = {}
+    for gap in (2, 3, 4, 5, 6, 7, 8, 9, 10):
+        for _ in range(16):
+            tb.rx_queue.append((FEV_CNP, qpn))
+            tb.rx_queue.extend([(FEV_CE, other)] * (gap - 1))
+        first = len(tb.events)
+        writes = []
+        for _ in range(16 * gap + 40):
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(cut_path.o_rp_we.value) and not int(cut_path.o_tx_we.value):
+                writes.append(tb.cycle)
+        cnps = [ev.key[0] for ev in tb.events[first:] if ev.kind == "cnp"]
+        assert len(cnps) == len(writes) == 16, f"gap {gap}: {len(cnps)} CNPs, {len(writes)} cuts"
+        latencies[gap] = sorted({write - taken for taken, write in zip(cnps, writes)})
+    await tb.drain()
+    for number in (qpn, other):
+        await tb.command(FEV_READ, number)
+    tb.check([qpn, other])
+    dut._log.info(f"cut latencies from lane F by CNP spacing: {latencies}")
+    allowed = {gap: ({12, 13} if gap == 7 else {12}) for gap in latencies}
+    assert all(set(values) <= allowed[gap] for gap, values in latencies.items()), \
+        f"late cuts: {latencies}"
+
+
+@cocotb.test()
 async def test_cnp_latency_busy(dut):
     """CNP to the RP write when a completion of the same QP is still in lane T."""
     tb = await setup(dut, Config(byte_thresh=20000, holdoff=16), seed=7)

@@ -19,7 +19,8 @@ QPN_LSB = 69
 KIND_LSB = 87
 FIRINGS_MAX = 8
 DISTANCE_MAX = 6
-SINCE_NONE = 7
+SINCE_NONE = 15
+TAKE_DISTANCE = 8
 
 
 def min_distance(firings):
@@ -40,6 +41,10 @@ class Entry:
         """May issue as a chained cut: a CNP behind a cut issued within its distance window."""
         return (self.kind == KIND_CNP and self.pred_cut and self.firings <= FIRINGS_MAX
                 and min_distance(self.firings) <= self.since <= DISTANCE_MAX)
+
+    def take(self):
+        """May issue in its predecessor's write cycle and take that cut's result."""
+        return self.kind == KIND_CNP and self.pred_cut and self.since == TAKE_DISTANCE
 
     def __repr__(self):
         return f"(line {self.line}, seq {self.seq}{', follower' if self.follower else ''})"
@@ -130,6 +135,7 @@ class QueueBench:
         seqs = int(dut.o_window_seq.value)
         qpns = int(dut.o_window_qpn.value)
         chain = int(dut.o_window_chain.value)
+        take = int(dut.o_window_take.value)
         since = int(dut.o_window_since.value)
         firings = int(dut.o_window_firings.value)
         cmd = int(dut.o_window_cmd.value)
@@ -145,8 +151,10 @@ class QueueBench:
             assert (chain >> slot) & 1 == want.chain(), \
                 f"window slot {slot}: chain flag {(chain >> slot) & 1}, model {want.chain()} " \
                 f"(since {want.since}, firings {want.firings}, after a cut {want.pred_cut})"
-            if want.chain():
-                assert (since >> (3 * slot)) & 7 == want.since
+            assert (take >> slot) & 1 == want.take(), \
+                f"window slot {slot}: take flag {(take >> slot) & 1}, model {want.take()}"
+            if want.chain() or want.take():
+                assert (since >> (4 * slot)) & 15 == want.since
                 assert (firings >> (4 * slot)) & 15 == want.firings
                 self.chain_flags[(want.firings, want.since)] += 1
         if len(model.window) == LOOKAHEAD:
@@ -215,9 +223,9 @@ async def test_release_beside_push(dut):
 
 @cocotb.test()
 async def test_chain_flags(dut):
-    """A follower released behind a cut chains from its smallest distance to distance 6, one behind
-    a command never does, a leader pushed behind a cut in the pipe counts from that cut's issue,
-    and nine firings or more never chain."""
+    """A follower released behind a cut chains from its smallest distance to distance 6 and may take
+    the cut's result at distance 8, one behind a command does neither, a leader pushed behind a cut
+    in the pipe counts from that cut's issue, and nine firings or more chain only at distance 8."""
     bench = QueueBench(dut, 3)
     await bench.reset()
 
@@ -231,10 +239,11 @@ async def test_chain_flags(dut):
         seen = []
         for _ in range(8):
             await bench.cycle()
-            seen.append(flags()[0][2])
+            entry = bench.model.window[0]
+            seen.append(entry.chain() or entry.take())
         # Released in the cycle after the issue, the follower is in the window from distance 2
-        want = [min_distance(firings) <= distance <= DISTANCE_MAX and firings <= FIRINGS_MAX
-                for distance in range(2, 10)]
+        want = [(min_distance(firings) <= distance <= DISTANCE_MAX and firings <= FIRINGS_MAX)
+                or distance == TAKE_DISTANCE for distance in range(2, 10)]
         assert seen == want, f"{firings} firings: chain flags {seen}, want {want}"
         await bench.drain()
 
@@ -252,6 +261,10 @@ async def test_chain_flags(dut):
     await bench.cycle()
     await bench.cycle()
     assert flags() == [(30, 7, False)]
+    await bench.cycle()
+    assert bench.model.window[0].take()
+    await bench.cycle()
+    assert not bench.model.window[0].take()
     await bench.drain()
     assert bench.chain_flags[(0, 2)] and bench.chain_flags[(8, 5)]
 
@@ -280,7 +293,7 @@ async def test_random(dut):
                     line = bench.rng.choice(lines)
             slot = bench.rng.randrange(LOOKAHEAD) if bench.rng.random() < pop_chance else None
             kind = KIND_MODIFY if bench.rng.random() < 0.02 else KIND_CNP
-            since = bench.rng.choice([SINCE_NONE, SINCE_NONE, bench.rng.randint(1, 6)])
+            since = bench.rng.choice([SINCE_NONE, SINCE_NONE, bench.rng.randint(1, 7)])
             await bench.cycle(push_line=line, pop_slot=slot, kind=kind, since=since,
                               pred_cut=bench.rng.random() < 0.9)
         await bench.drain()
@@ -291,3 +304,4 @@ async def test_random(dut):
     for firings in range(FIRINGS_MAX + 1):
         for since in range(min_distance(firings), DISTANCE_MAX + 1):
             assert bench.chain_flags[(firings, since)], f"no chain flag at {firings} firings, {since}"
+    assert any(since == TAKE_DISTANCE for _, since in bench.chain_flags), "no entry took a result"
