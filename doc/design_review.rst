@@ -731,8 +731,9 @@ the clamp, the width of ``X``, both examples and the tick-to-cycle gap) was foun
      - At ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower with nine or more firings waits for the
        write, and with handled CNPs in nine cycles of ten over four QPs the backlog grows.
      - medium
-     - None. A full catch-up on the predecessor's result needs its ``rc``, which exists only in its
-       cut stage. Listed on the cache page.
+     - In part. Such a follower may now issue in its predecessor's write cycle and take its result
+       from a register, eight cycles after it instead of nine. The link itself stops at eight
+       firings. Listed on the cache page.
      - ``TargetRxShortTimerMixed``, ``TargetRxShortTimerAllCnps`` (fail at ``TB_SHIFT`` 0)
    * - 82
      - ``k`` is wrong if the hold copy's ``t_cut`` holds the decide time of a late CNP instead of

@@ -265,7 +265,8 @@ its issue cycles in ``CacheCnpBehindCompletionEveryQp``, and with it almost none
    * - ``window_r``
      - Up to four leaders in the order they entered the window, each with its command flag, QPN,
        tick, sequence number, line, firing count ``k``, the cycles since its predecessor issued
-       (``since``), whether that predecessor is a cut, and the chain flags for this cycle
+       (``since``, up to 15), whether that predecessor is a cut, and the chain and take flags for
+       this cycle
    * - ``backlog_r``
      - Up to 16 entries in acceptance order, with the same fields and ``follower``
    * - ``issued_valid_r``, ``issued_cut_r``, ``issued_line_r``
@@ -284,10 +285,10 @@ entries or one of them issues in this cycle.
   goes straight into the window when the window has room and no backlog leader is waiting, again
   counting the one released in this cycle. Everything else goes to the end of the backlog. At most
   one entry therefore enters the window in a cycle. A leader whose line is in the cut pipe's
-  stages 1 to 5 takes the youngest such stage as its ``since``.
+  stages 1 to 7 takes the youngest such stage as its ``since``.
 * Issue. The issued entry leaves the window, and the entries behind it close up.
-* Count. Every entry's ``since`` grows by one, up to 7, and its chain flags are set for the next
-  cycle.
+* Count. Every entry's ``since`` grows by one, up to 15, and its chain and take flags are set for
+  the next cycle.
 
 A QP whose cuts pile up therefore holds one window entry, and up to three other QPs issue beside
 it. For example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and
@@ -434,16 +435,24 @@ capped, ``S = 28800`` and ``rc_f = 3975``. ``k = 3`` needs ``d >= 3``.
 
 The chained cut still reads the RP bank and runs through ``gv_catchup``, which only supplies the new
 ``t_ref`` (a cut restarts it at its stamp). The only addition to the multiply path is the 2-to-1
-select in front of the rows. Any other cut or command waits for the write as before, and a command
-never chains. A cut behind a completion, sweep or command of its QP still waits for that
-operation's RP write, less the one cycle of main slot forwarding. A cut with nine or more firings
-after its predecessor, or one held back for more than six cycles, issues in the cycle after the
-predecessor's write, nine cycles behind it.
+select in front of the rows.
+
+A CNP whose predecessor is a cut may also issue in that cut's write cycle, eight cycles behind it,
+whatever ``k``. Its read then misses the word that lands a cycle later, so ``gv_cut_path`` gives its
+catch-up the predecessor's result from a register (``cut_result_r``) instead, and the catch-up
+applies the ``k`` firings in full. This covers a follower with nine or more firings and one that
+missed its chain cycles. An entry has this flag (``take``) at ``since = 8``, and the hazard check
+treats it like a chain flag. A follower that could issue seven cycles after its predecessor can do
+neither, because its ``k`` reaches the link too late and the result does not exist yet, so it waits
+for the eighth. Any other cut or command waits for the write as before, and a command never chains.
+A cut behind a completion, sweep or command of its QP still waits for that operation's RP write,
+less the one cycle of main slot forwarding.
 
 Each unit synthesized alone with ``make synth SYNTH_TOP=<module>`` at the large build's defaults
 gives the figures below, before and after the chain link. The cut path grows by the firing count,
-distance and chain flags of its 20 entries, and its worst slack improves because the pick is
-one-hot. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
+distance and flags of its 20 entries and by ``cut_result_r``. Its latest path now runs from the
+order checks through the window's shift into the flags of the next cycle, a register input, and
+with the one-hot pick the bank request's read line has 218 ps to spare. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
 sum of ``X``, the two 28-bit adds of the cut stage, eight decay steps with their triples, five link
 stages and the static steps. The link's latest path is its first decay step in the multiply stage.
 Timing in the block depends on more than these units, and the full build was not synthesized for
@@ -461,8 +470,8 @@ this change.
    * - ``gv_cut_path`` with ``gv_cut_queue``
      - 13,106
      - 188
-     - 14,316
-     - 240
+     - 16,047
+     - 178
    * - ``gv_rp_cut`` with its catch-up, alpha tables and link
      - 14,346
      - 80
@@ -535,9 +544,13 @@ predecessor's was accepted at least ``(k * TIMER - 1) * 2^TB_SHIFT + 1 >= k`` cy
 ``k >= 2`` that is at least ``dmin(k)``, so a follower that issues as soon as its distance allows
 lands no later after its own CNP than its predecessor did after its own. The same holds for
 ``k = 0`` or 1 when the two CNPs lie two or more cycles apart, and for ``k >= 9``, where the
-follower was accepted at least nine cycles after its predecessor and issues nine cycles after it.
-Along a chain every cut therefore meets the bound of the first one, 12 cycles on an idle line and
-18 behind a completion. With CNPs of one QP every second cycle at ``TIMER`` 1 and ``TB_SHIFT`` 0
+follower was accepted at least nine cycles after its predecessor and takes its result eight cycles
+after it. The one exception is a follower that could first issue seven cycles after its
+predecessor, which lands one cycle later than the predecessor did. Its own follower then has one
+cycle less of distance to wait, so the extra cycle does not add up along a chain. With one QP's
+CNPs every g cycles at ``TIMER`` 1 and ``TB_SHIFT`` 0, ``test_cut_chain_spacing`` in
+``dv/unit/cache`` measures 12 cycles from lane F to the write for every cut at g = 2 to 10, except
+at g = 7, where every other cut takes 13. With CNPs of one QP every second cycle at ``TIMER`` 1 and ``TB_SHIFT`` 0
 (``k = 2``), cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, 12 cycles after its CNP,
 however long the run.
 
@@ -549,9 +562,9 @@ up even without long bursts. ``HOLDOFF`` spaces one QP's handled CNPs by at leas
 within one tick, so a small ``HOLDOFF`` does not prevent this. A receive stream of handled CNPs only
 (or nearly only) needs one cut per cycle, and every cycle in which no window entry can issue adds
 an entry to the queue for good, until the backlog fills and the receive credit closes. At ``TIMER``
-1 and ``TB_SHIFT`` 0 a follower queued behind its predecessor with nine or more firings waits for
-the write, which lowers the cut path's rate, so when handled CNPs fill most receive cycles the
-backlog can grow as well.
+1 and ``TB_SHIFT`` 0 a follower queued behind its predecessor with nine or more firings issues
+eight cycles after it, which lowers the cut path's rate, so when handled CNPs fill most receive
+cycles the backlog can grow as well.
 
 A cut of QP q behind a completion of q that itself waits for an older cut of q is the fourth case.
 The completion issues after the first cut's write and the second cut after the completion's RP
@@ -1095,10 +1108,10 @@ Known limitations
   the QP lands about 28 cycles after its CNP.
 * The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
   completions of a QP between its cuts, can fill the backlog and close the receive credit. At
-  ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor still
-  waits for the write, which makes this worse. Over four QPs with a receive event in every cycle,
-  ``o_rx_ready`` is low in 2,475 of 20,000 cycles there when every event is a handled CNP, and in
-  891 with half CNPs among completions and doorbells of the same QPs, and in 13 to 111 at the other
+  ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
+  eight cycles after it, which makes this worse. Over four QPs with a receive event in every cycle,
+  ``o_rx_ready`` is low in 2,042 of 20,000 cycles there when every event is a handled CNP, and in
+  638 with half CNPs among completions and doorbells of the same QPs, and in 5 to 90 at the other
   settings of ``TargetRxShortTimerAllCnps`` and ``TargetRxShortTimerMixed``. With half CNPs and no
   lane T traffic (``TargetRxShortTimer``) it is never low.
 * The completion credit keeps about three events of room in front of the four-entry main window,

@@ -197,12 +197,13 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   fails). A cut behind a completion that itself waits for a cut of the QP lands about 28 cycles
   after its CNP. A receive stream of handled CNPs only, or one with completions of the QP between
   its cuts, can outrun the cut path's one cut per cycle, and at `TIMER` 1 with `TB_SHIFT` 0 a
-  follower nine or more firings behind its predecessor still waits for the write, so the receive
+  follower nine or more firings behind its predecessor issues eight cycles after it, so the receive
   credit then closes (`TargetRxShortTimerAllCnps` and `TargetRxShortTimerMixed`, `make test`: low in
-  2,475 and 891 of 20,000 cycles at `TB_SHIFT` 0 and `TIMER` 1, and in 13 to 111 at the other
-  settings). Half-CNP random
-  receive traffic over four QPs is never refused at any of the tested `TIMER` and `TB_SHIFT`
-  settings (`TargetRxShortTimer`).
+  2,042 and 638 of 20,000 cycles at `TB_SHIFT` 0 and `TIMER` 1, and in 5 to 90 at the other
+  settings). A one-cycle exception remains in the chain itself: a CNP that could issue seven cycles
+  after its QP's previous cut lands one cycle later than that cut did (`test_cut_chain_spacing`).
+  Half-CNP random receive traffic over four QPs is never refused at any of the tested `TIMER` and
+  `TB_SHIFT` settings (`TargetRxShortTimer`).
 - A posted NP update (a fill's or a sweeper visit's) that has waited 32 cycles for its NP bank
   closes `o_rx_ready` for one cycle, and it lands within 48 cycles. With every context resident this
   needs at least 31 NP-writing receive events in 32 cycles, so random receive traffic does not meet
