@@ -1020,9 +1020,9 @@ at the start of the cycle. Besides the versions every write
 must see, the model checks that no queue or credit overruns, that no state is stuck, and that with
 no list open the receive port closes only for a CNP or command short of cut queue credit. It is
 cut to three events over two QPs with one eviction per run, queues of two entries that issue in
-order, commands in the receive slot and no sweeper visits. A cut may chain two cycles behind a cut
-of its QP and take that cut's result, which the model allows for every pair of cuts because it has
-no stamps. Without the forwarded result a chained cut reads a version that misses the first cut's
+order, commands in the receive slot and no sweeper visits. A cut may chain on the youngest flight
+of its QP two or more stages behind it, up to that cut's write stage, when that flight is a cut, and
+take that cut's result, which the model allows for every pair of cuts because it has no stamps. Without the forwarded result a chained cut reads a version that misses the first cut's
 write. A list must stay open until its last
 replay has passed dispatch. With ``LIST_HOLDS_REPLAYS`` false, a doorbell that reaches dispatch one
 cycle ahead of the replayed completion of its QP hits, and it issues before that completion.
@@ -1065,7 +1065,8 @@ final contexts, which the tests read back. The pacer's ``t_next`` is compared wi
 tolerance (its interval saturates at half the stamp wrap) and taken over from each insert that
 shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
-queue and no free nodes, back-to-back cuts with HOLDOFF 0, commands that issue past an older cut
+queue and no free nodes, back-to-back cuts with HOLDOFF 0, one QP's cuts at CNP spacings of 2 to 10
+cycles with ``TIMER`` 1, commands that issue past an older cut
 still waiting for a completion of its QP, sweeper visits offered while the main window is full, a
 CE flood on one QP's NP bank while other QPs thrash three sets, and the throughput figures below.
 In the flood (``test_np_bank_flood``, 3,000 cycles) side entries claim 17 receive cycles, each after
