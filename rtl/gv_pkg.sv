@@ -263,6 +263,24 @@ package gv_pkg;
     RP_OP_CUT     = 1'b1
   } rp_op_e;
 
+  // Chained cuts: timer firings between a cut and its follower, saturating
+  // one past the most a chain link applies, and issue distance in cycles. A
+  // cut issued in its predecessor's write cycle takes that result instead.
+  localparam int CHAIN_FIRINGS_MAX = 8;
+  localparam int CHAIN_DISTANCE_MAX = 6;
+  localparam int FORWARD_DISTANCE = CUT_PATH_LAT + 1;
+  localparam int SINCE_NONE = 15;
+
+  typedef logic [3:0] firings_t;
+  typedef logic [2:0] distance_t;
+  typedef logic [3:0] since_t;
+
+  // Fewest cycles from a cut to a follower chained across this many firings,
+  // set by the two alpha decay steps the link applies per cycle
+  function automatic distance_t chain_distance_min(firings_t firings);
+    return (firings <= 4'd2) ? distance_t'(2) : distance_t'((firings + 4'd3) >> 1);
+  endfunction
+
   // Counter events, one strobe each, collected by the register file
   typedef struct packed {
     logic ce_rx;
