@@ -317,6 +317,12 @@ module gv_cut_path
   logic cmd_waiting_r;
   line_t cmd_line_r;
 
+  // A visit that ages the line in the command's decide cycle is older than
+  // the command, and lane F's view did not see it yet
+  logic sweep_at_push;
+
+  assign sweep_at_push = i_np_sweep.valid && (i_np_sweep.line == i_push_line);
+
   // Modify rate check. We register it to keep the compare off the write
   // path, which is safe because a command spends CUT_PATH_LAT cycles in the pipe.
   logic cmd_rate_bad_r;
@@ -334,7 +340,7 @@ module gv_cut_path
   always_ff @(posedge i_clk) begin
     if (i_push && is_command(i_push_ev.kind)) begin
       cmd_ev_r   <= i_push_ev;
-      cmd_np_r   <= i_push_np;
+      cmd_np_r   <= sweep_at_push ? i_np_sweep.entry : i_push_np;
       cmd_line_r <= i_push_line;
     end else if (cmd_waiting_r && i_np_sweep.valid && (i_np_sweep.line == cmd_line_r)) begin
       cmd_np_r <= i_np_sweep.entry;
