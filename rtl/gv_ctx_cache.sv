@@ -854,6 +854,8 @@ module gv_ctx_cache
       .o_park            (park_record[SLOT_LIGHT]),
       .o_issue_line      (light_line),
       .i_order_ok        (light_ok),
+      .i_main_head_valid (main_window_views[0].valid),
+      .i_main_head_bank  (main_window_lines[0].way),
       .o_bank_req        (bank_req[SLOT_LIGHT]),
       .i_grant           (grant[SLOT_LIGHT]),
       .o_rp_re           (rp_re[SLOT_LIGHT]),

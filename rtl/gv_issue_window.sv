@@ -1,14 +1,16 @@
 // Issue window of a lane T slot. Looked-up operations wait here in age order
 // until their checks pass. The oldest ready entry is offered first, and an
-// entry never passes an older one of its own QP. With ALTERNATE set, the
-// oldest ready entry on another bank is offered as well, so that a refused
-// bank does not cost the slot its cycle.
+// entry never passes an older one of its own QP. With PREFER set, the oldest
+// ready entry among those the slot prefers goes ahead of the others. With
+// ALTERNATE set, the oldest ready entry on another bank is offered as well,
+// so that a refused bank does not cost the slot its cycle.
 module gv_issue_window
   import gv_pkg::*;
   import gv_cache_pkg::*;
 #(
     parameter  int WINDOW    = 4,
     parameter  bit ALTERNATE = 1'b1,
+    parameter  bit PREFER    = 1'b0,
     localparam int PICK_W    = (WINDOW > 1) ? $clog2(WINDOW) : 1
 ) (
     input logic i_clk,
@@ -26,6 +28,7 @@ module gv_issue_window
     output line_t       [WINDOW-1:0] o_lines,
     output logic        [WINDOW-1:0] o_sweep,
     input  logic        [WINDOW-1:0] i_ready,
+    input  logic        [WINDOW-1:0] i_prefer,
 
     // Offers to the bank scheduler and the issue
     output logic  o_pick_valid,
@@ -82,6 +85,18 @@ module gv_issue_window
     end
   end
 
+  // Oldest ready entry
+  logic [WINDOW-1:0] oldest_ready;
+
+  always_comb begin
+    logic ready_seen;
+    ready_seen = 1'b0;
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      oldest_ready[entry] = ready[entry] && !ready_seen;
+      ready_seen = ready_seen || ready[entry];
+    end
+  end
+
   // Picks as AND-OR of one-hot selects, to keep the read address short
   // after the grant
   logic [WINDOW-1:0] pick_onehot;
@@ -92,19 +107,51 @@ module gv_issue_window
   entry_t primary;
   entry_t alternate;
 
+  // The alternate relies on the pick being the oldest ready entry
+  if (PREFER && ALTERNATE) begin : g_prefer_alternate
+    $error("gv_issue_window: PREFER and ALTERNATE exclude each other");
+  end
+
+  // The oldest preferred entry is found beside the oldest ready one, so that
+  // the preference adds a single select after the late ready inputs
+  if (PREFER) begin : g_prefer
+    logic [WINDOW-1:0] preferred;
+    logic [WINDOW-1:0] oldest_preferred;
+
+    assign preferred = ready & i_prefer;
+
+    always_comb begin
+      logic preferred_seen;
+      preferred_seen = 1'b0;
+      for (int entry = 0; entry < WINDOW; entry++) begin
+        oldest_preferred[entry] = preferred[entry] && !preferred_seen;
+        preferred_seen = preferred_seen || preferred[entry];
+      end
+    end
+
+    assign pick_onehot = (preferred != '0) ? oldest_preferred : oldest_ready;
+
+`ifndef SYNTHESIS
+    a_pick_preferred :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (preferred != '0) |-> (pick_onehot & i_prefer) != '0);
+`endif
+  end else begin : g_oldest
+    logic unused_prefer;
+
+    assign pick_onehot = oldest_ready;
+    assign unused_prefer = ^i_prefer;
+  end
+
   always_comb begin
-    logic ready_seen;
     logic alt_seen;
-    ready_seen = 1'b0;
     alt_seen = 1'b0;
     primary = '0;
     alternate = '0;
     pick = '0;
     alt_pick = '0;
     for (int entry = 0; entry < WINDOW; entry++) begin
-      pick_onehot[entry] = ready[entry] && !ready_seen;
       alt_onehot[entry] = alt_ready[entry] && !alt_seen;
-      ready_seen = ready_seen || ready[entry];
       alt_seen = alt_seen || alt_ready[entry];
       primary = primary | (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});
       alternate = alternate | (window_r[entry] & {$bits(entry_t){alt_onehot[entry]}});
@@ -189,6 +236,10 @@ module gv_issue_window
   a_takes_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_take_pick |-> o_pick_valid) and (i_take_alt |-> o_alt_valid && !i_take_pick));
+
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pick_onehot) && ((pick_onehot != '0) == o_pick_valid));
 
   a_alt_other_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

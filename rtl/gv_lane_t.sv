@@ -363,6 +363,7 @@ module gv_lane_t
       .o_lines     (o_window_lines),
       .o_sweep     (o_window_sweep),
       .i_ready     (entry_ready),
+      .i_prefer    ('1),
       .o_pick_valid(pick_valid),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),

@@ -79,6 +79,8 @@ module gv_lane_t_light
     // Issue
     output line_t       [WINDOW-1:0] o_issue_line,
     input  logic        [WINDOW-1:0] i_order_ok,
+    input  logic                     i_main_head_valid,
+    input  logic        [ WAY_W-1:0] i_main_head_bank,
     output bank_req_t                o_bank_req,
     input  logic                     i_grant,
 
@@ -310,9 +312,9 @@ module gv_lane_t_light
   line_t [TX_WRITE:1] db_line;
   logic db_room;
 
-  // Doorbell window: the oldest ready entry issues, and an entry never passes
-  // an older one of its own QP. No doorbell issues while a fill holds the
-  // issue register.
+  // Doorbell window: the oldest ready entry issues, one off the main slot's
+  // bank first, and an entry never passes an older one of its own QP. No
+  // doorbell issues while a fill holds the issue register.
   logic [WINDOW-1:0] window_sweep;
   logic alt_valid;
   line_t alt_line;
@@ -320,15 +322,23 @@ module gv_lane_t_light
   tev_t issue_ev;
   line_t issue_line;
 
+  // The main slot most likely reads the bank of its oldest entry in this
+  // cycle, so doorbells on other banks go first. Once refused, a doorbell
+  // goes ahead of the main slot, which then loses its cycle unless it has
+  // an alternate on another bank.
+  logic [WINDOW-1:0] prefer;
+
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
       entry_ready[entry] = i_order_ok[entry] && db_room && !issue_valid_r;
+      prefer[entry] = !i_main_head_valid || (o_issue_line[entry].way != i_main_head_bank);
     end
   end
 
   gv_issue_window #(
       .WINDOW   (WINDOW),
-      .ALTERNATE(1'b0)
+      .ALTERNATE(1'b0),
+      .PREFER   (1'b1)
   ) u_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -341,6 +351,7 @@ module gv_lane_t_light
       .o_lines     (o_issue_line),
       .o_sweep     (window_sweep),
       .i_ready     (entry_ready),
+      .i_prefer    (prefer),
       .o_pick_valid(pick_valid),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
