@@ -1257,8 +1257,8 @@ top-level test ran.
      - Fails. While a class is paused, 10 of 34,000 cycles are lost for a lone node of another class
        (23 before the dispatch stage)
    * - ``TargetTransmit4096Qps``
-     - Fails. ``o_db_ready`` is low in 2,197 of 6,000 cycles and ``o_cpl_ready`` in 164. No grant
-       slot is lost (0.973 grants per cycle)
+     - Fails. ``o_db_ready`` is low in 1,640 of 6,000 cycles and ``o_cpl_ready`` in 70, 62 of them
+       for sweeper visits. No grant slot is lost (0.988 grants per cycle)
    * - ``ReviewCnpLatencyBehindSameQpCuts``, ``ReviewCnpLatencyBehindBankCuts``
      - Pass. Before the leader window, the cut rate behind six cuts of another QP in consecutive
        cycles (``HOLDOFF`` 0) was usable only 24 cycles after the CNP

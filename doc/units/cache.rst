@@ -538,10 +538,15 @@ A doorbell goes first, then a replay, then a fill. After the lookup a doorbell w
 issue window, like the main slot's. The oldest entry that passes its checks issues, but never ahead
 of an older entry of its own QP. A doorbell whose line still has a write pending, most often the
 main slot's TX write 17 cycles after a completion of its QP issued, therefore waits inside the
-window while the doorbells of other QPs pass it. A fill is taken only while the window, the compare
-stage and the issue register are empty, so it never waits in the compare stage, and no doorbell
-issues while a fill holds the issue register. A fill that cannot get in for 16 cycles closes the
-doorbell, completion and command readies until it commits.
+window while the doorbells of other QPs pass it. Among the entries that pass their checks, those on
+a bank other than that of the main slot's oldest window entry go first, because the main slot most
+likely reads that bank in the same cycle. The bank scheduler lets a doorbell refused once go ahead
+of the main slot, and the completion credit keeps the main window only two or three deep, so such a
+clash often leaves the main slot without an alternate on another bank and costs it a completion. A
+fill is taken only while the window, the compare stage and the issue register are empty, so it
+never waits in the compare stage, and no doorbell issues while a fill holds the issue register. A
+fill that cannot get in for 16 cycles closes the doorbell, completion and command readies until it
+commits.
 
 The window has a cost when doorbells arrive faster than the slot can issue them. Up to four accepted
 doorbells then wait inside the lane, and the node of each is due 8 cycles after its acceptance.

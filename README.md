@@ -162,9 +162,11 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   in lane T for a sweeper visit of its own QP, because lane T runs the updates of one QP one after
   another. The larger loss under the flood has not been traced. A six-entry main window gives the
   same figures, so the shorter buffering in front of lane T is not its cause. With 4,096 resident
-  QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 2,197 of 6,000
-  cycles and `o_cpl_ready` in 164, though no grant slot is lost (0.973 grants per cycle,
-  `TargetTransmit4096Qps`).
+  QPs, a completion and a doorbell offered in every cycle, `o_db_ready` is low in 1,640 of 6,000
+  cycles and `o_cpl_ready` in 70, though no grant slot is lost (0.988 grants per cycle,
+  `TargetTransmit4096Qps`, `make test`; 2,095, 73 and 0.988 before the dispatch stage). Sweeper
+  visits account for 62 of the refused completions. Most refused doorbells meet a TX write that
+  the main slot has booked on their bank.
 - With 4,096 resident QPs the grant rate is 0.938 per cycle with 78 lost slots in 40,000 cycles,
   and 0.957 with one lost slot in 20,000 under a CNP flood (`MeasureGrantRateManyQps`, `make -C
   dv/tests measure`; 0.936 with 78 and 0.956 with none before the cascade was split). The lost
