@@ -306,10 +306,9 @@ module gv_lane_t
   // Issue window
   logic [WINDOW-1:0] window_valid;
   logic [WINDOW-1:0] entry_ready;
-  logic insert_room;
+  logic insert_room_r;
   logic sweep_room;
   logic [INSERT_COUNT_W-1:0] insert_count;
-  logic [INSERT_COUNT_W-1:0] in_flight;
   logic pick_valid;
   line_t pick_line;
   tev_t pick_ev;
@@ -318,16 +317,6 @@ module gv_lane_t
   logic alt_sweep;
   tev_t issue_ev;
   line_t issue_line;
-
-  always_comb begin
-    in_flight = INSERT_COUNT_W'(window_count);
-    for (int stage = 1; stage <= TX_WRITE; stage++) begin
-      in_flight = in_flight + INSERT_COUNT_W'(stage_valid_r[stage]);
-    end
-  end
-
-  assign insert_room = ({1'b0, insert_count} + {1'b0, in_flight})
-      < (INSERT_COUNT_W + 1)'(INSERT_DEPTH);
 
   // We take a completion only while fewer than QUEUE_LIMIT operations wait
   // in the window and the insert queue. Its node must be granted within 40
@@ -343,7 +332,7 @@ module gv_lane_t
 
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
-      entry_ready[entry] = i_order_ok[entry] && insert_room
+      entry_ready[entry] = i_order_ok[entry] && insert_room_r
           && (!o_window_sweep[entry] || sweep_room);
     end
   end
@@ -586,6 +575,27 @@ module gv_lane_t
   assign o_ins_valid = !insert_empty;
   assign {o_ins_node, o_ins_tag} = insert_head;
 
+  // Insert room for every operation from the window on. We step a count with
+  // the window push and the exits instead of adding up the window, the stages
+  // and the queue, so that the issue checks start from a flop.
+  localparam int FLIGHT_W = INSERT_COUNT_W + 1;
+
+  logic [FLIGHT_W-1:0] flight_count_r;
+  logic [FLIGHT_W-1:0] flight_count_nxt;
+
+  assign flight_count_nxt = flight_count_r + FLIGHT_W'(compare_pass)
+      - FLIGHT_W'(last_valid && !insert_push) - FLIGHT_W'(o_ins_valid && i_ins_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_count_r <= '0;
+      insert_room_r  <= 1'b1;
+    end else begin
+      flight_count_r <= flight_count_nxt;
+      insert_room_r  <= flight_count_nxt < FLIGHT_W'(INSERT_DEPTH);
+    end
+  end
+
   // Counters
   always_comb begin
     o_cnt = '0;
@@ -648,6 +658,19 @@ module gv_lane_t
   a_pace_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pace_valid |-> i_pace_tag == {last.sweep, last.line});
+
+  logic [FLIGHT_W-1:0] flight_sum;
+
+  always_comb begin
+    flight_sum = FLIGHT_W'(insert_count) + FLIGHT_W'(window_count);
+    for (int stage = 1; stage <= TX_WRITE; stage++) begin
+      flight_sum = flight_sum + FLIGHT_W'(stage_valid_r[stage]);
+    end
+  end
+
+  a_flight_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (flight_count_r == flight_sum) && (insert_room_r == (flight_sum < FLIGHT_W'(INSERT_DEPTH))));
 
   a_insert_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) insert_push |-> !insert_full)
