@@ -167,20 +167,21 @@ Results
 -------
 
 The last full run is a hierarchical ``make synth`` of the large build on the landed design, with the
-registered reset copies, the cut queue's leader window and chained cuts, and the NP array in four
-banks. It has 222,184 standard cells without macros (25,515 of them flops), 815 macros, and
-``repair_design`` added 43,175 buffers. The worst slack is -1,002 ps, with 5,454 violating endpoints
-and a total negative slack of -3.5 us. Both figures miss their targets. The run before these changes
-gave 217,270 cells and -931 ps with 5,198 violating endpoints. Of the 4,900 added cells, the cut path
-and its queue account for about 2,800 and the hazard checks for about 1,700. The worst path starts at a view
-of the main slot's issue window, runs through the hazard checks, the cut path and the bank
-scheduler, and ends at the read enable of an RP bank in the arrays. A run of the reset change alone
-moved the worst slack from -931 ps to -1,059 ps with no change to the logic on the failing paths,
-which synthesis mapped differently, so run-to-run changes of about 100 ps are not traced to a cause
-here. In that run every reset path met the clock, the worst of them (the port gate to ``o_pready``)
-with 940 ps to spare. The small build, synthesized from the same design with ``make synth SYNTH_BUILD=small``, has 209,529
-cells and a worst slack of -977 ps with 4,692 violating endpoints (205,171 cells, -883 ps and 4,361
-before).
+chain link of the cut path, the stale array beside the NP array, the shorter order and booking checks
+of the hazard unit, the bank scheduler and the park arbiter, and the registered insert room of lane T.
+It has 229,163 standard cells without macros (26,761 of them flops), 819 macros, and
+``repair_design`` added 43,968 buffers. The worst slack is -786 ps, with 3,948 violating endpoints and
+a total negative slack of -2.4 us. Both figures miss their targets. Two runs before these changes
+gave -931 ps (217,270 cells, 5,198 violating endpoints) and then -1,002 ps (222,184 cells, 5,454
+violating endpoints). Of the 6,979 added cells the chain link inside ``gv_rp_cut`` accounts for about
+9,800 and the cut queue's chain counts for about 2,600, while the hazard checks shrank by about
+7,600. The worst path starts at a view of the light slot's issue window, runs through the hazard
+checks, the light slot's pick and the bank scheduler, and ends at the stale-array read select of NP
+copy 2 in the arrays. Paths into the cut queue's window and to the RP read enables follow within
+30 ps. Runs of unchanged logic moved by up to about 100 ps when other units changed, so
+differences of that size between runs are not traced to a cause here. The small build, synthesized
+from the same design with ``make synth SYNTH_BUILD=small``, has 215,941 cells and a worst slack of
+-785 ps with 2,901 violating endpoints (-883 ps and then -977 ps in the two runs before).
 
 The table lists the units of the run by size. Cells are counted before ``repair_design``, and a unit
 name with a dot is a unit whose parent was flattened into the top. The logic of ``gv_ctx_cache``
@@ -198,100 +199,100 @@ the write-back and the ordering queue, ``u_ctx_cache.u_main.u_lane_t`` the byte 
      - Worst slack (ps)
      - Violating endpoints
    * - ``u_ctx_cache.u_miss``
-     - 39,715
-     - -638
-     - 272
+     - 39,234
+     - 20
+     - 0
    * - ``u_ctx_cache.u_hazard``
-     - 32,690
+     - 25,090
      - no endpoint
      - 0
    * - ``u_ctx_cache.u_rp_cut``
-     - 14,362
-     - 134
+     - 24,154
+     - 15
      - 0
+   * - ``u_ctx_cache.u_cut_path``
+     - 15,485
+     - -785
+     - 1,487
    * - ``u_scheduler.u_wheel.u_levels``
-     - 13,994
-     - 232
+     - 13,893
+     - 220
      - 0
    * - ``u_ctx_cache.u_lane_light``
-     - 13,303
-     - -933
-     - 480
-   * - ``u_ctx_cache.u_cut_path``
-     - 12,914
-     - -862
-     - 1,246
-   * - ``u_scheduler.u_wheel.u_ready``
-     - 12,311
-     - 4
-     - 0
-   * - ``u_ctx_cache.u_main.u_lane_t``
-     - 11,786
-     - -846
-     - 576
+     - 13,362
+     - -679
+     - 476
    * - ``u_ctx_cache.u_arrays``
-     - 11,611
-     - -1002
-     - 1,152
+     - 12,827
+     - -786
+     - 1,188
+   * - ``u_scheduler.u_wheel.u_ready``
+     - 12,567
+     - -188
+     - 34
+   * - ``u_ctx_cache.u_main.u_lane_t``
+     - 11,984
+     - -737
+     - 576
    * - ``u_ctx_cache.u_park``
-     - 9,953
-     - -362
-     - 1,713
+     - 10,321
+     - 303
+     - 0
    * - ``u_ctx_cache.u_main.u_catchup``
-     - 9,549
-     - 152
+     - 9,300
+     - 148
      - 0
    * - ``u_regs``
      - 8,432
      - 150
      - 0
    * - ``u_ctx_cache.u_main.u_pacer``
-     - 6,530
-     - 173
+     - 6,691
+     - 191
      - 0
    * - ``u_scheduler.u_tc_arb``
-     - 5,594
-     - 67
-     - 0
+     - 5,410
+     - -136
+     - 172
    * - ``(top)``
-     - 3,086
-     - 115
+     - 3,062
+     - 28
      - 0
    * - ``u_scheduler.u_wheel.u_pool``
      - 3,011
-     - 214
+     - 164
+     - 0
+   * - ``u_ctx_cache.u_lane_f``
+     - 2,875
+     - 314
      - 0
    * - ``u_tombstones``
      - 2,841
-     - 79
+     - 2
      - 0
    * - ``u_ctx_cache.u_sched``
-     - 2,547
-     - -309
+     - 2,649
+     - -96
      - 10
-   * - ``u_ctx_cache.u_lane_f``
-     - 2,055
-     - 324
-     - 0
    * - ``u_ctx_cache.u_tags``
-     - 1,979
-     - 137
+     - 2,054
+     - 167
      - 0
    * - ``u_sweeper``
      - 1,485
-     - 556
+     - 562
      - 0
    * - ``u_cmd``
      - 1,192
-     - 467
+     - 374
      - 0
    * - ``u_ctx_cache.u_dispatch.u_order``
      - 692
-     - -508
+     - -308
      - 5
    * - ``u_scheduler.u_wheel.u_allowance_copy``
      - 550
-     - 441
+     - 444
      - 0
 
 The register file, the sweeper and the intake no longer fail in the full chip. Before the dispatch
@@ -332,9 +333,10 @@ The paths that miss in ``gv_scheduler`` alone were in the block before, where th
 arbiter met in the top, and the move changed none of their logic. The worst one starts at
 ``walk_tc_r`` in the ready lists, whose fanout alone takes about 550 ps of buffers, and runs through
 a head flag into the arbiter's choice and back into ``buffer_count_r`` of the ready lists. In the
-full run before the RAM wrappers' change ``u_wheel.u_ready`` had 43 ps of slack, and in the last one
-``u_scheduler.u_wheel.u_ready`` has 4 ps of slack (-82 ps with 17 violating endpoints in the run
-before). The clear QPN to the tombstones misses only against
+full run before the RAM wrappers' change ``u_wheel.u_ready`` had 43 ps of slack. In the last one
+``u_scheduler.u_wheel.u_ready`` misses by 188 ps at 34 endpoints and ``u_scheduler.u_tc_arb`` by
+136 ps at 172, with no change to their logic since the run before, where they had 4 ps and 67 ps.
+These paths were not traced. The clear QPN to the tombstones misses only against
 the output delay of the alone run. In the block it ends in ``u_tombstones``.
 
 .. list-table:: Parts of the large build against their shares of the cell budget
@@ -347,32 +349,32 @@ the output delay of the alone run. In the block it ends in ``u_tombstones``.
      - Source
    * - Cache control
      - 45,000
-     - about 138,600
-     - The ``u_ctx_cache`` rows of the full run (169,686) and the cache's logic outside its parts
+     - about 136,000
+     - The ``u_ctx_cache`` rows of the full run (176,718) and the cache's logic outside its parts
        (about 1,100), less the arithmetic inside it
    * - Arithmetic
      - 28,000
-     - about 32,150
-     - ``u_ctx_cache.u_rp_cut`` 14,362, ``u_ctx_cache.u_main.u_catchup`` 9,549 and
-       ``u_ctx_cache.u_main.u_pacer`` 6,530 of the full run, and the byte step alone (1,714)
+     - about 41,900
+     - ``u_ctx_cache.u_rp_cut`` 24,154 (with the chain link), ``u_ctx_cache.u_main.u_catchup`` 9,300 and
+       ``u_ctx_cache.u_main.u_pacer`` 6,691 of the full run, and the byte step alone (1,714)
    * - Scheduler
      - 22,000
-     - about 33,800
-     - The wheel's parts in the full run (29,866), the wheel's own logic alone (1,127) and
+     - about 34,000
+     - The wheel's parts in the full run (30,021), the wheel's own logic alone (1,127) and
        ``u_tombstones`` (2,841)
    * - Arbiter
      - 6,000
-     - 5,594
+     - 5,410
      - ``u_scheduler.u_tc_arb`` of the full run
    * - Periphery
      - 14,000
-     - about 12,000
+     - about 11,900
      - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the top's row of the full run, less the cache's and
        the wheel's own logic in that row. The intake, the CNP queue, the timebase and the glue
        modules count with the top's row
    * - Total
      - 120,000
-     - 222,184
+     - 229,163
      - The full run
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro

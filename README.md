@@ -91,8 +91,8 @@ schedules the same way.
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 222,184, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -1,002 ps, 5,454 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -977 ps with 4,692 violating endpoints (a miss). The reset is timed like every other input, and its paths met the clock in the run of the reset tree alone | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 229,163, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -786 ps, 3,948 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -785 ps with 2,901 violating endpoints (a miss). The reset is timed like every other input, and its paths met the clock in the run of the reset tree alone | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -130,29 +130,27 @@ under the 300 s limit. Neither models the light slot's issue window.
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 222,184 standard cells against the 120,000 target (`make synth`, 217,270
-  before the cut queue, the NP banks and the reset tree). The context cache is about 170,800 of
-  them, about 138,600 without the arithmetic inside it, against the cache control's share of 45,000.
-  The cache keeps order in two steps: a dispatch stage that every port reaches one cycle after
-  acceptance, and behind it the acceptance keys, hazard checks, park queues and order hold of the
-  earlier design. The per-line tickets and the victim choice at dispatch of the revised plan, which
-  would replace those, are not built, and the hazard checks (32,690 cells), the miss unit with its
-  lookup CAM, write-back and ordering queue (39,715) and the park queues (9,953) hold most of the
-  cache control's cells. The other parts against their shares: the scheduler about 33,800 against
-  22,000, the arithmetic about 32,150 against 28,000, the arbiter 5,594 against 6,000, and the
-  periphery about 12,000 against 14,000. The per-unit table and the parts table are on the Memories
-  and synthesis page.
-- Timing misses 600 MHz after synthesis: a worst slack of -1,002 ps with 5,454 violating endpoints
-  at the slow corner (`make synth`; -931 ps and 5,198 before the cut queue, the NP banks and the
-  reset tree). The small build gives 209,529
-  cells, -977 ps and 4,692 violating endpoints (`make synth SYNTH_BUILD=small`; 205,171, -883 ps and
-  4,361 before). The worst path runs
-  from a view of the main slot's issue window through the hazard checks, the cut path and the bank
-  scheduler to the read enable of an RP bank, inside the context cache. A run of the reset tree alone gave -1,059 ps where the design
-  before it gave -931 ps, with no change to the logic on the failing paths, which synthesis mapped
-  differently. That shift has not been traced. The hazard checks miss by 106 ps when synthesized
-  alone (-88 ps before the cut queue's four added views). Outside the cache every unit of the
-  large build meets the clock, and in the small build the wheel's ready lists miss by 2 ps.
+- The large build has 229,163 standard cells against the 120,000 target (`make synth`; 222,184
+  before the chain link, the stale array and the shorter hazard checks). The context cache is about
+  176,700 of them, about 136,000 without the arithmetic inside it, against the cache control's share
+  of 45,000. The cache keeps order in two steps: a dispatch stage that every port reaches one cycle
+  after acceptance, and behind it the acceptance keys, hazard checks, park queues and order hold of
+  the earlier design. The per-line tickets and the victim choice at dispatch of the revised plan,
+  which would replace those, are not built, and the hazard checks (25,090 cells), the miss unit with
+  its lookup CAM, write-back and ordering queue (39,234) and the park queues (10,321) hold most of the
+  cache control's cells. The arithmetic is about 41,900 against 28,000, of which the cut path's chain
+  link takes about 9,800. The other parts against their shares: the scheduler about 34,000 against
+  22,000, the arbiter 5,410 against 6,000, and the periphery about 11,900 against 14,000. The
+  per-unit table and the parts table are on the Memories and synthesis page.
+- Timing misses 600 MHz after synthesis: a worst slack of -786 ps with 3,948 violating endpoints at
+  the slow corner (`make synth`; -931 ps and then -1,002 ps in the two runs before). The small build
+  gives 215,941 cells, -785 ps and 2,901 violating endpoints (`make synth SYNTH_BUILD=small`; -883 ps
+  and then -977 ps before). The worst path runs from a view of the light slot's issue window through
+  the hazard checks, the light slot's pick and the bank scheduler to the stale-array read select of
+  NP copy 2, inside the context cache, and paths into the cut queue's window and to the RP read
+  enables follow within 30 ps. Outside the cache the wheel's ready lists miss by 188 ps and the
+  arbiter by 136 ps in the large build, and the top's own logic by 22 ps in the small build, with no
+  change to their logic since the run before, where they met the clock. These have not been traced.
   `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
