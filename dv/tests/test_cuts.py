@@ -1,13 +1,16 @@
 """Cuts queued behind cuts of other QPs and of their own QP, seen at the ports."""
 
+import copy
+from collections import Counter
+
 import pyuvm
 
 import test_mix
 from gv_env import GvTest
-from gv_measure import PRESENTATION_BOUND, check_grant_slots, create_many, watch_grant_slots
+from gv_measure import PRESENTATION_BOUND, check_grant_slots, create_many, tpb_for, watch_grant_slots
 from gv_model import COMPLETION_FINISH, CUT_FINISH, DOORBELL_FINISH
 from gv_stimulus import grant_out, record_completions, release_completion
-from test_cache_cases import ReadyWatch
+from test_cache_cases import ReadyWatch, enable_cycle
 from test_review import send_in_order
 from test_targets import record_cuts, record_doorbells
 
@@ -352,3 +355,546 @@ class TargetRxHoldoffZero4096Qps(RxHoldoffZero):
     windows = 5
     group = 2
     burst = 200
+
+
+# 5. Handled CNPs of one QP whose stamps lie TIMER or more ticks apart
+
+# A grant is not checked when a sweeper visit of its QP fell due in this many cycles before the finish
+# of the event that scheduled its node, because no finish of a visit is specified
+VISIT_MARGIN = 64
+
+
+class NpWriters:
+    """Acceptance cycles of the receive events that wrote the NP array, which are the handled CNPs and
+    the CE marks that asked for a CNP."""
+
+    def __init__(self, env):
+        model = env.model
+        self.cycles = set()
+        original = model.rx_event
+
+        def rx_event(cycle, *rest):
+            before = (model.counters["CNP_HANDLED"], model.cnp_pushed, model.cnp_open)
+            original(cycle, *rest)
+            if (model.counters["CNP_HANDLED"], model.cnp_pushed, model.cnp_open) != before:
+                self.cycles.add(cycle)
+
+        model.rx_event = rx_event
+
+    def np_condition(self, cycle):
+        """At least 31 writers in the 32 cycles that end five cycles before the given one, the condition
+        under which the interface lets a waiting NP update close o_rx_ready."""
+        return sum(1 for at in range(cycle - 36, cycle - 4) if at in self.cycles) >= 31
+
+
+def visits_of(bench, enable, qpn, first, last):
+    """Due cycles of the sweeper visits of qpn from first to last."""
+    regs = bench.model.regs
+    interval = regs["SWEEP_INTERVAL"]
+    period = interval * regs["QP_COUNT"]
+    due = enable + (qpn + 1) * interval
+    if due < first:
+        due += -(-(first - due) // period) * period
+    found = []
+    while due <= last:
+        found.append(due)
+        due += period
+    return found
+
+
+async def clear_of_visits(env, enable, qpn, span):
+    """Wait until no visit of qpn falls due within the next span cycles or has just fallen due."""
+    bench = env.bench
+    due = visits_of(bench, enable, qpn, bench.cycle - 40, bench.cycle + span)
+    if due:
+        await env.cycles(due[-1] + 40 - bench.cycle)
+
+
+@pyuvm.test()
+class CutRunTwoCyclesApart(GvTest):
+    """QP 10 alone at TB_SHIFT 0, TIMER 1, HOLDOFF 0, zero TPB and GRANT_BYTES 60,000. In trial n, CNPs of
+    QP 10 in n cycles two apart, so that their stamps lie two firings apart, and a doorbell of QP 10 with
+    1,000 bytes one cycle after the last is taken. Every cut is done within 20 cycles of its CNP, so the
+    doorbell finishes at most 28 cycles after the last CNP, and its grant is presented at most 16 cycles
+    after that. n runs from 1 to 16, and a modify sets QP 10 back to the line rate before each trial."""
+
+    qpn = 10
+    depth = 16
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, tb_shift=0, timer=1, SWEEP_INTERVAL=384, RATE_MIN=0x100)
+        self.enable = enable_cycle(bench)
+        await env.configure(HOLDOFF=0, TPB=0, NP_INTERVAL=0, RATE_INIT=0xFFFFF, GRANT_BYTES=60000, ALLOW_MIN=64)
+        await create_many(self, [self.qpn], tc_of=lambda qpn: 0)
+        env.engine.configure(self.qpn, packet=1000)
+        self.doorbells = record_doorbells(env)
+        self.probe = ProbeAfter(env)
+        self.watch = ReadyWatch(bench)
+
+        rows = [await self.trial(n) for n in range(1, self.depth + 1)]
+        self.logger.info("(n, last CNP, doorbell taken, latest finish, grant) in cycles from the first CNP: "
+                         + ", ".join(f"({row['n']}, {row['last']}, {row['taken']}, {row['finish']}, {row['grant']})"
+                                     for row in rows))
+        after = {row["n"]: row["grant"] - row["finish"] for row in rows}
+        self.logger.info(f"cycles from the doorbell's latest finish to its grant by n, against {PRESENTATION_BOUND}: "
+                         f"{after}")
+        self.logger.info(f"o_rx_ready low in {len(self.watch.low)} cycles of the trials (first {self.watch.low[:4]})")
+        await env.check_counters()
+        late = {n: cycles - PRESENTATION_BOUND for n, cycles in after.items() if cycles > PRESENTATION_BOUND}
+        if late:
+            bench.fail(f"{len(late)} of {self.depth} doorbells granted past their bound, by n and cycles past it: "
+                       f"{late}")
+        if self.watch.low:
+            bench.fail(f"o_rx_ready low in {len(self.watch.low)} cycles with the context resident, first at "
+                       f"cycle {self.watch.low[0]}")
+        env.check()
+
+    async def trial(self, n):
+        env = self.env
+        bench = env.bench
+        qpn = self.qpn
+        await env.modify(qpn, rate=0xFFFFF)
+        await clear_of_visits(env, self.enable, qpn, 2 * n + 300)
+
+        start = bench.cycle + 10
+        handled = env.model.counters["CNP_HANDLED"]
+        send_in_order(env, [(start + 2 * k, qpn, 1) for k in range(n)])
+        self.probe.arm(n, qpn, "doorbell", qpn)
+        self.watch.active = True
+        while self.probe.armed is not None and bench.cycle < start + 400:
+            await env.cycles(1)
+        if self.probe.fired is None:
+            bench.fail(f"n = {n}: the CNPs were not all taken within 400 cycles")
+            env.check()
+        last = self.probe.fired
+        taken = None
+        grant = None
+        for _ in range(600):
+            if taken is None:
+                taken = next((cycle for cycle, number in self.doorbells if number == qpn and cycle > last), None)
+            if taken is not None:
+                grant = next((g for _, g in bench.grants if g["qpn"] == qpn and g["first_valid"] > taken), None)
+                if grant is not None:
+                    break
+            await env.cycles(1)
+        self.watch.active = False
+        if grant is None:
+            bench.fail(f"n = {n}: no grant of QP {qpn} within 600 cycles (doorbell taken at {taken})")
+            env.check()
+        await env.drain(limit=4000)
+        if env.model.counters["CNP_HANDLED"] != handled + n:
+            bench.fail(f"n = {n}: {env.model.counters['CNP_HANDLED'] - handled} CNPs handled, expected {n}")
+        await env.read_qp(qpn)
+
+        finish = max(taken, last + CUT_FINISH) + DOORBELL_FINISH
+        return {"n": n, "last": last - start, "taken": taken - start, "finish": finish - start,
+                "grant": grant["first_valid"] - start}
+
+
+# 6. Receive events over four resident QPs with a short TIMER
+
+CNP_MEETINGS = tuple(tuple((offset, "cnp") for offset, _ in meeting) for meeting in test_mix.MEETINGS)
+
+
+class RxShortTimer(GvTest):
+    """Four resident QPs at HOLDOFF 0, SWEEP_INTERVAL 384 and TPB 200, and a receive event in every cycle for
+    a random one of them, half CNPs and half CE marks, so that every CNP is handled. For each (TB_SHIFT,
+    TIMER) pair, ten windows of 2,000 cycles with NP_INTERVAL stepping through 0 to 8, each followed by
+    read-backs of the four QPs and the counters. o_rx_ready must never be low. Refused cycles that
+    follow 31 NP array writes in 32 cycles are counted apart, because the interface lets a waiting NP
+    update close the port there."""
+
+    settings = ((2, 1), (2, 2), (3, 2), (4, 4), (0, 1), (0, 2), (0, 4))
+    cnp = 0.5
+    # The mixed traffic of test_mix instead: backlogged QPs, doorbells, and receive patterns of a QP
+    # around its completions and doorbells
+    mixed = False
+    meetings = test_mix.MEETINGS
+    windows = 10
+    window = 2000
+    seed = 291
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        qpns = [0, 1, 2, 3]
+        rng = env.random(self.seed)
+        watch = test_mix.MixWatch(bench)
+        writers = NpWriters(env)
+        report = []
+        for index, (tb_shift, timer) in enumerate(self.settings):
+            if index:
+                for qpn in qpns:
+                    await env.destroy(qpn)
+                await env.configure(TB_SHIFT=tb_shift, TIMER=timer)
+                await env.wait_ready()
+            else:
+                await self.standard_setup(qp_count=len(qpns), tb_shift=tb_shift, timer=timer, SWEEP_INTERVAL=384)
+                await env.configure(HOLDOFF=0, TPB=200, GRANT_BYTES=512, ALLOW_MIN=64)
+            await create_many(self, qpns, tc_of=lambda qpn: qpn)
+            low = len(watch.rx_low)
+            handled = env.model.counters["CNP_HANDLED"]
+            for window in range(self.windows):
+                if self.mixed:
+                    shape = {"ce": 1 - self.cnp, "cnp": self.cnp, "meet": 0.5, "meetings": self.meetings,
+                             "doorbell_meetings": self.meetings, "doorbell": 0.3, "burst": 1, "gap": 0.0,
+                             "group": len(qpns), "latency": (1, 3), "np_interval": window % 9, "holdoff": 0,
+                             "tpb": 200, "busy": len(qpns)}
+                    await test_mix.mix_window(self, watch, rng, shape, self.window, qpns)
+                else:
+                    await self.receive_window(watch, rng, window % 9, qpns)
+            refused = watch.rx_low[low:]
+            report.append({"TB_SHIFT": tb_shift, "TIMER": timer, "low": len(refused),
+                           "np": sum(1 for cycle in refused if writers.np_condition(cycle)),
+                           "handled": env.model.counters["CNP_HANDLED"] - handled, "first": refused[:3]})
+        cycles = self.windows * self.window
+        self.logger.info(f"(TB_SHIFT, TIMER, cycles with o_rx_ready low of {cycles}, of them after 31 NP writes in "
+                         f"32 cycles, CNPs handled, first low cycles): "
+                         + ", ".join(f"({row['TB_SHIFT']}, {row['TIMER']}, {row['low']}, {row['np']}, "
+                                     f"{row['handled']}, {row['first']})" for row in report))
+        refused = [(row["TB_SHIFT"], row["TIMER"], row["low"]) for row in report if row["low"]]
+        if refused:
+            bench.fail(f"o_rx_ready low with every context resident, as (TB_SHIFT, TIMER, cycles of {cycles}): "
+                       f"{refused}")
+        env.check()
+
+    async def receive_window(self, watch, rng, np_interval, qpns):
+        env = self.env
+        bench = env.bench
+        await env.configure(NP_INTERVAL=np_interval)
+
+        def source(cycle):
+            cnp = rng.random() < self.cnp
+            return {"qpn": rng.choice(qpns), "ecn": 0 if cnp else 3, "cnp": int(cnp), "tc": 0, "len": 64}
+
+        before = env.model.counters["CNP_HANDLED"]
+        watch.active = True
+        bench.rx.source = source
+        await env.cycles(self.window)
+        bench.rx.source = None
+        await env.drain(limit=40000)
+        watch.active = False
+        for qpn in qpns:
+            await env.read_qp(qpn)
+        await env.check_counters()
+        if env.model.counters["CNP_HANDLED"] == before:
+            bench.fail(f"test defect: no CNP handled in a window at NP_INTERVAL {np_interval}")
+
+
+@pyuvm.test()
+class TargetRxShortTimer(RxShortTimer):
+    pass
+
+
+@pyuvm.test()
+class TargetRxShortTimerAllCnps(RxShortTimer):
+    """As TargetRxShortTimer, with every receive event a CNP."""
+
+    cnp = 1.0
+    seed = 292
+
+
+@pyuvm.test()
+class TargetRxShortTimerMixed(RxShortTimer):
+    """As TargetRxShortTimer over the mixed traffic of test_mix, with all four QPs backlogged, completions 1
+    to 3 cycles after their grants and receive patterns of a QP around half its completions and
+    doorbells, so that a completion or doorbell of a QP often comes between two of its cuts."""
+
+    mixed = True
+    seed = 293
+
+
+# 7. Chains of one QP's cuts under the recovery registers
+
+
+class CutCoverage:
+    """What the model found at each handled cut. A cut counts as queued when the QP's previous cut was
+    handled at most 20 cycles earlier, so that cut may still be in flight. For queued cuts we count
+    the timer firings since the previous cut, the recovery phase that the catch-up reached and a
+    target rate at RATE_MAX, and for every cut a rate clamped to RATE_MIN."""
+
+    def __init__(self, env):
+        model = env.model
+        self.counts = Counter()
+        self.firings = Counter()
+        self.last = {}
+        original = model._cnp
+
+        def cnp(cycle, qpn):
+            q = model.qp(qpn)
+            ctx = copy.deepcopy(q.ctx)
+            handled = model.counters["CNP_HANDLED"]
+            original(cycle, qpn)
+            if ctx is None or model.counters["CNP_HANDLED"] == handled:
+                return
+            regs = model.regs
+            tick = model.tick(cycle)
+            firings = (tick - ctx.t_ref) // regs["TIMER"]
+            model.catch_up(ctx, tick)
+            self.counts["cuts"] += 1
+            if q.ctx.rc == regs["RATE_MIN"]:
+                self.counts["rate min"] += 1
+            previous = self.last.get(qpn)
+            self.last[qpn] = cycle
+            if previous is None or cycle - previous > CUT_FINISH:
+                return
+            self.counts["queued"] += 1
+            self.firings[firings] += 1
+            past = (ctx.t_stage > regs["STAGE_F"]) + (ctx.b_stage > regs["STAGE_F"])
+            if past:
+                self.counts[("additive", "hyper")[past - 1]] += 1
+            if ctx.rt == regs["RATE_MAX"]:
+                self.counts["rate max"] += 1
+
+        model._cnp = cnp
+
+
+class GrantBounds:
+    """Each grant of the watched QP against the eligibility of its node in the model, which is the later
+    of the node's due time and the finish of the event that scheduled it. A grant whose event may come
+    behind a sweeper visit of its QP is set apart, because no finish of a visit is specified."""
+
+    def __init__(self, env, enable):
+        self.env = env
+        self.enable = enable
+        self.qpn = None
+        self.rows = []
+        self.skipped = []
+        env.bench.listeners.append(self.sample)
+
+    def sample(self, cycle):
+        env = self.env
+        bench = env.bench
+        if self.qpn is None or not bench.grants or bench.grants[-1][0] != cycle:
+            return
+        grant = bench.grants[-1][1]
+        if grant["qpn"] != self.qpn:
+            return
+        node = env.model.qps[self.qpn].node
+        if node is None or not node.granted or node.tag != grant["tag"]:
+            bench.fail(f"cycle {cycle}: grant of QP {self.qpn} without a granted node in the model")
+            return
+        scale = 1 << env.model.regs["TB_SHIFT"]
+        due = (node.due + node.due_err) * scale
+        eligible = max(node.since, -(-due.numerator // due.denominator))
+        row = (self.qpn, grant["first_valid"], eligible, grant["first_valid"] - eligible)
+        if visits_of(bench, self.enable, self.qpn, node.since - VISIT_MARGIN, node.since):
+            self.skipped.append(row)
+        else:
+            self.rows.append(row)
+
+
+class CutChain(GvTest):
+    """Chains of handled CNPs of one QP at a time among four resident QPs of class 0. Each CNP's stamp lies
+    0 to 10 firings after the one before it, and CNPs of the other three QPs fill some of the cycles
+    between. A doorbell of the QP follows one cycle after its last CNP. In some trials the QP's grant
+    is out when the chain starts and its completion, with or without more work, comes between two
+    cuts. Every grant of the QP must be presented within 16 cycles of its node's eligibility, taken
+    from Scheduling and pacing with every cut done 20 cycles after its CNP, and its allowance and due
+    time must follow the model. The four QPs are read back after every trial, and o_rx_ready must stay
+    high. A subclass sets the time base, the recovery registers and the coverage it must reach."""
+
+    tb_shift = 0
+    timer = 1
+    holdoff = 0
+    static = {}
+    dynamic = {}
+    # TPB is the line rate's divided by this, or zero
+    pace = 0
+    sweep_interval = 6144
+    trials = 40
+    seed = 281
+    needs = {}
+    firings = ()
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        self.qpns = [0, 1, 2, 3]
+        await self.standard_setup(qp_count=len(self.qpns), tb_shift=self.tb_shift, timer=self.timer,
+                                  SWEEP_INTERVAL=self.sweep_interval, **self.static)
+        self.enable = enable_cycle(bench)
+        tpb = tpb_for(env.model.build, self.tb_shift) // self.pace if self.pace else 0
+        await env.configure(HOLDOFF=self.holdoff, TPB=tpb, SLACK=0, GRANT_BYTES=4096, ALLOW_MIN=64, **self.dynamic)
+        await create_many(self, self.qpns, tc_of=lambda qpn: 0)
+        for qpn in self.qpns:
+            # One packet per grant, as the allowance never exceeds GRANT_BYTES
+            env.engine.configure(qpn, packet=4096)
+        self.rng = env.random(self.seed)
+        self.coverage = CutCoverage(env)
+        self.bounds = GrantBounds(env, self.enable)
+        self.completions = record_completions(env)
+        self.watch = ReadyWatch(bench)
+        self.writers = NpWriters(env)
+        self.features = Counter()
+        for index in range(self.trials):
+            await self.trial(index)
+        await env.check_counters()
+
+        coverage = self.coverage
+        rows = self.bounds.rows
+        late = [row for row in rows if row[3] > PRESENTATION_BOUND]
+        worst = max((row[3] for row in rows), default=None)
+        self.logger.info(f"{self.trials} trials, {dict(self.features)}, cuts {dict(coverage.counts)}, queued cuts by "
+                         f"firings since the previous cut {dict(sorted(coverage.firings.items()))}")
+        self.logger.info(f"{len(rows)} grants checked ({len(self.bounds.skipped)} behind a possible visit set apart), "
+                         f"latest {worst} cycles after eligibility against {PRESENTATION_BOUND}, {len(late)} late "
+                         f"(first {late[:4]} as (QP, presented, eligible, cycles))")
+        low = self.watch.low
+        self.logger.info(f"o_rx_ready low in {len(low)} cycles of the chains (first {low[:4]}), "
+                         f"{sum(1 for cycle in low if self.writers.np_condition(cycle))} of them after 31 NP writes "
+                         f"in 32 cycles")
+
+        short = {name: self.features[name] + coverage.counts[name] for name, least in self.needs.items()
+                 if self.features[name] + coverage.counts[name] < least}
+        missing = [firings for firings in self.firings if not coverage.firings[firings]]
+        if short or missing or len(rows) < self.trials // 2:
+            bench.fail(f"test defect: coverage short of {self.needs} ({short}), queued cuts missing at firings "
+                       f"{missing}, or only {len(rows)} grants checked")
+        if late:
+            bench.fail(f"{len(late)} of {len(rows)} grants of the chain QP presented more than {PRESENTATION_BOUND} "
+                       f"cycles after eligibility, worst {worst - PRESENTATION_BOUND} cycles past, first {late[:4]}")
+        if low:
+            bench.fail(f"o_rx_ready low in {len(low)} cycles with every context resident, first at cycle {low[0]}")
+        env.check()
+
+    def chain(self, start):
+        """Cycles of the chain's CNPs, each a random 0 to 10 firings after the one before."""
+        rng = self.rng
+        shift = self.tb_shift
+        timer = self.timer
+        weights = (4, 4, 3, 2, 2, 1, 1, 1, 1, 1, 1)
+        cycles = [start]
+        for _ in range(rng.randint(1, 16) - 1):
+            previous = cycles[-1]
+            tick = previous >> shift
+            options = []
+            for firings in range(len(weights)):
+                earliest = max(previous + 1, (tick + firings * timer) << shift)
+                latest = ((tick + (firings + 1) * timer) << shift) - 1
+                if earliest <= latest:
+                    options.append((firings, earliest, latest))
+            _, earliest, latest = rng.choices(options, weights=[weights[option[0]] for option in options])[0]
+            cycles.append(earliest if rng.random() < 0.6 else rng.randint(earliest, min(latest, earliest + 48)))
+        return cycles
+
+    async def trial(self, index):
+        env = self.env
+        bench = env.bench
+        rng = self.rng
+        regs = env.model.regs
+        qpn = self.qpns[index % len(self.qpns)]
+        others = [other for other in self.qpns if other != qpn]
+        self.bounds.qpn = qpn
+        if rng.random() < 0.6:
+            rate = rng.choice((regs["RATE_MAX"], rng.randint(regs["RATE_MIN"], regs["RATE_MAX"])))
+            await env.modify(qpn, rate=rate)
+        held = rng.random() < 0.4
+        if held:
+            await grant_out(env, qpn, packet=4096, packets=rng.choice((1, 2)))
+        env.engine.latency = (2, 24)
+
+        start = bench.cycle + 12
+        cuts = self.chain(start)
+        events = [(cycle, qpn, 1) for cycle in cuts]
+        share = rng.choice((0.0, 0.3, 0.8))
+        for earlier, later in zip([start - 8] + cuts, cuts + [cuts[-1] + 4]):
+            for cycle in range(earlier + 1, min(later, earlier + 25)):
+                if rng.random() < share:
+                    events.append((cycle, rng.choice(others), 1))
+        if held:
+            release_completion(env, qpn, rng.choice(cuts) + rng.choice((0, 1)))
+        env.engine.add_work(cuts[-1] + 1, qpn, packets=1)
+        first = len(bench.rx_seen)
+        send_in_order(env, events)
+        self.watch.active = True
+        while bench.rx.busy():
+            await env.cycles(1)
+        await env.cycles(40)
+        self.watch.active = False
+        await env.drain(limit=8000)
+        for other in self.qpns:
+            await env.read_qp(other)
+
+        taken = [cycle for cycle, item in bench.rx_seen[first:] if item["qpn"] == qpn]
+        self.features["chain CNPs"] += len(taken)
+        if any(taken[0] < cycle < taken[-1] for cycle, number in self.completions if number == qpn):
+            self.features["completion between"] += 1
+        if visits_of(bench, self.enable, qpn, taken[0] + 1, taken[-1] - 1):
+            self.features["visit between"] += 1
+
+
+@pyuvm.test()
+class CutChainTimerOneTick(CutChain):
+    """TB_SHIFT 0 and TIMER 1, so a CNP k cycles after the one before lies k firings after it. STAGE_F 1 and
+    a large additive step take the target rate to RATE_MAX between cuts, at ALPHA_GAIN 4."""
+
+    static = {"STAGE_F": 1, "ALPHA_GAIN": 4, "RATE_AI": 0x20000, "RATE_HAI": 0x40000, "RATE_MIN": 0x100}
+    dynamic = {"BYTE_THRESH": 8192}
+    needs = {"queued": 150, "additive": 20, "rate max": 20, "completion between": 4}
+    firings = range(1, 11)
+
+
+@pyuvm.test()
+class CutChainTimerTwoTicks(CutChain):
+    """TB_SHIFT 0, TIMER 2 and HOLDOFF 2, so a CNP one cycle after a cut is ignored. ALPHA_GAIN 0 leaves
+    alpha at 1023 after a cut and at zero one firing later. STAGE_F 0, a byte firing from every
+    completion, RATE_MAX below the line, paced grants and a visit of each QP every 384 cycles."""
+
+    timer = 2
+    holdoff = 2
+    static = {"STAGE_F": 0, "ALPHA_GAIN": 0, "RATE_AI": 0x10000, "RATE_HAI": 0x30000, "RATE_MIN": 0x10000,
+              "RATE_INIT": 0xC0000, "RATE_MAX": 0xC0000}
+    dynamic = {"BYTE_THRESH": 4096}
+    pace = 8
+    sweep_interval = 96
+    seed = 282
+    needs = {"queued": 100, "rate max": 20, "completion between": 4, "visit between": 3}
+    firings = range(1, 10)
+
+
+@pyuvm.test()
+class CutChainRateMin(CutChain):
+    """TB_SHIFT 1, TIMER 3 and HOLDOFF 1, so a CNP in the tick of the last cut is ignored and one a tick
+    or two later chains on it. ALPHA_GAIN 10 keeps alpha high over many firings, and RATE_MIN 0x60000
+    clamps most cuts."""
+
+    tb_shift = 1
+    timer = 3
+    holdoff = 1
+    static = {"STAGE_F": 2, "ALPHA_GAIN": 10, "RATE_AI": 0x1000, "RATE_HAI": 0x4000, "RATE_MIN": 0x60000}
+    seed = 283
+    needs = {"queued": 100, "rate min": 50, "additive": 5}
+    firings = range(0, 4)
+
+
+@pyuvm.test()
+class CutChainLongTick(CutChain):
+    """TB_SHIFT 4 and TIMER 1 at HOLDOFF 0. CNPs within one 16-cycle tick chain, and CNPs a few cycles
+    apart on either side of a tick boundary lie one firing apart. STAGE_F 0, ALPHA_GAIN 7, paced grants
+    and a visit of each QP every 384 cycles."""
+
+    tb_shift = 4
+    static = {"STAGE_F": 0, "ALPHA_GAIN": 7, "RATE_AI": 0x8000, "RATE_HAI": 0x20000, "RATE_MIN": 0x10000}
+    dynamic = {"BYTE_THRESH": 4096}
+    pace = 4
+    sweep_interval = 96
+    seed = 284
+    needs = {"queued": 150, "additive": 10, "completion between": 4, "visit between": 3}
+    firings = range(0, 2)
+
+
+@pyuvm.test()
+class CutChainHoldoff(CutChain):
+    """TB_SHIFT 2, TIMER 4 and HOLDOFF 4, so a CNP less than a firing after the last cut is ignored and the
+    handled ones lie whole firings apart, at ALPHA_GAIN 2 and STAGE_F 0."""
+
+    tb_shift = 2
+    timer = 4
+    holdoff = 4
+    static = {"STAGE_F": 0, "ALPHA_GAIN": 2, "RATE_AI": 0x4000, "RATE_HAI": 0x10000, "RATE_MIN": 0x100}
+    seed = 285
+    needs = {"queued": 20, "additive": 10}
+    firings = (1,)
