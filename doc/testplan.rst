@@ -1080,6 +1080,86 @@ the model computes them.
        for 4,096 QPs) with ``NP_INTERVAL`` stepping through 0 to 8. Over 4,096 QPs the receive events
        stay on one or two random QPs for up to 200 cycles at a time, because spread evenly they
        seldom load the cuts of any one QP. ``o_rx_ready`` must stay high
+   * - ``CutRunTwoCyclesApart``
+     - QP 10 of 64 at ``TB_SHIFT`` 0, ``TIMER`` 1, ``HOLDOFF`` 0, zero ``TPB`` and ``GRANT_BYTES``
+       60,000. For n from 1 to 16, CNPs of QP 10 in n cycles two apart, so that their stamps lie two
+       firings apart, and a doorbell of QP 10 with 1,000 bytes one cycle after the last. The
+       doorbell finishes at most 28 cycles after the last CNP, and its grant must be presented at
+       most 16 cycles after that. A modify sets QP 10 back to the line rate before each trial
+   * - ``TargetRxShortTimer``, ``TargetRxShortTimerAllCnps``
+     - Four resident QPs at ``HOLDOFF`` 0, ``SWEEP_INTERVAL`` 384 and ``TPB`` 200, and a receive event
+       in every cycle for a random one of them, half CNPs and half CE marks (every one a CNP in the
+       second test). For each (``TB_SHIFT``, ``TIMER``) pair of (2, 1), (2, 2), (3, 2), (4, 4),
+       (0, 1), (0, 2) and (0, 4), ten windows of 2,000 cycles with ``NP_INTERVAL`` stepping through 0
+       to 8. ``o_rx_ready`` must stay high. Refused cycles that follow 31 NP array writes in 32 cycles
+       are logged apart, because the interface lets a waiting NP update close the port there, and
+       they fail the test as well
+   * - ``TargetRxShortTimerMixed``
+     - The same pairs over the mixed traffic of ``test_mix``, half CNPs and half CE marks, with the
+       four QPs backlogged and receive patterns of a QP around half its completions and doorbells
+   * - ``CutChainTimerOneTick``, ``CutChainTimerTwoTicks``, ``CutChainRateMin``, ``CutChainLongTick``,
+       ``CutChainHoldoff``
+     - 40 trials each over four resident QPs of class 0, with the settings in the table below. A
+       trial sends 1 to 16 CNPs of one QP, each 0 to 10 firings after the one before, with CNPs of
+       the other three QPs in some of the cycles between, and a doorbell of the QP one cycle after
+       its last CNP. In two trials of five the QP's grant is out when the chain starts, and its
+       completion, with or without more work, is offered in the cycle of one of the CNPs or the
+       next. Every grant of the QP must be presented within 16 cycles of its node's eligibility, and
+       its allowance and due time must agree with the model. The four QPs are read back after each
+       trial, and ``o_rx_ready`` must stay high. A grant is not checked when a sweeper visit of its
+       QP fell due in the 64 cycles before the finish of the event that scheduled it, because no
+       finish of a visit is specified. Each test also fails when it misses its coverage: cuts within
+       20 cycles of the previous cut of their QP at each number of firings the time base allows in
+       that span, catch-ups that reach additive increase or ``RATE_MAX``, cuts clamped to
+       ``RATE_MIN``, and completions and visits between two cuts
+
+.. list-table:: Settings of the chain tests
+   :header-rows: 1
+   :widths: 28 10 8 10 10 12 22
+
+   * - Test
+     - ``TB_SHIFT``
+     - ``TIMER``
+     - ``HOLDOFF``
+     - ``STAGE_F``
+     - ``ALPHA_GAIN``
+     - Other
+   * - ``CutChainTimerOneTick``
+     - 0
+     - 1
+     - 0
+     - 1
+     - 4
+     - ``RATE_AI`` 0x20000
+   * - ``CutChainTimerTwoTicks``
+     - 0
+     - 2
+     - 2
+     - 0
+     - 0
+     - ``RATE_MAX`` 0xC0000, ``RATE_MIN`` 0x10000, byte firing at every completion, paced grants,
+       a visit of each QP every 384 cycles
+   * - ``CutChainRateMin``
+     - 1
+     - 3
+     - 1
+     - 2
+     - 10
+     - ``RATE_MIN`` 0x60000
+   * - ``CutChainLongTick``
+     - 4
+     - 1
+     - 0
+     - 0
+     - 7
+     - ``RATE_MIN`` 0x10000, paced grants, a visit of each QP every 384 cycles
+   * - ``CutChainHoldoff``
+     - 2
+     - 4
+     - 4
+     - 0
+     - 2
+     - ``RATE_AI`` 0x4000
 
 Each test reads back the QPs it used and checks the counters against the model after a drain.
 
