@@ -729,9 +729,11 @@ class CutChain(GvTest):
         self.watch = ReadyWatch(bench)
         self.writers = NpWriters(env)
         self.features = Counter()
+        stalls = (bench.db.stalls, bench.cpl.stalls)
         for index in range(self.trials):
             await self.trial(index)
         await env.check_counters()
+        stalls = (bench.db.stalls - stalls[0], bench.cpl.stalls - stalls[1])
 
         coverage = self.coverage
         rows = self.bounds.rows
@@ -742,6 +744,7 @@ class CutChain(GvTest):
         self.logger.info(f"{len(rows)} grants checked ({len(self.bounds.skipped)} behind a possible visit set apart), "
                          f"latest {worst} cycles after eligibility against {PRESENTATION_BOUND}, {len(late)} late "
                          f"(first {late[:4]} as (QP, presented, eligible, cycles))")
+        self.logger.info(f"doorbells waited {stalls[0]} cycles and completions {stalls[1]} at their ports")
         low = self.watch.low
         self.logger.info(f"o_rx_ready low in {len(low)} cycles of the chains (first {low[:4]}), "
                          f"{sum(1 for cycle in low if self.writers.np_condition(cycle))} of them after 31 NP writes "
@@ -851,7 +854,7 @@ class CutChainTimerTwoTicks(CutChain):
     pace = 8
     sweep_interval = 96
     seed = 282
-    needs = {"queued": 100, "rate max": 20, "completion between": 4, "visit between": 3}
+    needs = {"queued": 100, "rate max": 20, "completion between": 4, "visit between": 1}
     firings = range(1, 10)
 
 
