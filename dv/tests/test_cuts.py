@@ -799,7 +799,7 @@ class CutChain(GvTest):
             await grant_out(env, qpn, packet=4096, packets=rng.choice((1, 2)))
         env.engine.latency = (2, 24)
 
-        start = bench.cycle + 12
+        start = await self.start_cycle()
         cuts = self.chain(start)
         events = [(cycle, qpn, 1) for cycle in cuts]
         share = rng.choice((0.0, 0.3, 0.8))
@@ -827,6 +827,13 @@ class CutChain(GvTest):
             self.features["completion between"] += 1
         if visits_of(bench, self.enable, qpn, taken[0] + 1, taken[-1] - 1):
             self.features["visit between"] += 1
+        wrap = 1 << (16 + self.tb_shift)
+        if taken[0] // wrap != taken[-1] // wrap:
+            self.features["tick wrap between"] += 1
+
+    async def start_cycle(self):
+        """Cycle of the chain's first CNP."""
+        return self.env.bench.cycle + 12
 
 
 @pyuvm.test()
@@ -901,3 +908,24 @@ class CutChainHoldoff(CutChain):
     seed = 285
     needs = {"queued": 20, "additive": 10}
     firings = (1,)
+
+
+@pyuvm.test()
+class CutChainTickWrap(CutChain):
+    """TB_SHIFT 0, TIMER 3 and HOLDOFF 0, with every chain started 4 to 64 cycles before the 16-bit tick
+    wraps, so that the firings between two of its cuts are counted across the wrap. 2^16 is no
+    multiple of TIMER, so the firing boundaries move from one wrap to the next."""
+
+    timer = 3
+    static = {"STAGE_F": 1, "ALPHA_GAIN": 3, "RATE_AI": 0x8000, "RATE_HAI": 0x20000, "RATE_MIN": 0x100}
+    trials = 8
+    seed = 286
+    needs = {"queued": 20, "tick wrap between": 4}
+    firings = range(0, 6)
+
+    async def start_cycle(self):
+        env = self.env
+        wrap = 1 << (16 + self.tb_shift)
+        start = (env.bench.cycle + 80) // wrap * wrap + wrap - self.rng.randint(4, 64)
+        await env.cycles(start - 12 - env.bench.cycle)
+        return start
