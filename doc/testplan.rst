@@ -1098,20 +1098,21 @@ the model computes them.
      - The same pairs over the mixed traffic of ``test_mix``, half CNPs and half CE marks, with the
        four QPs backlogged and receive patterns of a QP around half its completions and doorbells
    * - ``CutChainTimerOneTick``, ``CutChainTimerTwoTicks``, ``CutChainRateMin``, ``CutChainLongTick``,
-       ``CutChainHoldoff``
-     - 40 trials each over four resident QPs of class 0, with the settings in the table below. A
-       trial sends 1 to 16 CNPs of one QP, each 0 to 10 firings after the one before, with CNPs of
-       the other three QPs in some of the cycles between, and a doorbell of the QP one cycle after
-       its last CNP. In two trials of five the QP's grant is out when the chain starts, and its
-       completion, with or without more work, is offered in the cycle of one of the CNPs or the
-       next. Every grant of the QP must be presented within 16 cycles of its node's eligibility, and
-       its allowance and due time must agree with the model. The four QPs are read back after each
-       trial, and ``o_rx_ready`` must stay high. A grant is not checked when a sweeper visit of its
-       QP fell due in the 64 cycles before the finish of the event that scheduled it, because no
-       finish of a visit is specified. Each test also fails when it misses its coverage: cuts within
-       20 cycles of the previous cut of their QP at each number of firings the time base allows in
-       that span, catch-ups that reach additive increase or ``RATE_MAX``, cuts clamped to
-       ``RATE_MIN``, and completions and visits between two cuts
+       ``CutChainHoldoff``, ``CutChainTickWrap``
+     - 40 trials each (8 in ``CutChainTickWrap``) over four resident QPs of class 0, with the
+       settings in the table below. A trial sends 1 to 16 CNPs of one QP, each 0 to 10 firings after
+       the one before, with CNPs of the other three QPs in some of the cycles between, and a doorbell
+       of the QP one cycle after its last CNP. In two trials of five the QP's grant is out when the
+       chain starts, and its completion, with or without more work, is offered in the cycle of one of
+       the CNPs or the next. Every grant of the QP must be presented within 16 cycles of its node's
+       eligibility, and its allowance and due time must agree with the model. The four QPs are read
+       back after each trial, and ``o_rx_ready`` must stay high. A grant is not checked when a
+       sweeper visit of its QP fell due in the 64 cycles before the finish of the event that
+       scheduled it, because no finish of a visit is specified. Each test also fails when it misses
+       its coverage: cuts within 20 cycles of the previous cut of their QP at each number of firings
+       the time base allows in that span, catch-ups that reach additive increase or ``RATE_MAX``,
+       cuts clamped to ``RATE_MIN``, completions and visits between two cuts, and chains across the
+       tick wrap
 
 .. list-table:: Settings of the chain tests
    :header-rows: 1
@@ -1160,6 +1161,13 @@ the model computes them.
      - 0
      - 2
      - ``RATE_AI`` 0x4000
+   * - ``CutChainTickWrap``
+     - 0
+     - 3
+     - 0
+     - 1
+     - 3
+     - Every chain starts 4 to 64 cycles before the 16-bit tick wraps
 
 Each test reads back the QPs it used and checks the counters against the model after a drain.
 
