@@ -612,8 +612,8 @@ class TargetRxShortTimerMixed(RxShortTimer):
 class CutCoverage:
     """What the model found at each handled cut. A cut counts as queued when the QP's previous cut was
     handled at most 20 cycles earlier, so that cut may still be in flight. For queued cuts we count
-    the timer firings since the previous cut, the recovery phase that the catch-up reached and a
-    target rate at RATE_MAX, and for every cut a rate clamped to RATE_MIN."""
+    the timer firings since the previous cut, the recovery phase that the catch-up reached, a target
+    rate at RATE_MAX and a previous cut clamped to RATE_MIN, and for every cut a clamped rate."""
 
     def __init__(self, env):
         model = env.model
@@ -634,13 +634,16 @@ class CutCoverage:
             firings = (tick - ctx.t_ref) // regs["TIMER"]
             model.catch_up(ctx, tick)
             self.counts["cuts"] += 1
-            if q.ctx.rc == regs["RATE_MIN"]:
+            clamped = q.ctx.rc == regs["RATE_MIN"]
+            if clamped:
                 self.counts["rate min"] += 1
-            previous = self.last.get(qpn)
-            self.last[qpn] = cycle
+            previous, previous_clamped = self.last.get(qpn, (None, False))
+            self.last[qpn] = (cycle, clamped)
             if previous is None or cycle - previous > CUT_FINISH:
                 return
             self.counts["queued"] += 1
+            if previous_clamped:
+                self.counts["behind a clamped cut"] += 1
             self.firings[firings] += 1
             past = (ctx.t_stage > regs["STAGE_F"]) + (ctx.b_stage > regs["STAGE_F"])
             if past:
@@ -876,7 +879,7 @@ class CutChainRateMin(CutChain):
     holdoff = 1
     static = {"STAGE_F": 2, "ALPHA_GAIN": 10, "RATE_AI": 0x1000, "RATE_HAI": 0x4000, "RATE_MIN": 0x60000}
     seed = 283
-    needs = {"queued": 100, "rate min": 50, "additive": 5}
+    needs = {"queued": 100, "rate min": 50, "behind a clamped cut": 50, "additive": 5}
     firings = range(0, 4)
 
 
