@@ -932,3 +932,47 @@ class CutChainTickWrap(CutChain):
         start = (env.bench.cycle + 80) // wrap * wrap + wrap - self.rng.randint(4, 64)
         await env.cycles(start - 12 - env.bench.cycle)
         return start
+
+
+@pyuvm.test()
+class CutChainCompletionAfter(CutChain):
+    """TB_SHIFT 0, TIMER 1 and HOLDOFF 0 as in CutChainTimerOneTick. The QP's grant is out with more work,
+    15 CNPs of the QP come with fixed gaps of 1 to 9 cycles or two cycles apart, and its completion is
+    offered d cycles after the last CNP, d from 0 to 31. The grant after the completion is due 24
+    cycles after the later of the completion's acceptance and the last cut's latest finish, plus 16."""
+
+    static = CutChainTimerOneTick.static
+    dynamic = CutChainTimerOneTick.dynamic
+    patterns = ((4, 2, 1, 1, 3, 5, 3, 1, 3, 9, 9, 2, 3, 2), (2,) * 14)
+    offsets = range(32)
+    trials = len(patterns) * len(offsets)
+    seed = 287
+    needs = {"queued": 300}
+
+    def chain(self, start):
+        gaps = self.patterns[self.index // len(self.offsets)]
+        cycles = [start]
+        for gap in gaps:
+            cycles.append(cycles[-1] + gap)
+        return cycles
+
+    async def trial(self, index):
+        env = self.env
+        bench = env.bench
+        self.index = index
+        qpn = self.qpns[index % len(self.qpns)]
+        self.bounds.qpn = qpn
+        await env.modify(qpn, rate=env.model.regs["RATE_MAX"])
+        await grant_out(env, qpn, packet=4096, packets=2)
+        env.engine.latency = (2, 24)
+
+        cuts = self.chain(bench.cycle + 12)
+        release_completion(env, qpn, cuts[-1] + self.offsets[index % len(self.offsets)])
+        send_in_order(env, [(cycle, qpn, 1) for cycle in cuts])
+        self.watch.active = True
+        while bench.rx.busy():
+            await env.cycles(1)
+        await env.cycles(40)
+        self.watch.active = False
+        await env.drain(limit=8000)
+        await env.read_qp(qpn)
