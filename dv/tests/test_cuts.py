@@ -937,20 +937,23 @@ class CutChainTickWrap(CutChain):
 @pyuvm.test()
 class CutChainCompletionAfter(CutChain):
     """TB_SHIFT 0, TIMER 1 and HOLDOFF 0 as in CutChainTimerOneTick. The QP's grant is out with more work,
-    15 CNPs of the QP come with fixed gaps of 1 to 9 cycles or two cycles apart, and its completion is
-    offered d cycles after the last CNP, d from 0 to 31. The grant after the completion is due 24
-    cycles after the later of the completion's acceptance and the last cut's latest finish, plus 16."""
+    and 15 CNPs of the QP come with fixed gaps of 1 to 9 cycles or two cycles apart. In half the
+    trials the completion is offered d cycles after the last CNP, d from 0 to 31. In the other half it
+    is offered with the fifth CNP, and the completion of the grant that follows it is offered d cycles
+    after the last CNP or one cycle after that grant, whichever is later. Each grant after a
+    completion is due 24 cycles after the later of the completion's acceptance and the latest finish
+    of the QP's events before it, plus 16."""
 
     static = CutChainTimerOneTick.static
     dynamic = CutChainTimerOneTick.dynamic
     patterns = ((4, 2, 1, 1, 3, 5, 3, 1, 3, 9, 9, 2, 3, 2), (2,) * 14)
     offsets = range(32)
-    trials = len(patterns) * len(offsets)
+    trials = 2 * len(patterns) * len(offsets)
     seed = 287
-    needs = {"queued": 300}
+    needs = {"queued": 600, "completion between": 60}
 
     def chain(self, start):
-        gaps = self.patterns[self.index // len(self.offsets)]
+        gaps = self.patterns[self.index // len(self.offsets) % len(self.patterns)]
         cycles = [start]
         for gap in gaps:
             cycles.append(cycles[-1] + gap)
@@ -961,18 +964,39 @@ class CutChainCompletionAfter(CutChain):
         bench = env.bench
         self.index = index
         qpn = self.qpns[index % len(self.qpns)]
+        offset = self.offsets[index % len(self.offsets)]
+        middle = index >= self.trials // 2
         self.bounds.qpn = qpn
         await env.modify(qpn, rate=env.model.regs["RATE_MAX"])
-        await grant_out(env, qpn, packet=4096, packets=2)
-        env.engine.latency = (2, 24)
+        await grant_out(env, qpn, packet=4096, packets=3 if middle else 2)
 
         cuts = self.chain(bench.cycle + 12)
-        release_completion(env, qpn, cuts[-1] + self.offsets[index % len(self.offsets)])
+        grants = len(bench.grants)
+        if middle:
+            release_completion(env, qpn, cuts[4])
+        else:
+            env.engine.latency = (2, 24)
+            release_completion(env, qpn, cuts[-1] + offset)
+        first = len(bench.rx_seen)
         send_in_order(env, [(cycle, qpn, 1) for cycle in cuts])
         self.watch.active = True
+        while middle:
+            granted = [cycle for cycle, grant in bench.grants[grants:] if grant["qpn"] == qpn]
+            if granted and bench.cycle + 1 >= max(granted[0] + 1, cuts[-1] + offset):
+                env.engine.latency = (2, 24)
+                release_completion(env, qpn, bench.cycle + 1)
+                break
+            if bench.cycle > cuts[-1] + 400:
+                bench.fail(f"trial {index}: no grant of QP {qpn} within 400 cycles of its last CNP")
+                env.check()
+            await env.cycles(1)
         while bench.rx.busy():
             await env.cycles(1)
         await env.cycles(40)
         self.watch.active = False
         await env.drain(limit=8000)
         await env.read_qp(qpn)
+
+        taken = [cycle for cycle, item in bench.rx_seen[first:] if item["qpn"] == qpn]
+        if any(taken[0] < cycle < taken[-1] for cycle, number in self.completions if number == qpn):
+            self.features["completion between"] += 1
