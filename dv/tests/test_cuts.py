@@ -663,6 +663,7 @@ class GrantBounds:
         self.env = env
         self.enable = enable
         self.qpn = None
+        self.label = None
         self.rows = []
         self.skipped = []
         env.bench.listeners.append(self.sample)
@@ -682,7 +683,7 @@ class GrantBounds:
         scale = 1 << env.model.regs["TB_SHIFT"]
         due = (node.due + node.due_err) * scale
         eligible = max(node.since, -(-due.numerator // due.denominator))
-        row = (self.qpn, grant["first_valid"], eligible, grant["first_valid"] - eligible)
+        row = (self.qpn, grant["first_valid"], eligible, grant["first_valid"] - eligible, self.label)
         if visits_of(bench, self.enable, self.qpn, node.since - VISIT_MARGIN, node.since):
             self.skipped.append(row)
         else:
@@ -746,7 +747,7 @@ class CutChain(GvTest):
                          f"firings since the previous cut {dict(sorted(coverage.firings.items()))}")
         self.logger.info(f"{len(rows)} grants checked ({len(self.bounds.skipped)} behind a possible visit set apart), "
                          f"latest {worst} cycles after eligibility against {PRESENTATION_BOUND}, {len(late)} late "
-                         f"(first {late[:4]} as (QP, presented, eligible, cycles))")
+                         f"(first {late[:4]} as (QP, presented, eligible, cycles, trial))")
         self.logger.info(f"doorbells waited {stalls[0]} cycles and completions {stalls[1]} at their ports")
         low = self.watch.low
         self.logger.info(f"o_rx_ready low in {len(low)} cycles of the chains (first {low[:4]}), "
@@ -794,6 +795,7 @@ class CutChain(GvTest):
         qpn = self.qpns[index % len(self.qpns)]
         others = [other for other in self.qpns if other != qpn]
         self.bounds.qpn = qpn
+        self.bounds.label = index
         if rng.random() < 0.6:
             rate = rng.choice((regs["RATE_MAX"], rng.randint(regs["RATE_MIN"], regs["RATE_MAX"])))
             await env.modify(qpn, rate=rate)
@@ -967,6 +969,7 @@ class CutChainCompletionAfter(CutChain):
         offset = self.offsets[index % len(self.offsets)]
         middle = index >= self.trials // 2
         self.bounds.qpn = qpn
+        self.bounds.label = ("middle" if middle else "after", index // len(self.offsets) % len(self.patterns), offset)
         await env.modify(qpn, rate=env.model.regs["RATE_MAX"])
         await grant_out(env, qpn, packet=4096, packets=3 if middle else 2)
 
