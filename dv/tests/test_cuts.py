@@ -749,6 +749,8 @@ class CutChain(GvTest):
                          f"latest {worst} cycles after eligibility against {PRESENTATION_BOUND}, {len(late)} late "
                          f"(first {late[:4]} as (QP, presented, eligible, cycles, trial))")
         self.logger.info(f"doorbells waited {stalls[0]} cycles and completions {stalls[1]} at their ports")
+        if late:
+            self.logger.info(f"trials with a late grant: {sorted({row[4] for row in late})}")
         low = self.watch.low
         self.logger.info(f"o_rx_ready low in {len(low)} cycles of the chains (first {low[:4]}), "
                          f"{sum(1 for cycle in low if self.writers.np_condition(cycle))} of them after 31 NP writes "
