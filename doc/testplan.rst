@@ -1113,6 +1113,13 @@ the model computes them.
        the time base allows in that span, catch-ups that reach additive increase or ``RATE_MAX``,
        cuts clamped to ``RATE_MIN``, completions and visits between two cuts, and chains across the
        tick wrap
+   * - ``CutChainCompletionAfter``
+     - The settings of ``CutChainTimerOneTick``. The QP's grant is out with more work, and 15 CNPs of
+       the QP come with fixed gaps of 1 to 9 cycles or two cycles apart. In half the trials its
+       completion is offered d cycles after the last CNP, d from 0 to 31. In the other half it is
+       offered with the fifth CNP, and the completion of the grant that follows is offered d cycles
+       after the last CNP or one cycle after that grant, whichever is later. The grants are checked
+       as in the other chain tests
 
 .. list-table:: Settings of the chain tests
    :header-rows: 1
