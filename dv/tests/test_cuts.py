@@ -940,21 +940,23 @@ class CutChainTickWrap(CutChain):
 
 @pyuvm.test()
 class CutChainCompletionAfter(CutChain):
-    """TB_SHIFT 0, TIMER 1 and HOLDOFF 0 as in CutChainTimerOneTick. The QP's grant is out with more work,
-    and 15 CNPs of the QP come with fixed gaps of 1 to 9 cycles or two cycles apart. In half the
-    trials the completion is offered d cycles after the last CNP, d from 0 to 31. In the other half it
-    is offered with the fifth CNP, and the completion of the grant that follows it is offered d cycles
-    after the last CNP or one cycle after that grant, whichever is later. Each grant after a
-    completion is due 24 cycles after the later of the completion's acceptance and the latest finish
-    of the QP's events before it, plus 16."""
+    """TB_SHIFT 0, TIMER 1 and HOLDOFF 0 as in CutChainTimerOneTick. The QP's grant is out, and 15 CNPs of
+    the QP come with fixed gaps of 1 to 9 cycles or two cycles apart. In a third of the trials the
+    completion, with more work, is offered d cycles after the last CNP, d from 0 to 31. In another
+    third it is offered with the fifth CNP, and the completion of the grant that follows it is
+    offered d cycles after the last CNP or one cycle after that grant, whichever is later. In the
+    last third the completion says no more work and comes with CNP d mod 15, and a doorbell follows
+    one cycle after the last CNP. Each grant is due 8 or 24 cycles after the later of its doorbell's
+    or completion's acceptance and the latest finish of the QP's events before it, plus 16."""
 
     static = CutChainTimerOneTick.static
     dynamic = CutChainTimerOneTick.dynamic
     patterns = ((4, 2, 1, 1, 3, 5, 3, 1, 3, 9, 9, 2, 3, 2), (2,) * 14)
     offsets = range(32)
-    trials = 2 * len(patterns) * len(offsets)
+    modes = ("after", "middle", "before")
+    trials = len(modes) * len(patterns) * len(offsets)
     seed = 287
-    needs = {"queued": 600, "completion between": 60}
+    needs = {"queued": 900, "completion between": 120}
 
     def chain(self, start):
         gaps = self.patterns[self.index // len(self.offsets) % len(self.patterns)]
@@ -969,23 +971,27 @@ class CutChainCompletionAfter(CutChain):
         self.index = index
         qpn = self.qpns[index % len(self.qpns)]
         offset = self.offsets[index % len(self.offsets)]
-        middle = index >= self.trials // 2
+        mode = self.modes[index // (len(self.patterns) * len(self.offsets))]
         self.bounds.qpn = qpn
-        self.bounds.label = ("middle" if middle else "after", index // len(self.offsets) % len(self.patterns), offset)
+        self.bounds.label = (mode, index // len(self.offsets) % len(self.patterns), offset)
         await env.modify(qpn, rate=env.model.regs["RATE_MAX"])
-        await grant_out(env, qpn, packet=4096, packets=3 if middle else 2)
+        await grant_out(env, qpn, packet=4096, packets={"after": 2, "middle": 3, "before": 1}[mode])
 
         cuts = self.chain(bench.cycle + 12)
         grants = len(bench.grants)
-        if middle:
+        if mode == "middle":
             release_completion(env, qpn, cuts[4])
         else:
             env.engine.latency = (2, 24)
+        if mode == "after":
             release_completion(env, qpn, cuts[-1] + offset)
+        if mode == "before":
+            release_completion(env, qpn, cuts[offset % len(cuts)])
+            env.engine.add_work(cuts[-1] + 1, qpn, packets=1)
         first = len(bench.rx_seen)
         send_in_order(env, [(cycle, qpn, 1) for cycle in cuts])
         self.watch.active = True
-        while middle:
+        while mode == "middle":
             granted = [cycle for cycle, grant in bench.grants[grants:] if grant["qpn"] == qpn]
             if granted and bench.cycle + 1 >= max(granted[0] + 1, cuts[-1] + offset):
                 env.engine.latency = (2, 24)
