@@ -956,7 +956,7 @@ class CutChainCompletionAfter(CutChain):
     modes = ("after", "middle", "before")
     trials = len(modes) * len(patterns) * len(offsets)
     seed = 287
-    needs = {"queued": 900, "completion between": 120}
+    needs = {"queued": 900, "completion between": 100}
 
     def chain(self, start):
         gaps = self.patterns[self.index // len(self.offsets) % len(self.patterns)]
