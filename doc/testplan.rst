@@ -1344,6 +1344,31 @@ top-level test ran.
      - Fails in its last trial only. After 16 back-to-back CNPs of one QP, which chain two cycles
        apart, a doorbell of that QP is granted 1 cycle past its bound. Behind 1 to 16 cuts of another
        QP every probe is granted 15 or 16 cycles inside its bound
+   * - ``CutRunTwoCyclesApart``, ``TargetRxShortTimer``, ``CutChainTimerTwoTicks``,
+       ``CutChainRateMin``, ``CutChainLongTick``, ``CutChainHoldoff``, ``CutChainTickWrap``
+       (``make test ONLY="tests/test_cuts tests/test_rp"``, large build)
+     - Pass with the chain link. The doorbell behind n CNPs two cycles apart is granted 2 cycles
+       after its latest finish for every n up to 16, half-CNP receive traffic is never refused, and
+       every grant of a chain comes at most 11 cycles after its node's eligibility. Before the chain
+       link the doorbell came 2, 9 and 16 cycles after its latest finish for n = 1 to 3 and 7 cycles
+       later for each further CNP (107 at n = 16), ``o_rx_ready`` was low in 1,584, 3,773, 2,300
+       and 25 of 20,000 cycles at (``TB_SHIFT``, ``TIMER``) (2, 1), (0, 1), (0, 2) and (0, 4), and
+       the chain tests at ``TIMER`` 2 and 3 found grants up to 25 cycles past their bound and
+       ``o_rx_ready`` low in up to 178 cycles (98 in the tick-wrap test)
+   * - ``CutChainTimerOneTick``
+     - Passes at seeds 1 to 3 and fails at seeds 4 and 5, with one grant 1 and 4 cycles past its
+       bound where a completion without more work came among the CNPs. Before the chain link 29 of
+       58 grants were late, by up to 59 cycles
+   * - ``CutChainCompletionAfter``
+     - Fails. 23 of 447 grants are 1 or 2 cycles past their bound, all where a completion without
+       more work comes with one of the first CNPs and a doorbell follows the last (256 of 448, by up
+       to 93 cycles, before the chain link)
+   * - ``TargetRxShortTimerAllCnps``, ``TargetRxShortTimerMixed``
+     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 22 to 60 of 20,000 cycles at
+       every pair but ``TB_SHIFT`` 0 with ``TIMER`` 1, where it is low in 2,042. All but 1,788 of
+       these cycles follow 31 NP array writes in 32 cycles, where the interface allows a refusal.
+       Over the mixed traffic it is low in 5 to 90 cycles, and in 638 at ``TB_SHIFT`` 0 with
+       ``TIMER`` 1. Before the chain link the figures were 831 to 11,672 and 5 to 5,747
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch
@@ -1393,6 +1418,9 @@ top-level test ran.
 The receive-side and transmit-side random tests were run on seeds 2 to 6 on an earlier design, before
 integration, and have not been run on other seeds since. ``TxRandomArbiter`` at seed
 5, which then hung a create behind a paused class, passes with the paused-class walk.
+
+The cut cases of ``test_cuts`` also ran on the small build with the first revision of the chain
+link, with the same results, and the chain tests ran on seeds 2 to 5.
 
 Known gaps
 ----------
