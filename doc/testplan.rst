@@ -1174,6 +1174,101 @@ the model computes them.
        for 4,096 QPs) with ``NP_INTERVAL`` stepping through 0 to 8. Over 4,096 QPs the receive events
        stay on one or two random QPs for up to 200 cycles at a time, because spread evenly they
        seldom load the cuts of any one QP. ``o_rx_ready`` must stay high
+   * - ``CutRunTwoCyclesApart``
+     - QP 10 of 64 at ``TB_SHIFT`` 0, ``TIMER`` 1, ``HOLDOFF`` 0, zero ``TPB`` and ``GRANT_BYTES``
+       60,000. For n from 1 to 16, CNPs of QP 10 in n cycles two apart, so that their stamps lie two
+       firings apart, and a doorbell of QP 10 with 1,000 bytes one cycle after the last. The
+       doorbell finishes at most 28 cycles after the last CNP, and its grant must be presented at
+       most 16 cycles after that. A modify sets QP 10 back to the line rate before each trial
+   * - ``TargetRxShortTimer``, ``TargetRxShortTimerAllCnps``
+     - Four resident QPs at ``HOLDOFF`` 0, ``SWEEP_INTERVAL`` 384 and ``TPB`` 200, and a receive event
+       in every cycle for a random one of them, half CNPs and half CE marks (every one a CNP in the
+       second test). For each (``TB_SHIFT``, ``TIMER``) pair of (2, 1), (2, 2), (3, 2), (4, 4),
+       (0, 1), (0, 2) and (0, 4), ten windows of 2,000 cycles with ``NP_INTERVAL`` stepping through 0
+       to 8. ``o_rx_ready`` must stay high. Refused cycles that follow 31 NP array writes in 32 cycles
+       are logged apart, because the interface lets a waiting NP update close the port there, and
+       they fail the test as well
+   * - ``TargetRxShortTimerMixed``
+     - The same pairs over the mixed traffic of ``test_mix``, half CNPs and half CE marks, with the
+       four QPs backlogged and receive patterns of a QP around half its completions and doorbells
+   * - ``CutChainTimerOneTick``, ``CutChainTimerTwoTicks``, ``CutChainRateMin``, ``CutChainLongTick``,
+       ``CutChainHoldoff``, ``CutChainTickWrap``
+     - 40 trials each (8 in ``CutChainTickWrap``) over four resident QPs of class 0, with the
+       settings in the table below. A trial sends 1 to 16 CNPs of one QP, each 0 to 10 firings after
+       the one before, with CNPs of the other three QPs in some of the cycles between, and a doorbell
+       of the QP one cycle after its last CNP. In two trials of five the QP's grant is out when the
+       chain starts, and its completion, with or without more work, is offered in the cycle of one of
+       the CNPs or the next. Every grant of the QP must be presented within 16 cycles of its node's
+       eligibility, and its allowance and due time must agree with the model. The four QPs are read
+       back after each trial, and ``o_rx_ready`` must stay high. A grant is not checked when a
+       sweeper visit of its QP fell due in the 64 cycles before the finish of the event that
+       scheduled it, because no finish of a visit is specified. Each test also fails when it misses
+       its coverage: cuts within 20 cycles of the previous cut of their QP at each number of firings
+       the time base allows in that span, catch-ups that reach additive increase or ``RATE_MAX``,
+       cuts clamped to ``RATE_MIN``, completions and visits between two cuts, and chains across the
+       tick wrap
+   * - ``CutChainCompletionAfter``
+     - The settings of ``CutChainTimerOneTick``. The QP's grant is out with more work, and 15 CNPs of
+       the QP come with fixed gaps of 1 to 9 cycles or two cycles apart. In half the trials its
+       completion is offered d cycles after the last CNP, d from 0 to 31. In the other half it is
+       offered with the fifth CNP, and the completion of the grant that follows is offered d cycles
+       after the last CNP or one cycle after that grant, whichever is later. The grants are checked
+       as in the other chain tests
+
+.. list-table:: Settings of the chain tests
+   :header-rows: 1
+   :widths: 28 10 8 10 10 12 22
+
+   * - Test
+     - ``TB_SHIFT``
+     - ``TIMER``
+     - ``HOLDOFF``
+     - ``STAGE_F``
+     - ``ALPHA_GAIN``
+     - Other
+   * - ``CutChainTimerOneTick``
+     - 0
+     - 1
+     - 0
+     - 1
+     - 4
+     - ``RATE_AI`` 0x20000
+   * - ``CutChainTimerTwoTicks``
+     - 0
+     - 2
+     - 2
+     - 0
+     - 0
+     - ``RATE_MAX`` 0xC0000, ``RATE_MIN`` 0x10000, byte firing at every completion, paced grants,
+       a visit of each QP every 384 cycles
+   * - ``CutChainRateMin``
+     - 1
+     - 3
+     - 1
+     - 2
+     - 10
+     - ``RATE_MIN`` 0x60000
+   * - ``CutChainLongTick``
+     - 4
+     - 1
+     - 0
+     - 0
+     - 7
+     - ``RATE_MIN`` 0x10000, paced grants, a visit of each QP every 384 cycles
+   * - ``CutChainHoldoff``
+     - 2
+     - 4
+     - 4
+     - 0
+     - 2
+     - ``RATE_AI`` 0x4000
+   * - ``CutChainTickWrap``
+     - 0
+     - 3
+     - 0
+     - 1
+     - 3
+     - Every chain starts 4 to 64 cycles before the 16-bit tick wraps
 
 Each test reads back the QPs it used and checks the counters against the model after a drain.
 
@@ -1353,6 +1448,31 @@ top-level test ran.
      - Fails in its last trial only. After 16 back-to-back CNPs of one QP, which chain two cycles
        apart, a doorbell of that QP is granted 1 cycle past its bound. Behind 1 to 16 cuts of another
        QP every probe is granted 15 or 16 cycles inside its bound
+   * - ``CutRunTwoCyclesApart``, ``TargetRxShortTimer``, ``CutChainTimerTwoTicks``,
+       ``CutChainRateMin``, ``CutChainLongTick``, ``CutChainHoldoff``, ``CutChainTickWrap``
+       (``make test ONLY="tests/test_cuts tests/test_rp"``, large build)
+     - Pass with the chain link. The doorbell behind n CNPs two cycles apart is granted 2 cycles
+       after its latest finish for every n up to 16, half-CNP receive traffic is never refused, and
+       every grant of a chain comes at most 11 cycles after its node's eligibility. Before the chain
+       link the doorbell came 2, 9 and 16 cycles after its latest finish for n = 1 to 3 and 7 cycles
+       later for each further CNP (107 at n = 16), ``o_rx_ready`` was low in 1,584, 3,773, 2,300
+       and 25 of 20,000 cycles at (``TB_SHIFT``, ``TIMER``) (2, 1), (0, 1), (0, 2) and (0, 4), and
+       the chain tests at ``TIMER`` 2 and 3 found grants up to 25 cycles past their bound and
+       ``o_rx_ready`` low in up to 178 cycles (98 in the tick-wrap test)
+   * - ``CutChainTimerOneTick``
+     - Passes at seeds 1 to 3 and fails at seeds 4 and 5, with one grant 1 and 4 cycles past its
+       bound where a completion without more work came among the CNPs. Before the chain link 29 of
+       58 grants were late, by up to 59 cycles
+   * - ``CutChainCompletionAfter``
+     - Fails. 23 of 447 grants are 1 or 2 cycles past their bound, all where a completion without
+       more work comes with one of the first CNPs and a doorbell follows the last (256 of 448, by up
+       to 93 cycles, before the chain link)
+   * - ``TargetRxShortTimerAllCnps``, ``TargetRxShortTimerMixed``
+     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 22 to 60 of 20,000 cycles at
+       every pair but ``TB_SHIFT`` 0 with ``TIMER`` 1, where it is low in 2,042. All but 1,788 of
+       these cycles follow 31 NP array writes in 32 cycles, where the interface allows a refusal.
+       Over the mixed traffic it is low in 5 to 90 cycles, and in 638 at ``TB_SHIFT`` 0 with
+       ``TIMER`` 1. Before the chain link the figures were 831 to 11,672 and 5 to 5,747
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch
@@ -1402,6 +1522,9 @@ top-level test ran.
 The receive-side and transmit-side random tests were run on seeds 2 to 6 on an earlier design, before
 integration, and have not been run on other seeds since. ``TxRandomArbiter`` at seed
 5, which then hung a create behind a paused class, passes with the paused-class walk.
+
+The cut cases of ``test_cuts`` also ran on the small build with the first revision of the chain
+link, with the same results, and the chain tests ran on seeds 2 to 5.
 
 Known gaps
 ----------
