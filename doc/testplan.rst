@@ -1468,11 +1468,9 @@ top-level test ran.
        more work comes with one of the first CNPs and a doorbell follows the last (256 of 448, by up
        to 93 cycles, before the chain link)
    * - ``TargetRxShortTimerAllCnps``, ``TargetRxShortTimerMixed``
-     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 22 to 60 of 20,000 cycles at
-       every pair but ``TB_SHIFT`` 0 with ``TIMER`` 1, where it is low in 2,042. All but 1,788 of
-       these cycles follow 31 NP array writes in 32 cycles, where the interface allows a refusal.
-       Over the mixed traffic it is low in 5 to 90 cycles, and in 638 at ``TB_SHIFT`` 0 with
-       ``TIMER`` 1. Before the chain link the figures were 831 to 11,672 and 5 to 5,747
+     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 25 to 56 of 20,000 cycles at
+       every pair but ``TB_SHIFT`` 0 with ``TIMER`` 1, where it is low in 2,041. Over the mixed
+       traffic it is low in 3 to 82 cycles, and in 779 at ``TB_SHIFT`` 0 with ``TIMER`` 1. Before the chain link the figures were 831 to 11,672 and 5 to 5,747
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch

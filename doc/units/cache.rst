@@ -1220,8 +1220,8 @@ Known limitations
   completions of a QP between its cuts, can fill the backlog and close the receive credit. At
   ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
   eight cycles after it, which makes this worse. Over four QPs with a receive event in every cycle,
-  ``o_rx_ready`` is low in 2,042 of 20,000 cycles there when every event is a handled CNP, and in
-  638 with half CNPs among completions and doorbells of the same QPs, and in 5 to 90 at the other
+  ``o_rx_ready`` is low in 2,041 of 20,000 cycles there when every event is a handled CNP, and in
+  779 with half CNPs among completions and doorbells of the same QPs, and in 3 to 82 at the other
   settings of ``TargetRxShortTimerAllCnps`` and ``TargetRxShortTimerMixed``. With half CNPs and no
   lane T traffic (``TargetRxShortTimer``) it is never low.
 * The completion credit keeps about three events of room in front of the four-entry main window,

@@ -199,7 +199,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   its cuts, can outrun the cut path's one cut per cycle, and at `TIMER` 1 with `TB_SHIFT` 0 a
   follower nine or more firings behind its predecessor issues eight cycles after it, so the receive
   credit then closes (`TargetRxShortTimerAllCnps` and `TargetRxShortTimerMixed`, `make test`: low in
-  2,042 and 638 of 20,000 cycles at `TB_SHIFT` 0 and `TIMER` 1, and in 5 to 90 at the other
+  2,041 and 779 of 20,000 cycles at `TB_SHIFT` 0 and `TIMER` 1, and in 3 to 82 at the other
   settings). A one-cycle exception remains in the chain itself: a CNP that could issue seven cycles
   after its QP's previous cut lands one cycle later than that cut did (`test_cut_chain_spacing`).
   Half-CNP random receive traffic over four QPs is never refused at any of the tested `TIMER` and
