@@ -1186,8 +1186,8 @@ the model computes them.
        second test). For each (``TB_SHIFT``, ``TIMER``) pair of (2, 1), (2, 2), (3, 2), (4, 4),
        (0, 1), (0, 2) and (0, 4), ten windows of 2,000 cycles with ``NP_INTERVAL`` stepping through 0
        to 8. ``o_rx_ready`` must stay high. Refused cycles that follow 31 NP array writes in 32 cycles
-       are logged apart, because the interface lets a waiting NP update close the port there, and
-       they fail the test as well
+       are logged apart, to tell a refusal for the NP array from one for the cut queue, and they fail
+       the test as well
    * - ``TargetRxShortTimerMixed``
      - The same pairs over the mixed traffic of ``test_mix``, half CNPs and half CE marks, with the
        four QPs backlogged and receive patterns of a QP around half its completions and doorbells

@@ -503,8 +503,8 @@ class RxShortTimer(GvTest):
     a random one of them, half CNPs and half CE marks, so that every CNP is handled. For each (TB_SHIFT,
     TIMER) pair, ten windows of 2,000 cycles with NP_INTERVAL stepping through 0 to 8, each followed by
     read-backs of the four QPs and the counters. o_rx_ready must never be low. Refused cycles that
-    follow 31 NP array writes in 32 cycles are counted apart, because the interface lets a waiting NP
-    update close the port there."""
+    follow 31 NP array writes in 32 cycles are counted apart, to tell a refusal for the NP array
+    from one for the cut queue."""
 
     settings = ((2, 1), (2, 2), (3, 2), (4, 4), (0, 1), (0, 2), (0, 4))
     cnp = 0.5
