@@ -84,10 +84,10 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle no cycle is refused either (`CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), nor under a flood of handled CNPs over 4 QPs at `HOLDOFF` 0 (`CutFloodFourQps`) or random receive events at `HOLDOFF` 0 over 4 and 4,096 QPs (`TargetRxHoldoffZero*`), nor over 64 QPs with `HOLDOFF * 2^TB_SHIFT` at 16, 8 and 0 cycles (`TargetRxBelowCondition`). Handled cuts of each QP every 32 cycles and every 16 over 4 and 4,096 QPs give no refused cycle | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle no cycle is refused either (`CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), nor under a flood of handled CNPs over 4 QPs at `HOLDOFF` 0 (`CutFloodFourQps`) or random receive events at `HOLDOFF` 0 over 4 and 4,096 QPs (`TargetRxHoldoffZero*`), nor over 64 QPs with `HOLDOFF * 2^TB_SHIFT` at 16, 8 and 0 cycles (`TargetRxBelowCondition`). Handled cuts of each QP every 32 cycles and every 16 over 4 and 4,096 QPs give no refused cycle. Half CNPs and half CE marks over 4 QPs at `TIMER` down to 1 and `TB_SHIFT` 0 to 4 give none (`TargetRxShortTimer`), nor does a CE flood on the QPs of one cache way while sweeper visits age the others (`IncastOneWayShift*`, `NpOneWayFlood`). A stream of handled CNPs only over 4 QPs is refused in 25 to 2,041 of 20,000 cycles (worst at `TIMER` 1, `TB_SHIFT` 0), and half CNPs with completions of a QP between its cuts in 3 to 779 (`TargetRxShortTimerAllCnps`, `TargetRxShortTimerMixed`, `SweepUnderCnpFlood`, fail) | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind 1 to 16 queued cuts of another QP at `HOLDOFF` 0 the QP's next grant comes 15 or 16 cycles inside the bound the specification gives; after 16 CNPs of its own QP in consecutive cycles, which chain two cycles apart, a doorbell is granted 1 cycle past it (`CutBehindOtherQpCuts`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `CutBehindOtherQpCuts` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind 1 to 16 queued cuts of another QP at `HOLDOFF` 0 the QP's next grant comes 15 or 16 cycles inside the bound the specification gives; after 16 CNPs of its own QP in consecutive cycles, which chain two cycles apart, a doorbell is granted 1 cycle past it (`CutBehindOtherQpCuts`, fails). One QP's handled CNPs every second cycle, their stamps `TIMER` or more apart, land within the bound for any run length (`CutRunTwoCyclesApart`), and chains across 0 to 10 firings keep every grant within its bound (`CutChain*`), except where a completion of the QP lies between its cuts: 23 of 447 grants 1 or 2 cycles late (`CutChainCompletionAfter`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `CutBehindOtherQpCuts` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
