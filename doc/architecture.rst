@@ -36,9 +36,13 @@ The context is split by the lane that needs each part.
      - Width per line
      - Readers and writers
    * - NP line
-     - ``t_last_cnp``, ``np_stale``, and a hold-off copy (``t_cut``, ``cut_live``)
-     - 34 bits
+     - ``t_last_cnp``, ``np_stale``, a hold-off copy (``t_cut``, ``cut_live``) and a generation bit
+     - 35 bits
      - Lane F reads and writes it every cycle. A second copy serves the sweeper and evictions.
+   * - Stale request
+     - A pending ``np_stale`` set and ``cut_live`` clear from a sweeper visit, and its generation
+     - 3 bits
+     - Written by visits and fills only, read beside the NP line by every NP reader, two copies.
    * - RP
      - ``rc``, ``rt``, ``alpha_cut``, ``t_stage``, ``b_stage``, ``byte_count``, ``t_ref``
      - 104 bits
@@ -47,6 +51,10 @@ The context is split by the lane that needs each part.
      - ``state``, ``incarnation``, ``tc``, ``t_next``
      - 38 bits
      - Four banks, one per way. Lane T main and light slots.
+
+A visit never writes the NP line, because lane F may write its bank in every cycle. It leaves a
+request that every reader applies while its generation matches the line's, and the next write of the
+line by lane F or a command folds it in. The generation bit and the requests stay on chip.
 
 The hold-off copy lets lane F decide whether a CNP is ignored without touching the RP banks. It is
 derived from ``t_ref`` and ``t_stage`` when a line is filled and is never written back, so it costs
