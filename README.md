@@ -221,13 +221,14 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
 - CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took about
-  16 minutes on an 8-core machine with `JOBS` at its default (8), while a synthesis ran beside it.
-  It printed 26 s for the tools and packages and 937 s for `make ci`: 822 s in `make test` (195
-  jobs passed, 4 known issues failed as listed), 115 s in `make mutants` (15 of 15 killed), and
-  120 s for lint, 131 s for elaboration and 60 s for the proofs beside the tests.
+  12 minutes on an 8-core machine with `JOBS` at its default (8). It printed 15 s for the tools and
+  packages and 685 s for `make ci`: 616 s in `make test` (219 jobs passed, 8 known issues failed as
+  listed), 69 s in `make mutants` (15 of 15 killed), and 78 s for lint, 81 s for elaboration and
+  37 s for the five proofs beside the tests.
 - The coverage CI target does not exist yet. `make formal` runs in CI: the ordering-queue proof is
   bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
-  every cover reached. The wheel proof's progress property cannot fire within depth 16, so progress
+  every cover reached, and the key-order proof shows the compare tree equal to the 12-bit subtract
+  for every pair of keys (an unbounded proof of combinational logic). The wheel proof's progress property cannot fire within depth 16, so progress
   rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
   skids lie outside the proof. Every property of the ordering-queue proof also runs as a concurrent
   assertion in the `sva` variant of `dv/unit/order_queue`.
