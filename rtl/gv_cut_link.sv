@@ -1,8 +1,8 @@
-// Chain link of gv_rp_cut. It gives a chained cut its pre-cut rc and alpha from the cut it
-// follows, whose context afterwards is rt = P, rc = C = max(RMIN, P - drop) with the stage counts
-// at zero, so k timer firings give rc = floor((C + S) / 2^k) with S = sum of rt_i * 2^(i-1), where
-// rt_i depends on P alone. We form X = P + S beside the predecessor's multiply, take
-// (X - drop) >> k or (RMIN + S) >> k in its cut stage, and decay the alpha up to two steps a cycle.
+// Cut product and chain link of gv_rp_cut. The multiply stage forms 2048 P + 2047 - P a from
+// Booth rows, which gives the cut max(RMIN, P - (P a >> 11)) and, with one more row for the first
+// firing's target, the operand of a follower one cycle behind. A follower two to six cycles behind
+// gets rc = floor((C + S) / 2^k), with S = sum of rt_i * 2^(i-1) formed beside the multiply, and
+// its alpha decay^k(upd(alpha)) at up to two decay steps a cycle.
 module gv_cut_link
   import gv_pkg::*;
 (
@@ -10,41 +10,51 @@ module gv_cut_link
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    // Predecessor's multiply stage
-    input rate_t    i_rate,
-    input alpha_t   i_alpha,
-    input firings_t i_firings,
+    // Multiply stage: the caught-up operands, and the operands taken
+    input  rate_t    i_rate,
+    input  alpha_t   i_alpha,
+    input  firings_t i_firings,
+    output rate_t    o_rate,
+    output alpha_t   o_alpha,
 
-    // Predecessor's cut stage
-    input rate_t i_drop,
-    input rate_t i_headroom,
+    // Cut stage
+    output rate_t  o_cut_rc,
+    output alpha_t o_alpha_cut,
 
     // Follower's operand, loaded the cycle before its multiply stage
-    input  logic                    i_load,
-    input  distance_t               i_distance,
-    output rate_t                   o_rc,
-    output alpha_t                  o_alpha,
-    output logic      [ALPHA_W+1:0] o_triple
+    input logic      i_load,
+    input distance_t i_distance
 );
 
-  localparam int SUM_W = RATE_W + CHAIN_FIRINGS_MAX;
+  localparam int CUT_SHIFT = ALPHA_W + 1;
+  localparam int SUM_W = RATE_W + CUT_SHIFT + 2;
   localparam int STEP_W = RATE_W + 3;
-  localparam int TRIPLE_W = ALPHA_W + 2;
+  localparam int DIGITS = ALPHA_W / 2;
+  localparam int ROWS = DIGITS + 1;
+  localparam int FIELD_W = RATE_W + 1;
   localparam int FIRST_STAGE = 2;
   localparam int LAST_STAGE = CHAIN_DISTANCE_MAX;
+  localparam int WORD_SELECTS = 4;
+  localparam int SELECT_COPIES = WORD_SELECTS + 5;
 
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [STEP_W-1:0] step_t;
-  typedef logic [TRIPLE_W-1:0] triple_t;
+  typedef logic [FIELD_W-1:0] field_t;
 
   typedef logic [ALPHA_W:0] shift_t;
 
   typedef struct packed {
     rate_t    rc;
     alpha_t   alpha;
-    triple_t  triple;
     firings_t left;
   } link_t;
+
+  typedef struct packed {
+    logic [DIGITS-1:0] one;
+    logic [DIGITS-1:0] two;
+    logic [DIGITS-1:0] negative;
+    logic              top;
+  } digits_t;
 
   // Sklansky prefix adder, because a ripple carry over these widths would not fit the cycle.
   // Narrower operands leave the upper bits constant, and synthesis drops them.
@@ -116,29 +126,72 @@ module gv_cut_link
     return alpha_t'(add_fast(sum_t'(alpha), sum_t'({~shift_by(alpha, gain)}), !(|(alpha & mask))));
   endfunction
 
-  // The same step on alpha and on three times alpha, so that the triple needs no add of its own
-  function automatic link_t decay(link_t link, shift_t gain, alpha_t mask);
+  function automatic link_t decay_up_to(link_t link, shift_t gain, alpha_t mask);
     link_t result;
-    triple_t kept;
-    triple_t correction;
-    logic shifted_out;
-    sum_t [1:0] words;
-    sum_t [1:0] rows;
     result = link;
-    kept = {2'b00, shift_by(link.alpha, gain)};
-    shifted_out = |(link.alpha & mask);
-    result.alpha = alpha_t'(add_fast(sum_t'(link.alpha), sum_t'({~alpha_t'(kept)}), !shifted_out));
-    // 3a - 3s - 3b as 3a + ~s + ~2s + (2 - 3b), since each ~ stands for a negation less one
-    words = compress(sum_t'(link.triple), sum_t'({~kept}), sum_t'({~triple_t'(kept << 1)}));
-    correction = shifted_out ? '1 : triple_t'(2);
-    rows = compress(words[0], words[1], sum_t'(correction));
-    result.triple = triple_t'(add_fast(rows[0], rows[1], 1'b0));
-    result.left = (link.left != '0) ? link.left - 1'b1 : '0;
+    if (link.left != '0) begin
+      result.alpha = decay_alpha(link.alpha, gain, mask);
+      result.left  = link.left - 1'b1;
+    end
     return result;
   endfunction
 
-  function automatic link_t decay_up_to(link_t link, shift_t gain, alpha_t mask);
-    return (link.left != '0) ? decay(link, gain, mask) : link;
+  // Radix-4 Booth digits of a with their sign turned, so that the rows below add up to -P a.
+  // The top digit of a is 0 or 1 and is kept as the bit a[9].
+  function automatic digits_t turned_digits(alpha_t alpha);
+    digits_t digits;
+    logic [ALPHA_W+1:0] bits;
+    bits = {1'b0, alpha, 1'b0};
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      logic low;
+      logic middle;
+      logic high;
+      low = bits[2*digit];
+      middle = bits[2*digit+1];
+      high = bits[2*digit+2];
+      digits.one[digit] = middle ^ low;
+      digits.two[digit] = (high & !middle & !low) | (!high & middle & low);
+      digits.negative[digit] = !high & (middle | low);
+    end
+    digits.top = alpha[ALPHA_W-1];
+    return digits;
+  endfunction
+
+  // 2048 P - P a in six rows of 0, +-P or +-2P. A negative row is inverted and its missing one
+  // sits in the low bits of the next row. The top digit merges with 2048 P into (2 - a[9]) P.
+  // The sign extensions are folded into constant bits above the rows, and the two top bits of
+  // the first row cancel the 2^31 they leave.
+  function automatic sum_t [ROWS-1:0] cut_rows(rate_t rate, digits_t digits);
+    sum_t [ROWS-1:0] rows;
+    field_t magnitude;
+    field_t field;
+    logic negative;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      negative = digits.negative[digit];
+      magnitude = digits.one[digit] ? field_t'(rate) :
+          (digits.two[digit] ? field_t'(rate) << 1 : '0);
+      field = magnitude ^ {FIELD_W{negative}};
+      if (digit == 0) begin
+        rows[digit] = {2'b11, (SUM_W - FIELD_W - 5)'(0), !negative, {2{negative}}, field};
+      end else begin
+        rows[digit] = (sum_t'({2'b01, !negative, field}) << (2 * digit))
+            | (sum_t'(digits.negative[digit-1]) << (2 * digit - 2));
+      end
+    end
+    magnitude = digits.top ? field_t'(rate) : field_t'(rate) << 1;
+    rows[DIGITS] = (sum_t'(magnitude) << (2 * DIGITS))
+        | (sum_t'(digits.negative[DIGITS-1]) << (2 * DIGITS - 2));
+    return rows;
+  endfunction
+
+  function automatic sum_t [1:0] reduce_rows(sum_t [ROWS-1:0] rows);
+    sum_t [1:0] first;
+    sum_t [1:0] second;
+    sum_t [1:0] third;
+    first = compress(rows[0], rows[1], rows[2]);
+    second = compress(rows[3], rows[4], rows[5]);
+    third = compress(first[0], first[1], second[0]);
+    return compress(third[0], third[1], second[1]);
   endfunction
 
   // Static configuration, one cycle behind i_cfg: the steps RATE_AI * max(0, i - STAGE_F)
@@ -151,6 +204,10 @@ module gv_cut_link
   rate_t [CHAIN_FIRINGS_MAX:1] step_limit_r;
   rate_t rate_min_r;
   rate_t rate_max_r;
+  sum_t least_row_r;
+  sum_t least_step_r;
+  rate_t least_mean_r;
+  logic gain_zero_r;
   shift_t gain_r;
   alpha_t mask_r;
   shift_t [LAST_STAGE-1:FIRST_STAGE] stage_gain_r;
@@ -181,6 +238,10 @@ module gv_cut_link
     end
     rate_min_r <= i_cfg.rate_min;
     rate_max_r <= i_cfg.rate_max;
+    least_row_r <= sum_t'((1 << CUT_SHIFT) - 1) - (sum_t'(rate_min_r) << CUT_SHIFT);
+    least_step_r <= sum_t'(rate_min_r) + sum_t'(step_r[1]);
+    least_mean_r <= rate_t'((sum_t'(rate_min_r) + sum_t'(rate_max_r)) >> 1);
+    gain_zero_r <= (i_cfg.alpha_gain == '0);
     gain_r <= shift_t'(1) << i_cfg.alpha_gain;
     mask_r <= alpha_t'((ALPHA_W + 1)'(1) << i_cfg.alpha_gain) - 1'b1;
     for (int stage = FIRST_STAGE; stage < LAST_STAGE; stage++) begin
@@ -189,7 +250,95 @@ module gv_cut_link
     end
   end
 
-  // Multiply stage: P * 2^k and (rt_i - P) * 2^(i-1) for the k firings, kept in carry-save form
+  // Operand select. A chained cut takes the operand loaded for it in the cycle before. The
+  // rows of the cut are formed from both operands, the loaded one from its Booth digits
+  // registered beside it, and the select comes after the carry-save reduction, so that the
+  // one-cycle loop sees neither a select nor its fanout. Every group of consumers has its own
+  // select flop, and the keep attribute stops synthesis from merging the copies.
+  link_t operand_r;
+  digits_t operand_digits_r;
+  logic [SELECT_COPIES-1:0] chained_r;
+  alpha_t alpha_for_update;
+  rate_t rate_for_target;
+  rate_t rate_in;
+  alpha_t alpha_in;
+
+  for (genvar copy = 0; copy < SELECT_COPIES; copy++) begin : g_select
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      chained_r[copy] <= i_load;
+    end
+  end
+
+  assign alpha_for_update = chained_r[WORD_SELECTS] ? operand_r.alpha : i_alpha;
+  assign rate_for_target[RATE_W/2-1:0] = chained_r[WORD_SELECTS+1] ?
+      operand_r.rc[RATE_W/2-1:0] : i_rate[RATE_W/2-1:0];
+  assign rate_for_target[RATE_W-1:RATE_W/2] = chained_r[WORD_SELECTS+2] ?
+      operand_r.rc[RATE_W-1:RATE_W/2] : i_rate[RATE_W-1:RATE_W/2];
+  assign rate_in = chained_r[WORD_SELECTS+3] ? operand_r.rc : i_rate;
+  assign alpha_in = chained_r[WORD_SELECTS+4] ? operand_r.alpha : i_alpha;
+
+  assign o_rate = rate_in;
+  assign o_alpha = alpha_in;
+
+  // Multiply stage: the cut rows in carry-save form
+  sum_t [1:0] caught_words;
+  sum_t [1:0] loaded_words;
+  sum_t [1:0] cut_words;
+
+  always_comb begin
+    caught_words = reduce_rows(cut_rows(i_rate, turned_digits(i_alpha)));
+    loaded_words = reduce_rows(cut_rows(operand_r.rc, operand_digits_r));
+    for (int word = 0; word < 2; word++) begin
+      for (int index = 0; index < SUM_W; index++) begin
+        cut_words[word][index] = chained_r[(word * SUM_W + index) % WORD_SELECTS] ?
+            loaded_words[word][index] : caught_words[word][index];
+      end
+    end
+  end
+
+  // The cut C' = floor((2048 P + 2047 - P a) / 2048), and whether it falls below RMIN
+  sum_t [1:0] quotient_rows;
+  sum_t [1:0] least_rows;
+  sum_t quotient_sum;
+  sum_t least_sum;
+  rate_t quotient;
+  logic clamp;
+
+  always_comb begin
+    quotient_rows = compress(cut_words[0], cut_words[1], sum_t'((1 << CUT_SHIFT) - 1));
+    quotient_sum = add_fast(quotient_rows[0], quotient_rows[1], 1'b0);
+    quotient = quotient_sum[CUT_SHIFT+:RATE_W];
+    least_rows = compress(cut_words[0], cut_words[1], least_row_r);
+    least_sum = add_fast(least_rows[0], least_rows[1], 1'b0);
+    clamp = least_sum[SUM_W-1];
+  end
+
+  // Follower one cycle behind, at most one firing: floor((C' + T) / 2) with the first target
+  // T = min(RMAX, P + step), or floor((RMIN + T) / 2) when the cut is clamped
+  logic capped;
+  rate_t target;
+  rate_t least_mean;
+  sum_t [1:0] mean_rows;
+  sum_t mean_sum;
+  rate_t mean;
+  rate_t next_rc;
+
+  always_comb begin
+    capped = step_over_r[1] || !rate_at_least(step_limit_r[1], rate_for_target);
+    target = capped ? rate_max_r :
+        rate_t'(add_fast(sum_t'(rate_for_target), sum_t'(step_r[1]), 1'b0));
+    least_mean = capped ? least_mean_r :
+        rate_t'(add_fast(sum_t'(rate_for_target), least_step_r, 1'b0) >> 1);
+    mean_rows = compress(cut_words[0], cut_words[1],
+                         (sum_t'(target) << CUT_SHIFT) | sum_t'((1 << CUT_SHIFT) - 1));
+    mean_sum = add_fast(mean_rows[0], mean_rows[1], 1'b0);
+    mean = mean_sum[CUT_SHIFT+1+:RATE_W];
+    if (i_firings == '0) next_rc = clamp ? rate_min_r : quotient;
+    else next_rc = clamp ? least_mean : mean;
+  end
+
+  // Rows of X = P * 2^k + sum of (rt_i - P) * 2^(i-1) for the k firings, kept in carry-save form
   rate_t to_max;
   sum_t [CHAIN_FIRINGS_MAX:0] rows;
   sum_t [5:0] level_one;
@@ -198,11 +347,11 @@ module gv_cut_link
   sum_t [1:0] level_four;
 
   always_comb begin
-    to_max  = rate_t'(add_fast(sum_t'(rate_max_r), sum_t'({~i_rate}), 1'b1));
-    rows[0] = sum_t'(i_rate) << i_firings;
+    to_max  = rate_t'(add_fast(sum_t'(rate_max_r), sum_t'({~rate_in}), 1'b1));
+    rows[0] = sum_t'(rate_in) << i_firings;
     for (int firing = 1; firing <= CHAIN_FIRINGS_MAX; firing++) begin
       rate_t raise;
-      raise = (step_over_r[firing] || !rate_at_least(step_limit_r[firing], i_rate)) ? to_max :
+      raise = (step_over_r[firing] || !rate_at_least(step_limit_r[firing], rate_in)) ? to_max :
           rate_t'(step_r[firing]);
       rows[firing] = (i_firings >= firings_t'(firing)) ? (sum_t'(raise) << (firing - 1)) : '0;
     end
@@ -216,17 +365,18 @@ module gv_cut_link
     level_four = compress(level_three[0], level_three[1], level_three[2]);
   end
 
-  // The predecessor's new alpha_cut min(1023, a + ((1024 - a) >> J)), as its cut stage will form
-  // it, and the first decay step of the follower already here
+  // The new alpha_cut min(1023, a + ((1024 - a) >> J)) and the first decay step of the follower.
+  // (1024 - a) >> J is (~a >> J), plus one when no bit of a is shifted out. The sum only
+  // exceeds 1023 at J = 0, so the saturation is selected by the gain and not by the carry.
   sum_t   updated_sum;
   alpha_t updated;
   alpha_t first_decay;
 
-  // (1024 - a) >> J is (~a >> J), plus one when no bit of a is shifted out
   always_comb begin
     updated_sum =
-        add_fast(sum_t'(i_alpha), sum_t'(shift_by(~i_alpha, gain_r)), !(|(i_alpha & mask_r)));
-    updated = updated_sum[ALPHA_W] ? alpha_t'(ALPHA_MAX) : alpha_t'(updated_sum);
+        add_fast(sum_t'(alpha_for_update), sum_t'(shift_by(~alpha_for_update, gain_r)),
+                 !(|(alpha_for_update & mask_r)));
+    updated = alpha_t'(updated_sum) | {ALPHA_W{gain_zero_r}};
     first_decay = (i_firings != '0) ? decay_alpha(updated, gain_r, mask_r) : updated;
   end
 
@@ -235,41 +385,36 @@ module gv_cut_link
   firings_t firings_r;
   firings_t left_r;
   alpha_t first_decay_r;
+  rate_t quotient_r;
+  logic clamp_r;
+  alpha_t updated_r;
 
   always_ff @(posedge i_clk) begin
     x_r <= level_four;
-    rate_r <= i_rate;
+    rate_r <= rate_in;
     firings_r <= i_firings;
     left_r <= (i_firings != '0) ? i_firings - 1'b1 : '0;
     first_decay_r <= first_decay;
+    quotient_r <= quotient;
+    clamp_r <= clamp;
+    updated_r <= updated;
   end
 
-  // Cut stage: (X - drop) >> k, or (X - P + RMIN) >> k when the predecessor's cut was clamped
-  logic clamp;
-  sum_t [1:0] less_drop_rows;
-  sum_t [1:0] floor_rows;
-  sum_t [1:0] floor_words;
-  sum_t less_drop;
-  sum_t floor_sum;
-  rate_t picked;
+  // Cut stage: C = max(RMIN, C'), then (X - P + C) >> k for a follower two or more cycles behind
+  rate_t cut_rc;
+  sum_t [1:0] less_rate_rows;
+  sum_t [1:0] chain_rows;
+  sum_t chain_sum;
   link_t start;
   link_t [LAST_STAGE:FIRST_STAGE] link_nxt;
   link_t [LAST_STAGE-1:FIRST_STAGE] link_r;
 
   always_comb begin
-    clamp = !rate_at_least(i_headroom, i_drop);
-    less_drop_rows = compress(x_r[0], x_r[1], ~sum_t'(i_drop));
-    less_drop = add_fast(less_drop_rows[0], less_drop_rows[1], 1'b1);
-    floor_words = compress(x_r[0], x_r[1], sum_t'(rate_min_r));
-    floor_rows = compress(floor_words[0], floor_words[1], ~sum_t'(rate_r));
-    floor_sum = add_fast(floor_rows[0], floor_rows[1], 1'b1);
-    picked = clamp ? rate_t'(floor_sum >> firings_r) : rate_t'(less_drop >> firings_r);
-    start = '{
-        rc: picked,
-        alpha: first_decay_r,
-        triple: triple_t'(add_fast(sum_t'(first_decay_r), sum_t'(first_decay_r) << 1, 1'b0)),
-        left: left_r
-    };
+    cut_rc = clamp_r ? rate_min_r : quotient_r;
+    less_rate_rows = compress(x_r[0], x_r[1], ~sum_t'(rate_r));
+    chain_rows = compress(less_rate_rows[0], less_rate_rows[1], sum_t'(cut_rc));
+    chain_sum = add_fast(chain_rows[0], chain_rows[1], 1'b1);
+    start = '{rc: rate_t'(chain_sum >> firings_r), alpha: first_decay_r, left: left_r};
     link_nxt[FIRST_STAGE] = decay_up_to(start, gain_r, mask_r);
     for (int stage = FIRST_STAGE + 1; stage < LAST_STAGE; stage++) begin
       link_nxt[stage] = decay_up_to(
@@ -288,75 +433,87 @@ module gv_cut_link
     link_r <= link_nxt[LAST_STAGE-1:FIRST_STAGE];
   end
 
-  // Operand of the follower
+  assign o_cut_rc = cut_rc;
+  assign o_alpha_cut = updated_r;
+
+  // Operand of the follower. The one-cycle operand is picked last and the register has no
+  // enable, because both would otherwise add a gate to the loop through the next multiply.
   link_t operand;
-  link_t operand_r;
 
   always_comb begin
     operand = link_nxt[FIRST_STAGE];
     for (int stage = FIRST_STAGE + 1; stage <= LAST_STAGE; stage++) begin
       if (i_distance == distance_t'(stage)) operand = link_nxt[stage];
     end
+    if (i_distance == distance_t'(1)) operand = '{rc: next_rc, alpha: first_decay, left: '0};
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load) operand_r <= operand;
+    operand_r <= operand;
+    operand_digits_r <= turned_digits(operand.alpha);
   end
 
-  assign o_rc = operand_r.rc;
-  assign o_alpha = operand_r.alpha;
-  assign o_triple = operand_r.triple;
-
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_rst_n, operand_r.left};
+  assign unused_inputs = ^{i_cfg, i_rst_n, operand_r.left, quotient_sum, least_sum,
+                           mean_sum, updated_sum, chain_sum};
 
 `ifndef SYNTHESIS
-  // Full-width reference: the k firings and decays one at a time on the predecessor's result
-  link_t reference_nxt;
-  link_t [LAST_STAGE-1:FIRST_STAGE] reference_r;
-  link_t reference_operand;
-  alpha_t alpha_in_r;
-
-  always_ff @(posedge i_clk) alpha_in_r <= i_alpha;
-
-  always_comb begin
+  // Full-width reference: the cut, then the k firings and decays one at a time
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic link_t chained(rate_t rate, alpha_t alpha, firings_t firings, cfg_t cfg);
     rp_ctx_t context_ref;
     alpha_t  alpha_ref;
+    logic [RATE_W+ALPHA_W-1:0] drop;
+    drop = ((RATE_W + ALPHA_W)'(rate) * (RATE_W + ALPHA_W)'(alpha)) >> CUT_SHIFT;
     context_ref = '0;
-    context_ref.rt = rate_r;
-    context_ref.rc = (i_drop > i_headroom) ? i_cfg.rate_min : rate_r - i_drop;
-    alpha_ref = alpha_cut_update(alpha_in_r, i_cfg.alpha_gain);
+    context_ref.rt = rate;
+    context_ref.rc = (int'(rate) - int'(drop) < int'(cfg.rate_min)) ? cfg.rate_min :
+        rate - rate_t'(drop);
+    alpha_ref = alpha_cut_update(alpha, cfg.alpha_gain);
     for (int firing = 1; firing <= CHAIN_FIRINGS_MAX; firing++) begin
-      if (firing <= int'(firings_r)) begin
+      if (firing <= int'(firings)) begin
         context_ref.t_stage = tstage_t'(firing);
-        context_ref = recovery_apply(context_ref, i_cfg.stage_f, i_cfg.rate_ai, i_cfg.rate_hai,
-                                     i_cfg.rate_max);
-        alpha_ref = alpha_decay_step(alpha_ref, i_cfg.alpha_gain);
+        context_ref = recovery_apply(context_ref, cfg.stage_f, cfg.rate_ai, cfg.rate_hai,
+                                     cfg.rate_max);
+        alpha_ref = alpha_decay_step(alpha_ref, cfg.alpha_gain);
       end
     end
-    reference_nxt = '{rc: context_ref.rc, alpha: alpha_ref, triple: 3 * alpha_ref, left: '0};
+    return '{rc: context_ref.rc, alpha: alpha_ref, left: '0};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  link_t reference_nxt;
+  link_t [LAST_STAGE-1:1] reference_r;
+  link_t reference_operand;
+
+  always_comb begin
+    reference_nxt = chained(rate_in, alpha_in, i_firings, i_cfg);
     reference_operand = reference_nxt;
-    for (int stage = FIRST_STAGE + 1; stage <= LAST_STAGE; stage++) begin
+    for (int stage = FIRST_STAGE; stage <= LAST_STAGE; stage++) begin
       if (i_distance == distance_t'(stage)) reference_operand = reference_r[stage-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    reference_r <= {reference_r[LAST_STAGE-2:FIRST_STAGE], reference_nxt};
+    reference_r <= {reference_r[LAST_STAGE-2:1], reference_nxt};
   end
 
   a_distance_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load |-> (i_distance >= distance_t'(FIRST_STAGE)) && (i_distance <= distance_t'(LAST_STAGE)));
+      i_load |-> (i_distance >= distance_t'(1)) && (i_distance <= distance_t'(LAST_STAGE)));
+
+  a_one_cycle_firings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load && (i_distance == distance_t'(1)) |-> (i_firings <= firings_t'(1)));
 
   a_link_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> operand == reference_operand)
   else
     $error(
-        "chain link gives rc %0d alpha %0d triple %0d, firings one at a time give %0d %0d",
+        "chain link at distance %0d gives rc %0d alpha %0d, firings one at a time give %0d %0d",
+        i_distance,
         operand.rc,
         operand.alpha,
-        operand.triple,
         reference_operand.rc,
         reference_operand.alpha
     );

@@ -2,9 +2,10 @@
 // Every op is caught up to its stamp by gv_catchup while gv_alpha_decay looks up
 // decay^t_stage(alpha_cut) for the new t_stage. A CUT then sets rt = rc,
 // rc = max(RMIN, rc - (rc*alpha >> 11)) and the new alpha_cut, and restarts the
-// stage counts at the stamp. A chained cut follows a cut of its QP by two to six
-// cycles, at most eight firings after its stamp, and multiplies the rc and alpha
-// that gv_cut_link derives from that cut instead of its own caught-up context.
+// stage counts at the stamp. A chained cut follows a cut of its QP by one to six
+// cycles with at most eight firings between their stamps (one cycle only across
+// at most one firing), and multiplies the rc and alpha that gv_cut_link derives
+// from that cut instead of its own caught-up context.
 module gv_rp_cut
   import gv_pkg::*;
 #(
@@ -32,33 +33,13 @@ module gv_rp_cut
     input  logic i_rebuild
 );
 
-  localparam int PROD_W = RATE_W + ALPHA_W;
   localparam int CUT_SHIFT = ALPHA_W + 1;
-  localparam int DROP_W = PROD_W - CUT_SHIFT;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     rp_op_e op;
     logic chain;
   } ride_t;
-
-  // rc * alpha in radix-4 rows, each pair of rate bits picking 0, alpha, 2 alpha or 3 alpha
-  function automatic logic [PROD_W-1:0] cut_product(rate_t rate, alpha_t single,
-                                                    logic [ALPHA_W+1:0] triple);
-    logic [PROD_W-1:0] sum;
-    logic [ALPHA_W+1:0] row;
-    sum = '0;
-    for (int digit = 0; digit < RATE_W / 2; digit++) begin
-      case (rate[2*digit+:2])
-        2'd0: row = '0;
-        2'd1: row = (ALPHA_W + 2)'(single);
-        2'd2: row = (ALPHA_W + 2)'(single) << 1;
-        default: row = triple;
-      endcase
-      sum = sum + (PROD_W'(row) << (2 * digit));
-    end
-    return sum;
-  endfunction
 
   // Catch-up to the stamp. The alpha tables keep the stored alpha_cut beside the catch-up, which
   // never changes it, so the catch-up does not carry it.
@@ -112,7 +93,7 @@ module gv_rp_cut
   // cycles before it, so its firing count reaches the link when that op enters
   // the multiply stage. The follower's own distance selects its operand a cycle
   // before its multiply stage.
-  localparam int MARK_FIRST = 3;
+  localparam int MARK_FIRST = 2;
   localparam int MARK_LAST = CATCHUP_LAT;
   localparam int PICK_AT = CATCHUP_LAT - 1;
 
@@ -163,27 +144,15 @@ module gv_rp_cut
     if (!link_valid) link_firings = '0;
   end
 
-  // Operand of a chained cut
-  rate_t chain_rc;
-  alpha_t chain_alpha;
-  logic [ALPHA_W+1:0] chain_triple;
-
-  // Multiply stage
+  // Multiply stage. The link selects the operands, the caught-up ones or those it formed for
+  // a chained cut.
   rate_t rate_in;
   alpha_t alpha_in;
-  logic [ALPHA_W+1:0] triple_in;
-
-  assign rate_in = caught_ride.chain ? chain_rc : caught_rp.rc;
-  assign alpha_in = caught_ride.chain ? chain_alpha : alpha;
-  assign triple_in = caught_ride.chain ? chain_triple : alpha_triple;
 
   logic mul_valid_r;
   rp_ctx_t mul_rp_r;
   ride_t mul_ride_r;
   alpha_t mul_alpha_r;
-  alpha_t mul_alpha_cut_r;
-  logic [DROP_W-1:0] mul_drop_r;
-  rate_t mul_headroom_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,20 +168,13 @@ module gv_rp_cut
     mul_rp_r.alpha_cut <= alpha_stored;
     mul_ride_r <= caught_ride;
     mul_alpha_r <= alpha_in;
-    mul_alpha_cut_r <= alpha_cut_update(alpha_in, i_cfg.alpha_gain);
-    // Bits below the shift only feed carries, so only the drop is kept
-    mul_drop_r <= DROP_W'(cut_product(rate_in, alpha_in, triple_in) >> CUT_SHIFT);
-    mul_headroom_r <= rate_in - i_cfg.rate_min;
   end
 
-  // Cut stage. The clamp compares the drop with rc - RMIN, formed a stage early, so that
-  // RATE_MIN reaches the output through one select only.
-  rate_t   drop;
+  // Cut stage. The link forms the cut and its clamp in the multiply stage, so that only one
+  // select is left before the output.
   rate_t   rc_cut;
+  alpha_t  alpha_cut;
   rp_ctx_t result;
-
-  assign drop   = rate_t'(mul_drop_r);
-  assign rc_cut = (drop > mul_headroom_r) ? i_cfg.rate_min : (mul_rp_r.rc - drop);
 
   // A cut's t_ref is already its stamp, set by the catch-up
   always_comb begin
@@ -220,7 +182,7 @@ module gv_rp_cut
     if (mul_ride_r.op == RP_OP_CUT) begin
       result.rt = mul_rp_r.rc;
       result.rc = rc_cut;
-      result.alpha_cut = mul_alpha_cut_r;
+      result.alpha_cut = alpha_cut;
       result.t_stage = '0;
       result.b_stage = '0;
       result.byte_count = '0;
@@ -228,19 +190,18 @@ module gv_rp_cut
   end
 
   gv_cut_link u_link (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_cfg     (i_cfg),
-      .i_rate    (rate_in),
-      .i_alpha   (alpha_in),
-      .i_firings (link_firings),
-      .i_drop    (drop),
-      .i_headroom(mul_headroom_r),
-      .i_load    (follow_valid_r[PICK_AT]),
-      .i_distance(follow_distance_r[PICK_AT]),
-      .o_rc      (chain_rc),
-      .o_alpha   (chain_alpha),
-      .o_triple  (chain_triple)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_rate     (caught_rp.rc),
+      .i_alpha    (alpha),
+      .i_firings  (link_firings),
+      .o_rate     (rate_in),
+      .o_alpha    (alpha_in),
+      .o_cut_rc   (rc_cut),
+      .o_alpha_cut(alpha_cut),
+      .i_load     (follow_valid_r[PICK_AT]),
+      .i_distance (follow_distance_r[PICK_AT])
   );
 
   // The cut result leaves unregistered. The array's write register is the
@@ -250,8 +211,9 @@ module gv_rp_cut
   assign o_alpha = mul_alpha_r;
   assign o_tag = mul_ride_r.tag;
 
-  logic unused_chain;
-  assign unused_chain = mul_ride_r.chain;
+  // The Booth rows of the link need no triple of alpha
+  logic unused_triple;
+  assign unused_triple = ^{mul_ride_r.chain, alpha_triple};
 
   if (CUT_PATH_LAT != CATCHUP_LAT + 1) begin : g_latency_check
     $error("gv_rp_cut adds one stage to catch-up");
@@ -271,15 +233,22 @@ module gv_rp_cut
     order_in_r <= {order_in_r[CUT_PATH_LAT-2:0], order_in};
   end
 
-  // The radix-4 rows against the plain product
-  logic [DROP_W-1:0] exact_drop_r;
+  // The Booth rows against the plain product
+  logic [RATE_W+ALPHA_W-1:0] exact_drop;
+  rate_t exact_rc_r;
+  alpha_t exact_alpha_cut_r;
+
+  assign exact_drop = ((RATE_W + ALPHA_W)'(rate_in) * (RATE_W + ALPHA_W)'(alpha_in)) >> CUT_SHIFT;
 
   always_ff @(posedge i_clk) begin
-    exact_drop_r <= DROP_W'((PROD_W'(rate_in) * PROD_W'(alpha_in)) >> CUT_SHIFT);
+    exact_rc_r <= (int'(rate_in) - int'(exact_drop) < int'(i_cfg.rate_min)) ? i_cfg.rate_min :
+        rate_in - rate_t'(exact_drop);
+    exact_alpha_cut_r <= alpha_cut_update(alpha_in, i_cfg.alpha_gain);
   end
 
-  a_drop_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> mul_drop_r == exact_drop_r);
+  a_cut_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mul_valid_r |-> (rc_cut == exact_rc_r) && (alpha_cut == exact_alpha_cut_r));
 
   // A chained cut multiplies the operand loaded for it, and its link started
   // from a cut in the multiply stage

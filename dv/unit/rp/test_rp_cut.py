@@ -22,7 +22,7 @@ CHAIN_DISTANCE_MAX = 6
 
 def min_distance(firings):
     """Fewest cycles between a cut and a follower that chains on it across this many firings."""
-    return max(2, (firings + 3) // 2)
+    return 1 if firings <= 1 else (firings + 3) // 2
 
 
 def compare(dut, item):
@@ -420,7 +420,7 @@ async def test_chained_cuts(dut):
         for cycle in range(500):
             await FallingEdge(dut.i_clk)
             chains = [chain for chain in chains if cycle - chain[0] <= CHAIN_DISTANCE_MAX]
-            ready = [chain for chain in chains if cycle - chain[0] >= 2]
+            ready = [chain for chain in chains if cycle - chain[0] >= 1]
             if ready and rng.random() < 0.7:
                 chain = rng.choice(ready)
                 issued, pred, pred_alpha, length = chain
@@ -455,6 +455,83 @@ async def test_chained_cuts(dut):
     bench.assert_clean(16 * 400)
     bench.assert_covered("link_fast", "link_additive", "link_cap", "link_after_clamp",
                          *[f"link_k={k}" for k in range(CHAIN_FIRINGS_MAX + 1)])
+
+
+@cocotb.test()
+async def test_one_cycle_chains(dut):
+    """Runs of chained cuts one cycle apart across zero or one firing, tens of cuts long, broken
+    up by links two to six cycles apart and by other ops. Configurations that clamp at RMIN and
+    cap at RMAX come up often, and STAGE_F = 0 makes the first firing additive."""
+    bench = CutBench(dut, 14)
+    rng = bench.rng
+    await bench.start_with(random_cfg(rng))
+    links = Counter()
+    longest = 0
+    for _ in range(24):
+        timer = rng.choice([1, 2, 3, 64, rng.randint(1, 7000)])
+        rate_max = rng.choice([RATE_MAX_VALUE, rng.randint(2, 5000), rng.randint(2, RATE_MAX_VALUE)])
+        rate_min = rng.choice([1, rng.randint(1, rate_max), max(1, rate_max - rng.randint(0, 40)),
+                               rate_max // 2])
+        cfg = random_cfg(rng, timer=timer, rate_max=rate_max, rate_min=rate_min,
+                         stage_f=rng.choice([0, 0, 1, 2, rng.randint(0, 10), 1023]),
+                         rate_ai=rng.choice([0, 1, 0x400, rng.randint(0, 3000),
+                                             rng.randint(0, RATE_MAX_VALUE)]))
+        await bench.configure(cfg)
+        allowed = [k for k in range(CHAIN_FIRINGS_MAX + 1) if (k + 1) * timer <= TICK_MOD]
+        chains = []
+        run = 0
+        for cycle in range(400):
+            await FallingEdge(dut.i_clk)
+            chains = [chain for chain in chains if cycle - chain[0] <= CHAIN_DISTANCE_MAX]
+            fresh = [chain for chain in chains if chain[0] == cycle - 1]
+            older = [chain for chain in chains if chain[0] < cycle - 1]
+            if fresh and rng.random() < 0.85:
+                chain = fresh[0]
+                firings = rng.choice([0, 1])
+                run += 1
+            elif older and rng.random() < 0.6:
+                chain = rng.choice(older)
+                firings = rng.choice([k for k in allowed if min_distance(k) <= cycle - chain[0]])
+                run = 0
+            else:
+                chain = None
+                run = 0
+            longest = max(longest, run)
+            if chain is not None:
+                issued, pred, pred_alpha = chain
+                distance = cycle - issued
+                bench.notes.update(link_notes(pred, pred_alpha, firings, cfg))
+                if distance == 1:
+                    bench.notes.update(f"one_cycle_{note}"
+                                       for note in link_notes(pred, pred_alpha, firings, cfg))
+                now = chain_stamp(rng, pred, firings, cfg)
+                result = await bench.issue(random_ctx(rng, cfg), now, OP_CUT, chain_from=pred,
+                                           distance=distance)
+                links[(firings, distance)] += 1
+                chains.remove(chain)
+                chains.append((cycle, result, bench.last_alpha))
+            elif rng.random() < 0.6:
+                rp = random_ctx(rng, cfg)
+                result = await bench.issue(rp, rp.t_ref + random_age(rng, cfg), OP_CUT)
+                chains.append((cycle, result, bench.last_alpha))
+            elif rng.random() < 0.7:
+                rp = random_ctx(rng, cfg)
+                await bench.issue(rp, rp.t_ref + random_age(rng, cfg), random_op(rng))
+            else:
+                await bench.idle()
+        await FallingEdge(dut.i_clk)
+        await bench.idle()
+        await bench.drain()
+    dut._log.info("%d chained cuts, %d of them one cycle apart, longest run %d",
+                  sum(links.values()), links[(0, 1)] + links[(1, 1)], longest)
+    assert longest >= 20, f"longest run of one-cycle links is {longest}"
+    for distance in range(2, CHAIN_DISTANCE_MAX + 1):
+        assert sum(links[(k, distance)] for k in range(CHAIN_FIRINGS_MAX + 1)) >= 20, \
+            f"too few links at distance {distance} between the runs"
+    bench.assert_clean(24 * 300)
+    bench.assert_covered(*[f"one_cycle_{note}" for note in
+                           ("link_k=0", "link_k=1", "link_fast", "link_additive", "link_cap",
+                            "link_after_clamp")])
 
 
 @cocotb.test()
