@@ -409,7 +409,7 @@ reader. Commands never take this path, since they also wait for the main slot's 
 Chained cuts
 ~~~~~~~~~~~~
 
-A cut that follows a cut of its own QP may issue two to six cycles behind it, while the older cut's
+A cut that follows a cut of its own QP may issue one to six cycles behind it, while the older cut's
 RP write is still pending, instead of waiting for that write. It ignores its own RP read and takes
 its pre-cut ``rc`` and alpha from a short computation on the older cut's values in ``gv_cut_link``,
 the chain link, which replaces the catch-up between the two cuts. This works because a freshly cut
@@ -437,7 +437,10 @@ entry has its chain flag set, and issues as a chained cut, when all of these hol
    * - Firings ``k``
      - ``dmin(k)``
      - Alpha decay steps done
-   * - 0, 1, 2
+   * - 0, 1
+     - 1
+     - up to 1
+   * - 2
      - 2
      - up to 2
    * - 3, 4
@@ -470,19 +473,41 @@ alone, and
 
     ``rc_f = floor((C + S) / 2^k)``, with ``S = sum over i of rt_i * 2^(i-1)``.
 
-Floor is monotone, so this is ``floor((P + S - drop) / 2^k)``, or ``floor((RMIN + S) / 2^k)`` when
-the predecessor's cut was clamped at ``RMIN``. ``X = P + S`` needs no ``drop``, so the link forms it
-beside the predecessor's multiply, as ``P * 2^k`` plus the rows ``(rt_i - P) * 2^(i-1)``, kept in
-carry-save form. Each ``rt_i - P`` is ``RMAX - P`` or the static step ``RATE_AI * max(0, i - STAGE_F)``,
-whichever is smaller. The steps are kept in 23-bit registers, with a flag for a step that reaches
-``RMAX`` and otherwise ``RMAX`` less the step, so the choice is one compare of ``P``. The cut stage
-then adds ``-drop``, or ``RMIN - P``, to the two carry-save words, shifts by ``k`` and selects.
-``X`` is below ``2^28`` because ``k <= 8``. The new alpha is ``decay^k(upd(alpha))``. The link
-forms ``upd(alpha)`` and the first decay step beside the predecessor's multiply, the second in its
-cut stage and two a cycle after that. Each later step also updates three times the alpha
-(``3a - 3(a >> J) - 3`` if a bit was shifted out), so the triple for the radix-4 rows needs no add
-of its own. Five link stages follow the pipe, one per predecessor, and the follower loads the one
-that matches its distance into an operand register the cycle before its multiply stage.
+The cut itself is one product in the multiply stage. Since ``P - floor(P a / 2048)`` equals
+``ceil(P (2048 - a) / 2048)``, the link sums ``Q = 2048 P + 2047 - P a`` and takes ``C' = Q >> 11``.
+The cut is clamped when ``Q < 2048 RMIN``, which is the sign of a second add on the same carry-save
+words, and the cut stage only selects ``C = max(RMIN, C')``. The rows are the radix-4 Booth digits of
+``a`` with their sign turned, so each row is 0, ``P`` or ``2P`` of either sign and no multiple of
+alpha needs an add. The top digit of a 10-bit ``a`` is 0 or 1, so it merges with ``2048 P`` into one
+row of ``P`` or ``2P``. That leaves six rows and three carry-save levels.
+
+For a follower two or more cycles behind, the link forms ``X = P + S`` beside the predecessor's
+multiply, as ``P * 2^k`` plus the rows ``(rt_i - P) * 2^(i-1)``, kept in carry-save form. Each
+``rt_i - P`` is ``RMAX - P`` or the static step ``RATE_AI * max(0, i - STAGE_F)``, whichever is
+smaller. The steps are kept in 23-bit registers, with a flag for a step that reaches ``RMAX`` and
+otherwise ``RMAX`` less the step, so the choice is one compare of ``P``. The cut stage adds
+``C - P`` to the two words with one carry-propagate add and shifts the sum by ``k``. ``X`` is below
+``2^28`` because ``k <= 8``.
+
+A follower one cycle behind (``d = 1``) multiplies in its predecessor's cut stage, so its operand is
+formed in the predecessor's multiply stage from the same rows. For ``k = 0`` it is ``C``. For
+``k = 1`` it is ``floor((C + T) / 2)`` with ``T = min(RMAX, P + RATE_AI * max(0, 1 - STAGE_F))``.
+The nested floors make this ``floor((Q + 2048 T) / 4096)``, which is one more row and a third add, or
+``floor((RMIN + T) / 2)`` when the cut is clamped. ``T`` and ``RMIN + T`` come from adds of ``P`` and
+static values beside the rows. A run of such followers, one per cycle, closes a loop in one cycle
+through the operand register, the rows, their reduction, the add, the select by ``k`` and the clamp
+select. To keep the loop short, the rows are formed twice, once from the catch-up's operands and
+once from the operand register, whose alpha is already recoded into Booth digits. The select
+between the two comes after the reduction, and every group of consumers of that select has its own
+select flop.
+
+The new alpha is ``decay^k(upd(alpha))``. The link forms ``upd(alpha)`` and the first decay step
+beside the predecessor's multiply, which is all a ``d = 1`` follower needs, the second step in the
+cut stage and two a cycle after that. ``upd`` only saturates at ``J = 0``, so the saturation is a
+select by the gain and not by the carry of the add. Five link stages follow the pipe, one per
+predecessor, and the follower loads the one that matches its distance into the operand register the
+cycle before its multiply stage. The operand register has no enable, because an enable would put
+one more gate into the loop.
 
 .. list-table:: One chain link, cycles after the predecessor's issue ``I``
    :header-rows: 1
@@ -493,17 +518,17 @@ that matches its distance into an operand register the cycle before its multiply
    * - ``I``
      - Predecessor issues
    * - ``I + d``
-     - Follower issues, ``2 <= d <= 6``. Its ``k`` and ``d`` reach ``gv_rp_cut`` with its op a
+     - Follower issues, ``1 <= d <= 6``. Its ``k`` and ``d`` reach ``gv_rp_cut`` with its op a
        cycle later, where they mark the predecessor for the link.
    * - ``I + 7``
-     - Predecessor's multiply stage. The link's rows from ``P`` and ``k``, ``upd(alpha)`` and the
-       first decay step.
+     - Predecessor's multiply stage. The rows of ``Q`` and ``X``, ``upd(alpha)`` and the first
+       decay step, and the operand of a follower with ``d = 1``.
    * - ``I + 8``
      - Predecessor's cut stage and RP write. The link's ``rc_f`` and second decay step.
    * - ``I + 9`` to ``I + 11``
      - Two decay steps per cycle
    * - ``I + d + 6``
-     - The follower's operand register loads ``rc_f``, alpha and triple
+     - The follower's operand register loads ``rc_f`` and alpha
    * - ``I + d + 8``
      - Follower's cut stage and RP write
 
@@ -513,11 +538,12 @@ a predecessor with ``P = 4000`` and alpha 512. Its drop is 1000, so ``C = 3000``
 ``S = 4000 + 8200 + 16800 = 29000`` and ``rc_f = (33000 - 1000) >> 3 = 4000``, which is what the
 firings give one at a time (3500, 3800, 4000). Its alpha decays 544, 510, 478, 448, and its own cut
 gives ``rt = 4000``, ``rc = 3125`` and ``alpha_cut = 484``. With ``RMAX = 4150`` the third target is
-capped, ``S = 28800`` and ``rc_f = 3975``. ``k = 3`` needs ``d >= 3``.
+capped, ``S = 28800`` and ``rc_f = 3975``. ``k = 3`` needs ``d >= 3``. A follower one cycle later
+across one firing uses ``Q = 4000 * 1536 + 2047 = 6,146,047``, so ``C' = 3000``, and with
+``T = 4000`` it gets ``rc_f = floor((6,146,047 + 2048 * 4000) / 4096) = 3500`` and alpha 510.
 
 The chained cut still reads the RP bank and runs through ``gv_catchup``, which only supplies the new
-``t_ref`` (a cut restarts it at its stamp). The only addition to the multiply path is the 2-to-1
-select in front of the rows.
+``t_ref`` (a cut restarts it at its stamp).
 
 A CNP whose predecessor is a cut may also issue in that cut's write cycle, eight cycles behind it,
 whatever ``k``. Its read then misses the word that lands a cycle later, so ``gv_cut_path`` gives its
@@ -534,9 +560,12 @@ Each unit synthesized alone with ``make synth SYNTH_TOP=<module>`` at the large 
 gives the figures below, before and after the chain link. The cut path grows by the firing count,
 distance and flags of its 20 entries and by ``cut_result_r``. Its latest path now runs from the
 order checks through the window's shift into the flags of the next cycle, a register input, and
-with the one-hot pick the bank request's read line has 218 ps to spare. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
-sum of ``X``, the two 28-bit adds of the cut stage, eight decay steps with their triples, five link
-stages and the static steps. The link's latest path is its first decay step in the multiply stage.
+with the one-hot pick the bank request's read line has 218 ps to spare. ``gv_rp_cut`` grows by ``gv_cut_link`` (11,737 cells), which holds the two sets of Booth
+rows and their reduction, the three 33-bit adds of the multiply stage, the rows and carry-save sum of
+``X``, the add of the cut stage, eight decay steps, five link stages and the static steps. The
+one-cycle loop has 120 ps to spare on its alpha side, which runs from a select flop through ``upd``,
+the first decay step, the distance select and the Booth recoding into the operand register, and
+190 ps on its rate side. The unit's latest path is in the catch-up.
 Timing in the block depends on more than these units, and the full build was not synthesized for
 this change.
 
@@ -557,8 +586,8 @@ this change.
    * - ``gv_rp_cut`` with its catch-up, alpha tables and link
      - 14,346
      - 80
-     - 24,163
-     - 42
+     - 24,707
+     - 80
 
 Latency bounds
 ~~~~~~~~~~~~~~
