@@ -10,7 +10,7 @@ module gv_cut_link
     input logic i_rst_n,
     input cfg_t i_cfg,
 
-    // Multiply stage: the caught-up operands, and the operands taken
+    // Multiply stage: the caught-up operands in, the operands multiplied out
     input  rate_t    i_rate,
     input  alpha_t   i_alpha,
     input  firings_t i_firings,
@@ -194,8 +194,9 @@ module gv_cut_link
     return compress(third[0], third[1], second[1]);
   endfunction
 
-  // Static configuration, one cycle behind i_cfg: the steps RATE_AI * max(0, i - STAGE_F)
-  // for firings 1 to 8 and RMAX less each, and a copy of the gain for every link stage
+  // Static configuration, a few cycles behind i_cfg: the steps RATE_AI * max(0, i - STAGE_F)
+  // for firings 1 to 8 and RMAX less each, the RMIN terms of the one-cycle operand, and a copy
+  // of the gain for every link stage
   rate_t rate_ai_r;
   tstage_t stage_f_r;
   step_t [CHAIN_FIRINGS_MAX:0] multiple;
