@@ -21,9 +21,8 @@ module gv_alpha_decay
     input  tstage_t i_stage,
     output alpha_t  o_alpha,
 
-    // Three times the result for the cut's multiply, and the queried alpha beside it
-    output logic    [ALPHA_W+1:0] o_alpha_triple,
-    output alpha_t                o_alpha_cut
+    // The queried alpha, beside the result
+    output alpha_t o_alpha_cut
 );
 
   localparam int NODES = 1 << ALPHA_W;
@@ -328,7 +327,6 @@ module gv_alpha_decay
   alpha_t q5_alpha_r;
   alpha_t alpha_nxt;
   alpha_t alpha_r;
-  logic [ALPHA_W+1:0] triple_r;
   alpha_t alpha_cut_r;
 
   logic [LEVEL_W-1:0] q3_level;
@@ -389,12 +387,10 @@ module gv_alpha_decay
 
   always_ff @(posedge i_clk) begin
     alpha_r <= alpha_nxt;
-    triple_r <= (ALPHA_W + 2)'(alpha_nxt) + ((ALPHA_W + 2)'(alpha_nxt) << 1);
     alpha_cut_r <= q5_alpha_r;
   end
 
   assign o_alpha = alpha_r;
-  assign o_alpha_triple = triple_r;
   assign o_alpha_cut = alpha_cut_r;
 
   // ---------------------------------------------------------------------------

@@ -72,7 +72,6 @@ module gv_rp_cut
   // Current alpha, ready with the caught-up context. The tables take the new
   // t_stage four cycles before catch-up ends, as soon as gv_catchup knows k.
   alpha_t alpha;
-  logic [ALPHA_W+1:0] alpha_triple;
   alpha_t alpha_stored;
 
   gv_alpha_decay u_alpha (
@@ -85,7 +84,6 @@ module gv_rp_cut
       .i_alpha  (i_rp.alpha_cut),
       .i_stage  (stage_new),
       .o_alpha  (alpha),
-      .o_alpha_triple(alpha_triple),
       .o_alpha_cut(alpha_stored)
   );
 
@@ -211,9 +209,8 @@ module gv_rp_cut
   assign o_alpha = mul_alpha_r;
   assign o_tag = mul_ride_r.tag;
 
-  // The Booth rows of the link need no triple of alpha
-  logic unused_triple;
-  assign unused_triple = ^{mul_ride_r.chain, alpha_triple};
+  logic unused_chain;
+  assign unused_chain = mul_ride_r.chain;
 
   if (CUT_PATH_LAT != CATCHUP_LAT + 1) begin : g_latency_check
     $error("gv_rp_cut adds one stage to catch-up");

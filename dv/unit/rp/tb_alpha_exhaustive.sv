@@ -17,7 +17,6 @@ module tb_alpha_exhaustive;
   alpha_t i_alpha = '0;
   tstage_t i_stage = '0;
   alpha_t o_alpha;
-  logic [ALPHA_W+1:0] o_alpha_triple;
   alpha_t o_alpha_cut;
 
   always #5 i_clk = ~i_clk;
@@ -32,7 +31,6 @@ module tb_alpha_exhaustive;
       .i_alpha  (i_alpha),
       .i_stage  (i_stage),
       .o_alpha  (o_alpha),
-      .o_alpha_triple(o_alpha_triple),
       .o_alpha_cut(o_alpha_cut)
   );
 
@@ -90,14 +88,12 @@ module tb_alpha_exhaustive;
           int index;
           index = cycle - ALPHA_LAT;
           checked++;
-          if (o_alpha !== expected[index] ||
-              o_alpha_triple !== (ALPHA_W + 2)'(3 * int'(expected[index])) ||
-              o_alpha_cut !== query_alpha(index)) begin
+          if (o_alpha !== expected[index] || o_alpha_cut !== query_alpha(index)) begin
             errors++;
             if (errors <= 10) begin
-              $display("FAIL gain %0d alpha %0d stage %0d: got %0d (triple %0d, queried %0d), want %0d",
-                       gain, query_alpha(index), query_stage(index), o_alpha, o_alpha_triple,
-                       o_alpha_cut, expected[index]);
+              $display("FAIL gain %0d alpha %0d stage %0d: got %0d (queried %0d), want %0d",
+                       gain, query_alpha(index), query_stage(index), o_alpha, o_alpha_cut,
+                       expected[index]);
             end
           end
         end
