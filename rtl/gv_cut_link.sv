@@ -1,8 +1,8 @@
 // Cut product and chain link of gv_rp_cut. The multiply stage forms 2048 P + 2047 - P a from
 // Booth rows, which gives the cut max(RMIN, P - (P a >> 11)) and, with one more row for the first
-// firing's target, the operand of a follower one cycle behind. A follower two to six cycles behind
-// gets rc = floor((C + S) / 2^k), with S = sum of rt_i * 2^(i-1) formed beside the multiply, and
-// its alpha decay^k(upd(alpha)) at up to two decay steps a cycle.
+// firing's target, the operand of a follower one cycle behind. A follower two to seven cycles
+// behind gets rc = floor((C + S) / 2^k), with S = sum of rt_i * 2^(i-1) formed beside the multiply,
+// and its alpha decay^k(upd(alpha)) at up to two decay steps a cycle.
 module gv_cut_link
   import gv_pkg::*;
 (
@@ -34,6 +34,7 @@ module gv_cut_link
   localparam int FIELD_W = RATE_W + 1;
   localparam int FIRST_STAGE = 2;
   localparam int LAST_STAGE = CHAIN_DISTANCE_MAX;
+  localparam int DECAY_LAST = FIRST_STAGE + (CHAIN_FIRINGS_MAX - 1) / 2;
   localparam int WORD_SELECTS = 4;
   localparam int SELECT_COPIES = WORD_SELECTS + 5;
 
@@ -196,7 +197,7 @@ module gv_cut_link
 
   // Static configuration, a few cycles behind i_cfg: the steps RATE_AI * max(0, i - STAGE_F)
   // for firings 1 to 8 and RMAX less each, the RMIN terms of the one-cycle operand, and a copy
-  // of the gain for every link stage
+  // of the gain for every decay stage
   rate_t rate_ai_r;
   tstage_t stage_f_r;
   step_t [CHAIN_FIRINGS_MAX:0] multiple;
@@ -211,8 +212,8 @@ module gv_cut_link
   logic gain_zero_r;
   shift_t gain_r;
   alpha_t mask_r;
-  shift_t [LAST_STAGE-1:FIRST_STAGE] stage_gain_r;
-  alpha_t [LAST_STAGE-1:FIRST_STAGE] stage_mask_r;
+  shift_t [DECAY_LAST-1:FIRST_STAGE] stage_gain_r;
+  alpha_t [DECAY_LAST-1:FIRST_STAGE] stage_mask_r;
 
   always_comb begin
     step_t single;
@@ -245,7 +246,7 @@ module gv_cut_link
     gain_zero_r <= (i_cfg.alpha_gain == '0);
     gain_r <= shift_t'(1) << i_cfg.alpha_gain;
     mask_r <= alpha_t'((ALPHA_W + 1)'(1) << i_cfg.alpha_gain) - 1'b1;
-    for (int stage = FIRST_STAGE; stage < LAST_STAGE; stage++) begin
+    for (int stage = FIRST_STAGE; stage < DECAY_LAST; stage++) begin
       stage_gain_r[stage] <= shift_t'(1) << i_cfg.alpha_gain;
       stage_mask_r[stage] <= alpha_t'((ALPHA_W + 1)'(1) << i_cfg.alpha_gain) - 1'b1;
     end
@@ -417,7 +418,7 @@ module gv_cut_link
     chain_sum = add_fast(chain_rows[0], chain_rows[1], 1'b1);
     start = '{rc: rate_t'(chain_sum >> firings_r), alpha: first_decay_r, left: left_r};
     link_nxt[FIRST_STAGE] = decay_up_to(start, gain_r, mask_r);
-    for (int stage = FIRST_STAGE + 1; stage < LAST_STAGE; stage++) begin
+    for (int stage = FIRST_STAGE + 1; stage <= DECAY_LAST; stage++) begin
       link_nxt[stage] = decay_up_to(
         decay_up_to(
           link_r[stage-1], stage_gain_r[stage-1], stage_mask_r[stage-1]
@@ -426,8 +427,11 @@ module gv_cut_link
         stage_mask_r[stage-1]
       );
     end
-    // Eight steps are done by the last stage
-    link_nxt[LAST_STAGE] = link_r[LAST_STAGE-1];
+
+    // Every decay step is done by DECAY_LAST, and the later stages only hold the operand
+    for (int stage = DECAY_LAST + 1; stage <= LAST_STAGE; stage++) begin
+      link_nxt[stage] = link_r[stage-1];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -499,9 +503,9 @@ module gv_cut_link
     reference_r <= {reference_r[LAST_STAGE-2:1], reference_nxt};
   end
 
+  // Seven is the widest distance_t holds, so only zero is out of range
   a_distance_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load |-> (i_distance >= distance_t'(1)) && (i_distance <= distance_t'(LAST_STAGE)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> (i_distance != '0));
 
   a_one_cycle_firings :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -521,6 +525,9 @@ module gv_cut_link
 
   a_link_firings :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_firings <= firings_t'(CHAIN_FIRINGS_MAX));
+
+  a_decay_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_nxt[DECAY_LAST].left == '0);
 `endif
 
 endmodule

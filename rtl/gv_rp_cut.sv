@@ -2,10 +2,10 @@
 // Every op is caught up to its stamp by gv_catchup while gv_alpha_decay looks up
 // decay^t_stage(alpha_cut) for the new t_stage. A CUT then sets rt = rc,
 // rc = max(RMIN, rc - (rc*alpha >> 11)) and the new alpha_cut, and restarts the
-// stage counts at the stamp. A chained cut follows a cut of its QP by one to six
+// stage counts at the stamp. A chained cut follows a cut of its QP by one to seven
 // cycles with at most eight firings between their stamps (one cycle only across
 // at most one firing), and multiplies the rc and alpha that gv_cut_link derives
-// from that cut instead of its own caught-up context.
+// from that cut instead of its own caught-up context, so its i_rp is not used.
 module gv_rp_cut
   import gv_pkg::*;
 #(
@@ -19,6 +19,12 @@ module gv_rp_cut
     input logic                i_chain,
     input distance_t           i_chain_distance,
     input firings_t            i_chain_firings,
+
+    // The follower seven cycles behind the op in the multiply stage. It arrives a cycle too late
+    // to mark that op itself, so the cut path marks it in that cycle, whether or not it issues.
+    input logic     i_late_mark    = 1'b0,
+    input firings_t i_late_firings = '0,
+
     input rp_ctx_t             i_rp,
     input tick_t               i_now,
     input logic    [TAG_W-1:0] i_tag,
@@ -94,6 +100,7 @@ module gv_rp_cut
   localparam int MARK_FIRST = 2;
   localparam int MARK_LAST = CATCHUP_LAT;
   localparam int PICK_AT = CATCHUP_LAT - 1;
+  localparam int LATE_DISTANCE = CATCHUP_LAT + 1;
 
   logic [MARK_LAST:MARK_FIRST] mark_valid_r;
   firings_t [MARK_LAST:MARK_FIRST] mark_firings_r;
@@ -131,15 +138,27 @@ module gv_rp_cut
     follow_distance_r <= {follow_distance_r[PICK_AT-1:1], i_chain_distance};
   end
 
-  // A follower six cycles behind marks the op in the multiply stage directly
+  // A follower six cycles behind marks the op in the multiply stage directly, and one seven
+  // cycles behind comes with the late mark
+  logic mark_direct;
+
+  assign mark_direct = i_valid && i_chain && (i_chain_distance == distance_t'(MARK_LAST));
+
   always_comb begin
-    link_valid = mark_valid_r[MARK_LAST];
-    link_firings = mark_firings_r[MARK_LAST];
-    if (i_valid && i_chain && (i_chain_distance == distance_t'(CHAIN_DISTANCE_MAX))) begin
+    link_valid = 1'b0;
+    link_firings = '0;
+    if (i_late_mark) begin
+      link_valid = 1'b1;
+      link_firings = i_late_firings;
+    end
+    if (mark_valid_r[MARK_LAST]) begin
+      link_valid = 1'b1;
+      link_firings = mark_firings_r[MARK_LAST];
+    end
+    if (mark_direct) begin
       link_valid = 1'b1;
       link_firings = i_chain_firings;
     end
-    if (!link_valid) link_firings = '0;
   end
 
   // Multiply stage. The link selects the operands, the caught-up ones or those it formed for
@@ -216,13 +235,21 @@ module gv_rp_cut
     $error("gv_rp_cut adds one stage to catch-up");
   end
 
+  if (CHAIN_DISTANCE_MAX != LATE_DISTANCE) begin : g_distance_check
+    $error("the late mark covers the one distance past the multiply stage");
+  end
+
 `ifndef SYNTHESIS
   logic [CUT_PATH_LAT:0] settled_r;
   logic [CUT_PATH_LAT-1:0] order_in_r;
   logic order_in;
+  logic order_operand;
 
-  assign order_in = (i_cfg.rate_min <= i_rp.rc) && (i_rp.rc <= i_rp.rt) &&
+  // A chained cut's i_rp can be anything, and its operand stands in for it
+  assign order_in = !i_chain && (i_cfg.rate_min <= i_rp.rc) && (i_rp.rc <= i_rp.rt) &&
       (i_rp.rt <= i_cfg.rate_max);
+  assign order_operand = mul_ride_r.chain && (i_cfg.rate_min <= mul_rp_r.rc) &&
+      (mul_rp_r.rc <= i_cfg.rate_max);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) settled_r <= '0;
@@ -265,11 +292,30 @@ module gv_rp_cut
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       link_valid |-> caught_valid && (caught_ride.op == RP_OP_CUT));
 
+  // The late mark comes only for an op no nearer follower has marked, and a follower seven
+  // cycles behind only after a late mark with its own firing count
+  logic late_mark_r;
+  firings_t late_firings_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) late_mark_r <= 1'b0;
+    else late_mark_r <= i_late_mark;
+    late_firings_r <= i_late_firings;
+  end
+
+  a_late_mark_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_late_mark |-> !mark_valid_r[MARK_LAST] && (!mark_direct || (i_chain_firings == i_late_firings)));
+
+  a_late_follower :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_chain && (i_chain_distance == distance_t'(LATE_DISTANCE)) |->
+      late_mark_r && (i_chain_firings == late_firings_r));
+
   a_chain_distance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_chain |-> (i_op == RP_OP_CUT)
       && (i_chain_distance >= chain_distance_min(i_chain_firings))
-      && (i_chain_distance <= distance_t'(CHAIN_DISTANCE_MAX))
       && (i_chain_firings <= firings_t'(CHAIN_FIRINGS_MAX)));
 
   a_no_issue_busy :
@@ -284,7 +330,7 @@ module gv_rp_cut
   // RMIN <= rc <= rt <= RMAX after a cut or catch-up when it held before
   a_rate_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid && order_in_r[CUT_PATH_LAT-1] |->
+                   o_valid && (order_in_r[CUT_PATH_LAT-1] || order_operand) |->
                    (i_cfg.rate_min <= o_rp.rc) && (o_rp.rc <= o_rp.rt) &&
                    (o_rp.rt <= i_cfg.rate_max));
 

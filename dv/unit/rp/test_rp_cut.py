@@ -2,13 +2,14 @@
 
 import random
 from collections import Counter
-from dataclasses import replace
+from dataclasses import dataclass, replace
+from typing import Optional
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from rp_bench import (PipeBench, describe, pack_cfg, pack_rp, random_age, random_cfg, random_ctx,
-                      unpack_rp)
+from rp_bench import (RP_W, PipeBench, describe, pack_cfg, pack_rp, random_age, random_cfg,
+                      random_ctx, unpack_rp)
 from rp_model import (BSTAGE_MAX, RATE_MAX_VALUE, TICK_MOD, RpCfg, RpCtx, current_alpha,
                       recovery_apply, rp_op)
 
@@ -17,7 +18,8 @@ BUILD_LIMIT = 20000
 OP_CATCHUP = 0
 OP_CUT = 1
 CHAIN_FIRINGS_MAX = 8
-CHAIN_DISTANCE_MAX = 6
+CHAIN_DISTANCE_MAX = 7
+LATE_DISTANCE = 7
 
 
 def min_distance(firings):
@@ -47,6 +49,7 @@ class CutBench(PipeBench):
         self.build_cycles = []
         self.notes = set()
         self.last_alpha = None
+        self.late_at = None
 
     async def start_with(self, cfg):
         self.dut.i_rebuild.value = 0
@@ -54,6 +57,8 @@ class CutBench(PipeBench):
         self.dut.i_chain.value = 0
         self.dut.i_chain_distance.value = 2
         self.dut.i_chain_firings.value = 0
+        self.dut.i_late_mark.value = 0
+        self.dut.i_late_firings.value = 0
         self.cfg = cfg
         self.dut.i_cfg.value = pack_cfg(cfg)
         await self.start()
@@ -87,16 +92,22 @@ class CutBench(PipeBench):
 
     async def issue(self, rp, now, op, tag=None, chain_from=None, distance=2):
         """Drive one op in this cycle; the caller is on a falling edge. A chained cut applies to
-        chain_from, the result of the cut issued distance cycles before, while i_rp carries a
-        stale context."""
+        chain_from, the result of the cut issued distance cycles before, and its i_rp is random
+        bits, because chained cuts do not read the array."""
         tag = self.rng.getrandbits(32) & self.tag_mask if tag is None else tag
         source = rp if chain_from is None else chain_from
         want, alpha = rp_op(source, now, self.cfg, op == OP_CUT, self.notes)
         firings = 0
         if chain_from is not None:
+            rp = unpack_rp(self.rng.getrandbits(RP_W))
             firings = ((now - chain_from.t_ref) % TICK_MOD) // self.cfg.timer
             assert firings <= CHAIN_FIRINGS_MAX and min_distance(firings) <= distance <= \
                 CHAIN_DISTANCE_MAX, f"no chain at {firings} firings and distance {distance}"
+            if distance == LATE_DISTANCE:
+                assert self.late_at == (self.cycle - 1, firings), \
+                    f"follower at distance {distance} without a late mark for {firings} firings"
+        self.dut.i_late_mark.value = 0
+        self.dut.i_late_firings.value = self.rng.getrandbits(4)
         self.dut.i_valid.value = 1
         self.dut.i_op.value = op
         self.dut.i_chain.value = int(chain_from is not None)
@@ -112,6 +123,15 @@ class CutBench(PipeBench):
     async def idle(self):
         self.dut.i_valid.value = 0
         self.dut.i_chain.value = 0
+        self.dut.i_late_mark.value = 0
+        self.dut.i_late_firings.value = self.rng.getrandbits(4)
+
+    def late_mark(self, firings):
+        """Mark the cut in the multiply stage for a follower seven cycles behind it. Called after
+        this cycle's issue or idle, which clear the mark."""
+        self.dut.i_late_mark.value = 1
+        self.dut.i_late_firings.value = firings
+        self.late_at = (self.cycle, firings)
 
     def assert_covered(self, *bins):
         missing = [name for name in bins if name not in self.notes]
@@ -399,11 +419,65 @@ def chain_stamp(rng, pred, firings, cfg):
     return (pred.t_ref + firings * cfg.timer + rng.randint(0, cfg.timer - 1)) % TICK_MOD
 
 
+@dataclass
+class Chain:
+    """A cut that a follower may still chain on, and the firings of a follower planned by a late
+    mark."""
+    issued: int
+    result: RpCtx
+    alpha: int
+    length: int = 0
+    late: Optional[int] = None
+
+
+def live_chains(bench, chains, cycle):
+    """Chains a follower can still reach. A late mark whose follower never came is noted."""
+    kept = []
+    for chain in chains:
+        if cycle - chain.issued <= CHAIN_DISTANCE_MAX:
+            kept.append(chain)
+        elif chain.late is not None:
+            bench.notes.add("late_unused")
+    return kept
+
+
+def plan_late(rng, chains, cycle, allowed, chance):
+    """The cut issued six cycles ago is in the multiply stage now. With this chance its follower
+    seven cycles behind is planned, and the late mark is given whether or not it comes."""
+    for chain in chains:
+        if chain.issued == cycle - LATE_DISTANCE + 1 and rng.random() < chance:
+            chain.late = rng.choice(allowed)
+            return chain
+    return None
+
+
+def reachable(chains, cycle):
+    """Chains a follower can issue on in this cycle: one to six cycles back, or seven once
+    marked."""
+    return [chain for chain in chains
+            if 1 <= cycle - chain.issued < LATE_DISTANCE or chain.late is not None]
+
+
+def follower_firings(rng, chain, cycle, allowed):
+    if chain.late is not None:
+        return chain.late
+    return rng.choice([k for k in allowed if min_distance(k) <= cycle - chain.issued])
+
+
+def count_link(bench, links, chain, cycle, firings):
+    distance = cycle - chain.issued
+    links[(firings, distance)] += 1
+    if chain.late is not None and distance < LATE_DISTANCE:
+        bench.notes.add("late_beside_six")
+
+
 @cocotb.test()
 async def test_chained_cuts(dut):
     """Chains of cuts across up to eight firings at every distance the link allows, several
     chains overlapping and other ops between them. Each chained cut must match the model applied
-    to the result of the cut before it, whatever context the array read gives it."""
+    to the result of the cut before it, whatever the array read gives it. A follower seven cycles
+    behind comes after a late mark, and some late marks are given for followers that come at six
+    cycles or not at all."""
     bench = CutBench(dut, 12)
     rng = bench.rng
     await bench.start_with(random_cfg(rng))
@@ -419,30 +493,36 @@ async def test_chained_cuts(dut):
         chains = []
         for cycle in range(500):
             await FallingEdge(dut.i_clk)
-            chains = [chain for chain in chains if cycle - chain[0] <= CHAIN_DISTANCE_MAX]
-            ready = [chain for chain in chains if cycle - chain[0] >= 1]
-            if ready and rng.random() < 0.7:
+            chains = live_chains(bench, chains, cycle)
+            marked = plan_late(rng, chains, cycle, allowed, 0.5)
+            ready = reachable(chains, cycle)
+            late = [chain for chain in ready if cycle - chain.issued == LATE_DISTANCE]
+            chain = None
+            if late and rng.random() < 0.8:
+                chain = late[0]
+            elif ready and rng.random() < 0.7:
                 chain = rng.choice(ready)
-                issued, pred, pred_alpha, length = chain
-                distance = cycle - issued
-                firings = rng.choice([k for k in allowed if min_distance(k) <= distance])
-                bench.notes.update(link_notes(pred, pred_alpha, firings, cfg))
-                now = chain_stamp(rng, pred, firings, cfg)
-                result = await bench.issue(random_ctx(rng, cfg), now, OP_CUT, chain_from=pred,
-                                           distance=distance)
-                links[(firings, distance)] += 1
+            if chain is not None:
+                firings = follower_firings(rng, chain, cycle, allowed)
+                bench.notes.update(link_notes(chain.result, chain.alpha, firings, cfg))
+                now = chain_stamp(rng, chain.result, firings, cfg)
+                result = await bench.issue(None, now, OP_CUT, chain_from=chain.result,
+                                           distance=cycle - chain.issued)
+                count_link(bench, links, chain, cycle, firings)
                 chains.remove(chain)
-                if length < 12:
-                    chains.append((cycle, result, bench.last_alpha, length + 1))
+                if chain.length < 12:
+                    chains.append(Chain(cycle, result, bench.last_alpha, chain.length + 1))
             elif rng.random() < 0.5 and len(chains) < 4:
                 rp = random_ctx(rng, cfg)
                 result = await bench.issue(rp, rp.t_ref + random_age(rng, cfg), OP_CUT)
-                chains.append((cycle, result, bench.last_alpha, 0))
+                chains.append(Chain(cycle, result, bench.last_alpha))
             elif rng.random() < 0.5:
                 rp = random_ctx(rng, cfg)
                 await bench.issue(rp, rp.t_ref + random_age(rng, cfg), random_op(rng))
             else:
                 await bench.idle()
+            if marked is not None:
+                bench.late_mark(marked.late)
         await FallingEdge(dut.i_clk)
         await bench.idle()
         await bench.drain()
@@ -454,13 +534,14 @@ async def test_chained_cuts(dut):
                 f"{links[(firings, distance)]} links at k = {firings}, distance {distance}"
     bench.assert_clean(16 * 400)
     bench.assert_covered("link_fast", "link_additive", "link_cap", "link_after_clamp",
+                         "late_unused", "late_beside_six",
                          *[f"link_k={k}" for k in range(CHAIN_FIRINGS_MAX + 1)])
 
 
 @cocotb.test()
 async def test_one_cycle_chains(dut):
     """Runs of chained cuts one cycle apart across zero or one firing, tens of cuts long, broken
-    up by links two to six cycles apart and by other ops. Configurations that clamp at RMIN and
+    up by links two to seven cycles apart and by other ops. Configurations that clamp at RMIN and
     cap at RMAX come up often, and STAGE_F = 0 makes the first firing additive."""
     bench = CutBench(dut, 14)
     rng = bench.rng
@@ -482,43 +563,48 @@ async def test_one_cycle_chains(dut):
         run = 0
         for cycle in range(400):
             await FallingEdge(dut.i_clk)
-            chains = [chain for chain in chains if cycle - chain[0] <= CHAIN_DISTANCE_MAX]
-            fresh = [chain for chain in chains if chain[0] == cycle - 1]
-            older = [chain for chain in chains if chain[0] < cycle - 1]
+            chains = live_chains(bench, chains, cycle)
+            marked = plan_late(rng, chains, cycle, allowed, 0.5)
+            ready = reachable(chains, cycle)
+            fresh = [chain for chain in ready if chain.issued == cycle - 1]
+            older = [chain for chain in ready if chain.issued < cycle - 1]
+            late = [chain for chain in older if cycle - chain.issued == LATE_DISTANCE]
             if fresh and rng.random() < 0.85:
                 chain = fresh[0]
                 firings = rng.choice([0, 1])
                 run += 1
             elif older and rng.random() < 0.6:
-                chain = rng.choice(older)
-                firings = rng.choice([k for k in allowed if min_distance(k) <= cycle - chain[0]])
+                chain = late[0] if late else rng.choice(older)
+                firings = follower_firings(rng, chain, cycle, allowed)
                 run = 0
             else:
                 chain = None
                 run = 0
             longest = max(longest, run)
             if chain is not None:
-                issued, pred, pred_alpha = chain
-                distance = cycle - issued
-                bench.notes.update(link_notes(pred, pred_alpha, firings, cfg))
+                distance = cycle - chain.issued
+                bench.notes.update(link_notes(chain.result, chain.alpha, firings, cfg))
                 if distance == 1:
                     bench.notes.update(f"one_cycle_{note}"
-                                       for note in link_notes(pred, pred_alpha, firings, cfg))
-                now = chain_stamp(rng, pred, firings, cfg)
-                result = await bench.issue(random_ctx(rng, cfg), now, OP_CUT, chain_from=pred,
+                                       for note in link_notes(chain.result, chain.alpha, firings,
+                                                              cfg))
+                now = chain_stamp(rng, chain.result, firings, cfg)
+                result = await bench.issue(None, now, OP_CUT, chain_from=chain.result,
                                            distance=distance)
-                links[(firings, distance)] += 1
+                count_link(bench, links, chain, cycle, firings)
                 chains.remove(chain)
-                chains.append((cycle, result, bench.last_alpha))
+                chains.append(Chain(cycle, result, bench.last_alpha))
             elif rng.random() < 0.6:
                 rp = random_ctx(rng, cfg)
                 result = await bench.issue(rp, rp.t_ref + random_age(rng, cfg), OP_CUT)
-                chains.append((cycle, result, bench.last_alpha))
+                chains.append(Chain(cycle, result, bench.last_alpha))
             elif rng.random() < 0.7:
                 rp = random_ctx(rng, cfg)
                 await bench.issue(rp, rp.t_ref + random_age(rng, cfg), random_op(rng))
             else:
                 await bench.idle()
+            if marked is not None:
+                bench.late_mark(marked.late)
         await FallingEdge(dut.i_clk)
         await bench.idle()
         await bench.drain()
@@ -532,6 +618,75 @@ async def test_one_cycle_chains(dut):
     bench.assert_covered(*[f"one_cycle_{note}" for note in
                            ("link_k=0", "link_k=1", "link_fast", "link_additive", "link_cap",
                             "link_after_clamp")])
+
+
+@cocotb.test()
+async def test_distance_seven(dut):
+    """Followers exactly seven cycles behind their predecessors for k = 0 to 8, an issue in every
+    cycle where the schedule allows, so a late mark is given in most cycles. Followers of
+    followers at seven cycles, late marks whose follower comes at six cycles or not at all, and
+    links at one to six cycles are mixed in."""
+    bench = CutBench(dut, 15)
+    rng = bench.rng
+    await bench.start_with(random_cfg(rng))
+    links = Counter()
+    for round_index in range(12):
+        timer = rng.choice([1, 2, 3, 64, rng.randint(1, 7000)])
+        cfg = random_cfg(rng, timer=timer, gain=rng.randint(0, 10),
+                         stage_f=rng.choice([0, 1, 2, 4, rng.randint(0, 10), 1023]),
+                         rate_ai=rng.choice([0, 1, 0x400, rng.randint(0, 3000),
+                                             rng.randint(0, RATE_MAX_VALUE)]))
+        await bench.configure(cfg)
+        allowed = [k for k in range(CHAIN_FIRINGS_MAX + 1) if (k + 1) * timer <= TICK_MOD]
+        chains = []
+        for cycle in range(600):
+            await FallingEdge(dut.i_clk)
+            chains = live_chains(bench, chains, cycle)
+            ready = reachable(chains, cycle)
+            late = [chain for chain in ready if cycle - chain.issued == LATE_DISTANCE]
+            in_multiply = [chain for chain in chains if chain.issued == cycle - LATE_DISTANCE + 1]
+            marked = None
+            if in_multiply and rng.random() < 0.9:
+                marked = in_multiply[0]
+                marked.late = allowed[(cycle // 7 + round_index) % len(allowed)]
+            chain = None
+            if late and rng.random() < 0.9:
+                chain = late[0]
+            elif marked is not None and rng.random() < 0.05:
+                chain = marked
+            elif ready and rng.random() < 0.1:
+                chain = rng.choice(ready)
+            if chain is not None:
+                firings = follower_firings(rng, chain, cycle, allowed)
+                bench.notes.update(link_notes(chain.result, chain.alpha, firings, cfg))
+                now = chain_stamp(rng, chain.result, firings, cfg)
+                result = await bench.issue(None, now, OP_CUT, chain_from=chain.result,
+                                           distance=cycle - chain.issued)
+                count_link(bench, links, chain, cycle, firings)
+                chains.remove(chain)
+                chains.append(Chain(cycle, result, bench.last_alpha))
+            elif rng.random() < 0.8:
+                rp = random_ctx(rng, cfg)
+                result = await bench.issue(rp, rp.t_ref + random_age(rng, cfg), OP_CUT)
+                chains.append(Chain(cycle, result, bench.last_alpha))
+            elif rng.random() < 0.7:
+                rp = random_ctx(rng, cfg)
+                await bench.issue(rp, rp.t_ref + random_age(rng, cfg), OP_CATCHUP)
+            else:
+                await bench.idle()
+            if marked is not None:
+                bench.late_mark(marked.late)
+        await FallingEdge(dut.i_clk)
+        await bench.idle()
+        await bench.drain()
+    sevens = [links[(k, LATE_DISTANCE)] for k in range(CHAIN_FIRINGS_MAX + 1)]
+    dut._log.info("%d chained cuts, at seven cycles for k = 0 to 8: %s", sum(links.values()),
+                  sevens)
+    for firings, count in enumerate(sevens):
+        assert count >= 40, f"{count} links at k = {firings}, distance 7"
+    bench.assert_clean(12 * 500)
+    bench.assert_covered("late_unused", "late_beside_six", "link_cap", "link_after_clamp",
+                         "link_additive", "link_fast")
 
 
 @cocotb.test()
@@ -549,6 +704,7 @@ async def test_alpha_link_every_value(dut):
                  for firings in range(CHAIN_FIRINGS_MAX + 1)]
         rng.shuffle(pairs)
         schedule = {}
+        marks = {}
         cursor = 0
         for alpha, firings in pairs:
             distance = min_distance(firings)
@@ -559,6 +715,8 @@ async def test_alpha_link_every_value(dut):
                 start += 1
             schedule[start] = ("cut", alpha, firings)
             schedule[start + distance] = ("chain", start)
+            if distance == LATE_DISTANCE:
+                marks[start + distance - 1] = firings
             while cursor in schedule:
                 cursor += 1
         sources = {}
@@ -573,8 +731,10 @@ async def test_alpha_link_every_value(dut):
                 sources[cycle] = (await bench.issue(rp, rp.t_ref, OP_CUT), firings)
             else:
                 pred, firings = sources.pop(action[1])
-                await bench.issue(random_ctx(rng, cfg), chain_stamp(rng, pred, firings, cfg),
-                                  OP_CUT, chain_from=pred, distance=cycle - action[1])
+                await bench.issue(None, chain_stamp(rng, pred, firings, cfg), OP_CUT,
+                                  chain_from=pred, distance=cycle - action[1])
+            if cycle in marks:
+                bench.late_mark(marks[cycle])
         await FallingEdge(dut.i_clk)
         await bench.idle()
         await bench.drain()
