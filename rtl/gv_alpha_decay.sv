@@ -6,7 +6,9 @@
 // The tables are rebuilt after reset and on every i_rebuild, with o_busy high.
 module gv_alpha_decay
   import gv_pkg::*;
-(
+#(
+    parameter int ROW_COPIES = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -21,8 +23,9 @@ module gv_alpha_decay
     input  tstage_t i_stage,
     output alpha_t  o_alpha,
 
-    // The queried alpha, beside the result
-    output alpha_t o_alpha_cut
+    // Copies of the result for the cut's Booth rows, and the queried alpha beside them
+    output alpha_t [ROW_COPIES-1:0] o_alpha_rows,
+    output alpha_t                  o_alpha_cut
 );
 
   localparam int NODES = 1 << ALPHA_W;
@@ -327,6 +330,7 @@ module gv_alpha_decay
   alpha_t q5_alpha_r;
   alpha_t alpha_nxt;
   alpha_t alpha_r;
+  alpha_t [ROW_COPIES-1:0] alpha_rows_r;
   alpha_t alpha_cut_r;
 
   logic [LEVEL_W-1:0] q3_level;
@@ -390,7 +394,16 @@ module gv_alpha_decay
     alpha_cut_r <= q5_alpha_r;
   end
 
+  // Separate flops keep the cut's Booth rows off the fanout of o_alpha
+  for (genvar copy = 0; copy < ROW_COPIES; copy++) begin : g_rows
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      alpha_rows_r[copy] <= alpha_nxt;
+    end
+  end
+
   assign o_alpha = alpha_r;
+  assign o_alpha_rows = alpha_rows_r;
   assign o_alpha_cut = alpha_cut_r;
 
   // ---------------------------------------------------------------------------

@@ -5,7 +5,9 @@
 // and its alpha decay^k(upd(alpha)) at up to two decay steps a cycle.
 module gv_cut_link
   import gv_pkg::*;
-(
+#(
+    parameter int ROW_COPIES = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
@@ -13,6 +15,7 @@ module gv_cut_link
     // Multiply stage: the caught-up operands in, the operands multiplied out
     input  rate_t    i_rate,
     input  alpha_t   i_alpha,
+    input  alpha_t   [ROW_COPIES-1:0] i_alpha_rows,
     input  firings_t i_firings,
     output rate_t    o_rate,
     output alpha_t   o_alpha,
@@ -185,6 +188,22 @@ module gv_cut_link
     return rows;
   endfunction
 
+  // The rows with each slice of columns taken from its own copy of the digits
+  function automatic sum_t [ROWS-1:0] sliced_rows(rate_t rate, digits_t [ROW_COPIES-1:0] digits);
+    sum_t [ROWS-1:0] rows;
+    sum_t [ROWS-1:0] part;
+    rows = '0;
+    for (int copy = 0; copy < ROW_COPIES; copy++) begin
+      part = cut_rows(rate, digits[copy]);
+      for (int row = 0; row < ROWS; row++) begin
+        for (int index = 0; index < SUM_W; index++) begin
+          if (index * ROW_COPIES / SUM_W == copy) rows[row][index] = part[row][index];
+        end
+      end
+    end
+    return rows;
+  endfunction
+
   function automatic sum_t [1:0] reduce_rows(sum_t [ROWS-1:0] rows);
     sum_t [1:0] first;
     sum_t [1:0] second;
@@ -258,7 +277,8 @@ module gv_cut_link
   // one-cycle loop sees neither a select nor its fanout. Every group of consumers has its own
   // select flop, and the keep attribute stops synthesis from merging the copies.
   link_t operand_r;
-  digits_t operand_digits_r;
+  digits_t [ROW_COPIES-1:0] operand_digits_r;
+  digits_t [ROW_COPIES-1:0] caught_digits;
   logic [SELECT_COPIES-1:0] chained_r;
   alpha_t alpha_for_update;
   rate_t rate_for_target;
@@ -289,8 +309,11 @@ module gv_cut_link
   sum_t [1:0] cut_words;
 
   always_comb begin
-    caught_words = reduce_rows(cut_rows(i_rate, turned_digits(i_alpha)));
-    loaded_words = reduce_rows(cut_rows(operand_r.rc, operand_digits_r));
+    for (int copy = 0; copy < ROW_COPIES; copy++) begin
+      caught_digits[copy] = turned_digits(i_alpha_rows[copy]);
+    end
+    caught_words = reduce_rows(sliced_rows(i_rate, caught_digits));
+    loaded_words = reduce_rows(sliced_rows(operand_r.rc, operand_digits_r));
     for (int word = 0; word < 2; word++) begin
       for (int index = 0; index < SUM_W; index++) begin
         cut_words[word][index] = chained_r[(word * SUM_W + index) % WORD_SELECTS] ?
@@ -455,7 +478,15 @@ module gv_cut_link
 
   always_ff @(posedge i_clk) begin
     operand_r <= operand;
-    operand_digits_r <= turned_digits(operand.alpha);
+  end
+
+  // Every alpha bit reaches about 40 partial product bits once synthesis folds the Booth
+  // recoding into them, so each slice of columns gets its own copy of the digits
+  for (genvar copy = 0; copy < ROW_COPIES; copy++) begin : g_digits
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      operand_digits_r[copy] <= turned_digits(operand.alpha);
+    end
   end
 
   logic unused_inputs;

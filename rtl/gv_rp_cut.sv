@@ -40,6 +40,7 @@ module gv_rp_cut
 );
 
   localparam int CUT_SHIFT = ALPHA_W + 1;
+  localparam int ROW_COPIES = 4;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -78,9 +79,12 @@ module gv_rp_cut
   // Current alpha, ready with the caught-up context. The tables take the new
   // t_stage four cycles before catch-up ends, as soon as gv_catchup knows k.
   alpha_t alpha;
+  alpha_t [ROW_COPIES-1:0] alpha_rows;
   alpha_t alpha_stored;
 
-  gv_alpha_decay u_alpha (
+  gv_alpha_decay #(
+      .ROW_COPIES(ROW_COPIES)
+  ) u_alpha (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_rebuild(i_rebuild),
@@ -90,6 +94,7 @@ module gv_rp_cut
       .i_alpha  (i_rp.alpha_cut),
       .i_stage  (stage_new),
       .o_alpha  (alpha),
+      .o_alpha_rows(alpha_rows),
       .o_alpha_cut(alpha_stored)
   );
 
@@ -206,12 +211,15 @@ module gv_rp_cut
     end
   end
 
-  gv_cut_link u_link (
+  gv_cut_link #(
+      .ROW_COPIES(ROW_COPIES)
+  ) u_link (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_cfg      (i_cfg),
       .i_rate     (caught_rp.rc),
       .i_alpha    (alpha),
+      .i_alpha_rows(alpha_rows),
       .i_firings  (link_firings),
       .o_rate     (rate_in),
       .o_alpha    (alpha_in),

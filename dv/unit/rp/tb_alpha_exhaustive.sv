@@ -7,6 +7,7 @@ module tb_alpha_exhaustive;
   localparam int STAGE_LAG = 2;
   localparam int ALPHA_LAT = 6;
   localparam int BUILD_LIMIT = 20000;
+  localparam int ROW_COPIES = 2;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -17,11 +18,14 @@ module tb_alpha_exhaustive;
   alpha_t i_alpha = '0;
   tstage_t i_stage = '0;
   alpha_t o_alpha;
+  alpha_t [ROW_COPIES-1:0] o_alpha_rows;
   alpha_t o_alpha_cut;
 
   always #5 i_clk = ~i_clk;
 
-  gv_alpha_decay dut (
+  gv_alpha_decay #(
+      .ROW_COPIES(ROW_COPIES)
+  ) dut (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_rebuild(i_rebuild),
@@ -31,6 +35,7 @@ module tb_alpha_exhaustive;
       .i_alpha  (i_alpha),
       .i_stage  (i_stage),
       .o_alpha  (o_alpha),
+      .o_alpha_rows(o_alpha_rows),
       .o_alpha_cut(o_alpha_cut)
   );
 
@@ -88,7 +93,8 @@ module tb_alpha_exhaustive;
           int index;
           index = cycle - ALPHA_LAT;
           checked++;
-          if (o_alpha !== expected[index] || o_alpha_cut !== query_alpha(index)) begin
+          if (o_alpha !== expected[index] || o_alpha_rows !== {ROW_COPIES{expected[index]}} ||
+              o_alpha_cut !== query_alpha(index)) begin
             errors++;
             if (errors <= 10) begin
               $display("FAIL gain %0d alpha %0d stage %0d: got %0d (queried %0d), want %0d",
