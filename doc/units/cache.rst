@@ -409,7 +409,7 @@ reader. Commands never take this path, since they also wait for the main slot's 
 Chained cuts
 ~~~~~~~~~~~~
 
-A cut that follows a cut of its own QP may issue one to six cycles behind it, while the older cut's
+A cut that follows a cut of its own QP may issue one to seven cycles behind it, while the older cut's
 RP write is still pending, instead of waiting for that write. It ignores its own RP read and takes
 its pre-cut ``rc`` and alpha from a short computation on the older cut's values in ``gv_cut_link``,
 the chain link, which replaces the catch-up between the two cuts. This works because a freshly cut
@@ -425,7 +425,7 @@ entry has its chain flag set, and issues as a chained cut, when all of these hol
 
 * It is a CNP, and its predecessor (the last entry of its QP that issued) is a cut.
 * ``k <= 8``.
-* Its predecessor issued ``d`` cycles ago, with ``dmin(k) <= d <= 6`` (table below).
+* Its predecessor issued ``d`` cycles ago, with ``dmin(k) <= d <= 7`` (table below).
 * Every older lane T event of its QP has issued. Such an event between the two cuts could only issue
   after the first cut's write, so any completion, sweeper visit or doorbell of the QP between them
   stops the chain.
@@ -504,10 +504,11 @@ select flop.
 The new alpha is ``decay^k(upd(alpha))``. The link forms ``upd(alpha)`` and the first decay step
 beside the predecessor's multiply, which is all a ``d = 1`` follower needs, the second step in the
 cut stage and two a cycle after that. ``upd`` only saturates at ``J = 0``, so the saturation is a
-select by the gain and not by the carry of the add. Five link stages follow the pipe, one per
+select by the gain and not by the carry of the add. Six link stages follow the pipe, one per
 predecessor, and the follower loads the one that matches its distance into the operand register the
-cycle before its multiply stage. The operand register has no enable, because an enable would put
-one more gate into the loop.
+cycle before its multiply stage. The last two only hold the operand for followers six and seven
+cycles behind. The operand register has no enable, because an enable would put one more gate into
+the loop.
 
 .. list-table:: One chain link, cycles after the predecessor's issue ``I``
    :header-rows: 1
@@ -518,11 +519,12 @@ one more gate into the loop.
    * - ``I``
      - Predecessor issues
    * - ``I + d``
-     - Follower issues, ``1 <= d <= 6``. Its ``k`` and ``d`` reach ``gv_rp_cut`` with its op a
+     - Follower issues, ``1 <= d <= 7``. Its ``k`` and ``d`` reach ``gv_rp_cut`` with its op a
        cycle later, where they mark the predecessor for the link.
    * - ``I + 7``
      - Predecessor's multiply stage. The rows of ``Q`` and ``X``, ``upd(alpha)`` and the first
-       decay step, and the operand of a follower with ``d = 1``.
+       decay step, and the operand of a follower with ``d = 1``. A follower with ``d = 7`` is
+       still in the window, and the cut path gives its ``k`` with ``i_late_mark``.
    * - ``I + 8``
      - Predecessor's cut stage and RP write. The link's ``rc_f`` and second decay step.
    * - ``I + 9`` to ``I + 11``
@@ -542,17 +544,19 @@ capped, ``S = 28800`` and ``rc_f = 3975``. ``k = 3`` needs ``d >= 3``. A followe
 across one firing uses ``Q = 4000 * 1536 + 2047 = 6,146,047``, so ``C' = 3000``, and with
 ``T = 4000`` it gets ``rc_f = floor((6,146,047 + 2048 * 4000) / 4096) = 3500`` and alpha 510.
 
-The chained cut still reads the RP bank and runs through ``gv_catchup``, which only supplies the new
-``t_ref`` (a cut restarts it at its stamp).
+``gv_rp_cut`` does not use the RP word of a chained cut. Its ``gv_catchup`` only supplies the new
+``t_ref`` (a cut restarts it at its stamp), so the word may hold anything.
 
 A CNP whose predecessor is a cut may also issue in that cut's write cycle, eight cycles behind it,
 whatever ``k``. Its read then misses the word that lands a cycle later, so ``gv_cut_path`` gives its
 catch-up the predecessor's result from a register (``cut_result_r``) instead, and the catch-up
 applies the ``k`` firings in full. This covers a follower with nine or more firings and one that
 missed its chain cycles. An entry has this flag (``take``) at ``since = 8``, and the hazard check
-treats it like a chain flag. A follower that could issue seven cycles after its predecessor can do
-neither, because its ``k`` reaches the link too late and the result does not exist yet, so it waits
-for the eighth. Any other cut or command waits for the write as before, and a command never chains.
+treats it like a chain flag. A follower seven cycles behind its predecessor would mark the
+predecessor a cycle after its multiply stage, too late for the link. So the cut path marks it in
+that stage with ``i_late_mark`` and ``i_late_firings``, driven from the flops of the one window
+entry that can be seven cycles behind the cut, whether or not that entry issues then (see
+:doc:`rp`). Any other cut or command waits for the write as before, and a command never chains.
 A cut behind a completion, sweep or command of its QP still waits for that operation's RP write,
 less the one cycle of main slot forwarding.
 
@@ -560,12 +564,13 @@ Each unit synthesized alone with ``make synth SYNTH_TOP=<module>`` at the large 
 gives the figures below, before and after the chain link. The cut path grows by the firing count,
 distance and flags of its 20 entries and by ``cut_result_r``. Its latest path now runs from the
 order checks through the window's shift into the flags of the next cycle, a register input, and
-with the one-hot pick the bank request's read line has 218 ps to spare. ``gv_rp_cut`` grows by ``gv_cut_link`` (11,737 cells), which holds the two sets of Booth
-rows and their reduction, the three 33-bit adds of the multiply stage, the rows and carry-save sum of
-``X``, the add of the cut stage, eight decay steps, five link stages and the static steps. The
-one-cycle loop has 120 ps to spare on its alpha side, which runs from a select flop through ``upd``,
-the first decay step, the distance select and the Booth recoding into the operand register, and
-190 ps on its rate side. The unit's latest path is in the catch-up.
+with the one-hot pick the bank request's read line has 218 ps to spare. ``gv_rp_cut`` grows by
+``gv_cut_link`` (11,458 cells), which holds the two sets of Booth rows and their reduction, the
+three 33-bit adds of the multiply stage, the rows and carry-save sum of ``X``, the add of the cut
+stage, eight decay steps, six link stages and the static steps. The alpha and digit flops that feed
+the rows come in four copies each, because every alpha bit drives about 40 partial product bits
+after synthesis. The one-cycle loop into the operand register has 81 ps to spare, and the unit's
+latest path is in the catch-up.
 Timing in the block depends on more than these units, and the full build was not synthesized for
 this change.
 
@@ -586,8 +591,8 @@ this change.
    * - ``gv_rp_cut`` with its catch-up, alpha tables and link
      - 14,346
      - 80
-     - 24,707
-     - 80
+     - 23,921
+     - 60
 
 Latency bounds
 ~~~~~~~~~~~~~~

@@ -22,8 +22,9 @@ equal applying them one at a time, bit for bit. Four modules do this work.
      - Lane F plug-in for CNPs and commands. It catches up, looks up the current alpha, and for a
        ``CUT`` applies the cut and the alpha update.
    * - ``gv_cut_link``
-     - 2 to 6
-     - Inside ``gv_rp_cut``. The pre-cut ``rc`` and alpha of a chained cut from the cut it follows.
+     - 1
+     - Inside ``gv_rp_cut``. The cut product, and the pre-cut ``rc`` and alpha of a chained cut one
+       to seven cycles behind the cut it follows.
    * - ``gv_alpha_decay``
      - 6
      - Tables that give ``decay^t(alpha)`` for the current gain ``J`` in two dependent reads.
@@ -452,28 +453,38 @@ writes are registered before they reach their tables, so no path runs from one m
 
 The query is pipelined to match the catch-up. The node read is issued with the op, ``t`` arrives two
 cycles later from ``gv_catchup`` (``o_stage_early``, the new ``t_stage`` formed as soon as ``k`` is
-known), and the alpha is registered in the same cycle as the caught-up rates. Two more outputs
-are registered with it for the cut: three times the alpha, from a 12-bit add behind the result
-select, and the ``alpha_cut`` that the query was issued with. The query pipeline carries that
+known), and the alpha is registered in the same cycle as the caught-up rates. Beside it are
+``ROW_COPIES`` more copies of the alpha (``o_alpha_rows``, four in ``gv_rp_cut``) for the Booth rows
+of the cut, and the ``alpha_cut`` that the query was issued with. The query pipeline carries that
 value anyway for ``t = 0``, so the cut's catch-up does not carry it as well. Its
 ``CARRY_ALPHA`` parameter is 0 there, and its ``o_rp.alpha_cut`` is then zero.
 
 The cut
 -------
 
-``gv_rp_cut`` adds two stages after the catch-up. The first multiplies ``rc * alpha`` (20 by 10 bits)
-and keeps only the drop ``(rc * alpha) >> 11``, 19 bits, because the bits below the shift only feed
-carries. The multiply has ten radix-4 rows, in which each pair of bits of ``rc`` picks 0,
-``alpha``, ``2 alpha`` or the triple from the alpha tables. The second forms ``rc - drop``, clamps
-it at ``RMIN`` and computes ``alpha_cut_update(alpha, J)``. Its result leaves the unit without a register, so the unit's latency
-is seven cycles. Since ``alpha <= 1023``, the drop is below ``rc / 2`` and ``rc - drop`` never
-wraps. For a
-``CUT`` it then sets ``rt`` to the caught-up ``rc`` and clears ``t_stage``, ``b_stage`` and
-``byte_count``. Its ``t_ref`` is already the stamp, from the catch-up's ``i_restart``. A
-``CATCHUP`` op returns the caught-up context with the stored ``alpha_cut``.
-Both report the current alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with
-``J = 4`` has decayed to 541 after six firings, and the cut gives ``rt = 4801``,
-``rc = 4801 - 1268 = 3533`` and ``alpha_cut = 571``.
+``gv_rp_cut`` adds two stages after the catch-up, a multiply stage and a cut stage. The result of
+the cut stage leaves the unit without a register, so the unit's latency is seven cycles. With ``P``
+the caught-up ``rc`` and ``a`` the current alpha, the cut is
+``C = max(RMIN, P - floor(P a / 2048))``. Since ``P - floor(P a / 2048)`` equals
+``ceil(P (2048 - a) / 2048)``, the multiply stage sums
+
+    ``Q = 2048 P + 2047 - P a``
+
+in ``gv_cut_link`` and takes ``C' = Q >> 11``. The rows are the radix-4 Booth digits of ``a`` with
+their sign turned, so each row is 0, ``P`` or ``2P`` of either sign and no multiple of alpha needs an
+add. The top digit of a 10-bit ``a`` is 0 or 1 and merges with ``2048 P`` into one row of ``P`` or
+``2P``, which leaves six rows and three carry-save levels. A negative row is inverted and its
+missing one sits in the low bits of the next row, and the sign extensions fold into constant bits
+above the rows. The cut is clamped when ``Q < 2048 RMIN``, which is the sign of a second add on the
+same carry-save words. The multiply stage also forms ``alpha_cut_update(alpha, J)``, so the cut
+stage is left with the select ``max(RMIN, C')``.
+
+For a ``CUT`` the result has ``rt`` set to the caught-up ``rc`` and ``t_stage``, ``b_stage`` and
+``byte_count`` cleared. Its ``t_ref`` is already the stamp, from the catch-up's ``i_restart``. A
+``CATCHUP`` op returns the caught-up context with the stored ``alpha_cut``. Both report the current
+alpha on ``o_alpha``. In the example above, ``alpha_cut = 800`` with ``J = 4`` has decayed to 541
+after six firings. The cut sums ``Q = 2048 * 4801 + 2047 - 4801 * 541 = 7,237,154`` and gives
+``rt = 4801``, ``rc = Q >> 11 = 3533`` (a drop of 1268) and ``alpha_cut = 571``.
 
 From the receive handshake to the written-back rate a cut takes at most 14 cycles on an idle line
 and 20 on a busy one. The cut path section of :doc:`cache` breaks these figures down.
@@ -481,26 +492,81 @@ and 20 on a busy one. The cut path section of :doc:`cache` breaks these figures 
 Chained cuts
 ~~~~~~~~~~~~
 
-A chained cut follows a cut of its QP by ``d`` cycles (2 to 6) with ``k`` timer firings (0 to 8)
-between their stamps, and the cut path gives both with the op (``i_chain_distance``,
-``i_chain_firings``). Its own catch-up runs on a stale read and only supplies ``t_ref``. The multiply
-takes ``rc``, alpha and the triple from an operand register instead, which ``gv_cut_link`` loads
-from the predecessor's values. The follower marks the op that entered ``d`` cycles before it, and
-the mark reaches the predecessor's multiply stage through a short shift register, or directly for
-``d = 6``, when the follower enters in that very cycle.
+A cut may chain on the previous cut of its QP (its predecessor) when it issues ``d`` cycles after it
+with ``k`` timer firings between their stamps, ``k <= 8`` and ``dmin(k) <= d <= 7``. ``dmin(k)`` is
+1 for ``k <= 1`` and ``floor((k + 3) / 2)`` above (``chain_distance_min`` in ``gv_pkg``), because
+the link applies two alpha decay steps per cycle. A chained cut does not use its RP word. Its
+multiply takes ``rc`` and alpha from an operand register, which ``gv_cut_link`` loads from the
+predecessor's values in the cycle before the follower's multiply stage, and its catch-up only
+supplies ``t_ref``, which the cut restarts at the stamp anyway. So ``i_rp`` of a chained cut may hold
+anything.
 
-The link forms ``X = P * 2^k + sum of (rt_i - P) * 2^(i-1)`` in the predecessor's multiply stage,
-where ``P`` is the predecessor's pre-cut ``rc`` and ``rt_i - P`` is the smaller of ``RMAX - P`` and
-the static step ``RATE_AI * max(0, i - STAGE_F)``. It keeps ``X`` as two carry-save words. In the
-cut stage it takes ``(X - drop) >> k``, or ``(X - P + RMIN) >> k`` when the cut is clamped at
-``RMIN``, which equals ``k`` firings one at a time on the cut result by the nested floors above.
-The alpha starts as ``upd(alpha)`` with one decay step in the multiply stage, takes one more in the
-cut stage and two a cycle after that. From the cut stage on every step is also applied to three
-times the alpha, so the triple for the radix-4 rows needs no add after the last step. The cache page gives the derivation, the distance rule ``dmin(k)`` and an example.
+The link needs ``k`` while the predecessor is in the multiply stage, six cycles after it entered
+the unit. A follower one to five cycles behind marks the op that entered ``d`` cycles before it, and
+the mark travels there through a short shift register. A follower six cycles behind enters in that
+very cycle and marks it directly. A follower seven cycles behind enters a cycle too late, so the
+cut path marks the predecessor for it with ``i_late_mark``, from the flops of the one queue entry
+that can be seven cycles behind that cut, whether or not the entry then issues. The link forms the
+operand in every case, and when no follower comes nothing uses it.
 
-The long adds of the link use a prefix adder. A ripple carry over the 28 bits of ``X`` would not fit
-in the cut stage, and the steps, ``RMAX`` less each step, ``RATE_MIN``, ``RATE_MAX`` and the gain
-are kept in registers one cycle behind ``i_cfg``, like the catch-up's static copies.
+.. list-table:: Chain inputs of ``gv_rp_cut``
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Bits
+     - Meaning
+   * - ``i_chain``
+     - 1
+     - With ``i_valid``, the op is a chained ``CUT``.
+   * - ``i_chain_distance``
+     - 3
+     - ``d``, 1 to 7, with ``i_chain``.
+   * - ``i_chain_firings``
+     - 4
+     - ``k``, 0 to 8, with ``i_chain``.
+   * - ``i_late_mark``
+     - 1
+     - Asserted six cycles after a cut's ``i_valid``, while that cut is in the multiply stage, when
+       a follower seven cycles behind it may come. Only for a cut that no follower one to five
+       cycles behind has marked. Low when unused, which is also its default.
+   * - ``i_late_firings``
+     - 4
+     - ``k`` of that follower, with ``i_late_mark``. A follower six cycles behind that issues in the
+       same cycle, and the follower seven cycles behind, must carry the same ``k``.
+
+The link works on the nested floors of the catch-up. Firing ``i`` of the follower sets
+``t_stage = i`` and, since ``b_stage = 0``, raises ``rt`` to
+``rt_i = min(RMAX, P + RATE_AI * max(0, i - STAGE_F))``, so
+
+    ``rc_f = floor((C + S) / 2^k)``, with ``S = sum of rt_i * 2^(i-1)``.
+
+For ``d >= 2`` the link forms ``X = P * 2^k + sum of (rt_i - P) * 2^(i-1)`` beside the multiply and
+keeps it as two carry-save words. Each ``rt_i - P`` is ``RMAX - P`` or the static step, whichever is
+smaller, and the steps, ``RMAX`` less each step, ``RMIN``, ``RMAX`` and the gain are kept in registers
+a few cycles behind ``i_cfg``. The cut stage takes ``(X - P + C) >> k`` with one carry-propagate add,
+on a prefix adder because a ripple carry over the 28 bits of ``X`` would not fit.
+
+A follower one cycle behind multiplies in its predecessor's cut stage, so its operand comes from the
+same rows in the multiply stage. It is ``C`` for ``k = 0``. For ``k = 1`` it is
+``floor((Q + 2048 T) / 4096)`` with ``T = rt_1``, one more row and a third add, or
+``floor((RMIN + T) / 2)`` when the cut is clamped. A run of such followers closes a loop of one
+cycle through the operand register, the rows, their reduction, one add and two selects. The rows
+are therefore formed twice, from the caught-up operands and from the operand register, whose alpha
+is kept as Booth digits, and the select between the two comes after the reduction. Synthesis folds
+the Booth recoding into the partial product bits, so every alpha bit drives about 40 of them. Both
+sources of alpha come in four copies from flops of their own (``o_alpha_rows`` of
+``gv_alpha_decay`` and the digit registers of the link), each serving a quarter of the columns.
+
+The alpha of a follower is ``decay^k(upd(alpha))``. ``upd(alpha)`` and the first decay step are
+formed in the multiply stage, the second in the cut stage and two more in each of the next three
+cycles, so all eight are done three cycles after the cut stage. The last two link stages only hold
+the operand for followers six and seven cycles behind. :doc:`cache` gives the schedule of a link
+and a worked example.
+
+A CNP whose predecessor is a cut may also issue eight cycles behind it, in the predecessor's write
+cycle, with any ``k``. For ``gv_rp_cut`` it is an ordinary ``CUT``. The cut path passes the
+predecessor's result as its RP word, and the catch-up applies the ``k`` firings in full.
 
 The byte step
 -------------
@@ -517,30 +583,89 @@ Assertions
 
 .. list-table:: Concurrent assertions
    :header-rows: 1
-   :widths: 25 75
+   :widths: 18 24 58
 
    * - Module
+     - Assertion
      - Property
    * - ``gv_catchup``
-     - ``o_valid`` follows ``i_valid`` by exactly six cycles. If ``RMIN <= rc <= rt <= RMAX`` held on
-       entry it holds on exit, and ``rc``, ``rt`` and ``t_stage`` never decrease. ``k = n2 + thr``
-       is never negative. The coarse and fine lanes are thermometer codes. The rate product
-       without the far flag and the new ``t_ref`` equal full-width arithmetic. Ops need a loaded
-       reciprocal.
+     - ``a_valid_latency``
+     - ``o_valid`` follows ``i_valid`` by exactly six cycles.
+   * -
+     - ``a_recip_loaded``
+     - Ops need a loaded reciprocal.
+   * -
+     - ``a_count_range``
+     - ``k = n2 + thr`` is never negative.
+   * -
+     - ``a_rate_order``
+     - If ``RMIN <= rc <= rt <= RMAX`` held on entry, it holds on exit.
+   * -
+     - ``a_monotone``
+     - For such a context ``rc``, ``rt`` and ``t_stage`` never decrease.
+   * -
+     - ``a_bank_thermometer``
+     - The coarse and fine lanes are thermometer codes.
+   * -
+     - ``a_product_exact``, ``a_span_exact``
+     - The rate product without the far flag, and the new ``t_ref``, equal full-width arithmetic.
    * - ``gv_rp_cut``
-     - Seven-cycle latency, the rate order after a cut, no op while ``o_busy``, both copies of
-       the new ``t_stage`` agree, and the drop equals the plain product shifted. A chained cut is a
-       cut within its distance window, multiplies an operand loaded for it, and its link started
-       from a cut in the multiply stage.
+     - ``a_valid_latency``
+     - Seven-cycle latency.
+   * -
+     - ``a_no_issue_busy``
+     - No op while ``o_busy``.
+   * -
+     - ``a_stage_copy``
+     - Both copies of the new ``t_stage`` agree.
+   * -
+     - ``a_cut_exact``
+     - The cut and the alpha update equal the plain product and ``alpha_cut_update``.
+   * -
+     - ``a_rate_order``
+     - The rate order holds after a cut or catch-up when it held before. For a chained cut the
+       operand in ``[RMIN, RMAX]`` stands in for the RP word.
+   * -
+     - ``a_chain_distance``
+     - A chained op is a ``CUT`` with ``d >= dmin(k)`` and ``k <= 8``.
+   * -
+     - ``a_chain_operand``
+     - A chained cut multiplies an operand loaded for it, and no other op does.
+   * -
+     - ``a_link_source``
+     - Every mark, a late one included, falls on a ``CUT`` in the multiply stage.
+   * -
+     - ``a_late_mark_alone``
+     - A late mark comes only for a cut that no follower one to five cycles behind has marked, and
+       with the ``k`` of a follower six cycles behind issued in the same cycle.
+   * -
+     - ``a_late_follower``
+     - A follower seven cycles behind comes only after a late mark in the cycle before, with its
+       own ``k``.
    * - ``gv_cut_link``
+     - ``a_link_exact``
      - Every operand it loads equals ``k`` firings and decay steps applied one at a time to the
-       predecessor's result (``a_link_exact``), and the distance is 2 to 6.
+       predecessor's result.
+   * -
+     - ``a_distance_range``, ``a_one_cycle_firings``, ``a_link_firings``
+     - The distance is not 0, a follower one cycle behind has ``k <= 1``, and ``k <= 8``.
+   * -
+     - ``a_decay_done``
+     - Every decay step is done by the third link stage.
    * - ``gv_alpha_decay``
-     - Every node joins exactly one path, ladder and jump writes stay inside their tables, the
-       ladders fill exactly ``2 * (decay(1023) + 1)`` entries, and no query arrives while busy.
+     - ``a_path_once``, ``a_ladder_fits``, ``a_ladder_full``, ``a_jump_fits``
+     - Every node joins exactly one path, ladder and jump writes stay inside their tables, and the
+       ladders fill exactly ``2 * (decay(1023) + 1)`` entries.
+   * -
+     - ``a_no_query_busy``, ``a_gain_range``
+     - No query arrives while busy, and a build starts with ``J <= 10``.
    * - ``gv_timer_recip``
-     - ``TIMER`` is nonzero at a load and stable during a division, the remainder stays below
-       ``TIMER``, and every result has bit 16 set and a shift of at most 16.
+     - ``a_timer_nonzero``, ``a_timer_stable``
+     - ``TIMER`` is nonzero at a load and stable during a division.
+   * -
+     - ``a_rem_below``, ``a_result_form``, ``a_pair_held``
+     - The remainder stays below ``TIMER``, every result has bit 16 set and a shift of at most 16,
+       and the published pair only changes when a division ends.
 
 Verification
 ------------
@@ -550,6 +675,11 @@ The unit testbench in ``dv/unit/rp`` runs cocotb on Verilator. Its reference mod
 shortcut it takes is for a firing that leaves ``rc`` and ``rt`` unchanged: the same firing repeats
 until the phase can change, so the model skips to that point. Expected values never come from the
 closed form above. ``make regress`` in that folder runs everything below.
+
+The bench checks a chained cut against the model applied to the result of the cut it follows, and
+drives random bits on ``i_rp`` for every chained cut. It drives the late mark itself, in the
+predecessor's multiply stage, and refuses a follower seven cycles behind that has none. On every
+other cycle ``i_late_firings`` carries random bits with the mark low.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -562,7 +692,8 @@ closed form above. ``make regress`` in that folder runs everything below.
        pairs) against integer division
    * - ``alpha_exhaustive``
      - SystemVerilog bench on ``gv_alpha_decay``, every gain, alpha and ``t_stage`` (11,534,336
-       queries) against repeated ``alpha_decay_step``, with the triple and the queried alpha
+       queries) against repeated ``alpha_decay_step``, with the copies of the result and the
+       queried alpha
    * - ``test_timer_recip``
      - Powers of two and neighbours plus 3,000 random ``TIMER`` values, the start after reset, a
        restart while busy, and every ``TIMER`` from 1 to 65,535 in turn
@@ -575,34 +706,42 @@ closed form above. ``make regress`` in that folder runs everything below.
    * - ``test_rp_cut``
      - ``k = 0`` and 1 with the tick wrap, a context carried through all three phases with byte
        firings between catch-ups, the cap placed at random within the last 25 firings of either
-       segment,
-       large steps that reach ``RMAX`` 15 to 22 firings before the end with a wide gap,
+       segment, large steps that reach ``RMAX`` 15 to 22 firings before the end with a wide gap,
        ``t_stage`` saturation, ``TIMER`` 1 and 65,535, ``k`` up to 65,535, alpha decaying to 0, the
        ``RMIN`` clamp, gap fixed points, 2,500 alpha queries for every gain, rebuilds during a
        build, reset with ops in flight, and 30 random configurations
    * - ``test_chained_cuts``
      - 16 configurations with up to four chains overlapping and other ops between, every firing
-       count from 0 to 8 at every distance it allows, with the cap, the clamp and both phases,
-       against the model applied to the previous cut's result
+       count from 0 to 8 at every distance from ``dmin(k)`` to 7 at least five times, with the cap,
+       the clamp and both phases, and late marks whose follower comes six cycles behind or never
+   * - ``test_one_cycle_chains``
+     - 24 configurations with runs of one-cycle links tens of cuts long (at least one run of 20),
+       across zero and one firing with the clamp, the cap and an additive first firing
+       (``STAGE_F = 0``), broken up by at least 20 links at each distance from 2 to 7
+   * - ``test_distance_seven``
+     - 12 configurations with a follower seven cycles behind in most cycles, at least 40 for each
+       ``k`` from 0 to 8, including followers of such followers, late marks whose follower comes six
+       cycles behind or never, and links at one to six cycles between
    * - ``test_alpha_link_every_value``
      - Every gain, every alpha a cut starts from and every firing count up to 8 (101,376 chained
-       cuts), at the smallest distance and at random larger ones
+       cuts), at the smallest distance and at random larger ones up to 7
 
 Each directed test also checks that the model saw the cases it targets (phases and their
 crossings, cap position, saturation, clamp and wrap, a capped byte count and a byte firing at
-``RMAX``), so a change to the stimulus cannot quietly drop them. The model assumes the rate order
-``RMIN <= rc <= rt <= RMAX`` on entry, as the block keeps it, and so does the catch-up.
+``RMAX``, late marks left unused), so a change to the stimulus cannot quietly drop them. The model
+assumes the rate order ``RMIN <= rc <= rt <= RMAX`` on entry, as the block keeps it, and so does the
+catch-up. The catch-up of a chained cut runs on whatever RP word comes with it, but nothing of its
+result other than ``t_ref`` is used.
 
 Limitations
 -----------
 
 Synthesized alone (``make synth SYNTH_TOP=gv_catchup``), the catch-up takes 9,409 cells, 984 of them
 flops, and meets the clock at the slow corner with 83 ps to spare once high-fanout nets are buffered
-before placement. That is 337 cells fewer than the design before it, and still well above the
-arithmetic budget's share for two catch-up units. Most of the logic is the rate multiply, the
-reciprocal multiply, the cap lanes, the span and the last stage's shift and add, in that order of
-size. A third of the flops carry
-``alpha_cut``, ``b_stage``, ``byte_count``, the tag and the stamp unchanged. Triples of the two
+before placement. That is still well above the arithmetic budget's share for two catch-up units.
+Most of the logic is the rate multiply, the reciprocal multiply, the cap lanes, the span and the
+last stage's shift and add, in that order of size. A third of the flops carry ``alpha_cut``,
+``b_stage``, ``byte_count``, the tag and the stamp unchanged. Triples of the two
 steps for a radix-4 rate multiply, and Booth digits of the static ``m``, were both tried and came
 out larger. The longest paths are the stage 5 sum, the rate multiply of stage 3 and the
 reciprocal multiply of stage 2, with its addend and the extraction shift by ``l``.
@@ -610,12 +749,14 @@ reciprocal multiply of stage 2, with its addend and the extraction shift by ``l`
 The catch-up is exact only for contexts that satisfy ``RMIN <= rc <= rt <= RMAX``, which the block
 keeps at all times.
 
-Lane F's ``gv_rp_cut`` (``make synth SYNTH_TOP=gv_rp_cut``) takes 24,163 cells plus the table
-macros, 9,400 in its catch-up, 2,461 in the alpha tables, 10,221 in the chain link and the rest in
-the cut, and meets the clock with 42 ps to spare, on the link's first decay step in the multiply
-stage. Before the link it took 14,346 cells with 80 ps to spare. The tables map to 16 one-port
-macros (512 x 8) and 8 register-file tiles. Its catch-up still carries ``b_stage`` and
-``byte_count``, which only a ``CATCHUP`` op needs.
+Lane F's ``gv_rp_cut`` (``make synth SYNTH_TOP=gv_rp_cut``) takes 23,921 cells plus the table
+macros, 2,294 of them flops. Of these, 9,637 are in its catch-up, 2,398 in the alpha tables, 11,458
+in the chain link and 428 in the cut stage. It meets the clock with 60 ps to spare, on the rate
+multiply of the catch-up's stage 3, and the link's one-cycle loop into the operand register has
+81 ps. The loop's margin depends on the fanout of the alpha and digit flops that feed the rows,
+which is why they come in four copies. With one copy each, the loop misses the clock by about
+50 ps. The tables map to 16 one-port macros (512 x 8) and 8 register-file tiles. Its catch-up still
+carries ``b_stage`` and ``byte_count``, which only a ``CATCHUP`` op needs.
 
 The byte step takes 1,714 cells, 317 of them flops, mostly the seven adders and compares of one
 byte firing and the three copies of the fields it passes on unchanged.
