@@ -20,8 +20,9 @@ module gv_rp_cut
     input distance_t           i_chain_distance,
     input firings_t            i_chain_firings,
 
-    // The follower seven cycles behind the op in the multiply stage. It arrives a cycle too late
-    // to mark that op itself, so the cut path marks it in that cycle, whether or not it issues.
+    // Mark for a follower seven cycles behind the op in the multiply stage, valid in that cycle,
+    // because the follower itself enters a cycle too late to mark the op. Both default to zero
+    // for a cut path that never chains at seven cycles.
     input logic     i_late_mark    = 1'b0,
     input firings_t i_late_firings = '0,
 
