@@ -275,10 +275,11 @@ package gv_pkg;
   typedef logic [2:0] distance_t;
   typedef logic [3:0] since_t;
 
-  // Fewest cycles from a cut to a follower chained across this many firings,
-  // set by the two alpha decay steps the link applies per cycle
+  // Fewest cycles from a cut to a follower chained across this many firings.
+  // Up to one firing the operand is formed beside the predecessor's multiply,
+  // and beyond that the link applies two alpha decay steps per cycle.
   function automatic distance_t chain_distance_min(firings_t firings);
-    return (firings <= 4'd2) ? distance_t'(2) : distance_t'((firings + 4'd3) >> 1);
+    return (firings <= 4'd1) ? distance_t'(1) : distance_t'((firings + 4'd3) >> 1);
   endfunction
 
   // Counter events, one strobe each, collected by the register file
