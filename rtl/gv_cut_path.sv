@@ -12,7 +12,6 @@ module gv_cut_path
     parameter int CUT_DEPTH = 16,
     parameter int LOOKAHEAD = 4,
     parameter int CUT_WRITTEN_VIEWS = 8,
-    localparam int PICK_W = $clog2(LOOKAHEAD),
     localparam int FREE_W = $clog2(CUT_DEPTH + 1),
     localparam int VIEWS = LOOKAHEAD + CUT_DEPTH,
     localparam int CUT_TAG_W = 1 + $bits(line_t),
@@ -119,7 +118,8 @@ module gv_cut_path
   pipe_t [WRITE_OFFSET:1] pipe_r;
 
   // A CNP pushed while its predecessor is in the pipe counts from that issue.
-  // The youngest entry of the line is its predecessor.
+  // The youngest entry of the line is its predecessor. One issuing in the push
+  // cycle is found by the queue, from its window.
   since_t push_since;
   logic push_pred_cut;
 
@@ -147,7 +147,7 @@ module gv_cut_path
   logic [LOOKAHEAD-1:0] window_take;
   firings_t [LOOKAHEAD-1:0] window_firings;
   logic pop;
-  logic [PICK_W-1:0] pick;
+  logic [LOOKAHEAD-1:0] picked;
 
   gv_cut_queue #(
       .CUT_DEPTH(CUT_DEPTH),
@@ -174,7 +174,7 @@ module gv_cut_path
       .o_window_take     (window_take),
       .o_window_firings  (window_firings),
       .i_pop             (pop),
-      .i_pop_slot        (pick),
+      .i_pop_pick        (picked),
       .o_cut_views       (o_cut_views),
       .o_queue_line_views(o_queue_line_views)
   );
@@ -187,7 +187,6 @@ module gv_cut_path
   // ready bits only pass AND-OR levels on their way to the bank request.
   logic [LOOKAHEAD-1:0] ready;
   logic [LOOKAHEAD-1:0] first_ready;
-  logic [LOOKAHEAD-1:0] picked;
   logic last_take;
   tick_t head_tick;
   seq_t head_seq;
@@ -209,7 +208,6 @@ module gv_cut_path
     last_take = |(ready & window_last);
     picked = last_take ? window_last : first_ready;
 
-    pick = '0;
     head_tick = '0;
     head_seq = '0;
     head_line = '0;
@@ -220,7 +218,6 @@ module gv_cut_path
     head_firings = '0;
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       if (picked[slot]) begin
-        pick = pick | PICK_W'(slot);
         head_tick = head_tick | window_tick[slot];
         head_seq = head_seq | window_seq[slot];
         head_line = head_line | window_line[slot];
@@ -586,7 +583,7 @@ module gv_cut_path
   logic [19:0] firings_high;
   always_comb begin
     chain_found = head_take ? (head_since == since_t'(FORWARD_DISTANCE))
-        : (head_since >= since_t'(2)) && (head_since <= since_t'(CHAIN_DISTANCE_MAX));
+        : (head_since >= since_t'(1)) && (head_since <= since_t'(CHAIN_DISTANCE_MAX));
     for (int stage = 1; stage <= FORWARD_DISTANCE; stage++) begin
       if (stage < int'(head_since) && pipe_valid_r[stage] && (pipe_r[stage].line == head_line)) begin
         chain_found = 1'b0;
@@ -599,7 +596,7 @@ module gv_cut_path
     firings_low = 20'(head_firings) * 20'(i_cfg.timer);
     firings_high = firings_low + 20'(i_cfg.timer);
     chain_firings_match = 1'b0;
-    for (int stage = 2; stage <= CHAIN_DISTANCE_MAX; stage++) begin
+    for (int stage = 1; stage <= CHAIN_DISTANCE_MAX; stage++) begin
       if (stage == int'(head_since)) begin
         chain_firings_match = (20'(tick_age(head_tick, pipe_r[stage].now)) >= firings_low) &&
             (20'(tick_age(head_tick, pipe_r[stage].now)) < firings_high);
@@ -615,9 +612,11 @@ module gv_cut_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && head_chain |-> chain_firings_match)
   else $error("cut of line %0h chained with a firing count its stamps do not give", head_line);
 
+  // Only a chained cut of at most one firing issues right behind its line
   a_chain_adjacent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_issue_chain |-> !(pipe_valid_r[1] && (pipe_r[1].line == head_line)));
+      pop && pipe_valid_r[1] && (pipe_r[1].line == head_line) |->
+      head_chain && (head_since == since_t'(1)) && (head_firings <= firings_t'(1)));
 
   a_one_chain_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(window_chain & window_take)));
@@ -632,7 +631,7 @@ module gv_cut_path
 
   // Only the window issues, and its entries lead their QPs (gv_cut_queue)
   a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ready[pick] && $onehot(picked));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> $onehot(picked) && |(ready & picked));
 
   a_one_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(window_last));

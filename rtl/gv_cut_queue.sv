@@ -1,9 +1,9 @@
 // Cut queue of lane F: an issue window of leaders and a backlog in acceptance
 // order. A leader has no older entry of its QP in the queue, so the window holds
-// one entry per QP and a QP with a pile of cuts never blocks the others. A
-// backlog follower becomes a leader in the cycle after its QP's window entry
-// issues, and the oldest backlog leader moves into the window whenever it has room.
-// Every entry counts the cycles since its predecessor issued, which tells the
+// one entry per QP and a QP with a pile of cuts never blocks the others. When a
+// window entry issues, the oldest backlog follower of its line becomes a leader
+// in the same cycle and takes the freed place at the end of the window, and
+// every entry counts the cycles since its predecessor issued, which tells the
 // cut path when it may chain on that cut.
 module gv_cut_queue
   import gv_pkg::*;
@@ -11,7 +11,6 @@ module gv_cut_queue
 #(
     parameter int CUT_DEPTH = 16,
     parameter int LOOKAHEAD = 4,
-    localparam int PICK_W = $clog2(LOOKAHEAD),
     localparam int FREE_W = $clog2(CUT_DEPTH + 1),
     localparam int WINDOW_W = $clog2(LOOKAHEAD + 1),
     localparam int VIEWS = LOOKAHEAD + CUT_DEPTH
@@ -41,7 +40,7 @@ module gv_cut_queue
     output logic [LOOKAHEAD-1:0] o_window_take,
     output firings_t [LOOKAHEAD-1:0] o_window_firings,
     input logic i_pop,
-    input logic [PICK_W-1:0] i_pop_slot,
+    input logic [LOOKAHEAD-1:0] i_pop_pick,
 
     // Views of every queued entry
     output cut_view_t  [VIEWS-1:0] o_cut_views,
@@ -105,65 +104,135 @@ module gv_cut_queue
   logic [WINDOW_W-1:0] window_count_r;
   entry_t [CUT_DEPTH-1:0] backlog_r;
   entry_t [CUT_DEPTH-1:0] backlog_nxt;
-  entry_t [CUT_DEPTH-1:0] released;
   logic [FREE_W-1:0] backlog_count_r;
-  logic issued_valid_r;
-  logic issued_cut_r;
-  line_t issued_line_r;
 
-  // Release: the oldest follower of the line issued last cycle
-  logic [CUT_DEPTH-1:0] release_hit;
-  logic [CUT_DEPTH-1:0] release_sel;
+  // Oldest follower of each window entry's line, from flops
+  logic [LOOKAHEAD-1:0][CUT_DEPTH-1:0] follow_hit;
+  logic [LOOKAHEAD-1:0][CUT_DEPTH-1:0] follow_sel;
+  logic [LOOKAHEAD-1:0][CUT_DEPTH-1:0] follow_below;
+  logic [LOOKAHEAD-1:0] follow_any;
+  entry_t [LOOKAHEAD-1:0] follow_entry;
 
   always_comb begin
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      release_hit[slot] = issued_valid_r && backlog_r[slot].valid && backlog_r[slot].follower
-          && (backlog_r[slot].line == issued_line_r);
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+        follow_hit[slot][entry] = window_r[slot].valid && backlog_r[entry].valid
+            && backlog_r[entry].follower && (backlog_r[entry].line == window_r[slot].line);
+      end
+      follow_sel[slot] = follow_hit[slot] & ~(follow_hit[slot] - 1'b1);
+      follow_below[slot] = follow_sel[slot] - 1'b1;
+      follow_any[slot] = |follow_hit[slot];
+      follow_entry[slot] = '0;
+      for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+        if (follow_sel[slot][entry]) follow_entry[slot] = follow_entry[slot] | backlog_r[entry];
+      end
     end
-    release_sel = release_hit & ~(release_hit - 1'b1);
   end
 
-  // Move: the oldest backlog leader enters the window when it has room,
-  // counting this cycle's issue, so the window stays full under a steady issue
+  // Oldest backlog leader, from flops
   logic [CUT_DEPTH-1:0] leader;
   logic [CUT_DEPTH-1:0] move_sel;
   logic [CUT_DEPTH-1:0] move_below;
   logic leader_waiting;
-  logic window_room;
-  logic move;
   entry_t moved;
 
   always_comb begin
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      leader[slot] = backlog_r[slot].valid && (!backlog_r[slot].follower || release_sel[slot]);
+    for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+      leader[entry] = backlog_r[entry].valid && !backlog_r[entry].follower;
     end
     move_sel = leader & ~(leader - 1'b1);
     move_below = move_sel - 1'b1;
     leader_waiting = |leader;
-    window_room = (window_count_r < WINDOW_W'(LOOKAHEAD)) || i_pop;
-    move = leader_waiting && window_room;
     moved = '0;
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      if (move_sel[slot]) moved = moved | released[slot];
+    for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+      if (move_sel[entry]) moved = moved | backlog_r[entry];
     end
-    moved.follower = 1'b0;
   end
 
-  // Push: a follower when its line is queued, which pins the line to its QP
+  // Push lookups, from flops and the push line
+  logic [LOOKAHEAD-1:0] push_window_hit;
+  logic push_backlog_hit;
+
+  always_comb begin
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      push_window_hit[slot] = window_r[slot].valid && (window_r[slot].line == i_push_line);
+    end
+    push_backlog_hit = 1'b0;
+    for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+      if (backlog_r[entry].valid && (backlog_r[entry].line == i_push_line)) push_backlog_hit = 1'b1;
+    end
+  end
+
+  // Window positions: the count, and the entries that close up behind the issue
+  logic [LOOKAHEAD-1:0] popped;
+  logic [LOOKAHEAD:0] at_count;
+  logic [LOOKAHEAD-1:0] shift;
+
+  assign popped = i_pop ? i_pop_pick : '0;
+
+  always_comb begin
+    for (int slot = 0; slot <= LOOKAHEAD; slot++) at_count[slot] = (32'(window_count_r) == slot);
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      shift[slot] = 1'b0;
+      for (int lower = 0; lower <= slot; lower++) shift[slot] = shift[slot] | popped[lower];
+    end
+  end
+
+  // Release: the oldest follower of the issuing line leads from this cycle and
+  // takes the issued entry's place at the end of the window. A backlog leader
+  // that waits only while the window is full goes first, and the follower
+  // then waits as a leader.
+  logic popped_cmd;
+  logic release_any;
+  logic release_enter;
+  logic release_stay;
+  logic [CUT_DEPTH-1:0] release_sel;
+  logic [CUT_DEPTH-1:0] release_below;
+  entry_t released;
+
+  always_comb begin
+    popped_cmd = 1'b0;
+    release_any = 1'b0;
+    release_sel = '0;
+    release_below = '0;
+    released = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (popped[slot]) begin
+        popped_cmd = popped_cmd | window_r[slot].cmd;
+        release_any = release_any | follow_any[slot];
+        release_sel = release_sel | follow_sel[slot];
+        release_below = release_below | follow_below[slot];
+        released = released | follow_entry[slot];
+      end
+    end
+    released.follower = 1'b0;
+    released.since = '0;
+    released.pred_cut = !popped_cmd;
+    release_enter = release_any && !leader_waiting;
+    release_stay = release_any && leader_waiting;
+  end
+
+  // Move: the oldest backlog leader enters the window when it has room,
+  // counting this cycle's issue, so the window stays full under a steady issue
+  logic move;
+
+  assign move = leader_waiting && (!at_count[LOOKAHEAD] || i_pop);
+
+  // Push: a follower when its line is queued, which pins the line to its QP.
+  // The entry issuing in this cycle no longer counts, and a CNP pushed beside
+  // it leads with that issue as its predecessor.
   logic   push_match;
+  logic   push_beside;
+  logic   push_room;
   logic   push_window;
   logic   push_backlog;
   entry_t pushed;
 
   always_comb begin
-    push_match = 1'b0;
-    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      if (window_r[slot].valid && (window_r[slot].line == i_push_line)) push_match = 1'b1;
-    end
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      if (backlog_r[slot].valid && (backlog_r[slot].line == i_push_line)) push_match = 1'b1;
-    end
-    push_window = i_push && !push_match && !leader_waiting && window_room;
+    push_match = push_backlog_hit || |(push_window_hit & ~popped);
+    push_beside = |(push_window_hit & popped);
+    push_room = !at_count[LOOKAHEAD] || (i_pop && !release_enter);
+    push_window = i_push && !push_match && !leader_waiting && push_room;
     push_backlog = i_push && !push_window;
 
     pushed = '0;
@@ -171,56 +240,83 @@ module gv_cut_queue
     pushed.follower = push_match;
     pushed.cmd = is_command(i_push_ev.kind);
     pushed.firings = i_push_firings;
-    pushed.since = push_match ? since_t'(SINCE_NONE) : i_push_since;
-    pushed.pred_cut = i_push_pred_cut && !push_match;
+    pushed.since = push_match ? since_t'(SINCE_NONE) : push_beside ? '0 : i_push_since;
+    pushed.pred_cut = !push_match && (push_beside ? !popped_cmd : i_push_pred_cut);
     pushed.qpn = i_push_ev.qpn;
     pushed.tick = i_push_ev.stamp.tick;
     pushed.seq = i_push_ev.seq;
     pushed.line = i_push_line;
   end
 
-  // Window next state
-  logic [WINDOW_W-1:0] window_tail;
-
-  assign window_tail = window_count_r - WINDOW_W'(i_pop);
+  // Window next state. At most two entries come in: a released follower and a
+  // push behind it, or else one moved leader or one push.
+  logic first_enter;
+  logic second_enter;
+  entry_t entering;
 
   always_comb begin
-    window_nxt = window_r;
-    if (i_pop) begin
-      for (int slot = 0; slot < LOOKAHEAD - 1; slot++) begin
-        if (slot >= int'(i_pop_slot)) window_nxt[slot] = window_r[slot+1];
+    first_enter = move || release_enter || push_window;
+    second_enter = release_enter && push_window;
+    entering = '0;
+    if (move) entering = entering | moved;
+    if (release_enter) entering = entering | released;
+    if (push_window && !release_enter) entering = entering | pushed;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      window_nxt[slot] = '0;
+      if (!shift[slot] && window_r[slot].valid) begin
+        window_nxt[slot] = window_nxt[slot] | window_r[slot];
       end
-      window_nxt[LOOKAHEAD-1] = '0;
-    end
-    if (move) begin
-      window_nxt[window_tail[PICK_W-1:0]] = moved;
-    end else if (push_window) begin
-      window_nxt[window_tail[PICK_W-1:0]] = pushed;
+      if (slot + 1 < LOOKAHEAD) begin
+        if (shift[slot] && window_r[slot+1].valid) begin
+          window_nxt[slot] = window_nxt[slot] | window_r[slot+1];
+        end
+      end
+      if (first_enter && (i_pop ? at_count[slot+1] : at_count[slot])) begin
+        window_nxt[slot] = window_nxt[slot] | entering;
+      end
+      if (second_enter && at_count[slot]) window_nxt[slot] = window_nxt[slot] | pushed;
     end
   end
 
   // Backlog next state
-  logic [FREE_W-1:0] backlog_tail;
-
-  assign backlog_tail = backlog_count_r - FREE_W'(move);
+  logic removed;
+  logic [CUT_DEPTH-1:0] remove_below;
+  logic [CUT_DEPTH:0] at_backlog_count;
+  entry_t [CUT_DEPTH-1:0] updated;
 
   always_comb begin
-    released = backlog_r;
-    for (int slot = 0; slot < CUT_DEPTH; slot++) begin
-      if (release_sel[slot]) begin
-        released[slot].follower = 1'b0;
-        released[slot].since = since_t'(1);
-        released[slot].pred_cut = issued_cut_r;
+    removed = move || release_enter;
+    remove_below = move ? move_below : release_enter ? release_below : '1;
+    for (int entry = 0; entry <= CUT_DEPTH; entry++) begin
+      at_backlog_count[entry] = (32'(backlog_count_r) == entry);
+    end
+
+    updated = backlog_r;
+    for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+      if (release_stay && release_sel[entry]) begin
+        updated[entry].follower = 1'b0;
+        updated[entry].since = '0;
+        updated[entry].pred_cut = !popped_cmd;
       end
     end
-    backlog_nxt = released;
-    if (move) begin
-      for (int slot = 0; slot < CUT_DEPTH - 1; slot++) begin
-        if (!move_below[slot]) backlog_nxt[slot] = released[slot+1];
+
+    for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+      backlog_nxt[entry] = '0;
+      if (remove_below[entry] && updated[entry].valid) begin
+        backlog_nxt[entry] = backlog_nxt[entry] | updated[entry];
       end
-      backlog_nxt[CUT_DEPTH-1] = '0;
+      if (entry + 1 < CUT_DEPTH) begin
+        if (!remove_below[entry] && updated[entry+1].valid) begin
+          backlog_nxt[entry] = backlog_nxt[entry] | updated[entry+1];
+        end
+      end
+      if (push_backlog && (removed ? at_backlog_count[entry+1] : at_backlog_count[entry])) begin
+        backlog_nxt[entry] = backlog_nxt[entry] | pushed;
+      end
     end
-    if (push_backlog) backlog_nxt[backlog_tail] = pushed;
   end
 
   always_ff @(posedge i_clk) begin
@@ -229,17 +325,12 @@ module gv_cut_queue
       window_count_r <= '0;
       backlog_r <= '0;
       backlog_count_r <= '0;
-      issued_valid_r <= 1'b0;
-      issued_cut_r <= 1'b0;
-      issued_line_r <= '0;
     end else begin
       for (int slot = 0; slot < LOOKAHEAD; slot++) window_r[slot] <= aged(window_nxt[slot]);
-      window_count_r <= window_tail + WINDOW_W'(move || push_window);
-      for (int slot = 0; slot < CUT_DEPTH; slot++) backlog_r[slot] <= aged(backlog_nxt[slot]);
-      backlog_count_r <= backlog_tail + FREE_W'(push_backlog);
-      issued_valid_r <= i_pop;
-      issued_cut_r <= !window_r[i_pop_slot].cmd;
-      issued_line_r <= window_r[i_pop_slot].line;
+      window_count_r <= window_count_r - WINDOW_W'(i_pop) + WINDOW_W'(first_enter)
+          + WINDOW_W'(second_enter);
+      for (int entry = 0; entry < CUT_DEPTH; entry++) backlog_r[entry] <= aged(backlog_nxt[entry]);
+      backlog_count_r <= backlog_count_r - FREE_W'(removed) + FREE_W'(push_backlog);
     end
   end
 
@@ -304,11 +395,18 @@ module gv_cut_queue
       32'(window_count_r) <= LOOKAHEAD && (window_count_r == '0 || window_r[window_count_r-1].valid));
 
   a_backlog_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_backlog |-> backlog_tail < FREE_W'(CUT_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push_backlog |-> removed || !at_backlog_count[CUT_DEPTH])
   else $error("cut backlog overflow");
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> window_r[i_pop_slot].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop |-> $onehot(i_pop_pick) && |(i_pop_pick & o_window_valid));
+
+  // A backlog leader waits only behind a full window, so it never competes
+  // with a released follower for room
+  a_leader_waits_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leader_waiting |-> at_count[LOOKAHEAD]);
 
   // The window holds leaders of different QPs, and no backlog entry of a
   // window entry's line is older than it
@@ -335,12 +433,11 @@ module gv_cut_queue
     end
   end
 
-  // Every follower has an older entry of its line queued, or the one issued
-  // in the last cycle
+  // Every follower has an older entry of its line queued
   for (genvar slot = 0; slot < CUT_DEPTH; slot++) begin : g_follower_check
     logic ahead;
     always_comb begin
-      ahead = issued_valid_r && (issued_line_r == backlog_r[slot].line);
+      ahead = 1'b0;
       for (int other = 0; other < LOOKAHEAD; other++) begin
         if (window_r[other].valid && (window_r[other].line == backlog_r[slot].line)) ahead = 1'b1;
       end

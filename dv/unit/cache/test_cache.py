@@ -743,43 +743,88 @@ async def test_back_to_back_cuts(dut):
     assert tb.counts["cnp_handled"] >= 70, f"only {tb.counts['cnp_handled']} cuts"
 
 
+# Lane F pushes a CNP three cycles after it takes it, the cut issues a cycle later, and its cut
+# stage presents the RP write eight cycles after the issue
+CUT_WRITE_IDLE = 4 + 8
+
+
+async def cut_runs(tb, qpn, other, gap, lengths):
+    """Runs of CNPs of one QP every gap cycles, the cycles between filled with CE marks of another
+    QP. Returns the lane F to RP write latencies of each run's cuts, by run length."""
+    cut_path = tb.dut.u_cache.u_cut_path
+    latencies = {}
+    for length in lengths:
+        for _ in range(length):
+            tb.rx_queue.append((FEV_CNP, qpn))
+            tb.rx_queue.extend([(FEV_CE, other)] * (gap - 1))
+        first = len(tb.events)
+        writes = []
+        for _ in range(length * gap + 40):
+            await RisingEdge(tb.dut.i_clk)
+            await ReadOnly()
+            if int(cut_path.o_rp_we.value) and not int(cut_path.o_tx_we.value):
+                writes.append(tb.cycle)
+        cnps = [ev.key[0] for ev in tb.events[first:] if ev.kind == "cnp"]
+        assert len(cnps) == len(writes) == length, \
+            f"gap {gap}, run of {length}: {len(cnps)} CNPs, {len(writes)} cuts"
+        assert all(later - earlier == gap for earlier, later in zip(cnps, cnps[1:])), \
+            f"gap {gap}, run of {length}: CNPs taken in cycles {cnps}"
+        latencies[length] = [write - taken for taken, write in zip(cnps, writes)]
+    return latencies
+
+
 @cocotb.test()
 async def test_cut_chain_spacing(dut):
     """TB_SHIFT 0, TIMER 1, HOLDOFF 0: runs of 16 CNPs of one QP every g cycles (g = 2 to 10), the
-    cycles between filled with CE marks of another QP, so that g timer firings lie between two cuts.
-    Every cut must be written 12 cycles after lane F takes its CNP, as on an idle line, except at
-    g = 7, where a follower that could issue seven cycles after its predecessor waits one more cycle
-    and is written 13 cycles after its CNP. The contexts must match the model."""
+    cycles between filled with CE marks of another QP, so that g timer firings lie between two cuts,
+    and runs of 1 to 24 CNPs in consecutive cycles (one firing). Every cut must be written 12 cycles
+    after lane F takes its CNP, as on an idle line, except at g = 7, where a follower that could
+    issue seven cycles after its predecessor waits one more cycle and is written 13 cycles after its
+    CNP. The contexts must match the model."""
     tb = await setup(dut, Config(tb_shift=0, timer=1, holdoff=0, stage_f=1, rate_ai=0x2000,
                                  rate_min=0x10, np_interval=0), seed=18)
     qpn, other = 0x21, 0x22
     for number in (qpn, other):
         await tb.command(FEV_CREATE, number, tc=1)
     await tb.cycles(20)
-    cut_path = dut.u_cache.u_cut_path
     latencies = {}
     for gap in (2, 3, 4, 5, 6, 7, 8, 9, 10):
-        for _ in range(16):
-            tb.rx_queue.append((FEV_CNP, qpn))
-            tb.rx_queue.extend([(FEV_CE, other)] * (gap - 1))
-        first = len(tb.events)
-        writes = []
-        for _ in range(16 * gap + 40):
-            await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            if int(cut_path.o_rp_we.value) and not int(cut_path.o_tx_we.value):
-                writes.append(tb.cycle)
-        cnps = [ev.key[0] for ev in tb.events[first:] if ev.kind == "cnp"]
-        assert len(cnps) == len(writes) == 16, f"gap {gap}: {len(cnps)} CNPs, {len(writes)} cuts"
-        latencies[gap] = sorted({write - taken for taken, write in zip(cnps, writes)})
+        runs = await cut_runs(tb, qpn, other, gap, [16])
+        latencies[gap] = sorted(set(runs[16]))
+    consecutive = await cut_runs(tb, qpn, other, 1, range(1, 25))
     await tb.drain()
     for number in (qpn, other):
         await tb.command(FEV_READ, number)
     tb.check([qpn, other])
     dut._log.info(f"cut latencies from lane F by CNP spacing: {latencies}")
-    allowed = {gap: ({12, 13} if gap == 7 else {12}) for gap in latencies}
+    allowed = {gap: ({CUT_WRITE_IDLE, CUT_WRITE_IDLE + 1} if gap == 7 else {CUT_WRITE_IDLE})
+               for gap in latencies}
     assert all(set(values) <= allowed[gap] for gap, values in latencies.items()), \
         f"late cuts: {latencies}"
+    late = {length: values for length, values in consecutive.items()
+            if set(values) != {CUT_WRITE_IDLE}}
+    assert not late, f"late cuts of CNPs in consecutive cycles, by run length: {late}"
+
+
+@cocotb.test()
+async def test_cut_chain_consecutive(dut):
+    """TB_SHIFT 4, TIMER 64, HOLDOFF 0: runs of 1 to 24 CNPs of one QP in consecutive cycles, so
+    no timer firing lies between two cuts. Every cut must be written 12 cycles after lane F takes
+    its CNP, and the contexts must match the model."""
+    tb = await setup(dut, Config(tb_shift=4, timer=64, holdoff=0, stage_f=1, rate_ai=0x2000,
+                                 rate_min=0x10, np_interval=0), seed=19)
+    qpn, other = 0x21, 0x22
+    for number in (qpn, other):
+        await tb.command(FEV_CREATE, number, tc=1)
+    await tb.cycles(20)
+    consecutive = await cut_runs(tb, qpn, other, 1, range(1, 25))
+    await tb.drain()
+    for number in (qpn, other):
+        await tb.command(FEV_READ, number)
+    tb.check([qpn, other])
+    late = {length: values for length, values in consecutive.items()
+            if set(values) != {CUT_WRITE_IDLE}}
+    assert not late, f"late cuts of CNPs in consecutive cycles, by run length: {late}"
 
 
 @cocotb.test()

@@ -23,8 +23,12 @@ SINCE_NONE = 15
 TAKE_DISTANCE = 8
 
 
+# Smallest chain distance per firing count, as the specification lists it
+MIN_DISTANCE = {0: 1, 1: 1, 2: 2, 3: 3, 4: 3, 5: 4, 6: 4, 7: 5, 8: 5}
+
+
 def min_distance(firings):
-    return max(2, (firings + 3) // 2)
+    return MIN_DISTANCE[firings]
 
 
 def pack_event(kind, qpn, seq):
@@ -51,45 +55,48 @@ class Entry:
 
 
 class QueueModel:
-    """The rules of the cache page: release, move, push, issue, in that order in every cycle."""
+    """The rules of the cache page in every cycle: issue, release, move, push, then count."""
 
     def __init__(self):
         self.window = []
         self.backlog = []
-        self.issued_line = None
-        self.issued_cut = False
+        self.released = None
 
     def free(self):
         return DEPTH - len(self.backlog)
 
     def step(self, push, pop_slot):
-        if self.issued_line is not None:
-            for entry in self.backlog:
-                if entry.follower and entry.line == self.issued_line:
-                    entry.follower = False
-                    entry.since = 1
-                    entry.pred_cut = self.issued_cut
-                    break
         room = len(self.window) < LOOKAHEAD or pop_slot is not None
         leaders = [entry for entry in self.backlog if not entry.follower]
-        queued_lines = {entry.line for entry in self.window + self.backlog}
         popped = self.window.pop(pop_slot) if pop_slot is not None else None
-        self.issued_line = popped.line if popped is not None else None
-        self.issued_cut = popped is not None and popped.kind == KIND_CNP
+        queued_lines = {entry.line for entry in self.window + self.backlog}
+        self.released = None
+        if popped is not None:
+            for entry in self.backlog:
+                if entry.follower and entry.line == popped.line:
+                    entry.follower = False
+                    entry.since = 0
+                    entry.pred_cut = popped.kind == KIND_CNP
+                    self.released = entry
+                    break
         if leaders and room:
             self.backlog.remove(leaders[0])
             self.window.append(leaders[0])
-        for entry in self.window + self.backlog:
-            entry.since = min(SINCE_NONE, entry.since + 1)
+        elif self.released is not None and not leaders:
+            self.backlog.remove(self.released)
+            self.window.append(self.released)
         if push is not None:
             push.follower = push.line in queued_lines
             if push.follower:
                 push.since, push.pred_cut = SINCE_NONE, False
-            push.since = min(SINCE_NONE, push.since + 1)
-            if not push.follower and not leaders and room:
+            elif popped is not None and popped.line == push.line:
+                push.since, push.pred_cut = 0, popped.kind == KIND_CNP
+            if not push.follower and not leaders and len(self.window) < LOOKAHEAD:
                 self.window.append(push)
             else:
                 self.backlog.append(push)
+        for entry in self.window + self.backlog:
+            entry.since = min(SINCE_NONE, entry.since + 1)
         assert len(self.window) <= LOOKAHEAD and len(self.backlog) <= DEPTH
         return popped
 
@@ -104,6 +111,7 @@ class QueueBench:
         self.pops = 0
         self.pushes = 0
         self.followers = 0
+        self.beside = 0
         self.full_windows = 0
         self.chain_flags = Counter()
 
@@ -113,7 +121,7 @@ class QueueBench:
         dut.i_rst_n.value = 0
         dut.i_push.value = 0
         dut.i_pop.value = 0
-        dut.i_pop_slot.value = 0
+        dut.i_pop_pick.value = 0
         dut.i_push_ev.value = 0
         dut.i_push_line.value = 0
         dut.i_push_firings.value = 0
@@ -182,10 +190,12 @@ class QueueBench:
             dut.i_push_since.value = push.since
             dut.i_push_pred_cut.value = int(push.pred_cut)
         dut.i_pop.value = int(pop_slot is not None)
-        dut.i_pop_slot.value = pop_slot or 0
+        dut.i_pop_pick.value = 0 if pop_slot is None else 1 << pop_slot
         popped = self.model.step(push, pop_slot)
         if push is not None and push.follower:
             self.followers += 1
+        if push is not None and popped is not None and push.line == popped.line and not push.follower:
+            self.beside += 1
         if popped is not None:
             self.pops += 1
             last = self.issued.get(popped.line)
@@ -203,22 +213,127 @@ class QueueBench:
             await self.cycle(pop_slot=0)
 
 
+def window_lines(bench):
+    return [entry.line for entry in bench.model.window]
+
+
+def dut_field(dut, name, slot, width):
+    return (int(getattr(dut, name).value) >> (slot * width)) & ((1 << width) - 1)
+
+
 @cocotb.test()
 async def test_release_beside_push(dut):
-    """Window {A1, X, Y, Z} and follower A2. A1 issues, and a leader B1 is pushed in the cycle after,
-    when A2 is released: A2 takes the free window entry and B1 waits in the backlog."""
+    """Window {A1, X, Y, Z} and follower A2. A1 issues and A2 takes its window entry in the same
+    cycle, so a leader B1 pushed then or a cycle later waits in the backlog. With three entries in
+    the window, A2 and a B1 pushed in A1's issue cycle both enter, A2 first."""
     bench = QueueBench(dut, 1)
     await bench.reset()
     a, x, y, z, b = 10, 11, 12, 13, 14
     for line in (a, x, y, z, a):
         await bench.cycle(push_line=line)
-    assert [entry.line for entry in bench.model.window] == [a, x, y, z]
+    assert window_lines(bench) == [a, x, y, z]
     await bench.cycle(pop_slot=0)
+    assert window_lines(bench) == [x, y, z, a]
     await bench.cycle(push_line=b)
-    assert [entry.line for entry in bench.model.window] == [x, y, z, a]
     assert [entry.line for entry in bench.model.backlog] == [b]
     await bench.drain()
-    assert bench.pops == bench.pushes == 6
+
+    for line in (a, x, y, z, a):
+        await bench.cycle(push_line=line)
+    await bench.cycle(pop_slot=0, push_line=b)
+    assert window_lines(bench) == [x, y, z, a]
+    assert [entry.line for entry in bench.model.backlog] == [b]
+    await bench.drain()
+
+    for line in (a, x, y, a):
+        await bench.cycle(push_line=line)
+    await bench.cycle(pop_slot=0, push_line=b)
+    assert window_lines(bench) == [x, y, a, b]
+    assert not bench.model.backlog
+    await bench.drain()
+    assert bench.pops == bench.pushes == 17
+
+
+@cocotb.test()
+async def test_release_in_issue_cycle(dut):
+    """A follower is released in its predecessor's issue cycle and is in the window a cycle later
+    with distance 1, where it may chain only for up to one firing."""
+    bench = QueueBench(dut, 4)
+    await bench.reset()
+    for firings in range(10):
+        await bench.cycle(push_line=10, firings=0)
+        await bench.cycle(push_line=10, firings=firings)
+        assert window_lines(bench) == [10] and len(bench.model.backlog) == 1
+        await bench.cycle(pop_slot=0)
+        assert window_lines(bench) == [10] and not bench.model.backlog
+        assert dut_field(dut, "o_window_since", 0, 4) == 1
+        assert dut_field(dut, "o_window_chain", 0, 1) == int(firings <= 1), f"{firings} firings"
+        await bench.cycle(pop_slot=0)
+
+
+@cocotb.test()
+async def test_push_beside_issue(dut):
+    """A CNP pushed in the cycle its line's only entry issues leads at once with distance 1, and
+    chains then for up to one firing behind a cut, never behind a command. With a backlog leader
+    waiting behind a full window, that leader takes the free entry, and the new leader follows
+    with its distance counted from the issue."""
+    bench = QueueBench(dut, 5)
+    await bench.reset()
+    for firings in (0, 1, 2):
+        await bench.cycle(push_line=40)
+        await bench.cycle(pop_slot=0, push_line=40, firings=firings)
+        assert window_lines(bench) == [40] and not bench.model.backlog
+        assert dut_field(dut, "o_window_since", 0, 4) == 1
+        assert dut_field(dut, "o_window_chain", 0, 1) == int(firings <= 1)
+        await bench.cycle()
+        assert dut_field(dut, "o_window_chain", 0, 1) == 1
+        await bench.drain()
+
+    await bench.cycle(push_line=41, kind=KIND_MODIFY)
+    await bench.cycle(pop_slot=0, push_line=41, firings=0)
+    for _ in range(7):
+        assert dut_field(dut, "o_window_chain", 0, 1) == 0, "chained behind a command"
+        await bench.cycle()
+    await bench.drain()
+
+    # Window {A1, X, Y, Z} and leader W waiting
+    a, x, y, z, w = 50, 51, 52, 53, 54
+    for line in (a, x, y, z, w):
+        await bench.cycle(push_line=line)
+    await bench.cycle(pop_slot=0, push_line=a, firings=0)
+    assert window_lines(bench) == [x, y, z, w]
+    assert [entry.line for entry in bench.model.backlog] == [a]
+    await bench.cycle(pop_slot=0)
+    assert window_lines(bench) == [y, z, w, a]
+    assert dut_field(dut, "o_window_since", 3, 4) == 2
+    assert dut_field(dut, "o_window_chain", 3, 1) == 1
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_window_order_kept(dut):
+    """A released follower goes to the end of the window, behind older leaders of other QPs, and a
+    follower released while a backlog leader waits behind a full window lets that leader in first."""
+    bench = QueueBench(dut, 6)
+    await bench.reset()
+    a, x, y, z, w = 60, 61, 62, 63, 64
+    for line in (x, a, y, a):
+        await bench.cycle(push_line=line)
+    await bench.cycle(pop_slot=1)
+    assert window_lines(bench) == [x, y, a]
+    await bench.drain()
+
+    for line in (x, a, y, z, a, w):
+        await bench.cycle(push_line=line)
+    assert window_lines(bench) == [x, a, y, z]
+    await bench.cycle(pop_slot=1)
+    assert window_lines(bench) == [x, y, z, w]
+    assert [(entry.line, entry.follower) for entry in bench.model.backlog] == [(a, False)]
+    await bench.cycle()
+    await bench.cycle(pop_slot=0)
+    assert window_lines(bench) == [y, z, w, a]
+    assert dut_field(dut, "o_window_since", 3, 4) == 3
+    await bench.drain()
 
 
 @cocotb.test()
@@ -232,18 +347,16 @@ async def test_chain_flags(dut):
     def flags():
         return [(entry.line, entry.since, entry.chain()) for entry in bench.model.window]
 
-    for firings in (0, 2, 3, 5, 8, 9):
+    for firings in (0, 1, 2, 3, 5, 8, 9):
         await bench.cycle(push_line=10, firings=0)
         await bench.cycle(push_line=10, firings=firings)
-        await bench.cycle(pop_slot=0)
         seen = []
-        for _ in range(8):
-            await bench.cycle()
+        for cycle in range(9):
+            await bench.cycle(pop_slot=0 if cycle == 0 else None)
             entry = bench.model.window[0]
             seen.append(entry.chain() or entry.take())
-        # Released in the cycle after the issue, the follower is in the window from distance 2
-        want = [(min_distance(firings) <= distance <= DISTANCE_MAX and firings <= FIRINGS_MAX)
-                or distance == TAKE_DISTANCE for distance in range(2, 10)]
+        want = [(firings <= FIRINGS_MAX and min_distance(firings) <= distance <= DISTANCE_MAX)
+                or distance == TAKE_DISTANCE for distance in range(1, 10)]
         assert seen == want, f"{firings} firings: chain flags {seen}, want {want}"
         await bench.drain()
 
@@ -266,7 +379,8 @@ async def test_chain_flags(dut):
     await bench.cycle()
     assert not bench.model.window[0].take()
     await bench.drain()
-    assert bench.chain_flags[(0, 2)] and bench.chain_flags[(8, 5)]
+    assert bench.chain_flags[(0, 1)] and bench.chain_flags[(1, 1)] and bench.chain_flags[(8, 5)]
+    assert not bench.chain_flags[(2, 1)]
 
 
 @cocotb.test()
@@ -297,10 +411,12 @@ async def test_random(dut):
             await bench.cycle(push_line=line, pop_slot=slot, kind=kind, since=since,
                               pred_cut=bench.rng.random() < 0.9)
         await bench.drain()
-    dut._log.info("%d pushes, %d of them followers, %d cycles with a full window",
-                  bench.pushes, bench.followers, bench.full_windows)
+    dut._log.info("%d pushes, %d of them followers and %d beside their predecessor's issue, "
+                  "%d cycles with a full window",
+                  bench.pushes, bench.followers, bench.beside, bench.full_windows)
     assert bench.pops == bench.pushes
     assert bench.followers > 1000 and bench.full_windows > 1000, "the backlog was not exercised"
+    assert bench.beside > 50, "too few pushes beside their predecessor's issue"
     for firings in range(FIRINGS_MAX + 1):
         for since in range(min_distance(firings), DISTANCE_MAX + 1):
             assert bench.chain_flags[(firings, since)], f"no chain flag at {firings} firings, {since}"
