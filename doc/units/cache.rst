@@ -330,7 +330,9 @@ for the one exception). The first such entry in window order goes first. Only an
 cycle to chain goes ahead of it, and at most one entry can be in that cycle. Only the window entries
 have hazard checks, four slots fed from flops. The pick is one-hot, and the flags it uses besides
 the hazard checks come from flops, so the late ready bits pass only AND-OR levels on their way to
-the bank request.
+the bank request. They reach the queue's next state the same way. For every window entry the queue
+forms, from flops, the one-hot position of the oldest backlog follower of that entry's line, and the
+pick selects one of these four.
 
 An entry also waits while the main slot operation issued two cycles earlier sits on the entry's bank.
 That operation booked its RP write for the cycle in which the cut would write, so the bank scheduler
@@ -351,32 +353,35 @@ its issue cycles in ``CacheCnpBehindCompletionEveryQp``, and with it almost none
        this cycle
    * - ``backlog_r``
      - Up to 16 entries in acceptance order, with the same fields and ``follower``
-   * - ``issued_valid_r``, ``issued_cut_r``, ``issued_line_r``
-     - Valid, kind and line of the entry issued in the previous cycle, for the follower release
+   * - ``window_count_r``, ``backlog_count_r``
+     - Number of entries in each part
 
 The queue changes in these steps in every cycle. A window has room when it holds fewer than four
 entries or one of them issues in this cycle.
 
-* Release. In the cycle after a window entry issues, the oldest backlog follower with the issued
-  line becomes a leader. Its bit is cleared even if it cannot move yet, and its ``since`` starts
-  at one.
-* Move. When the window has room, the oldest backlog leader moves to the end of the window, and the
-  backlog closes the gap. The follower released in this cycle counts as a leader.
-* Push. Lane F pushes in its decide stage. The new entry is a follower when its line matches a
-  window or backlog entry (a queued entry pins its line, so the line stands for the QP). A leader
-  goes straight into the window when the window has room and no backlog leader is waiting, again
-  counting the one released in this cycle. Everything else goes to the end of the backlog. At most
-  one entry therefore enters the window in a cycle. A leader whose line is in the cut pipe's
-  stages 1 to 7 takes the youngest such stage as its ``since``.
 * Issue. The issued entry leaves the window, and the entries behind it close up.
+* Release. In the same cycle the oldest backlog follower of the issued line becomes a leader, with
+  the issued entry as its predecessor, and moves to the end of the window. It waits in the backlog
+  as a leader instead when an older backlog leader is waiting for room, which happens only while
+  the window is full, and that leader takes the free entry.
+* Move. When the window has room and a backlog leader is waiting, the oldest one moves to the end
+  of the window, and the backlog closes the gap.
+* Push. Lane F pushes in its decide stage. The new entry is a follower when its line matches a
+  backlog entry or a window entry other than the one issuing now (a queued entry pins its line, so
+  the line stands for the QP). A leader goes into the window behind the released follower when
+  there is room for both and no backlog leader is waiting. Everything else goes to the end of the
+  backlog. A leader pushed in the cycle its line's entry issues takes that entry as its
+  predecessor, and one whose line is in the cut pipe's stages 1 to 7 takes the youngest such stage.
 * Count. Every entry's ``since`` grows by one, up to 15, and its chain and take flags are set for
-  the next cycle.
+  the next cycle. A follower released in its predecessor's issue cycle, or a CNP pushed in that
+  cycle, therefore sits in the window a cycle later with ``since = 1``.
 
-A QP whose cuts pile up therefore holds one window entry, and up to three other QPs issue beside
-it. For example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and
-the cut of QP 9 are both in the window, and the other seven cuts of QP 10 wait in the backlog as
-followers. A released follower is a leader like any other and moves in acceptance order, so a new
-leader waits behind the released followers that are older than it.
+At most two entries enter the window in a cycle, a released follower and a push behind it. A QP
+whose cuts pile up therefore holds one window entry, and up to three other QPs issue beside it. For
+example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and the cut
+of QP 9 are both in the window, and the other seven cuts of QP 10 wait in the backlog as followers.
+When the first cut of QP 10 issues, the second takes its place at the end of the window, behind the
+cut of QP 9, so the first-ready pick keeps QP 9 ahead of it.
 
 Lane T still waits for every older queued cut of its line. The check covers the window and the
 backlog, 20 views in all, and the victim check of a fill covers both as well. A command's arguments
@@ -395,6 +400,9 @@ and full stamp wait in ``gv_cut_path`` from its push, since lane F admits one co
    * - issue + 8
      - Result: RP write for a cut; for a command the whole context is applied, written back and
        answered on ``o_cmd_rsp``
+   * - issue + 9
+     - The cut's result in ``cut_result_r`` (``o_result``), for a follower or a lane T operation
+       issued in the write cycle, whose read misses the word
 
 The result leaves ``gv_rp_cut`` straight from its cut stage, because the write register of the RP
 array is the next flop anyway.
@@ -405,6 +413,13 @@ from the main slot's write port instead of the array read data, which still hold
 cut cannot issue in the cycle of that write, because the new word is then neither in the bank nor in
 a write register that its read could match, so it issues in the cycle after, like every other
 reader. Commands never take this path, since they also wait for the main slot's TX write.
+
+A soft main slot write (``i_main_rp_wsoft``, from a sweeper visit or a completion that applies no
+byte firing) leaves a cut's result the same whether the cut reads the word before or after it. A cut
+may therefore issue in the cycle of such a write, and one issued in the cycle before takes the old
+word from the array instead of the write port. The cut path also shows its own RP writes of the last
+eight cycles (``o_written_views``, youngest first, commands marked as TX pending), from which lane T
+tells that a completion read a word a cut wrote.
 
 Chained cuts
 ~~~~~~~~~~~~
@@ -450,13 +465,15 @@ entry has its chain flag set, and issues as a chained cut, when all of these hol
      - 5
      - up to 8
 
-The queue keeps ``d`` in every entry as ``since``. A follower is released in exactly the cycle
-after its predecessor's issue, so its ``since`` is right from then on, in the backlog as well as in
-the window. A CNP pushed in the cycle of its predecessor's issue still sees the predecessor in the
-window and becomes a follower. A leader pushed later finds its predecessor in the cut pipe. The
-chain flags for the next cycle are formed from these fields, so the flag that goes into the hazard
-check comes from a flop. The last chain cycle (``since = 6``) belongs to one entry at most, because
-one entry issued six cycles ago, and that entry goes first if it is ready.
+The queue keeps ``d`` in every entry as ``since``. A follower is released in its predecessor's
+issue cycle, so its ``since`` is right from then on, in the backlog as well as in the window, and a
+CNP pushed in that cycle leads from there. Either one can issue a cycle after its predecessor, at
+``d = 1``. It sits at the end of the window, so a ready older entry of another QP goes first, and a
+follower that loses its ``d = 1`` cycle chains at a later distance. A leader pushed later finds its
+predecessor in the cut pipe. The chain flags for the next cycle are formed from these fields, so
+the flag that goes into the hazard check comes from a flop. The last chain cycle (``since = 6``)
+belongs to one entry at most, because one entry issued six cycles ago, and that entry goes first if
+it is ready.
 
 For a chained cut ``gv_ctx_hazard`` ignores the pending writes of the cut pipe on its line. Within
 six cycles of a cut of the line they can only be that cut and older links of the same chain,
@@ -620,35 +637,48 @@ window order, a ready entry waits only for the entries ahead of it, three at mos
 its last chain cycle. When the four wait for completions of their own instead, each issues no
 later than the busy line figure allows for its own CNP.
 
-A QP's own cuts chain, so they no longer wait nine cycles for each other. Stamps and cycles are tied
-by ``tick = c >> TB_SHIFT``, so a follower whose stamp lies ``k >= 1`` firings after its
-predecessor's was accepted at least ``(k * TIMER - 1) * 2^TB_SHIFT + 1 >= k`` cycles later. For
-``k >= 2`` that is at least ``dmin(k)``, so a follower that issues as soon as its distance allows
-lands no later after its own CNP than its predecessor did after its own. The same holds for
-``k = 0`` or 1 when the two CNPs lie two or more cycles apart, and for ``k >= 9``, where the
-follower was accepted at least nine cycles after its predecessor and takes its result eight cycles
-after it. The one exception is a follower that could first issue seven cycles after its
-predecessor, which lands one cycle later than the predecessor did. Its own follower then has one
-cycle less of distance to wait, so the extra cycle does not add up along a chain. With one QP's
-CNPs every g cycles at ``TIMER`` 1 and ``TB_SHIFT`` 0, ``test_cut_chain_spacing`` in
-``dv/unit/cache`` measures 12 cycles from lane F to the write for every cut at g = 2 to 10, except
-at g = 7, where every other cut takes 13. With CNPs of one QP every second cycle at ``TIMER`` 1 and ``TB_SHIFT`` 0
-(``k = 2``), cut i issues in cycle 4 + 2i and writes in cycle 12 + 2i, 12 cycles after its CNP,
-however long the run.
+A QP's own cuts chain, so they do not wait for each other's writes. Stamps and cycles are tied by
+``tick = c >> TB_SHIFT``, so a follower whose stamp lies ``k >= 1`` firings after its predecessor's
+was accepted at least ``(k * TIMER - 1) * 2^TB_SHIFT + 1 >= k`` cycles later, and every follower at
+least one cycle later. Since ``dmin(k) <= max(1, k)``, a follower that issues as soon as its
+distance allows lands no later after its own CNP than its predecessor did after its own. The same
+holds for ``k >= 9``, where the follower was accepted at least nine cycles after its predecessor and
+takes its result eight cycles after it. The one exception is a follower that could first issue
+seven cycles after its predecessor, which lands one cycle later than the predecessor did. Its own
+follower then has one cycle less of distance to wait, so the extra cycle does not add up along a
+chain.
 
-Four cases still miss the bound or the receive target, and they are listed under Known
-limitations. Handled CNPs of one QP in consecutive cycles lose an issue cycle per pair, because one
-QP's cuts are at least two cycles apart (multiply, then cut). In a burst of one QP cut i lands
-12 + i cycles after its CNP, so the tenth misses, and with no idle receive cycle the lost cycles add
-up even without long bursts. ``HOLDOFF`` spaces one QP's handled CNPs by at least its own length only
-within one tick, so a small ``HOLDOFF`` does not prevent this. A receive stream of handled CNPs only
-(or nearly only) needs one cut per cycle, and every cycle in which no window entry can issue adds
-an entry to the queue for good, until the backlog fills and the receive credit closes. At ``TIMER``
-1 and ``TB_SHIFT`` 0 a follower queued behind its predecessor with nine or more firings issues
-eight cycles after it, which lowers the cut path's rate, so when handled CNPs fill most receive
-cycles the backlog can grow as well.
+For example, with one QP's handled CNPs in consecutive cycles and ``k`` of 0 or 1 (``TIMER`` 1 and
+``TB_SHIFT`` 0 give ``k = 1``), CNP i is taken in cycle i and pushed in cycle 3 + i, beside its
+predecessor's issue. Its cut issues in cycle 4 + i at ``d = 1`` and writes in cycle 12 + i, 12
+cycles after its CNP however long the run. With CNPs every second cycle at ``TIMER`` 1 and
+``TB_SHIFT`` 0 (``k = 2``), cut i issues in cycle 4 + 2i at ``d = 2`` and writes in cycle 12 + 2i.
 
-A cut of QP q behind a completion of q that itself waits for an older cut of q is the fourth case.
+.. list-table:: Lane F to the cut's RP write for one QP's CNPs every g cycles at ``HOLDOFF`` 0 (``dv/unit/cache``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Settings
+     - CNPs
+     - Cycles, every cut
+   * - ``test_cut_chain_spacing``
+     - ``TIMER`` 1, ``TB_SHIFT`` 0
+     - runs of 1 to 24 at g = 1, runs of 16 at g = 2 to 10
+     - 12, and 12 or 13 at g = 7
+   * - ``test_cut_chain_consecutive``
+     - ``TIMER`` 64, ``TB_SHIFT`` 4
+     - runs of 1 to 24 at g = 1
+     - 12
+
+Three cases still miss the bound or the receive target, and they are listed under Known
+limitations. A receive stream of handled CNPs only (or nearly only) needs one cut per cycle, and
+every cycle in which no window entry can issue adds an entry to the queue for good, until the
+backlog fills and the receive credit closes. At ``TIMER`` 1 and ``TB_SHIFT`` 0 a follower queued
+behind its predecessor with nine or more firings issues eight cycles after it, which lowers the cut
+path's rate, so when handled CNPs fill most receive cycles the backlog can grow as well.
+
+A cut of QP q behind a completion of q that itself waits for an older cut of q is the third case.
 The completion issues after the first cut's write and the second cut after the completion's RP
 write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
 first cut's result and the second cut needs the completion's, and the specification's own example
@@ -1162,7 +1192,8 @@ tolerance (its interval saturates at half the stamp wrap) and taken over from ea
 shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, one QP's cuts at CNP spacings of 2 to 10
-cycles with ``TIMER`` 1, commands that issue past an older cut
+cycles with ``TIMER`` 1, runs of 1 to 24 CNPs of one QP in consecutive cycles at ``TIMER`` 1 and at
+``TB_SHIFT`` 4 with ``TIMER`` 64, commands that issue past an older cut
 still waiting for a completion of its QP, sweeper visits offered while the main window is full, a
 CE flood on one QP's NP bank while other QPs thrash three sets, and the throughput figures below.
 In the flood (``test_np_bank_flood``, 3,000 cycles) the fill entry claims 15 receive cycles, each
@@ -1211,11 +1242,8 @@ Known limitations
 
 * A receive event counts as a CNP for the cut queue credit, so a CE mark is refused while the cut
   backlog is nearly full.
-* One QP's cuts follow each other two cycles apart at the fastest, so two handled CNPs of one QP in
-  consecutive cycles cost an issue cycle. A burst of such CNPs misses the 20-cycle bound from its
-  tenth cut on, and after 16 of them a doorbell of the QP is granted one cycle past the bound of the
-  specification (``CutBehindOtherQpCuts``). A cut behind a completion that itself waits for a cut of
-  the QP lands about 28 cycles after its CNP.
+* A cut behind a completion that itself waits for a cut of the QP lands about 28 cycles after its
+  CNP.
 * The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
   completions of a QP between its cuts, can fill the backlog and close the receive credit. At
   ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
