@@ -187,21 +187,18 @@ module gv_cut_queue
   logic release_enter;
   logic release_stay;
   logic [CUT_DEPTH-1:0] release_sel;
-  logic [CUT_DEPTH-1:0] release_below;
   entry_t released;
 
   always_comb begin
     popped_cmd = 1'b0;
     release_any = 1'b0;
     release_sel = '0;
-    release_below = '0;
     released = '0;
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       if (popped[slot]) begin
         popped_cmd = popped_cmd | window_r[slot].cmd;
         release_any = release_any | follow_any[slot];
         release_sel = release_sel | follow_sel[slot];
-        release_below = release_below | follow_below[slot];
         released = released | follow_entry[slot];
       end
     end
@@ -281,15 +278,28 @@ module gv_cut_queue
     end
   end
 
-  // Backlog next state
+  // Backlog next state. The entry that leaves for the window on an issue from
+  // each window slot is known from flops, so the pick only selects among them.
+  logic [LOOKAHEAD-1:0] removed_on_pop;
+  logic [LOOKAHEAD-1:0][CUT_DEPTH-1:0] keep_on_pop;
   logic removed;
   logic [CUT_DEPTH-1:0] remove_below;
   logic [CUT_DEPTH:0] at_backlog_count;
   entry_t [CUT_DEPTH-1:0] updated;
 
   always_comb begin
-    removed = move || release_enter;
-    remove_below = move ? move_below : release_enter ? release_below : '1;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      removed_on_pop[slot] = leader_waiting || follow_any[slot];
+      keep_on_pop[slot] = leader_waiting ? move_below : follow_any[slot] ? follow_below[slot] : '1;
+    end
+    removed = i_pop ? |(i_pop_pick & removed_on_pop) : (leader_waiting && !at_count[LOOKAHEAD]);
+    remove_below = (leader_waiting && !at_count[LOOKAHEAD]) ? move_below : '1;
+    if (i_pop) begin
+      remove_below = '0;
+      for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+        if (i_pop_pick[slot]) remove_below = remove_below | keep_on_pop[slot];
+      end
+    end
     for (int entry = 0; entry <= CUT_DEPTH; entry++) begin
       at_backlog_count[entry] = (32'(backlog_count_r) == entry);
     end
@@ -405,6 +415,9 @@ module gv_cut_queue
 
   // A backlog leader waits only behind a full window, so it never competes
   // with a released follower for room
+  a_removal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) removed == (move || release_enter));
+
   a_leader_waits_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leader_waiting |-> at_count[LOOKAHEAD]);
 
