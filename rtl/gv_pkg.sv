@@ -265,9 +265,11 @@ package gv_pkg;
 
   // Chained cuts: timer firings between a cut and its follower, saturating
   // one past the most a chain link applies, and issue distance in cycles. A
-  // cut issued in its predecessor's write cycle takes that result instead.
+  // follower seven cycles behind is marked by the cut path in its
+  // predecessor's multiply stage. A cut issued in its predecessor's write
+  // cycle takes that result instead.
   localparam int CHAIN_FIRINGS_MAX = 8;
-  localparam int CHAIN_DISTANCE_MAX = 6;
+  localparam int CHAIN_DISTANCE_MAX = 7;
   localparam int FORWARD_DISTANCE = CUT_PATH_LAT + 1;
   localparam int SINCE_NONE = 15;
 
