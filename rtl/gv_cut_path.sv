@@ -65,6 +65,8 @@ module gv_cut_path
     output logic                      o_cut_chain,
     output distance_t                 o_cut_chain_distance,
     output firings_t                  o_cut_chain_firings,
+    output logic                      o_late_mark,
+    output firings_t                  o_late_firings,
     output rp_ctx_t                   o_cut_rp,
     output tick_t                     o_cut_now,
     output logic      [CUT_TAG_W-1:0] o_cut_tag,
@@ -173,6 +175,8 @@ module gv_cut_path
       .o_window_since    (window_since),
       .o_window_take     (window_take),
       .o_window_firings  (window_firings),
+      .o_late_mark       (o_late_mark),
+      .o_late_firings    (o_late_firings),
       .i_pop             (pop),
       .i_pop_pick        (picked),
       .o_cut_views       (o_cut_views),
@@ -183,7 +187,7 @@ module gv_cut_path
   // the hazard check gets the flag from flops. The pick takes the first ready
   // entry in window order. Only an entry in its last cycle to chain goes ahead,
   // and its flag comes from flops as well. At most one entry is in that cycle,
-  // because one entry issued six cycles ago. The pick is one-hot, so the late
+  // because one entry issued seven cycles ago. The pick is one-hot, so the late
   // ready bits only pass AND-OR levels on their way to the bank request.
   logic [LOOKAHEAD-1:0] ready;
   logic [LOOKAHEAD-1:0] first_ready;
@@ -611,6 +615,43 @@ module gv_cut_path
   a_chain_firings :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && head_chain |-> chain_firings_match)
   else $error("cut of line %0h chained with a firing count its stamps do not give", head_line);
+
+  // The late mark names the youngest entry of its line in the pipe, a cut in
+  // the multiply stage, with the firings of the two stamps
+  logic late_found;
+  logic late_firings_match;
+  line_t late_line;
+  tick_t late_tick;
+  logic [19:0] late_age;
+  always_comb begin
+    late_line = '0;
+    late_tick = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (window_last[slot]) begin
+        late_line = late_line | window_line[slot];
+        late_tick = late_tick | window_tick[slot];
+      end
+    end
+    late_found = pipe_valid_r[CHAIN_DISTANCE_MAX] && !pipe_r[CHAIN_DISTANCE_MAX].cmd
+        && (pipe_r[CHAIN_DISTANCE_MAX].line == late_line);
+    for (int stage = 1; stage < CHAIN_DISTANCE_MAX; stage++) begin
+      if (pipe_valid_r[stage] && (pipe_r[stage].line == late_line)) late_found = 1'b0;
+    end
+    late_age = 20'(tick_age(late_tick, pipe_r[CHAIN_DISTANCE_MAX].now));
+    late_firings_match = (late_age >= 20'(o_late_firings) * 20'(i_cfg.timer))
+        && (late_age < (20'(o_late_firings) + 20'd1) * 20'(i_cfg.timer));
+  end
+
+  a_chain_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_late_mark |-> late_found && late_firings_match)
+  else $error("late mark for line %0h without its predecessor in the multiply stage", late_line);
+
+  // A cut chained at the longest distance is the one marked in this cycle
+  a_chain_late_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop && head_chain && (head_since == since_t'(CHAIN_DISTANCE_MAX)) |->
+      o_late_mark && (o_late_firings == head_firings));
 
   // Only a chained cut of at most one firing issues right behind its line
   a_chain_adjacent :

@@ -39,6 +39,8 @@ module gv_cut_queue
     output since_t [LOOKAHEAD-1:0] o_window_since,
     output logic [LOOKAHEAD-1:0] o_window_take,
     output firings_t [LOOKAHEAD-1:0] o_window_firings,
+    output logic o_late_mark,
+    output firings_t o_late_firings,
     input logic i_pop,
     input logic [LOOKAHEAD-1:0] i_pop_pick,
 
@@ -349,6 +351,20 @@ module gv_cut_queue
 
   // Every push may land in the backlog, so only its room is credited
   assign o_free = FREE_W'(CUT_DEPTH) - backlog_count_r;
+
+  // The entry in its last cycle to chain is the follower of the op now in
+  // gv_rp_cut's multiply stage. That op is marked for it in this cycle, from
+  // the window flops and before the pick, whether or not the entry issues.
+  always_comb begin
+    o_late_mark = 1'b0;
+    o_late_firings = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (window_r[slot].valid && window_r[slot].last) begin
+        o_late_mark = 1'b1;
+        o_late_firings = o_late_firings | window_r[slot].firings;
+      end
+    end
+  end
 
   // Window and views
   always_comb begin

@@ -6,7 +6,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 DEPTH = 16
 LOOKAHEAD = 4
@@ -18,7 +18,7 @@ SEQ_MASK = (1 << 12) - 1
 QPN_LSB = 69
 KIND_LSB = 87
 FIRINGS_MAX = 8
-DISTANCE_MAX = 6
+DISTANCE_MAX = 7
 SINCE_NONE = 15
 TAKE_DISTANCE = 8
 
@@ -45,6 +45,10 @@ class Entry:
         """May issue as a chained cut: a CNP behind a cut issued within its distance window."""
         return (self.kind == KIND_CNP and self.pred_cut and self.firings <= FIRINGS_MAX
                 and min_distance(self.firings) <= self.since <= DISTANCE_MAX)
+
+    def late(self):
+        """In its last cycle to chain, when the cut path marks its predecessor for it."""
+        return self.chain() and self.since == DISTANCE_MAX
 
     def take(self):
         """May issue in its predecessor's write cycle and take that cut's result."""
@@ -114,6 +118,10 @@ class QueueBench:
         self.beside = 0
         self.full_windows = 0
         self.chain_flags = Counter()
+        self.now = 0
+        self.last_issue = {}
+        self.late_marks = Counter()
+        self.late_after_edge = None
 
     async def reset(self):
         dut = self.dut
@@ -165,13 +173,32 @@ class QueueBench:
                 assert (since >> (4 * slot)) & 15 == want.since
                 assert (firings >> (4 * slot)) & 15 == want.firings
                 self.chain_flags[(want.firings, want.since)] += 1
+        late = [entry for entry in model.window if entry.late()]
+        assert len(late) <= 1, f"several window entries in their last cycle to chain: {late}"
+        mark = (int(dut.o_late_mark.value), int(dut.o_late_firings.value))
+        want_mark = (1, late[0].firings) if late else (0, 0)
+        assert mark == want_mark, f"late mark {mark}, model {want_mark} (window {model.window})"
+        if late:
+            self.late_marks[late[0].firings] += 1
+        self.late_after_edge = mark
         if len(model.window) == LOOKAHEAD:
             self.full_windows += 1
+
+    def pipe_predecessor(self, line):
+        """The distance and kind of the line's youngest cut issued one to seven cycles ago, as
+        gv_cut_path finds it in its pipe for a push."""
+        issue = self.last_issue.get(line)
+        if issue is None or not 1 <= self.now - issue[0] <= DISTANCE_MAX:
+            return SINCE_NONE, False
+        return self.now - issue[0], issue[1]
 
     async def cycle(self, push_line=None, pop_slot=None, kind=KIND_CNP, firings=None,
                     since=SINCE_NONE, pred_cut=False):
         """Drive one cycle's push and issue, advance the model, and check after the edge. since
-        and pred_cut describe the push's predecessor in the cut pipe, as gv_cut_path finds it."""
+        and pred_cut describe the push's predecessor in the cut pipe, as gv_cut_path finds it,
+        or with since None the bench finds them in its own record of issues."""
+        if since is None:
+            since, pred_cut = self.pipe_predecessor(push_line)
         dut = self.dut
         push = None
         if firings is None:
@@ -191,6 +218,11 @@ class QueueBench:
             dut.i_push_pred_cut.value = int(push.pred_cut)
         dut.i_pop.value = int(pop_slot is not None)
         dut.i_pop_pick.value = 0 if pop_slot is None else 1 << pop_slot
+        # The late mark comes from flops, so this cycle's push and issue leave it alone
+        await Timer(100, unit="ps")
+        mark = (int(dut.o_late_mark.value), int(dut.o_late_firings.value))
+        assert self.late_after_edge is None or mark == self.late_after_edge, \
+            f"late mark {mark} moved with the push and issue, {self.late_after_edge} after the edge"
         popped = self.model.step(push, pop_slot)
         if push is not None and push.follower:
             self.followers += 1
@@ -201,6 +233,8 @@ class QueueBench:
             last = self.issued.get(popped.line)
             assert last is None or last < popped.seq, f"line {popped.line}: seq {popped.seq} after {last}"
             self.issued[popped.line] = popped.seq
+            self.last_issue[popped.line] = (self.now, popped.kind == KIND_CNP)
+        self.now += 1
         await RisingEdge(dut.i_clk)
         await ReadOnly()
         self.check()
@@ -338,7 +372,7 @@ async def test_window_order_kept(dut):
 
 @cocotb.test()
 async def test_chain_flags(dut):
-    """A follower released behind a cut chains from its smallest distance to distance 6 and may take
+    """A follower released behind a cut chains from its smallest distance to distance 7 and may take
     the cut's result at distance 8, one behind a command does neither, a leader pushed behind a cut
     in the pipe counts from that cut's issue, and nine firings or more chain only at distance 8."""
     bench = QueueBench(dut, 3)
@@ -373,8 +407,9 @@ async def test_chain_flags(dut):
     await bench.cycle()
     await bench.cycle()
     await bench.cycle()
-    assert flags() == [(30, 7, False)]
+    assert flags() == [(30, 7, True)]
     await bench.cycle()
+    assert flags() == [(30, 8, False)]
     assert bench.model.window[0].take()
     await bench.cycle()
     assert not bench.model.window[0].take()
@@ -407,9 +442,7 @@ async def test_random(dut):
                     line = bench.rng.choice(lines)
             slot = bench.rng.randrange(LOOKAHEAD) if bench.rng.random() < pop_chance else None
             kind = KIND_MODIFY if bench.rng.random() < 0.02 else KIND_CNP
-            since = bench.rng.choice([SINCE_NONE, SINCE_NONE, bench.rng.randint(1, 7)])
-            await bench.cycle(push_line=line, pop_slot=slot, kind=kind, since=since,
-                              pred_cut=bench.rng.random() < 0.9)
+            await bench.cycle(push_line=line, pop_slot=slot, kind=kind, since=None)
         await bench.drain()
     dut._log.info("%d pushes, %d of them followers and %d beside their predecessor's issue, "
                   "%d cycles with a full window",
@@ -421,3 +454,62 @@ async def test_random(dut):
         for since in range(min_distance(firings), DISTANCE_MAX + 1):
             assert bench.chain_flags[(firings, since)], f"no chain flag at {firings} firings, {since}"
     assert any(since == TAKE_DISTANCE for _, since in bench.chain_flags), "no entry took a result"
+    assert all(bench.late_marks[firings] for firings in range(FIRINGS_MAX + 1)), \
+        f"late marks by firing count: {dict(bench.late_marks)}"
+
+
+@cocotb.test()
+async def test_late_mark(dut):
+    """The window entry seven cycles behind a cut raises the late mark with its firing count in
+    that cycle, whether it issues then or not, for up to eight firings and never behind a command.
+    A CNP pushed while its predecessor is in pipe stage 6 is in the window with distance 7 a cycle
+    later and raises the mark, and the same push waiting in the backlog behind a full window
+    raises nothing."""
+    bench = QueueBench(dut, 7)
+    await bench.reset()
+
+    def mark():
+        return int(dut.o_late_mark.value), int(dut.o_late_firings.value)
+
+    for firings in range(10):
+        for issue_at_last in (False, True):
+            await bench.cycle(push_line=70, firings=0)
+            await bench.cycle(push_line=70, firings=firings)
+            await bench.cycle(pop_slot=0)
+            seen = []
+            for distance in range(1, 10):
+                seen.append(mark())
+                pop = 0 if issue_at_last and distance == DISTANCE_MAX else None
+                await bench.cycle(pop_slot=pop)
+                if pop is not None:
+                    break
+            want = [(1, firings) if distance == DISTANCE_MAX and firings <= FIRINGS_MAX else (0, 0)
+                    for distance in range(1, len(seen) + 1)]
+            assert seen == want, f"{firings} firings: late marks {seen}, want {want}"
+            await bench.drain()
+
+    await bench.cycle(push_line=71, kind=KIND_MODIFY)
+    await bench.cycle(push_line=71, firings=0)
+    await bench.cycle(pop_slot=0)
+    for _ in range(9):
+        assert mark() == (0, 0), "late mark behind a command"
+        await bench.cycle()
+    await bench.drain()
+
+    for firings in (0, 4, 8):
+        await bench.cycle(push_line=72, firings=firings, since=6, pred_cut=True)
+        assert bench.model.window[0].since == DISTANCE_MAX and mark() == (1, firings)
+        await bench.cycle()
+        assert mark() == (0, 0)
+        await bench.drain()
+
+    a, x, y, z = 73, 74, 75, 76
+    for line in (x, y, z, a):
+        await bench.cycle(push_line=line)
+    await bench.cycle(push_line=77, firings=2, since=6, pred_cut=True)
+    assert [entry.line for entry in bench.model.backlog] == [77]
+    assert bench.model.backlog[0].since == DISTANCE_MAX and mark() == (0, 0)
+    await bench.cycle(pop_slot=0)
+    assert window_lines(bench)[-1] == 77 and mark() == (0, 0)
+    await bench.drain()
+    assert sum(bench.late_marks.values()) == 2 * (FIRINGS_MAX + 1) + 3
