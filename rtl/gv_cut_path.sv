@@ -248,7 +248,7 @@ module gv_cut_path
     o_bank_req = '0;
     o_bank_req.valid = |ready;
     o_bank_req.bank = head_line.way;
-    o_bank_req.rp_read = 1'b1;
+    o_bank_req.rp_read = !(head_chain || head_take);
     o_bank_req.tx_read = head_cmd;
     o_bank_req.rp_write = 1'b1;
     o_bank_req.rp_offset = OFFSET_W'(WRITE_OFFSET);
@@ -260,7 +260,7 @@ module gv_cut_path
   assign o_issue_chain = pop && (head_chain || head_take);
   assign o_leave_valid = pop;
   assign o_leave_seq = head_seq;
-  assign o_rp_re = pop;
+  assign o_rp_re = pop && !(head_chain || head_take);
   assign o_rp_rline = head_line;
   assign o_tx_re = pop && head_cmd;
   assign o_tx_rline = head_line;
@@ -315,6 +315,8 @@ module gv_cut_path
   assign o_result_line = cut_result_line_r;
   assign o_result = cut_result_r;
 
+  // Chained cuts and takes leave the RP read out of their bank request. A
+  // chained cut gets whatever the port returns, which gv_rp_cut ignores.
   always_comb begin
     rp_read = i_rp_rdata;
     if (forward) rp_read = i_main_rp_wdata;
