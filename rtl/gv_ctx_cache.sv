@@ -621,6 +621,8 @@ module gv_ctx_cache
   logic cut_chain;
   distance_t cut_chain_distance;
   firings_t cut_chain_firings;
+  logic cut_late_mark;
+  firings_t cut_late_firings;
   rp_ctx_t cut_rp;
   tick_t cut_now;
   logic [CUT_TAG_W-1:0] cut_tag;
@@ -672,6 +674,8 @@ module gv_ctx_cache
       .o_cut_chain       (cut_chain),
       .o_cut_chain_distance(cut_chain_distance),
       .o_cut_chain_firings(cut_chain_firings),
+      .o_late_mark       (cut_late_mark),
+      .o_late_firings    (cut_late_firings),
       .o_cut_rp          (cut_rp),
       .o_cut_now         (cut_now),
       .o_cut_tag         (cut_tag),
@@ -703,6 +707,8 @@ module gv_ctx_cache
       .i_chain  (cut_chain),
       .i_chain_distance(cut_chain_distance),
       .i_chain_firings(cut_chain_firings),
+      .i_late_mark(cut_late_mark),
+      .i_late_firings(cut_late_firings),
       .i_rp     (cut_rp),
       .i_now    (cut_now),
       .i_tag    (cut_tag),
