@@ -746,11 +746,14 @@ async def test_back_to_back_cuts(dut):
 # Lane F pushes a CNP three cycles after it takes it, the cut issues a cycle later, and its cut
 # stage presents the RP write eight cycles after the issue
 CUT_WRITE_IDLE = 4 + 8
+# A follower issued in its predecessor's write cycle takes that result
+FORWARD_DISTANCE = 8
 
 
-async def cut_runs(tb, qpn, other, gap, lengths):
+async def cut_runs(tb, qpn, other, gap, lengths, reads=None, taken=None):
     """Runs of CNPs of one QP every gap cycles, the cycles between filled with CE marks of another
-    QP. Returns the lane F to RP write latencies of each run's cuts, by run length."""
+    QP. Returns the lane F to RP write latencies of each run's cuts, by run length. The cut path's
+    RP reads and the cycles lane F took the CNPs in go to reads and taken, by run length."""
     cut_path = tb.dut.u_cache.u_cut_path
     latencies = {}
     for length in lengths:
@@ -759,12 +762,18 @@ async def cut_runs(tb, qpn, other, gap, lengths):
             tb.rx_queue.extend([(FEV_CE, other)] * (gap - 1))
         first = len(tb.events)
         writes = []
+        read_count = 0
         for _ in range(length * gap + 40):
             await RisingEdge(tb.dut.i_clk)
             await ReadOnly()
             if int(cut_path.o_rp_we.value) and not int(cut_path.o_tx_we.value):
                 writes.append(tb.cycle)
+            read_count += int(cut_path.o_rp_re.value)
+        if reads is not None:
+            reads[length] = read_count
         cnps = [ev.key[0] for ev in tb.events[first:] if ev.kind == "cnp"]
+        if taken is not None:
+            taken[length] = cnps
         assert len(cnps) == len(writes) == length, \
             f"gap {gap}, run of {length}: {len(cnps)} CNPs, {len(writes)} cuts"
         assert all(later - earlier == gap for earlier, later in zip(cnps, cnps[1:])), \
@@ -778,9 +787,9 @@ async def test_cut_chain_spacing(dut):
     """TB_SHIFT 0, TIMER 1, HOLDOFF 0: runs of 16 CNPs of one QP every g cycles (g = 2 to 10), the
     cycles between filled with CE marks of another QP, so that g timer firings lie between two cuts,
     and runs of 1 to 24 CNPs in consecutive cycles (one firing). Every cut must be written 12 cycles
-    after lane F takes its CNP, as on an idle line, except at g = 7, where a follower that could
-    issue seven cycles after its predecessor waits one more cycle and is written 13 cycles after its
-    CNP. The contexts must match the model."""
+    after lane F takes its CNP, as on an idle line, and the contexts must match the model. A
+    follower chains up to g = 7 and takes its predecessor's result at g = 8, and neither reads RP,
+    so a run reads RP once for its first cut up to g = 8 and once per cut beyond."""
     tb = await setup(dut, Config(tb_shift=0, timer=1, holdoff=0, stage_f=1, rate_ai=0x2000,
                                  rate_min=0x10, np_interval=0), seed=18)
     qpn, other = 0x21, 0x22
@@ -788,22 +797,28 @@ async def test_cut_chain_spacing(dut):
         await tb.command(FEV_CREATE, number, tc=1)
     await tb.cycles(20)
     latencies = {}
+    reads = {}
     for gap in (2, 3, 4, 5, 6, 7, 8, 9, 10):
-        runs = await cut_runs(tb, qpn, other, gap, [16])
+        run_reads = {}
+        runs = await cut_runs(tb, qpn, other, gap, [16], reads=run_reads)
         latencies[gap] = sorted(set(runs[16]))
-    consecutive = await cut_runs(tb, qpn, other, 1, range(1, 25))
+        reads[gap] = run_reads[16]
+    consecutive_reads = {}
+    consecutive = await cut_runs(tb, qpn, other, 1, range(1, 25), reads=consecutive_reads)
     await tb.drain()
     for number in (qpn, other):
         await tb.command(FEV_READ, number)
     tb.check([qpn, other])
-    dut._log.info(f"cut latencies from lane F by CNP spacing: {latencies}")
-    allowed = {gap: ({CUT_WRITE_IDLE, CUT_WRITE_IDLE + 1} if gap == 7 else {CUT_WRITE_IDLE})
-               for gap in latencies}
-    assert all(set(values) <= allowed[gap] for gap, values in latencies.items()), \
+    dut._log.info(f"cut latencies from lane F by CNP spacing: {latencies}, RP reads: {reads}")
+    assert all(set(values) == {CUT_WRITE_IDLE} for values in latencies.values()), \
         f"late cuts: {latencies}"
     late = {length: values for length, values in consecutive.items()
             if set(values) != {CUT_WRITE_IDLE}}
     assert not late, f"late cuts of CNPs in consecutive cycles, by run length: {late}"
+    want_reads = {gap: 1 if gap <= FORWARD_DISTANCE else 16 for gap in reads}
+    assert reads == want_reads, f"RP reads per run of 16 cuts {reads}, want {want_reads}"
+    assert set(consecutive_reads.values()) == {1}, \
+        f"RP reads per run of consecutive cuts: {consecutive_reads}"
 
 
 @cocotb.test()
@@ -817,7 +832,8 @@ async def test_cut_chain_consecutive(dut):
     for number in (qpn, other):
         await tb.command(FEV_CREATE, number, tc=1)
     await tb.cycles(20)
-    consecutive = await cut_runs(tb, qpn, other, 1, range(1, 25))
+    reads = {}
+    consecutive = await cut_runs(tb, qpn, other, 1, range(1, 25), reads=reads)
     await tb.drain()
     for number in (qpn, other):
         await tb.command(FEV_READ, number)
@@ -825,6 +841,79 @@ async def test_cut_chain_consecutive(dut):
     late = {length: values for length, values in consecutive.items()
             if set(values) != {CUT_WRITE_IDLE}}
     assert not late, f"late cuts of CNPs in consecutive cycles, by run length: {late}"
+    assert set(reads.values()) == {1}, f"RP reads per run of chained cuts: {reads}"
+
+
+async def distance_seven(dut, tb_shift, timer, firings, seed):
+    """Pairs of CNPs of one QP exactly seven cycles apart, each pair well clear of the one
+    before, with a CE mark of another QP ahead of every other pair so that both phases of the
+    tick occur. The second cut is pushed while the first is in pipe stage 6 and may chain seven
+    cycles behind it. Both cuts of every pair must be written 12 cycles after lane F takes their
+    CNPs, and the firing counts between the stamps must cover the list given."""
+    tb = await setup(dut, Config(tb_shift=tb_shift, timer=timer, holdoff=0, stage_f=1,
+                                 rate_ai=0x2000, rate_min=0x10, np_interval=0), seed=seed)
+    qpn, other = 0x21, 0x22
+    for number in (qpn, other):
+        await tb.command(FEV_CREATE, number, tc=1)
+    await tb.cycles(20)
+    cut_path = dut.u_cache.u_cut_path
+    seen = set()
+    for pair in range(8):
+        if pair % 2:
+            tb.rx_queue.append((FEV_CE, other))
+        taken = {}
+        runs = await cut_runs(tb, qpn, other, 7, [2], taken=taken)
+        first, second = taken[2]
+        age = ((second >> tb_shift) - (first >> tb_shift)) & 0xFFFF
+        seen.add(age // timer)
+        assert runs[2] == [CUT_WRITE_IDLE, CUT_WRITE_IDLE], \
+            f"TB_SHIFT {tb_shift}, TIMER {timer}, {age // timer} firings: CNPs taken in " \
+            f"cycles {taken[2]} written {runs[2]} cycles later"
+    await tb.drain()
+    for number in (qpn, other):
+        await tb.command(FEV_READ, number)
+    tb.check([qpn, other])
+    dut._log.info(f"TB_SHIFT {tb_shift}, TIMER {timer}: firings between the stamps {sorted(seen)}")
+    assert seen == set(firings), f"firings between the stamps {sorted(seen)}, want {firings}"
+
+
+# Seven cycles hold seven ticks at TB_SHIFT 0 and three or four at TB_SHIFT 1, so with TIMER at
+# least 1 the firings between the stamps are 7, 3, 2, 1 or 0 at TB_SHIFT 0 and 3 or 4 at TB_SHIFT
+# 1. Five and six firings cannot lie between CNPs seven cycles apart.
+@cocotb.test()
+async def test_cut_distance_seven_timer_1(dut):
+    """TB_SHIFT 0, TIMER 1: seven firings."""
+    await distance_seven(dut, 0, 1, [7], seed=31)
+
+
+@cocotb.test()
+async def test_cut_distance_seven_timer_2(dut):
+    """TB_SHIFT 0, TIMER 2: three firings."""
+    await distance_seven(dut, 0, 2, [3], seed=32)
+
+
+@cocotb.test()
+async def test_cut_distance_seven_timer_3(dut):
+    """TB_SHIFT 0, TIMER 3: two firings."""
+    await distance_seven(dut, 0, 3, [2], seed=33)
+
+
+@cocotb.test()
+async def test_cut_distance_seven_timer_4(dut):
+    """TB_SHIFT 0, TIMER 4: one firing."""
+    await distance_seven(dut, 0, 4, [1], seed=34)
+
+
+@cocotb.test()
+async def test_cut_distance_seven_timer_8(dut):
+    """TB_SHIFT 0, TIMER 8: no firing."""
+    await distance_seven(dut, 0, 8, [0], seed=35)
+
+
+@cocotb.test()
+async def test_cut_distance_seven_half_tick(dut):
+    """TB_SHIFT 1, TIMER 1: three or four firings, by the phase of the first CNP."""
+    await distance_seven(dut, 1, 1, [3, 4], seed=36)
 
 
 @cocotb.test()
