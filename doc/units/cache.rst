@@ -394,7 +394,7 @@ and full stamp wait in ``gv_cut_path`` from its push, since lane F admits one co
    * - Cycle
      - Work
    * - issue
-     - RP read (and TX read for a command)
+     - RP read, except for a chained cut or a take (and TX read for a command)
    * - issue + 1
      - ``gv_rp_cut`` takes the line (op CUT, or CATCHUP for a command)
    * - issue + 8
@@ -424,8 +424,8 @@ tells that a completion read a word a cut wrote.
 Chained cuts
 ~~~~~~~~~~~~
 
-A cut that follows a cut of its own QP may issue two to six cycles behind it, while the older cut's
-RP write is still pending, instead of waiting for that write. It ignores its own RP read and takes
+A cut that follows a cut of its own QP may issue one to seven cycles behind it, while the older cut's
+RP write is still pending, instead of waiting for that write. It reads no RP word and takes
 its pre-cut ``rc`` and alpha from a short computation on the older cut's values in ``gv_cut_link``,
 the chain link, which replaces the catch-up between the two cuts. This works because a freshly cut
 context is simple. The older cut (the predecessor) leaves ``t_stage = b_stage = byte_count = 0``,
@@ -440,7 +440,7 @@ entry has its chain flag set, and issues as a chained cut, when all of these hol
 
 * It is a CNP, and its predecessor (the last entry of its QP that issued) is a cut.
 * ``k <= 8``.
-* Its predecessor issued ``d`` cycles ago, with ``dmin(k) <= d <= 6`` (table below).
+* Its predecessor issued ``d`` cycles ago, with ``dmin(k) <= d <= 7`` (table below).
 * Every older lane T event of its QP has issued. Such an event between the two cuts could only issue
   after the first cut's write, so any completion, sweeper visit or doorbell of the QP between them
   stops the chain.
@@ -471,12 +471,22 @@ CNP pushed in that cycle leads from there. Either one can issue a cycle after it
 ``d = 1``. It sits at the end of the window, so a ready older entry of another QP goes first, and a
 follower that loses its ``d = 1`` cycle chains at a later distance. A leader pushed later finds its
 predecessor in the cut pipe. The chain flags for the next cycle are formed from these fields, so
-the flag that goes into the hazard check comes from a flop. The last chain cycle (``since = 6``)
-belongs to one entry at most, because one entry issued six cycles ago, and that entry goes first if
-it is ready.
+the flag that goes into the hazard check comes from a flop. The last chain cycle (``since = 7``)
+belongs to one entry at most, because one entry issued seven cycles ago, and that entry goes first
+if it is ready.
+
+A follower at ``d = 7`` issues in its predecessor's multiply stage, so its ``k`` would reach
+``gv_rp_cut`` a cycle too late to mark the predecessor for the link. The queue marks it instead. In
+every cycle the window entry in its last chain cycle drives ``o_late_mark`` and its ``k`` on
+``o_late_firings`` straight from its flags, and ``gv_rp_cut`` takes them as ``i_late_mark`` and
+``i_late_firings`` beside the op in its multiply stage. The mark goes out whether or not the entry
+issues, because the pick comes too late for it, and a link formed for a follower that then waits is
+simply not loaded. A CNP pushed while its predecessor is in pipe stage 6 is in the window a cycle
+later with ``since = 7`` and is marked the same way. An entry that spends that cycle in the backlog
+is not marked and can only take the result at ``d = 8``.
 
 For a chained cut ``gv_ctx_hazard`` ignores the pending writes of the cut pipe on its line. Within
-six cycles of a cut of the line they can only be that cut and older links of the same chain,
+seven cycles of a cut of the line they can only be that cut and older links of the same chain,
 because a command or a lane T operation of the line waits for a cut write. The main and light slot
 checks stay, although they cannot match.
 
@@ -532,26 +542,30 @@ firings give one at a time (3500, 3800, 4000). Its alpha decays 544, 510, 478, 4
 gives ``rt = 4000``, ``rc = 3125`` and ``alpha_cut = 484``. With ``RMAX = 4150`` the third target is
 capped, ``S = 28800`` and ``rc_f = 3975``. ``k = 3`` needs ``d >= 3``.
 
-The chained cut still reads the RP bank and runs through ``gv_catchup``, which only supplies the new
-``t_ref`` (a cut restarts it at its stamp). The only addition to the multiply path is the 2-to-1
-select in front of the rows.
+A chained cut neither books nor reads the RP bank, so the bank's read port stays free for lane T.
+It still runs through ``gv_catchup``, which only supplies the new ``t_ref`` (a cut restarts it at its
+stamp), and ``gv_rp_cut`` ignores the word that the read port returns for it. In
+``test_cut_chain_spacing`` a run of 16 cuts reads RP once, for its first cut, at every spacing up to
+g = 8, and once per cut beyond.
 
 A CNP whose predecessor is a cut may also issue in that cut's write cycle, eight cycles behind it,
-whatever ``k``. Its read then misses the word that lands a cycle later, so ``gv_cut_path`` gives its
-catch-up the predecessor's result from a register (``cut_result_r``) instead, and the catch-up
-applies the ``k`` firings in full. This covers a follower with nine or more firings and one that
-missed its chain cycles. An entry has this flag (``take``) at ``since = 8``, and the hazard check
-treats it like a chain flag. A follower that could issue seven cycles after its predecessor can do
-neither, because its ``k`` reaches the link too late and the result does not exist yet, so it waits
-for the eighth. Any other cut or command waits for the write as before, and a command never chains.
+whatever ``k``. A read would miss the word that lands a cycle later, so this take does not read or
+book the RP bank either, and ``gv_cut_path`` gives its catch-up the predecessor's result from a
+register (``cut_result_r``). The catch-up applies the ``k`` firings in full. This covers a follower
+with nine or more firings and one that missed its chain cycles. An entry has this flag (``take``) at
+``since = 8``, and the hazard check treats it like a chain flag. Any other cut or command waits for
+the write as before, and a command never chains.
 A cut behind a completion, sweep or command of its QP still waits for that operation's RP write,
 less the one cycle of main slot forwarding.
 
 Each unit synthesized alone with ``make synth SYNTH_TOP=<module>`` at the large build's defaults
 gives the figures below, before and after the chain link. The cut path grows by the firing count,
-distance and flags of its 20 entries and by ``cut_result_r``. Its latest path now runs from the
-order checks through the window's shift into the flags of the next cycle, a register input, and
-with the one-hot pick the bank request's read line has 218 ps to spare. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
+distance and flags of its 20 entries and by ``cut_result_r``. Its latest path runs from the busy
+input of the alpha tables through the pick and the window's shift into the chain flag of the next
+cycle, a register input, and the same pick reaches the backlog's next state with 38 ps to spare. The
+bank request and the read line have at least 274 ps. These slacks move by tens of picoseconds with
+small changes to the queue, because its next state is mapped anew each time. Raising the chain
+distance from 6 to 7 alone took the slack from 138 ps to 81 ps. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
 sum of ``X``, the two 28-bit adds of the cut stage, eight decay steps with their triples, five link
 stages and the static steps. The link's latest path is its first decay step in the multiply stage.
 Timing in the block depends on more than these units, and the full build was not synthesized for
@@ -569,8 +583,8 @@ this change.
    * - ``gv_cut_path`` with ``gv_cut_queue``
      - 13,106
      - 188
-     - 16,047
-     - 178
+     - 17,900
+     - 26
    * - ``gv_rp_cut`` with its catch-up, alpha tables and link
      - 14,346
      - 80
@@ -640,19 +654,22 @@ later than the busy line figure allows for its own CNP.
 A QP's own cuts chain, so they do not wait for each other's writes. Stamps and cycles are tied by
 ``tick = c >> TB_SHIFT``, so a follower whose stamp lies ``k >= 1`` firings after its predecessor's
 was accepted at least ``(k * TIMER - 1) * 2^TB_SHIFT + 1 >= k`` cycles later, and every follower at
-least one cycle later. Since ``dmin(k) <= max(1, k)``, a follower that issues as soon as its
-distance allows lands no later after its own CNP than its predecessor did after its own. The same
-holds for ``k >= 9``, where the follower was accepted at least nine cycles after its predecessor and
-takes its result eight cycles after it. The one exception is a follower that could first issue
-seven cycles after its predecessor, which lands one cycle later than the predecessor did. Its own
-follower then has one cycle less of distance to wait, so the extra cycle does not add up along a
-chain.
+least one cycle later. Since ``dmin(k) <= max(1, k)`` and every distance from ``dmin(k)`` to 7
+chains for ``k <= 8``, a follower that issues as soon as its distance allows lands no later after its
+own CNP than its predecessor did after its own. The same holds for ``k >= 9``, where the follower was
+accepted at least nine cycles after its predecessor and takes its result eight cycles after it.
 
 For example, with one QP's handled CNPs in consecutive cycles and ``k`` of 0 or 1 (``TIMER`` 1 and
 ``TB_SHIFT`` 0 give ``k = 1``), CNP i is taken in cycle i and pushed in cycle 3 + i, beside its
 predecessor's issue. Its cut issues in cycle 4 + i at ``d = 1`` and writes in cycle 12 + i, 12
 cycles after its CNP however long the run. With CNPs every second cycle at ``TIMER`` 1 and
 ``TB_SHIFT`` 0 (``k = 2``), cut i issues in cycle 4 + 2i at ``d = 2`` and writes in cycle 12 + 2i.
+With two CNPs seven cycles apart at the same settings (``k = 7``), the first is taken in cycle 0 and
+its cut issues in cycle 4. The second is taken in cycle 7 and pushed in cycle 10, while the first cut
+is in pipe stage 6. It is in the window in cycle 11 with ``since = 7``, marks the first cut in its
+multiply stage, issues in the same cycle and writes in cycle 19, 12 cycles after its CNP. Five or
+six firings cannot lie between CNPs seven cycles apart, because seven cycles hold seven ticks at
+``TB_SHIFT`` 0 and at most four at any larger shift.
 
 .. list-table:: Lane F to the cut's RP write for one QP's CNPs every g cycles at ``HOLDOFF`` 0 (``dv/unit/cache``)
    :header-rows: 1
@@ -665,7 +682,11 @@ cycles after its CNP however long the run. With CNPs every second cycle at ``TIM
    * - ``test_cut_chain_spacing``
      - ``TIMER`` 1, ``TB_SHIFT`` 0
      - runs of 1 to 24 at g = 1, runs of 16 at g = 2 to 10
-     - 12, and 12 or 13 at g = 7
+     - 12
+   * - ``test_cut_distance_seven_*``
+     - ``TIMER`` 1, 2, 3, 4 and 8 at ``TB_SHIFT`` 0, ``TIMER`` 1 at ``TB_SHIFT`` 1
+     - eight pairs at g = 7, with ``k`` of 7, 3, 2, 1, 0, and 3 or 4
+     - 12
    * - ``test_cut_chain_consecutive``
      - ``TIMER`` 64, ``TB_SHIFT`` 4
      - runs of 1 to 24 at g = 1
@@ -1192,8 +1213,9 @@ tolerance (its interval saturates at half the stamp wrap) and taken over from ea
 shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
 sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
 queue and no free nodes, back-to-back cuts with HOLDOFF 0, one QP's cuts at CNP spacings of 2 to 10
-cycles with ``TIMER`` 1, runs of 1 to 24 CNPs of one QP in consecutive cycles at ``TIMER`` 1 and at
-``TB_SHIFT`` 4 with ``TIMER`` 64, commands that issue past an older cut
+cycles with ``TIMER`` 1, pairs of one QP's CNPs seven cycles apart at six timer settings, runs of 1
+to 24 CNPs of one QP in consecutive cycles at ``TIMER`` 1 and at ``TB_SHIFT`` 4 with ``TIMER`` 64,
+commands that issue past an older cut
 still waiting for a completion of its QP, sweeper visits offered while the main window is full, a
 CE flood on one QP's NP bank while other QPs thrash three sets, and the throughput figures below.
 In the flood (``test_np_bank_flood``, 3,000 cycles) the fill entry claims 15 receive cycles, each
