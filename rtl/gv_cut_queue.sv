@@ -165,75 +165,151 @@ module gv_cut_queue
     end
   end
 
-  // Window positions: the count, and the entries that close up behind the issue
-  logic [LOOKAHEAD-1:0] popped;
-  logic [LOOKAHEAD:0] at_count;
-  logic [LOOKAHEAD-1:0] shift;
+  // Issue options: no issue, or an issue from one of the window slots. Every
+  // select of the next state is formed for each option from flops and the
+  // push, so the late pick only chooses among them through one AND-OR.
+  localparam int OPTIONS = LOOKAHEAD + 1;
 
-  assign popped = i_pop ? i_pop_pick : '0;
+  logic [OPTIONS-1:0] option;
+  logic [LOOKAHEAD:0] at_count;
+  logic [CUT_DEPTH:0] at_backlog_count;
 
   always_comb begin
+    option[0] = !i_pop;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) option[slot+1] = i_pop && i_pop_pick[slot];
     for (int slot = 0; slot <= LOOKAHEAD; slot++) at_count[slot] = (32'(window_count_r) == slot);
-    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      shift[slot] = 1'b0;
-      for (int lower = 0; lower <= slot; lower++) shift[slot] = shift[slot] | popped[lower];
+    for (int entry = 0; entry <= CUT_DEPTH; entry++) begin
+      at_backlog_count[entry] = (32'(backlog_count_r) == entry);
     end
   end
 
-  // Release: the oldest follower of the issuing line leads from this cycle and
-  // takes the issued entry's place at the end of the window. A backlog leader
-  // that waits only while the window is full goes first, and the follower
-  // then waits as a leader.
-  logic popped_cmd;
-  logic release_any;
-  logic release_enter;
-  logic release_stay;
-  logic [CUT_DEPTH-1:0] release_sel;
-  entry_t released;
+  // Per option. Release: the oldest follower of the issuing line leads from
+  // this cycle and takes the issued entry's place at the end of the window. A
+  // backlog leader that waits only while the window is full goes first, and
+  // the follower then waits as a leader. Move: the oldest backlog leader
+  // enters the window when it has room, counting this cycle's issue, so the
+  // window stays full under a steady issue. Push: a follower when its line is
+  // queued, which pins the line to its QP. The entry issuing in this cycle no
+  // longer counts, and a CNP pushed beside it leads with that issue as its
+  // predecessor.
+  logic [OPTIONS-1:0] popped_cmd_at;
+  logic [OPTIONS-1:0] release_enter_at;
+  logic [OPTIONS-1:0] release_stay_at;
+  logic [OPTIONS-1:0] move_at;
+  logic [OPTIONS-1:0] push_match_at;
+  logic [OPTIONS-1:0] push_beside_at;
+  logic [OPTIONS-1:0] push_window_at;
+  logic [OPTIONS-1:0] push_backlog_at;
+  logic [OPTIONS-1:0] first_enter_at;
+  logic [OPTIONS-1:0] second_enter_at;
+  logic [OPTIONS-1:0] removed_at;
+  logic [OPTIONS-1:0][LOOKAHEAD-1:0] shift_at;
+  logic [OPTIONS-1:0][LOOKAHEAD-1:0] enter_slot_at;
+  logic [OPTIONS-1:0][LOOKAHEAD-1:0] second_slot_at;
+  logic [OPTIONS-1:0][CUT_DEPTH-1:0] remove_below_at;
+  logic [OPTIONS-1:0][CUT_DEPTH-1:0] release_sel_at;
+  logic [OPTIONS-1:0][CUT_DEPTH-1:0] stay_at;
+  logic [OPTIONS-1:0][CUT_DEPTH-1:0] insert_at;
 
   always_comb begin
-    popped_cmd = 1'b0;
-    release_any = 1'b0;
-    release_sel = '0;
-    released = '0;
-    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      if (popped[slot]) begin
-        popped_cmd = popped_cmd | window_r[slot].cmd;
-        release_any = release_any | follow_any[slot];
-        release_sel = release_sel | follow_sel[slot];
-        released = released | follow_entry[slot];
+    for (int opt = 0; opt < OPTIONS; opt++) begin
+      logic [LOOKAHEAD-1:0] popped;
+      logic release_any;
+      logic push_room;
+      popped = (opt == 0) ? '0 : LOOKAHEAD'(1) << (opt - 1);
+      popped_cmd_at[opt] = 1'b0;
+      release_any = 1'b0;
+      release_sel_at[opt] = '0;
+      remove_below_at[opt] = (leader_waiting && !at_count[LOOKAHEAD]) ? move_below : '1;
+      removed_at[opt] = leader_waiting && !at_count[LOOKAHEAD];
+      for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+        shift_at[opt][slot] = (opt != 0) && (opt - 1 <= slot);
+        if (popped[slot]) begin
+          popped_cmd_at[opt] = window_r[slot].cmd;
+          release_any = follow_any[slot];
+          release_sel_at[opt] = follow_sel[slot];
+          remove_below_at[opt] = leader_waiting ? move_below
+              : follow_any[slot] ? follow_below[slot] : '1;
+          removed_at[opt] = leader_waiting || follow_any[slot];
+        end
+      end
+      release_enter_at[opt] = release_any && !leader_waiting;
+      release_stay_at[opt] = release_any && leader_waiting;
+      move_at[opt] = leader_waiting && (!at_count[LOOKAHEAD] || (opt != 0));
+
+      push_match_at[opt] = push_backlog_hit || |(push_window_hit & ~popped);
+      push_beside_at[opt] = |(push_window_hit & popped);
+      push_room = !at_count[LOOKAHEAD] || ((opt != 0) && !release_enter_at[opt]);
+      push_window_at[opt] = i_push && !push_match_at[opt] && !leader_waiting && push_room;
+      push_backlog_at[opt] = i_push && !push_window_at[opt];
+
+      first_enter_at[opt] = move_at[opt] || release_enter_at[opt] || push_window_at[opt];
+      second_enter_at[opt] = release_enter_at[opt] && push_window_at[opt];
+      for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+        enter_slot_at[opt][slot] = first_enter_at[opt]
+            && ((opt != 0) ? at_count[slot+1] : at_count[slot]);
+        second_slot_at[opt][slot] = second_enter_at[opt] && at_count[slot];
+      end
+      for (int entry = 0; entry < CUT_DEPTH; entry++) begin
+        stay_at[opt][entry] = release_stay_at[opt] && release_sel_at[opt][entry];
+        insert_at[opt][entry] = push_backlog_at[opt]
+            && (removed_at[opt] ? at_backlog_count[entry+1] : at_backlog_count[entry]);
       end
     end
-    released.follower = 1'b0;
-    released.since = '0;
-    released.pred_cut = !popped_cmd;
-    release_enter = release_any && !leader_waiting;
-    release_stay = release_any && leader_waiting;
   end
 
-  // Move: the oldest backlog leader enters the window when it has room,
-  // counting this cycle's issue, so the window stays full under a steady issue
+  // The option taken
+  logic popped_cmd;
+  logic release_enter;
   logic move;
+  logic push_match;
+  logic push_beside;
+  logic push_window;
+  logic push_backlog;
+  logic first_enter;
+  logic second_enter;
+  logic removed;
+  logic [LOOKAHEAD-1:0] shift;
+  logic [LOOKAHEAD-1:0] enter_slot;
+  logic [LOOKAHEAD-1:0] second_slot;
+  logic [CUT_DEPTH-1:0] remove_below;
+  logic [CUT_DEPTH-1:0] stay;
+  logic [CUT_DEPTH-1:0] insert;
 
-  assign move = leader_waiting && (!at_count[LOOKAHEAD] || i_pop);
+  assign popped_cmd = |(option & popped_cmd_at);
+  assign release_enter = |(option & release_enter_at);
+  assign move = |(option & move_at);
+  assign push_match = |(option & push_match_at);
+  assign push_beside = |(option & push_beside_at);
+  assign push_window = |(option & push_window_at);
+  assign push_backlog = |(option & push_backlog_at);
+  assign first_enter = |(option & first_enter_at);
+  assign second_enter = |(option & second_enter_at);
+  assign removed = |(option & removed_at);
 
-  // Push: a follower when its line is queued, which pins the line to its QP.
-  // The entry issuing in this cycle no longer counts, and a CNP pushed beside
-  // it leads with that issue as its predecessor.
-  logic   push_match;
-  logic   push_beside;
-  logic   push_room;
-  logic   push_window;
-  logic   push_backlog;
+  always_comb begin
+    shift = '0;
+    enter_slot = '0;
+    second_slot = '0;
+    remove_below = '0;
+    stay = '0;
+    insert = '0;
+    for (int opt = 0; opt < OPTIONS; opt++) begin
+      if (option[opt]) begin
+        shift = shift | shift_at[opt];
+        enter_slot = enter_slot | enter_slot_at[opt];
+        second_slot = second_slot | second_slot_at[opt];
+        remove_below = remove_below | remove_below_at[opt];
+        stay = stay | stay_at[opt];
+        insert = insert | insert_at[opt];
+      end
+    end
+  end
+
+  // Push
   entry_t pushed;
 
   always_comb begin
-    push_match = push_backlog_hit || |(push_window_hit & ~popped);
-    push_beside = |(push_window_hit & popped);
-    push_room = !at_count[LOOKAHEAD] || (i_pop && !release_enter);
-    push_window = i_push && !push_match && !leader_waiting && push_room;
-    push_backlog = i_push && !push_window;
-
     pushed = '0;
     pushed.valid = 1'b1;
     pushed.follower = push_match;
@@ -248,67 +324,74 @@ module gv_cut_queue
   end
 
   // Window next state. At most two entries come in: a released follower and a
-  // push behind it, or else one moved leader or one push.
-  logic first_enter;
-  logic second_enter;
+  // push behind it, or else one moved leader or one push. Every entry that can
+  // land in the window is aged before the selects, so the chain flags do not
+  // wait for the pick. An empty slot keeps a since of zero instead of one.
+  entry_t [LOOKAHEAD-1:0] window_aged;
+  entry_t [LOOKAHEAD-1:0] released_aged;
+  entry_t moved_aged;
+  entry_t pushed_plain;
+  entry_t pushed_beside;
+  entry_t pushed_aged;
+  entry_t released_taken;
   entry_t entering;
 
   always_comb begin
-    first_enter = move || release_enter || push_window;
-    second_enter = release_enter && push_window;
-    entering = '0;
-    if (move) entering = entering | moved;
-    if (release_enter) entering = entering | released;
-    if (push_window && !release_enter) entering = entering | pushed;
-  end
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      entry_t lead;
+      window_aged[slot] = aged(window_r[slot]);
+      lead = follow_entry[slot];
+      lead.follower = 1'b0;
+      lead.since = '0;
+      lead.pred_cut = !window_r[slot].cmd;
+      released_aged[slot] = aged(lead);
+    end
+    moved_aged = aged(moved);
 
-  always_comb begin
+    pushed_plain = pushed;
+    pushed_plain.follower = 1'b0;
+    pushed_plain.since = i_push_since;
+    pushed_plain.pred_cut = i_push_pred_cut;
+    pushed_beside = pushed;
+    pushed_beside.follower = 1'b0;
+    pushed_beside.since = '0;
+    pushed_beside.pred_cut = 1'b1;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (push_window_hit[slot] && window_r[slot].cmd) pushed_beside.pred_cut = 1'b0;
+    end
+    pushed_aged = push_beside ? aged(pushed_beside) : aged(pushed_plain);
+
+    released_taken = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (option[slot+1]) released_taken = released_taken | released_aged[slot];
+    end
+    entering = '0;
+    if (move) entering = entering | moved_aged;
+    if (release_enter) entering = entering | released_taken;
+    if (push_window && !release_enter) entering = entering | pushed_aged;
+
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       window_nxt[slot] = '0;
       if (!shift[slot] && window_r[slot].valid) begin
-        window_nxt[slot] = window_nxt[slot] | window_r[slot];
+        window_nxt[slot] = window_nxt[slot] | window_aged[slot];
       end
       if (slot + 1 < LOOKAHEAD) begin
         if (shift[slot] && window_r[slot+1].valid) begin
-          window_nxt[slot] = window_nxt[slot] | window_r[slot+1];
+          window_nxt[slot] = window_nxt[slot] | window_aged[slot+1];
         end
       end
-      if (first_enter && (i_pop ? at_count[slot+1] : at_count[slot])) begin
-        window_nxt[slot] = window_nxt[slot] | entering;
-      end
-      if (second_enter && at_count[slot]) window_nxt[slot] = window_nxt[slot] | pushed;
+      if (enter_slot[slot]) window_nxt[slot] = window_nxt[slot] | entering;
+      if (second_slot[slot]) window_nxt[slot] = window_nxt[slot] | pushed_aged;
     end
   end
 
-  // Backlog next state. The entry that leaves for the window on an issue from
-  // each window slot is known from flops, so the pick only selects among them.
-  logic [LOOKAHEAD-1:0] removed_on_pop;
-  logic [LOOKAHEAD-1:0][CUT_DEPTH-1:0] keep_on_pop;
-  logic removed;
-  logic [CUT_DEPTH-1:0] remove_below;
-  logic [CUT_DEPTH:0] at_backlog_count;
+  // Backlog next state
   entry_t [CUT_DEPTH-1:0] updated;
 
   always_comb begin
-    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-      removed_on_pop[slot] = leader_waiting || follow_any[slot];
-      keep_on_pop[slot] = leader_waiting ? move_below : follow_any[slot] ? follow_below[slot] : '1;
-    end
-    removed = i_pop ? |(i_pop_pick & removed_on_pop) : (leader_waiting && !at_count[LOOKAHEAD]);
-    remove_below = (leader_waiting && !at_count[LOOKAHEAD]) ? move_below : '1;
-    if (i_pop) begin
-      remove_below = '0;
-      for (int slot = 0; slot < LOOKAHEAD; slot++) begin
-        if (i_pop_pick[slot]) remove_below = remove_below | keep_on_pop[slot];
-      end
-    end
-    for (int entry = 0; entry <= CUT_DEPTH; entry++) begin
-      at_backlog_count[entry] = (32'(backlog_count_r) == entry);
-    end
-
     updated = backlog_r;
     for (int entry = 0; entry < CUT_DEPTH; entry++) begin
-      if (release_stay && release_sel[entry]) begin
+      if (stay[entry]) begin
         updated[entry].follower = 1'b0;
         updated[entry].since = '0;
         updated[entry].pred_cut = !popped_cmd;
@@ -325,9 +408,7 @@ module gv_cut_queue
           backlog_nxt[entry] = backlog_nxt[entry] | updated[entry+1];
         end
       end
-      if (push_backlog && (removed ? at_backlog_count[entry+1] : at_backlog_count[entry])) begin
-        backlog_nxt[entry] = backlog_nxt[entry] | pushed;
-      end
+      if (insert[entry]) backlog_nxt[entry] = backlog_nxt[entry] | pushed;
     end
   end
 
@@ -338,7 +419,7 @@ module gv_cut_queue
       backlog_r <= '0;
       backlog_count_r <= '0;
     end else begin
-      for (int slot = 0; slot < LOOKAHEAD; slot++) window_r[slot] <= aged(window_nxt[slot]);
+      window_r <= window_nxt;
       window_count_r <= window_count_r - WINDOW_W'(i_pop) + WINDOW_W'(first_enter)
           + WINDOW_W'(second_enter);
       for (int entry = 0; entry < CUT_DEPTH; entry++) backlog_r[entry] <= aged(backlog_nxt[entry]);
