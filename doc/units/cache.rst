@@ -330,9 +330,11 @@ for the one exception). The first such entry in window order goes first. Only an
 cycle to chain goes ahead of it, and at most one entry can be in that cycle. Only the window entries
 have hazard checks, four slots fed from flops. The pick is one-hot, and the flags it uses besides
 the hazard checks come from flops, so the late ready bits pass only AND-OR levels on their way to
-the bank request. They reach the queue's next state the same way. For every window entry the queue
-forms, from flops, the one-hot position of the oldest backlog follower of that entry's line, and the
-pick selects one of these four.
+the bank request. They reach the queue's next state the same way. The queue forms every select of
+its next state once for each of the five issue options (no issue, or an issue from one of the four
+window slots) from flops and the push, and the pick only chooses one. This includes the one-hot
+position of the oldest backlog follower of each window entry's line. Every entry that can land in
+the window is aged, that is given its ``since`` and flags of the next cycle, before these selects.
 
 An entry also waits while the main slot operation issued two cycles earlier sits on the entry's bank.
 That operation booked its RP write for the cycle in which the cut would write, so the bank scheduler
@@ -560,12 +562,11 @@ less the one cycle of main slot forwarding.
 
 Each unit synthesized alone with ``make synth SYNTH_TOP=<module>`` at the large build's defaults
 gives the figures below, before and after the chain link. The cut path grows by the firing count,
-distance and flags of its 20 entries and by ``cut_result_r``. Its latest path runs from the busy
-input of the alpha tables through the pick and the window's shift into the chain flag of the next
-cycle, a register input, and the same pick reaches the backlog's next state with 38 ps to spare. The
-bank request and the read line have at least 274 ps. These slacks move by tens of picoseconds with
-small changes to the queue, because its next state is mapped anew each time. Raising the chain
-distance from 6 to 7 alone took the slack from 138 ps to 81 ps. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
+distance and flags of its 20 entries, by ``cut_result_r`` and by the per-option selects of the
+queue. Its latest path runs from the busy input of the alpha tables through the pick into the
+``since`` of a backlog entry, and the bank request and the read line have at least 279 ps to spare.
+With the queue's selects formed after the pick, raising the chain distance to 7 and adding the late
+mark left 26 ps. ``gv_rp_cut`` grows by ``gv_cut_link`` (10,221 cells), which holds the rows and carry-save
 sum of ``X``, the two 28-bit adds of the cut stage, eight decay steps with their triples, five link
 stages and the static steps. The link's latest path is its first decay step in the multiply stage.
 Timing in the block depends on more than these units, and the full build was not synthesized for
@@ -583,8 +584,8 @@ this change.
    * - ``gv_cut_path`` with ``gv_cut_queue``
      - 13,106
      - 188
-     - 17,900
-     - 26
+     - 18,322
+     - 204
    * - ``gv_rp_cut`` with its catch-up, alpha tables and link
      - 14,346
      - 80
