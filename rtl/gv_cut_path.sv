@@ -11,7 +11,7 @@ module gv_cut_path
 #(
     parameter int CUT_DEPTH = 16,
     parameter int LOOKAHEAD = 4,
-    localparam int PICK_W = $clog2(LOOKAHEAD),
+    parameter int CUT_WRITTEN_VIEWS = 8,
     localparam int FREE_W = $clog2(CUT_DEPTH + 1),
     localparam int VIEWS = LOOKAHEAD + CUT_DEPTH,
     localparam int CUT_TAG_W = 1 + $bits(line_t),
@@ -53,6 +53,7 @@ module gv_cut_path
     input  logic    i_main_rp_we,
     input  line_t   i_main_rp_wline,
     input  rp_ctx_t i_main_rp_wdata,
+    input  logic    i_main_rp_wsoft = 1'b0,
     output logic    o_tx_we,
     output line_t   o_tx_wline,
     output tx_ctx_t o_tx_wdata,
@@ -64,6 +65,8 @@ module gv_cut_path
     output logic                      o_cut_chain,
     output distance_t                 o_cut_chain_distance,
     output firings_t                  o_cut_chain_firings,
+    output logic                      o_late_mark,
+    output firings_t                  o_late_firings,
     output rp_ctx_t                   o_cut_rp,
     output tick_t                     o_cut_now,
     output logic      [CUT_TAG_W-1:0] o_cut_tag,
@@ -82,10 +85,16 @@ module gv_cut_path
     output logic     o_cmd_rsp_valid,
     output cmd_rsp_t o_cmd_rsp,
 
+    // Result of the last cut written, for lane T
+    output logic    o_result_valid,
+    output line_t   o_result_line,
+    output rp_ctx_t o_result,
+
     // Views
-    output cut_view_t  [       VIEWS-1:0] o_cut_views,
-    output line_view_t [       VIEWS-1:0] o_queue_line_views,
-    output line_view_t [WRITE_OFFSET-1:0] o_pipe_line_views,
+    output cut_view_t  [            VIEWS-1:0] o_cut_views,
+    output line_view_t [            VIEWS-1:0] o_queue_line_views,
+    output line_view_t [     WRITE_OFFSET-1:0] o_pipe_line_views,
+    output line_view_t [CUT_WRITTEN_VIEWS-1:0] o_written_views,
 
     // The issued entry leaves the order checks
     output logic o_leave_valid,
@@ -111,7 +120,8 @@ module gv_cut_path
   pipe_t [WRITE_OFFSET:1] pipe_r;
 
   // A CNP pushed while its predecessor is in the pipe counts from that issue.
-  // The youngest entry of the line is its predecessor.
+  // The youngest entry of the line is its predecessor. One issuing in the push
+  // cycle is found by the queue, from its window.
   since_t push_since;
   logic push_pred_cut;
 
@@ -139,7 +149,7 @@ module gv_cut_path
   logic [LOOKAHEAD-1:0] window_take;
   firings_t [LOOKAHEAD-1:0] window_firings;
   logic pop;
-  logic [PICK_W-1:0] pick;
+  logic [LOOKAHEAD-1:0] picked;
 
   gv_cut_queue #(
       .CUT_DEPTH(CUT_DEPTH),
@@ -165,8 +175,10 @@ module gv_cut_path
       .o_window_since    (window_since),
       .o_window_take     (window_take),
       .o_window_firings  (window_firings),
+      .o_late_mark       (o_late_mark),
+      .o_late_firings    (o_late_firings),
       .i_pop             (pop),
-      .i_pop_slot        (pick),
+      .i_pop_pick        (picked),
       .o_cut_views       (o_cut_views),
       .o_queue_line_views(o_queue_line_views)
   );
@@ -175,11 +187,10 @@ module gv_cut_path
   // the hazard check gets the flag from flops. The pick takes the first ready
   // entry in window order. Only an entry in its last cycle to chain goes ahead,
   // and its flag comes from flops as well. At most one entry is in that cycle,
-  // because one entry issued six cycles ago. The pick is one-hot, so the late
+  // because one entry issued seven cycles ago. The pick is one-hot, so the late
   // ready bits only pass AND-OR levels on their way to the bank request.
   logic [LOOKAHEAD-1:0] ready;
   logic [LOOKAHEAD-1:0] first_ready;
-  logic [LOOKAHEAD-1:0] picked;
   logic last_take;
   tick_t head_tick;
   seq_t head_seq;
@@ -201,7 +212,6 @@ module gv_cut_path
     last_take = |(ready & window_last);
     picked = last_take ? window_last : first_ready;
 
-    pick = '0;
     head_tick = '0;
     head_seq = '0;
     head_line = '0;
@@ -212,7 +222,6 @@ module gv_cut_path
     head_firings = '0;
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       if (picked[slot]) begin
-        pick = pick | PICK_W'(slot);
         head_tick = head_tick | window_tick[slot];
         head_seq = head_seq | window_seq[slot];
         head_line = head_line | window_line[slot];
@@ -239,7 +248,7 @@ module gv_cut_path
     o_bank_req = '0;
     o_bank_req.valid = |ready;
     o_bank_req.bank = head_line.way;
-    o_bank_req.rp_read = 1'b1;
+    o_bank_req.rp_read = !(head_chain || head_take);
     o_bank_req.tx_read = head_cmd;
     o_bank_req.rp_write = 1'b1;
     o_bank_req.rp_offset = OFFSET_W'(WRITE_OFFSET);
@@ -251,7 +260,7 @@ module gv_cut_path
   assign o_issue_chain = pop && (head_chain || head_take);
   assign o_leave_valid = pop;
   assign o_leave_seq = head_seq;
-  assign o_rp_re = pop;
+  assign o_rp_re = pop && !(head_chain || head_take);
   assign o_rp_rline = head_line;
   assign o_tx_re = pop && head_cmd;
   assign o_tx_rline = head_line;
@@ -277,20 +286,37 @@ module gv_cut_path
 
   // A cut may issue one cycle before the main slot's RP write to its line
   // (gv_ctx_hazard). The array still returns the old word then, so we take
-  // the new one from the main slot's write port.
+  // the new one from the main slot's write port. A soft write (a visit, or a
+  // completion without a byte firing) gives the cut the same result from
+  // either word, so we leave it out and keep the select to the hard writes.
   logic    forward;
   rp_ctx_t rp_read;
 
-  assign forward = i_main_rp_we && (i_main_rp_wline == pipe_r[1].line);
+  assign forward = i_main_rp_we && !i_main_rp_wsoft && (i_main_rp_wline == pipe_r[1].line);
 
   // A cut issued in its predecessor's write cycle reads the array before that
-  // word lands, so it takes the predecessor's result from a register
+  // word lands, so it takes the predecessor's result from a register. Lane T
+  // takes it the same way.
   rp_ctx_t cut_result_r;
+  logic    cut_result_valid_r;
+  line_t   cut_result_line_r;
 
   always_ff @(posedge i_clk) begin
     cut_result_r <= i_cut_rp;
+    cut_result_line_r <= pipe_r[WRITE_OFFSET].line;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cut_result_valid_r <= 1'b0;
+    else cut_result_valid_r <= pipe_valid_r[WRITE_OFFSET] && !pipe_r[WRITE_OFFSET].cmd;
+  end
+
+  assign o_result_valid = cut_result_valid_r;
+  assign o_result_line = cut_result_line_r;
+  assign o_result = cut_result_r;
+
+  // Chained cuts and takes leave the RP read out of their bank request. A
+  // chained cut gets whatever the port returns, which gv_rp_cut ignores.
   always_comb begin
     rp_read = i_rp_rdata;
     if (forward) rp_read = i_main_rp_wdata;
@@ -485,6 +511,31 @@ module gv_cut_path
     end
   end
 
+  // Own RP writes of the last cycles, youngest first
+  logic [CUT_WRITTEN_VIEWS-1:0] written_valid_r;
+  logic [CUT_WRITTEN_VIEWS-1:0] written_cmd_r;
+  line_t [CUT_WRITTEN_VIEWS-1:0] written_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_valid_r <= '0;
+    end else begin
+      written_valid_r <= {written_valid_r[CUT_WRITTEN_VIEWS-2:0], o_rp_we};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_cmd_r  <= {written_cmd_r[CUT_WRITTEN_VIEWS-2:0], done.cmd};
+    written_line_r <= {written_line_r[CUT_WRITTEN_VIEWS-2:0], done.line};
+  end
+
+  always_comb begin
+    for (int age = 0; age < CUT_WRITTEN_VIEWS; age++) begin
+      o_written_views[age] = line_view(written_valid_r[age], written_line_r[age], 1'b1,
+                                       written_cmd_r[age]);
+    end
+  end
+
   logic unused_fields;
   assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, done.take_result, done.distance, done.firings};
 
@@ -499,10 +550,11 @@ module gv_cut_path
       done_valid |-> i_cut_tag == {done.cmd, done.line});
 
   // The read in the cycle of a main slot write to the line would miss that
-  // word, and commands wait for the main slot's TX write anyway
+  // word, and commands wait for the main slot's TX write anyway. A cut may
+  // miss a soft word.
   a_no_read_beside_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop |-> !(i_main_rp_we && (i_main_rp_wline == head_line)))
+      pop |-> !(i_main_rp_we && (head_cmd || !i_main_rp_wsoft) && (i_main_rp_wline == head_line)))
   else $error("cut issued beside a main slot write to its line");
 
   a_forward_cut_only :
@@ -537,7 +589,7 @@ module gv_cut_path
   logic [19:0] firings_high;
   always_comb begin
     chain_found = head_take ? (head_since == since_t'(FORWARD_DISTANCE))
-        : (head_since >= since_t'(2)) && (head_since <= since_t'(CHAIN_DISTANCE_MAX));
+        : (head_since >= since_t'(1)) && (head_since <= since_t'(CHAIN_DISTANCE_MAX));
     for (int stage = 1; stage <= FORWARD_DISTANCE; stage++) begin
       if (stage < int'(head_since) && pipe_valid_r[stage] && (pipe_r[stage].line == head_line)) begin
         chain_found = 1'b0;
@@ -550,7 +602,7 @@ module gv_cut_path
     firings_low = 20'(head_firings) * 20'(i_cfg.timer);
     firings_high = firings_low + 20'(i_cfg.timer);
     chain_firings_match = 1'b0;
-    for (int stage = 2; stage <= CHAIN_DISTANCE_MAX; stage++) begin
+    for (int stage = 1; stage <= CHAIN_DISTANCE_MAX; stage++) begin
       if (stage == int'(head_since)) begin
         chain_firings_match = (20'(tick_age(head_tick, pipe_r[stage].now)) >= firings_low) &&
             (20'(tick_age(head_tick, pipe_r[stage].now)) < firings_high);
@@ -566,9 +618,48 @@ module gv_cut_path
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && head_chain |-> chain_firings_match)
   else $error("cut of line %0h chained with a firing count its stamps do not give", head_line);
 
+  // The late mark names the youngest entry of its line in the pipe, a cut in
+  // the multiply stage, with the firings of the two stamps
+  logic late_found;
+  logic late_firings_match;
+  line_t late_line;
+  tick_t late_tick;
+  logic [19:0] late_age;
+  always_comb begin
+    late_line = '0;
+    late_tick = '0;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      if (window_last[slot]) begin
+        late_line = late_line | window_line[slot];
+        late_tick = late_tick | window_tick[slot];
+      end
+    end
+    late_found = pipe_valid_r[CHAIN_DISTANCE_MAX] && !pipe_r[CHAIN_DISTANCE_MAX].cmd
+        && (pipe_r[CHAIN_DISTANCE_MAX].line == late_line);
+    for (int stage = 1; stage < CHAIN_DISTANCE_MAX; stage++) begin
+      if (pipe_valid_r[stage] && (pipe_r[stage].line == late_line)) late_found = 1'b0;
+    end
+    late_age = 20'(tick_age(late_tick, pipe_r[CHAIN_DISTANCE_MAX].now));
+    late_firings_match = (late_age >= 20'(o_late_firings) * 20'(i_cfg.timer))
+        && (late_age < (20'(o_late_firings) + 20'd1) * 20'(i_cfg.timer));
+  end
+
+  a_chain_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_late_mark |-> late_found && late_firings_match)
+  else $error("late mark for line %0h without its predecessor in the multiply stage", late_line);
+
+  // A cut chained at the longest distance is the one marked in this cycle
+  a_chain_late_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop && head_chain && (head_since == since_t'(CHAIN_DISTANCE_MAX)) |->
+      o_late_mark && (o_late_firings == head_firings));
+
+  // Only a chained cut of at most one firing issues right behind its line
   a_chain_adjacent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_issue_chain |-> !(pipe_valid_r[1] && (pipe_r[1].line == head_line)));
+      pop && pipe_valid_r[1] && (pipe_r[1].line == head_line) |->
+      head_chain && (head_since == since_t'(1)) && (head_firings <= firings_t'(1)));
 
   a_one_chain_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(window_chain & window_take)));
@@ -583,7 +674,7 @@ module gv_cut_path
 
   // Only the window issues, and its entries lead their QPs (gv_cut_queue)
   a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ready[pick] && $onehot(picked));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> $onehot(picked) && |(ready & picked));
 
   a_one_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(window_last));
