@@ -11,6 +11,7 @@ module gv_cut_path
 #(
     parameter int CUT_DEPTH = 16,
     parameter int LOOKAHEAD = 4,
+    parameter int CUT_WRITTEN_VIEWS = 8,
     localparam int PICK_W = $clog2(LOOKAHEAD),
     localparam int FREE_W = $clog2(CUT_DEPTH + 1),
     localparam int VIEWS = LOOKAHEAD + CUT_DEPTH,
@@ -53,6 +54,7 @@ module gv_cut_path
     input  logic    i_main_rp_we,
     input  line_t   i_main_rp_wline,
     input  rp_ctx_t i_main_rp_wdata,
+    input  logic    i_main_rp_wsoft = 1'b0,
     output logic    o_tx_we,
     output line_t   o_tx_wline,
     output tx_ctx_t o_tx_wdata,
@@ -82,10 +84,16 @@ module gv_cut_path
     output logic     o_cmd_rsp_valid,
     output cmd_rsp_t o_cmd_rsp,
 
+    // Result of the last cut written, for lane T
+    output logic    o_result_valid,
+    output line_t   o_result_line,
+    output rp_ctx_t o_result,
+
     // Views
-    output cut_view_t  [       VIEWS-1:0] o_cut_views,
-    output line_view_t [       VIEWS-1:0] o_queue_line_views,
-    output line_view_t [WRITE_OFFSET-1:0] o_pipe_line_views,
+    output cut_view_t  [            VIEWS-1:0] o_cut_views,
+    output line_view_t [            VIEWS-1:0] o_queue_line_views,
+    output line_view_t [     WRITE_OFFSET-1:0] o_pipe_line_views,
+    output line_view_t [CUT_WRITTEN_VIEWS-1:0] o_written_views,
 
     // The issued entry leaves the order checks
     output logic o_leave_valid,
@@ -277,19 +285,34 @@ module gv_cut_path
 
   // A cut may issue one cycle before the main slot's RP write to its line
   // (gv_ctx_hazard). The array still returns the old word then, so we take
-  // the new one from the main slot's write port.
+  // the new one from the main slot's write port. A soft write (a visit, or a
+  // completion without a byte firing) gives the cut the same result from
+  // either word, so we leave it out and keep the select to the hard writes.
   logic    forward;
   rp_ctx_t rp_read;
 
-  assign forward = i_main_rp_we && (i_main_rp_wline == pipe_r[1].line);
+  assign forward = i_main_rp_we && !i_main_rp_wsoft && (i_main_rp_wline == pipe_r[1].line);
 
   // A cut issued in its predecessor's write cycle reads the array before that
-  // word lands, so it takes the predecessor's result from a register
+  // word lands, so it takes the predecessor's result from a register. Lane T
+  // takes it the same way.
   rp_ctx_t cut_result_r;
+  logic    cut_result_valid_r;
+  line_t   cut_result_line_r;
 
   always_ff @(posedge i_clk) begin
     cut_result_r <= i_cut_rp;
+    cut_result_line_r <= pipe_r[WRITE_OFFSET].line;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cut_result_valid_r <= 1'b0;
+    else cut_result_valid_r <= pipe_valid_r[WRITE_OFFSET] && !pipe_r[WRITE_OFFSET].cmd;
+  end
+
+  assign o_result_valid = cut_result_valid_r;
+  assign o_result_line = cut_result_line_r;
+  assign o_result = cut_result_r;
 
   always_comb begin
     rp_read = i_rp_rdata;
@@ -485,6 +508,31 @@ module gv_cut_path
     end
   end
 
+  // Own RP writes of the last cycles, youngest first
+  logic [CUT_WRITTEN_VIEWS-1:0] written_valid_r;
+  logic [CUT_WRITTEN_VIEWS-1:0] written_cmd_r;
+  line_t [CUT_WRITTEN_VIEWS-1:0] written_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_valid_r <= '0;
+    end else begin
+      written_valid_r <= {written_valid_r[CUT_WRITTEN_VIEWS-2:0], o_rp_we};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_cmd_r  <= {written_cmd_r[CUT_WRITTEN_VIEWS-2:0], done.cmd};
+    written_line_r <= {written_line_r[CUT_WRITTEN_VIEWS-2:0], done.line};
+  end
+
+  always_comb begin
+    for (int age = 0; age < CUT_WRITTEN_VIEWS; age++) begin
+      o_written_views[age] = line_view(written_valid_r[age], written_line_r[age], 1'b1,
+                                       written_cmd_r[age]);
+    end
+  end
+
   logic unused_fields;
   assign unused_fields = ^{i_cfg, cmd_ev_r.seq, done.now, done.chain, done.take_result, done.distance, done.firings};
 
@@ -499,10 +547,11 @@ module gv_cut_path
       done_valid |-> i_cut_tag == {done.cmd, done.line});
 
   // The read in the cycle of a main slot write to the line would miss that
-  // word, and commands wait for the main slot's TX write anyway
+  // word, and commands wait for the main slot's TX write anyway. A cut may
+  // miss a soft word.
   a_no_read_beside_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pop |-> !(i_main_rp_we && (i_main_rp_wline == head_line)))
+      pop |-> !(i_main_rp_we && (head_cmd || !i_main_rp_wsoft) && (i_main_rp_wline == head_line)))
   else $error("cut issued beside a main slot write to its line");
 
   a_forward_cut_only :
