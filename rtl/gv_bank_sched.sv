@@ -120,12 +120,15 @@ module gv_bank_sched
   // that a grant drives a few flops instead of every table bit. The offsets
   // are kept decoded, so that the pending table bits are two gates behind
   // flops. The alternate books with the main request's offsets, which are
-  // its own (a_alt_writes), and only its bank is kept beside the main one.
+  // its own (a_alt_writes), so only its bank and its RP due bits are kept
+  // beside the main ones. Its RP write may differ from the main request's,
+  // because a visit that drops its RP write books none.
   logic [REQUESTERS-1:0] pending_r;
   logic [REQUESTERS-1:0][WAYS-1:0] pending_bank_r;
   logic [REQUESTERS-1:0][SLOTS-1:0] pending_rp_due_r;
   logic [REQUESTERS-1:0][SLOTS-1:0] pending_tx_due_r;
   logic [WAYS-1:0] alt_bank_r;
+  logic [SLOTS-1:0] alt_rp_due_r;
   logic alt_booked_r;
 
   always_ff @(posedge i_clk) begin
@@ -150,23 +153,29 @@ module gv_bank_sched
     for (int bank = 0; bank < WAYS; bank++) begin
       alt_bank_r[bank] <= (i_alt_req.bank == WAY_W'(bank));
     end
+    alt_rp_due_r <= i_alt_req.rp_write ? rp_at[REQ_MAIN][HORIZON-1:1] : '0;
   end
 
   // Table bits of the pending writes, as the tables would hold them now: a
   // write booked at offset k a cycle ago is due in k - 1 cycles
   logic [REQUESTERS-1:0][WAYS-1:0] pending_bank;
+  logic [REQUESTERS-1:0][SLOTS-1:0] pending_rp_due;
   logic [WAYS-1:0][SLOTS-1:0] rp_pending;
   logic [WAYS-1:0][SLOTS-1:0] tx_pending;
 
   always_comb begin
     pending_bank = pending_bank_r;
-    if (alt_booked_r) pending_bank[REQ_MAIN] = alt_bank_r;
+    pending_rp_due = pending_rp_due_r;
+    if (alt_booked_r) begin
+      pending_bank[REQ_MAIN] = alt_bank_r;
+      pending_rp_due[REQ_MAIN] = alt_rp_due_r;
+    end
     rp_pending = '0;
     tx_pending = '0;
     for (int req = 0; req < REQUESTERS; req++) begin
       for (int bank = 0; bank < WAYS; bank++) begin
         if (pending_r[req] && pending_bank[req][bank]) begin
-          rp_pending[bank] |= pending_rp_due_r[req];
+          rp_pending[bank] |= pending_rp_due[req];
           tx_pending[bank] |= pending_tx_due_r[req];
         end
       end
@@ -305,10 +314,11 @@ module gv_bank_sched
         able[req] && !o_grant[req] |-> |earlier_clash);
   end
 
+  // The alternate's RP write may differ from the main request's, its offsets
+  // and TX write may not
   a_alt_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alt_req.valid |-> i_req[REQ_MAIN].valid
-      && (i_alt_req.rp_write == i_req[REQ_MAIN].rp_write)
       && (i_alt_req.rp_offset == i_req[REQ_MAIN].rp_offset)
       && (i_alt_req.tx_write == i_req[REQ_MAIN].tx_write)
       && (i_alt_req.tx_offset == i_req[REQ_MAIN].tx_offset));

@@ -115,6 +115,7 @@ class Bench:
         self.requests = [dict(IDLE) for _ in range(3)]
         self.alternate = dict(IDLE)
         self.alternate_grants = 0
+        self.alternate_own_write = 0
         self.grants = [0, 0, 0]
         self.refusals = [0, 0, 0]
         self.aged_grants = [0, 0, 0]
@@ -132,7 +133,8 @@ class Bench:
         return request
 
     def new_alternate(self):
-        """An entry on another bank, with the main request's write offsets, or none."""
+        """An entry on another bank, with the main request's write offsets, or none. Its RP
+        write is its own, as for a visit that skips RP beside a completion."""
         rng = self.rng
         main = self.requests[MAIN]
         if not main["valid"] or rng.random() < 0.4:
@@ -142,6 +144,7 @@ class Bench:
         alternate["rp_read"] = int(rng.random() < 0.7)
         alternate["tx_read"] = int(rng.random() < 0.4)
         alternate["np2_read"] = int(rng.random() < 0.2)
+        alternate["rp_write"] = int(rng.random() < 0.6)
         return alternate
 
     def drive(self, requests, alternate):
@@ -182,6 +185,8 @@ class Bench:
             f"cycle {cycle}: alternate grant {seen_alternate}, model {int(alternate_grant)}, "
             f"requests {requests}, alternate {alternate}")
         self.alternate_grants += int(alternate_grant)
+        self.alternate_own_write += int(alternate_grant
+                                        and alternate["rp_write"] != requests[MAIN]["rp_write"])
         assert rp_due == due["rp"], f"cycle {cycle}: RP writes due {rp_due:04b}, model {due['rp']:04b}"
         assert tx_due == due["tx"], f"cycle {cycle}: TX writes due {tx_due:04b}, model {due['tx']:04b}"
         for slot in range(3):
@@ -209,9 +214,11 @@ class Bench:
             self.dut._log.info(f"{NAMES[slot]}: {self.grants[slot]} grants "
                                f"({self.aged_grants[slot]} after waiting to the limit), "
                                f"{self.refusals[slot]} refusals")
-        self.dut._log.info(f"alternate: {self.alternate_grants} grants")
+        self.dut._log.info(f"alternate: {self.alternate_grants} grants, "
+                           f"{self.alternate_own_write} with an RP write unlike the main request's")
         assert all(self.refusals), "a slot was never refused, the precedence went unchecked"
         assert self.alternate_grants, "the alternate was never granted"
+        assert self.alternate_own_write, "no alternate with its own RP write was granted"
         assert self.aged_grants[MAIN] and self.aged_grants[LIGHT], "the main or the light slot never reached its wait limit"
 
 
