@@ -3,7 +3,9 @@
 // entry never passes an older one of its own QP. With PREFER set, the oldest
 // ready entry among those the slot prefers goes ahead of the others. With
 // ALTERNATE set, the oldest ready entry on another bank is offered as well,
-// so that a refused bank does not cost the slot its cycle.
+// so that a refused bank does not cost the slot its cycle. Each entry may carry
+// a flag from outside (i_flag), which goes along with whichever entry is offered,
+// and a mark that stays set from the cycle i_mark sets it until the entry issues.
 module gv_issue_window
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -29,18 +31,24 @@ module gv_issue_window
     output logic        [WINDOW-1:0] o_sweep,
     input  logic        [WINDOW-1:0] i_ready,
     input  logic        [WINDOW-1:0] i_prefer,
+    input  logic        [WINDOW-1:0] i_flag,
+    input  logic        [WINDOW-1:0] i_mark,
+    output logic        [WINDOW-1:0] o_marked,
 
     // Offers to the bank scheduler and the issue
     output logic  o_pick_valid,
     output line_t o_pick_line,
     output tev_t  o_pick_ev,
+    output logic  o_pick_flag,
     output logic  o_alt_valid,
     output line_t o_alt_line,
     output logic  o_alt_sweep,
+    output logic  o_alt_flag,
     input  logic  i_take_pick,
     input  logic  i_take_alt,
     output tev_t  o_issue_ev,
-    output line_t o_issue_line
+    output line_t o_issue_line,
+    output logic  o_issue_flag
 );
 
   typedef struct packed {
@@ -50,6 +58,7 @@ module gv_issue_window
 
   entry_t [WINDOW-1:0] window_r;
   logic [WINDOW-1:0] valid_r;
+  logic [WINDOW-1:0] marked_r;
   logic [WINDOW-1:0] ready;
   logic [WINDOW-1:0] alt_ready;
 
@@ -150,11 +159,15 @@ module gv_issue_window
     alternate = '0;
     pick = '0;
     alt_pick = '0;
+    o_pick_flag = 1'b0;
+    o_alt_flag = 1'b0;
     for (int entry = 0; entry < WINDOW; entry++) begin
       alt_onehot[entry] = alt_ready[entry] && !alt_seen;
       alt_seen = alt_seen || alt_ready[entry];
       primary = primary | (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});
       alternate = alternate | (window_r[entry] & {$bits(entry_t){alt_onehot[entry]}});
+      o_pick_flag = o_pick_flag | (i_flag[entry] & pick_onehot[entry]);
+      o_alt_flag = o_alt_flag | (i_flag[entry] & alt_onehot[entry]);
       if (pick_onehot[entry]) pick = PICK_W'(entry);
       if (alt_onehot[entry]) alt_pick = PICK_W'(entry);
     end
@@ -172,10 +185,12 @@ module gv_issue_window
   assign taken = i_take_pick ? pick : alt_pick;
   assign o_issue_ev = i_take_pick ? primary.ev : alternate.ev;
   assign o_issue_line = i_take_pick ? primary.line : alternate.line;
+  assign o_issue_flag = i_take_pick ? o_pick_flag : o_alt_flag;
 
   // Update: drop the issued entry, keep the age order, append behind
   logic issue;
   logic [WINDOW-1:0] kept_valid;
+  logic [WINDOW-1:0] kept_marked;
   entry_t [WINDOW-1:0] kept;
   logic [PICK_W:0] kept_count;
   entry_t arriving;
@@ -186,11 +201,13 @@ module gv_issue_window
 
   always_comb begin
     kept_valid = valid_r;
+    kept_marked = marked_r | i_mark;
     kept = window_r;
     if (issue) begin
       for (int entry = 0; entry < WINDOW - 1; entry++) begin
         if (entry >= int'(taken)) begin
           kept_valid[entry] = valid_r[entry+1];
+          kept_marked[entry] = marked_r[entry+1] | i_mark[entry+1];
           kept[entry] = window_r[entry+1];
         end
       end
@@ -210,6 +227,17 @@ module gv_issue_window
       if (i_push) valid_r[kept_count[PICK_W-1:0]] <= 1'b1;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marked_r <= '0;
+    end else begin
+      marked_r <= kept_marked & kept_valid;
+      if (i_push) marked_r[kept_count[PICK_W-1:0]] <= 1'b0;
+    end
+  end
+
+  assign o_marked = marked_r;
 
   always_ff @(posedge i_clk) begin
     window_r <= kept;
