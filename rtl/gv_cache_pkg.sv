@@ -104,12 +104,14 @@ package gv_cache_pkg;
     key_t key;
   } order_view_t;
 
-  // Operation past its lookup that still holds its line
+  // Operation past its lookup that still holds its line. A soft RP write
+  // leaves every later cut with the same result, so a cut need not wait for it.
   typedef struct packed {
     logic  valid;
     line_t line;
     logic  rp_pending;
     logic  tx_pending;
+    logic  rp_soft;
   } line_view_t;
 
   // Queued cut or command, older than some lane T events and younger than others
@@ -180,13 +182,24 @@ package gv_cache_pkg;
     logic [OFFSET_W-1:0] tx_offset;
   } bank_req_t;
 
+  // Write pending on a line; the TX part only counts when the reader needs TX
+  function automatic logic pending_on(line_view_t view, line_t line, logic with_tx);
+    return view.valid && (view.line == line) && (view.rp_pending || (with_tx && view.tx_pending));
+  endfunction
+
+  // Cut (not a command) of the line in a cut path view
+  function automatic logic cut_of(line_view_t view, line_t line);
+    return view.valid && (view.line == line) && !view.tx_pending;
+  endfunction
+
   function automatic line_view_t line_view(logic valid, line_t line, logic rp_pending,
-                                           logic tx_pending);
+                                           logic tx_pending, logic rp_soft = 1'b0);
     line_view_t view;
     view.valid = valid;
     view.line = line;
     view.rp_pending = rp_pending;
     view.tx_pending = tx_pending;
+    view.rp_soft = rp_soft;
     return view;
   endfunction
 

@@ -134,6 +134,7 @@ module gv_ctx_cache
   localparam int CUT_LOOKAHEAD = 4;
   localparam int CUT_VIEWS = CUT_DEPTH + CUT_LOOKAHEAD;
   localparam int CUT_STAGES = 1 + CUT_PATH_LAT;
+  localparam int CUT_WRITTEN = 8;
   localparam int MAIN_RP_WRITE = CATCHUP_LAT + 4;
   localparam int MAIN_STAGES = MAIN_RP_WRITE + PACER_LAT;
   localparam int LIGHT_STAGES = 2;
@@ -450,7 +451,12 @@ module gv_ctx_cache
   logic [2:0] victim_wait;
   logic [CUT_LOOKAHEAD-1:0] cut_ok;
   logic [MAIN_WINDOW-1:0] main_ok;
+  logic [MAIN_WINDOW-1:0] main_drop;
+  logic [MAIN_WINDOW-1:0] main_mark;
+  logic [MAIN_WINDOW-1:0] main_window_marked;
   logic [LIGHT_WINDOW-1:0] light_ok;
+
+  key_t cut_first_key_r;
 
   assign query_qpn[SLOT_F] = cam_qpn[SLOT_F];
   assign query_qpn[SLOT_MAIN] = cam_qpn[SLOT_MAIN];
@@ -477,9 +483,11 @@ module gv_ctx_cache
       .i_cut_views        (cut_views),
       .i_cut_queue_lines  (cut_queue_lines),
       .i_cut_pipe_lines   (cut_pipe_lines),
+      .i_cut_first_key    (cut_first_key_r),
       .i_main_views       (main_views),
       .i_main_window_lines(main_window_lines),
       .i_main_window_sweep(main_window_sweep),
+      .i_main_window_marked(main_window_marked),
       .i_main_lines       (main_lines),
       .i_light_views       (light_issue_views),
       .i_light_window_lines(light_line),
@@ -495,6 +503,8 @@ module gv_ctx_cache
       .o_victim_wait      (victim_wait),
       .o_cut_ok           (cut_ok),
       .o_main_ok          (main_ok),
+      .o_main_drop        (main_drop),
+      .o_main_mark        (main_mark),
       .o_light_ok         (light_ok)
   );
 
@@ -545,6 +555,12 @@ module gv_ctx_cache
       .o_scrub_write (scrub_write),
       .o_scrub_closed(scrub_closed)
   );
+
+  // Key of the cut in the first stage of the cut pipe, for the visit marks
+  always_ff @(posedge i_clk) begin
+    cut_first_key_r.seq  <= leave_seq[LEAVE_CUT];
+    cut_first_key_r.rank <= RANK_RX;
+  end
 
   // Lane F front
   logic [CUT_FREE_W-1:0] cut_free;
@@ -628,10 +644,16 @@ module gv_ctx_cache
   rp_ctx_t cut_out_rp;
   alpha_t cut_out_alpha;
   logic [CUT_TAG_W-1:0] cut_out_tag;
+  logic main_rp_wsoft;
+  logic cut_result_valid;
+  line_t cut_result_line;
+  rp_ctx_t cut_result;
+  line_view_t [CUT_WRITTEN-1:0] cut_written;
 
   gv_cut_path #(
-      .CUT_DEPTH(CUT_DEPTH),
-      .LOOKAHEAD(CUT_LOOKAHEAD)
+      .CUT_DEPTH        (CUT_DEPTH),
+      .LOOKAHEAD        (CUT_LOOKAHEAD),
+      .CUT_WRITTEN_VIEWS(CUT_WRITTEN)
   ) u_cut_path (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -663,6 +685,7 @@ module gv_ctx_cache
       .i_main_rp_we      (rp_we[SLOT_MAIN]),
       .i_main_rp_wline   (rp_wline[SLOT_MAIN]),
       .i_main_rp_wdata   (rp_wdata[SLOT_MAIN]),
+      .i_main_rp_wsoft   (main_rp_wsoft),
       .o_tx_we           (tx_we[SLOT_F]),
       .o_tx_wline        (tx_wline[SLOT_F]),
       .o_tx_wdata        (tx_wdata[SLOT_F]),
@@ -685,9 +708,13 @@ module gv_ctx_cache
       .i_tomb_full       (i_tomb_full),
       .o_cmd_rsp_valid   (o_cmd_rsp_valid),
       .o_cmd_rsp         (o_cmd_rsp),
+      .o_result_valid    (cut_result_valid),
+      .o_result_line     (cut_result_line),
+      .o_result          (cut_result),
       .o_cut_views       (cut_views),
       .o_queue_line_views(cut_queue_lines),
       .o_pipe_line_views (cut_pipe_lines),
+      .o_written_views   (cut_written),
       .o_leave_valid     (leave_valid[LEAVE_CUT]),
       .o_leave_seq       (leave_seq[LEAVE_CUT])
   );
@@ -721,8 +748,10 @@ module gv_ctx_cache
 
   // Lane T main slot with gv_catchup and gv_pacer
   gv_main_slot #(
-      .NODE_BITS(NODE_BITS),
-      .WINDOW   (MAIN_WINDOW)
+      .NODE_BITS  (NODE_BITS),
+      .WINDOW     (MAIN_WINDOW),
+      .CUT_WRITTEN(CUT_WRITTEN),
+      .CUT_VIEWS  (CUT_VIEWS)
   ) u_main (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -761,6 +790,9 @@ module gv_ctx_cache
       .o_window_lines(main_window_lines),
       .o_window_sweep(main_window_sweep),
       .i_order_ok(main_ok),
+      .i_drop_rp(main_drop),
+      .i_window_mark(main_mark),
+      .o_window_marked(main_window_marked),
       .o_bank_req(bank_req[SLOT_MAIN]),
       .i_grant(grant[SLOT_MAIN]),
       .o_alt_req(main_alt_req),
@@ -774,6 +806,7 @@ module gv_ctx_cache
       .o_rp_we(rp_we[SLOT_MAIN]),
       .o_rp_wline(rp_wline[SLOT_MAIN]),
       .o_rp_wdata(rp_wdata[SLOT_MAIN]),
+      .o_rp_wsoft(main_rp_wsoft),
       .o_tx_we(tx_we[SLOT_MAIN]),
       .o_tx_wline(tx_wline[SLOT_MAIN]),
       .o_tx_wdata(tx_wdata[SLOT_MAIN]),
@@ -784,6 +817,13 @@ module gv_ctx_cache
       .i_np_last(np_last),
       .i_np_fill_entry(np_fill_entry),
       .o_np_sweep(np_sweep),
+      .i_cut_pipe_lines(cut_pipe_lines),
+      .i_cut_written(cut_written),
+      .i_cut_queue_lines(cut_queue_lines),
+      .i_cut_result_valid(cut_result_valid),
+      .i_cut_result_line(cut_result_line),
+      .i_cut_result(cut_result),
+      .i_fill_write(rp_we[SLOT_LIGHT]),
       .o_ins_valid(o_ins_valid[0]),
       .i_ins_ready(i_ins_ready[0]),
       .o_ins_node(o_ins_node[0]),
@@ -888,6 +928,10 @@ module gv_ctx_cache
       .i_np_last         (np_last),
       .i_np_fill_entry   (np_fill_entry),
       .o_np_fill         (np_fill),
+      .i_cut_write_line  (cut_pipe_lines[CUT_STAGES-1]),
+      .i_cut_result_valid(cut_result_valid),
+      .i_cut_result_line (cut_result_line),
+      .i_cut_result      (cut_result),
       .o_alloc_valid     (o_alloc_valid),
       .o_alloc_tc        (o_alloc_tc),
       .i_alloc_ok        (i_alloc_ok),
@@ -938,23 +982,27 @@ module gv_ctx_cache
 
   // Scoreboard: no slot reads a line while another operation's write to it
   // is still pending (the reader's own stage 1 is the cycle after its read).
-  // A cut may read past the main slot stage one cycle before its RP write,
-  // because the cut path forwards that word, and a chained cut does not use
-  // its read at all.
+  // A cut may read past a soft main slot write, and past the main slot stage
+  // one cycle before its RP write, because the cut path forwards that word. A
+  // chained cut does not use its read at all. Lane T may read in the write
+  // cycle of a cut, whose result it takes (a_take_line).
   function automatic logic pending_write(
       line_t line, logic with_tx, line_view_t [CUT_STAGES-1:0] cut_pipe,
-      line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light, int forwarded);
+      line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light, logic cut_reader);
     logic found;
     found = 1'b0;
     for (int stage = 0; stage < CUT_STAGES; stage++) begin
       if (cut_pipe[stage].valid && (cut_pipe[stage].line == line)
-          && (cut_pipe[stage].rp_pending || (with_tx && cut_pipe[stage].tx_pending))) begin
+          && (cut_pipe[stage].rp_pending || (with_tx && cut_pipe[stage].tx_pending))
+          && (cut_reader || (stage != CUT_STAGES - 1) || cut_pipe[stage].tx_pending)) begin
         found = 1'b1;
       end
     end
     for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
-      if (main[stage].valid && (main[stage].line == line) && (stage != forwarded)
-          && (main[stage].rp_pending || (with_tx && main[stage].tx_pending))) begin
+      if (main[stage].valid && (main[stage].line == line)
+          && (main[stage].rp_pending || (with_tx && main[stage].tx_pending))
+          && !(cut_reader && !with_tx
+               && ((stage == MAIN_RP_WRITE - 1) || main[stage].rp_soft))) begin
         found = 1'b1;
       end
     end
@@ -971,8 +1019,7 @@ module gv_ctx_cache
     a_no_stale_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         rp_re[req] && !((req == SLOT_F) && cut_issue_chain) |-> !pending_write(
-        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines,
-        ((req == SLOT_F) && !tx_re[req]) ? MAIN_RP_WRITE - 1 : 0
+        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines, req == SLOT_F
     ))
     else $error("slot %0d read a line with a write pending", req);
   end

@@ -3,7 +3,9 @@
 // slot and no older write to its line is pending; the victim of a fill must
 // not be held by any operation or parked event. Every event reaches its
 // compare stage in the cycle after its acceptance, so the views from the
-// compare stages on hold every event that can be older.
+// compare stages on hold every event that can be older. Cuts pass sweeper
+// visits and soft RP writes, and a visit that a cut passed drops its own RP
+// write.
 module gv_ctx_hazard
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -28,11 +30,13 @@ module gv_ctx_hazard
     input cut_view_t   [    CUT_VIEWS-1:0] i_cut_views,
     input line_view_t  [    CUT_VIEWS-1:0] i_cut_queue_lines,
     input line_view_t  [   CUT_STAGES-1:0] i_cut_pipe_lines,
+    input key_t                            i_cut_first_key,
 
-    // Lane T main slot: compare stage and a two-entry issue window
+    // Lane T main slot: compare stage and issue window
     input order_view_t [MAIN_WINDOW:0] i_main_views,
     input line_t [MAIN_WINDOW-1:0] i_main_window_lines,
     input logic [MAIN_WINDOW-1:0] i_main_window_sweep,
+    input logic [MAIN_WINDOW-1:0] i_main_window_marked,
     input line_view_t [MAIN_STAGES:0] i_main_lines,
 
     // Lane T light slot: compare stage and issue window
@@ -55,6 +59,8 @@ module gv_ctx_hazard
 
     output logic [CUT_LOOKAHEAD-1:0] o_cut_ok,
     output logic [  MAIN_WINDOW-1:0] o_main_ok,
+    output logic [  MAIN_WINDOW-1:0] o_main_drop,
+    output logic [  MAIN_WINDOW-1:0] o_main_mark,
     output logic [ LIGHT_WINDOW-1:0] o_light_ok
 );
 
@@ -62,10 +68,7 @@ module gv_ctx_hazard
     return self.valid && other.valid && (other.qpn == self.qpn) && key_older(other.key, self.key);
   endfunction
 
-  // Write pending on a line; the TX part only counts when the reader needs TX
-  function automatic logic pending_on(line_view_t view, line_t line, logic with_tx);
-    return view.valid && (view.line == line) && (view.rp_pending || (with_tx && view.tx_pending));
-  endfunction
+  localparam int CUT_WRITE = CUT_STAGES - 1;
 
   // Cut path: older lane T events of the QP first, then wait for the line
   always_comb begin
@@ -77,8 +80,14 @@ module gv_ctx_hazard
       line = i_cut_head_lines[slot];
       cmd = i_cut_head_cmd[slot];
       o_cut_ok[slot] = head.valid;
+
+      // A visit only catches the word up, so a cut goes ahead of it; a
+      // command still waits, since it writes TX as well
       for (int view = 0; view <= MAIN_WINDOW; view++) begin
-        if (older_same_qp(i_main_views[view], head)) o_cut_ok[slot] = 1'b0;
+        if (older_same_qp(i_main_views[view], head)
+            && (cmd || (i_main_views[view].key.rank != RANK_SWEEP))) begin
+          o_cut_ok[slot] = 1'b0;
+        end
       end
       for (int view = 0; view <= LIGHT_WINDOW; view++) begin
         if (older_same_qp(i_light_views[view], head)) o_cut_ok[slot] = 1'b0;
@@ -90,9 +99,11 @@ module gv_ctx_hazard
         end
       end
       // The cut path takes the RP word of the main slot stage that writes in
-      // the next cycle from its write port, so a cut need not wait for it
+      // the next cycle from its write port, so a cut need not wait for it. A
+      // soft write gives the cut the same result whether it lands first or not.
       for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
-        if (pending_on(i_main_lines[stage], line, cmd) && (cmd || (stage != MAIN_FORWARD))) begin
+        if (pending_on(i_main_lines[stage], line, cmd)
+            && (cmd || ((stage != MAIN_FORWARD) && !i_main_lines[stage].rp_soft))) begin
           o_cut_ok[slot] = 1'b0;
         end
       end
@@ -102,8 +113,10 @@ module gv_ctx_hazard
 
       // The bank scheduler refuses a cut whose write meets a main slot write
       // booked for the same cycle and bank. Such an entry waits a cycle, so
-      // that another one can take the port.
+      // that another one can take the port. A visit that dropped its RP write
+      // at issue booked none.
       if (i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].valid
+          && i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].rp_pending
           && (i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].line.way == line.way)) begin
         o_cut_ok[slot] = 1'b0;
       end
@@ -133,25 +146,29 @@ module gv_ctx_hazard
   end
 
   // Lane T issue: shared part for both slots. The lane F views leave out CE
-  // marks, which only a sweep has to wait for.
+  // marks, which only a sweep has to wait for. An operation may issue in the
+  // write cycle of a cut of its line and take the cut's result instead of its
+  // read. A visit that a younger cut passed skips RP, so it waits for commands
+  // only.
   function automatic logic lane_t_clear(
-      order_view_t self, line_t line, order_view_t [2:0] f_views, cut_view_t [CUT_VIEWS-1:0] cuts,
-      line_view_t [CUT_STAGES-1:0] cut_pipe, line_view_t [MAIN_STAGES:0] main_lines,
-      line_view_t [LIGHT_STAGES:0] light_lines);
+      order_view_t self, line_t line, logic skip_rp, order_view_t [2:0] f_views,
+      cut_view_t [CUT_VIEWS-1:0] cuts, line_view_t [CUT_STAGES-1:0] cut_pipe,
+      line_view_t [MAIN_STAGES:0] main_lines, line_view_t [LIGHT_STAGES:0] light_lines);
     logic clear;
     clear = self.valid;
     for (int view = 0; view < 3; view++) begin
       if (older_same_qp(f_views[view], self)) clear = 1'b0;
     end
     for (int slot = 0; slot < CUT_VIEWS; slot++) begin
-      if (cuts[slot].valid && (cuts[slot].line == line) && key_older(
-              cuts[slot].key, self.key
-          )) begin
+      if (cuts[slot].valid && (cuts[slot].line == line) && key_older(cuts[slot].key, self.key)) begin
         clear = 1'b0;
       end
     end
     for (int stage = 0; stage < CUT_STAGES; stage++) begin
-      if (pending_on(cut_pipe[stage], line, 1'b1)) clear = 1'b0;
+      if (pending_on(cut_pipe[stage], line, 1'b1)
+          && (cut_pipe[stage].tx_pending || (!skip_rp && (stage != CUT_WRITE)))) begin
+        clear = 1'b0;
+      end
     end
     for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
       if (pending_on(main_lines[stage], line, 1'b1)) clear = 1'b0;
@@ -167,6 +184,7 @@ module gv_ctx_hazard
       o_main_ok[entry] = lane_t_clear(
         i_main_views[entry+1],
         i_main_window_lines[entry],
+        o_main_drop[entry],
         i_f_issue_views,
         i_cut_views,
         i_cut_pipe_lines,
@@ -188,6 +206,7 @@ module gv_ctx_hazard
       o_light_ok[entry] = lane_t_clear(
         i_light_views[entry+1],
         i_light_window_lines[entry],
+        1'b0,
         i_f_issue_views,
         i_cut_views,
         i_cut_pipe_lines,
@@ -200,7 +219,20 @@ module gv_ctx_hazard
     end
   end
 
-  // Victim in use
+  // A cut that issues while an older visit of its line waits in the window
+  // marks the visit's entry. The cut's word carries a t_ref after the visit's
+  // stamp, which the visit's catch-up would take for a wrap, and it holds
+  // every change the visit would make, so the visit neither reads nor writes
+  // RP. No doorbell can lie between the two, since the cut would wait for its
+  // issue and the doorbell for the visit's.
+  always_comb begin
+    for (int entry = 0; entry < MAIN_WINDOW; entry++) begin
+      o_main_mark[entry] = cut_of(i_cut_pipe_lines[0], i_main_window_lines[entry])
+          && key_older(i_main_views[entry+1].key, i_cut_first_key);
+      o_main_drop[entry] = i_main_window_sweep[entry] && i_main_window_marked[entry];
+    end
+  end
+
   // Victim held by an operation past its lookup; a compare-stage event or a
   // parked one also refuses the victim before its read
   always_comb begin

@@ -5,7 +5,9 @@
 // pacer, late TX write, and the wheel re-insert or free at the end. The
 // window offers its oldest ready entry to the bank scheduler and, as an
 // alternate, the oldest ready entry on another bank, so a cut on one bank
-// does not cost the slot its cycle.
+// does not cost the slot its cycle. Visits and completions without a byte
+// firing write RP softly: a younger cut may pass the write, and the write is
+// dropped when that cut lands first.
 module gv_lane_t
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -17,7 +19,10 @@ module gv_lane_t
     localparam int INSERT_WAIT_MAX = 256,
     parameter int WINDOW = 4,
     localparam int STAGE_TAG_W = 1 + $bits(line_t),
-    localparam int PICK_W = $clog2(WINDOW)
+    localparam int PICK_W = $clog2(WINDOW),
+    localparam int CUT_STAGES = 1 + CUT_PATH_LAT,
+    parameter int CUT_WRITTEN = 8,
+    parameter int CUT_VIEWS = 20
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -65,6 +70,9 @@ module gv_lane_t
     output line_t       [WINDOW-1:0] o_window_lines,
     output logic        [WINDOW-1:0] o_window_sweep,
     input  logic        [WINDOW-1:0] i_order_ok,
+    input  logic        [WINDOW-1:0] i_drop_rp,
+    input  logic        [WINDOW-1:0] i_window_mark,
+    output logic        [WINDOW-1:0] o_window_marked,
     output bank_req_t                o_bank_req,
     input  logic                     i_grant,
     output bank_req_t                o_alt_req,
@@ -80,6 +88,7 @@ module gv_lane_t
     output logic        o_rp_we,
     output line_t       o_rp_wline,
     output rp_ctx_t     o_rp_wdata,
+    output logic        o_rp_wsoft,
     output logic        o_tx_we,
     output line_t       o_tx_wline,
     output tx_ctx_t     o_tx_wdata,
@@ -90,6 +99,15 @@ module gv_lane_t
     input  np_write_t   i_np_last,
     input  np_write_t   i_np_fill_entry,
     output np_write_t   o_np_sweep,
+
+    // Cut path and fill writes
+    input line_view_t [ CUT_STAGES-1:0] i_cut_pipe_lines,
+    input line_view_t [CUT_WRITTEN-1:0] i_cut_written,
+    input line_view_t [  CUT_VIEWS-1:0] i_cut_queue_lines,
+    input logic                         i_cut_result_valid,
+    input line_t                        i_cut_result_line,
+    input rp_ctx_t                      i_cut_result,
+    input logic                         i_fill_write,
 
     // gv_catchup
     output logic                      o_catch_valid,
@@ -149,9 +167,15 @@ module gv_lane_t
     line_t line;
   } front_t;
 
+  // An operation that booked its RP write (booked) may still drop it, and a
+  // soft one may be passed by a younger cut
   typedef struct packed {
     logic    sweep;
     logic    live;
+    logic    booked;
+    logic    drop;
+    logic    rp_soft;
+    logic    take;
     line_t   line;
     tev_t    ev;
     tx_ctx_t tx;
@@ -161,6 +185,7 @@ module gv_lane_t
   localparam int INSERT_W = $bits(node_t) + NODE_BITS;
   localparam int INSERT_COUNT_W = $clog2(INSERT_DEPTH + 1);
   localparam int CATCH_STAGE = 1 + CATCHUP_LAT;
+  localparam int CUT_WRITE = CUT_STAGES - 1;
 
   front_t compare_r;
   front_t incoming;
@@ -316,6 +341,9 @@ module gv_lane_t
   logic alt_sweep;
   tev_t issue_ev;
   line_t issue_line;
+  logic pick_drop;
+  logic alt_drop;
+  logic issue_drop;
 
   // We take a completion only while fewer than QUEUE_LIMIT operations wait
   // in the window and the insert queue. Its node must be granted within 40
@@ -348,40 +376,48 @@ module gv_lane_t
       .o_sweep     (o_window_sweep),
       .i_ready     (entry_ready),
       .i_prefer    ('1),
+      .i_flag      (i_drop_rp),
+      .i_mark      (i_window_mark),
+      .o_marked    (o_window_marked),
       .o_pick_valid(pick_valid),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
+      .o_pick_flag (pick_drop),
       .o_alt_valid (alt_valid),
       .o_alt_line  (alt_line),
       .o_alt_sweep (alt_sweep),
+      .o_alt_flag  (alt_drop),
       .i_take_pick (i_grant),
       .i_take_alt  (i_alt_grant),
       .o_issue_ev  (issue_ev),
-      .o_issue_line(issue_line)
+      .o_issue_line(issue_line),
+      .o_issue_flag(issue_drop)
   );
 
   always_comb begin
     o_bank_req = '0;
     o_bank_req.valid = pick_valid;
     o_bank_req.bank = pick_line.way;
-    o_bank_req.rp_read = 1'b1;
+    o_bank_req.rp_read = !pick_drop;
     o_bank_req.tx_read = 1'b1;
     o_bank_req.np2_read = (pick_ev.kind == TEV_SWEEP);
-    o_bank_req.rp_write = 1'b1;
+    o_bank_req.rp_write = !pick_drop;
     o_bank_req.rp_offset = OFFSET_W'(RP_WRITE);
     o_bank_req.tx_write = 1'b1;
     o_bank_req.tx_offset = OFFSET_W'(TX_WRITE);
     o_alt_req = o_bank_req;
     o_alt_req.valid = alt_valid;
     o_alt_req.bank = alt_line.way;
+    o_alt_req.rp_read = !alt_drop;
     o_alt_req.np2_read = alt_sweep;
+    o_alt_req.rp_write = !alt_drop;
   end
 
   // The scheduler grants only valid requests, and the alternate only when it
   // refuses the oldest entry. The valids stay out of issue, which feeds the
   // compare stage and the port.
   assign issue = i_grant || i_alt_grant;
-  assign o_rp_re = issue;
+  assign o_rp_re = issue && !issue_drop;
   assign o_rp_rline = issue_line;
   assign o_tx_re = issue;
   assign o_tx_rline = issue_line;
@@ -400,9 +436,52 @@ module gv_lane_t
     compare_r <= incoming;
   end
 
+  // Soft from the issue. A completion that takes a cut's result, or reads a
+  // word that a cut wrote in the last few cycles, starts from byte_count 0, so
+  // it fires no byte stage when its bytes stay below BYTE_THRESH. Nothing but
+  // a fill can write the line between that cut and the read, because the
+  // completion waited for the TX writes of the main slot, which come seven
+  // cycles after its RP writes.
+  logic [CUT_WRITTEN-1:0] fill_seen_r;
+  logic issue_take;
+  logic written_cut;
+  logic written_cmd;
+  logic issue_soft;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_seen_r <= '0;
+    end else begin
+      fill_seen_r <= {fill_seen_r[CUT_WRITTEN-2:0], i_fill_write};
+    end
+  end
+
+  always_comb begin
+    written_cut = 1'b0;
+    written_cmd = 1'b0;
+    for (int age = 0; age < CUT_WRITTEN; age++) begin
+      if (cut_of(i_cut_written[age], issue_line)) written_cut = 1'b1;
+      if (i_cut_written[age].valid && (i_cut_written[age].line == issue_line)
+          && i_cut_written[age].tx_pending) begin
+        written_cmd = 1'b1;
+      end
+    end
+    issue_take = !issue_drop && cut_of(i_cut_pipe_lines[CUT_WRITE], issue_line);
+    issue_soft = (issue_ev.kind == TEV_SWEEP)
+        || ((issue_ev.bytes < i_cfg.byte_thresh)
+            && (issue_take || (written_cut && !written_cmd && (fill_seen_r == '0))));
+  end
+
   // Fixed-latency stages
   stage_t first;
   logic   stray;
+  rp_ctx_t rp_word;
+  logic    word_soft;
+
+  // A taken result replaces the read, which missed the cut's write
+  assign rp_word = stage_r[1].take ? i_cut_result : i_rp_rdata;
+  assign word_soft = ({1'b0, rp_word.byte_count} + {1'b0, stage_r[1].ev.bytes})
+      < {1'b0, i_cfg.byte_thresh};
 
   assign stray = (i_tx_rdata.state != QP_BUSY && i_tx_rdata.state != QP_BUSY_DB)
       || (i_tx_rdata.incarnation != stage_r[1].ev.incarnation);
@@ -410,6 +489,8 @@ module gv_lane_t
   always_comb begin
     first = stage_r[1];
     first.tx = i_tx_rdata;
+    first.rp_soft = stage_r[1].rp_soft || word_soft;
+    first.drop = stage_r[1].drop || cut_of(i_cut_pipe_lines[0], stage_r[1].line);
     first.live = 1'b0;
     if (stage_r[1].sweep) begin
       first.live = (i_tx_rdata.state != QP_INVALID);
@@ -435,20 +516,29 @@ module gv_lane_t
   assign floor_distance = floor_stamp - stage_r[2].tx.t_next;
   assign floor_raise = (floor_distance != '0) && !floor_distance[31];
 
+  // A cut that issues in the cycle of the operation or the one after writes
+  // first, so the operation drops its RP write. Such a cut is in the first
+  // pipe stage one or two cycles later. Only a visit can see one in its own
+  // issue cycle, since a cut waits for the issue of any other older operation.
   always_ff @(posedge i_clk) begin
     stage_r[1].sweep <= (issue_ev.kind == TEV_SWEEP);
     stage_r[1].live <= 1'b0;
+    stage_r[1].booked <= !issue_drop;
+    stage_r[1].drop <= issue_drop;
+    stage_r[1].rp_soft <= issue_soft;
+    stage_r[1].take <= issue_take;
     stage_r[1].line <= issue_line;
     stage_r[1].ev <= issue_ev;
     stage_r[1].tx <= '0;
     stage_r[2] <= first;
     for (int stage = 3; stage <= TX_WRITE; stage++) stage_r[stage] <= stage_r[stage-1];
     if (stage_r[2].sweep && floor_raise) stage_r[3].tx.t_next <= floor_stamp;
+    if (cut_of(i_cut_pipe_lines[0], stage_r[2].line)) stage_r[3].drop <= 1'b1;
   end
 
   // Catch-up
   assign o_catch_valid = stage_valid_r[1];
-  assign o_catch_rp = i_rp_rdata;
+  assign o_catch_rp = rp_word;
   assign o_catch_now = stage_r[1].ev.stamp.tick;
   assign o_catch_tag = {stage_r[1].sweep, stage_r[1].line};
 
@@ -505,9 +595,10 @@ module gv_lane_t
 
   assign rp_stage = stage_r[RP_WRITE];
   assign rp_valid = stage_valid_r[RP_WRITE];
-  assign o_rp_we = rp_valid && rp_stage.live;
+  assign o_rp_we = rp_valid && rp_stage.live && !rp_stage.drop;
   assign o_rp_wline = rp_stage.line;
   assign o_rp_wdata = step3_r;
+  assign o_rp_wsoft = rp_stage.rp_soft;
 
   assign o_pace_valid = rp_valid;
   assign o_pace_rc = step3_r.rc;
@@ -623,14 +714,18 @@ module gv_lane_t
     o_issue_views[WINDOW:1] = o_window_views;
     o_line_views[0] = line_view(1'b0, o_window_lines[0], 1'b0, 1'b0);
     for (int stage = 1; stage <= TX_WRITE; stage++) begin
-      o_line_views[stage] =
-          line_view(stage_valid_r[stage], stage_r[stage].line, stage <= RP_WRITE, 1'b1);
+      o_line_views[stage] = line_view(stage_valid_r[stage], stage_r[stage].line,
+                                      (stage <= RP_WRITE) && stage_r[stage].booked, 1'b1,
+                                      stage_r[stage].rp_soft);
     end
   end
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, compare_r.valid, compare_r.line, pick_line.set, pick_ev,
-                           alt_line.set, window_valid[WINDOW-2:0]};
+                           alt_line.set, window_valid[WINDOW-2:0], rp_stage.take, last.booked, last.drop, last.rp_soft, last.take,
+                           i_cut_queue_lines,
+                           i_cut_pipe_lines, i_cut_written, i_cut_result_valid,
+                           i_cut_result_line};
 
 `ifndef SYNTHESIS
   a_grants_requested :
@@ -728,6 +823,86 @@ module gv_lane_t
       i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(
       i_cpl_qpn
   ));
+
+  // Only a visit skips RP at its issue
+  a_drop_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && issue_drop |-> issue_ev.kind == TEV_SWEEP);
+
+  // A taken result is the cut's write of the operation's line in its issue
+  // cycle, and an operation that read RP in such a cycle must take it
+  a_take_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[1] && stage_r[1].take |->
+      i_cut_result_valid && (i_cut_result_line == stage_r[1].line))
+  else $error("lane T took the result of another line");
+
+  a_no_missed_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[1] && stage_r[1].booked && !stage_r[1].take |->
+      !(i_cut_result_valid && (i_cut_result_line == stage_r[1].line)))
+  else $error("lane T read missed a cut's write of line %0h", stage_r[1].line);
+
+  // Cut writes of the operation's line after its read (p = 0 to the stage
+  // before, apart from a taken result)
+  logic [RP_WRITE:1] cut_wrote_r;
+
+  always_ff @(posedge i_clk) begin
+    cut_wrote_r[1] <= !issue_take && cut_of(i_cut_pipe_lines[CUT_WRITE], issue_line);
+    for (int stage = 2; stage <= RP_WRITE; stage++) begin
+      cut_wrote_r[stage] <= cut_wrote_r[stage-1]
+          || cut_of(i_cut_pipe_lines[CUT_WRITE], stage_r[stage-1].line);
+    end
+  end
+
+  logic cut_ahead;
+
+  always_comb begin
+    cut_ahead = 1'b0;
+    for (int stage = 0; stage < CUT_STAGES; stage++) begin
+      if (cut_of(i_cut_pipe_lines[stage], rp_stage.line)) cut_ahead = 1'b1;
+    end
+    for (int slot = 0; slot < CUT_VIEWS; slot++) begin
+      if (cut_of(i_cut_queue_lines[slot], rp_stage.line)) cut_ahead = 1'b1;
+    end
+  end
+
+  // A write that lands after a younger cut's would lose the cut
+  a_no_lost_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rp_we |-> !cut_wrote_r[RP_WRITE])
+  else $error("main slot RP write of line %0h over a cut written after its read", o_rp_wline);
+
+  // A write dropped after the issue is made up for by a cut that wrote the
+  // line after the read or will write it
+  a_drop_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rp_valid && rp_stage.live && rp_stage.booked && rp_stage.drop |->
+      cut_wrote_r[RP_WRITE] || cut_ahead)
+  else $error("main slot dropped the RP write of line %0h with no cut behind it", rp_stage.line);
+
+  a_drop_soft :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rp_valid && rp_stage.drop |-> rp_stage.rp_soft);
+
+  // A soft completion applies no byte firing: the byte step adds its bytes
+  // to the count it found after the catch-up, and the sum stays below the
+  // threshold
+  logic [RP_WRITE:CATCH_STAGE+1][BYTES_W:0] count_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    count_sum_r[CATCH_STAGE+1] <= {1'b0, i_catch_rp.byte_count}
+        + {1'b0, stage_r[CATCH_STAGE].ev.bytes};
+    for (int stage = CATCH_STAGE + 2; stage <= RP_WRITE; stage++) begin
+      count_sum_r[stage] <= count_sum_r[stage-1];
+    end
+  end
+
+  a_soft_no_firing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rp_valid && !rp_stage.sweep && rp_stage.rp_soft |->
+      (count_sum_r[RP_WRITE] < {1'b0, i_cfg.byte_thresh})
+      && ({1'b0, step3_r.byte_count} == count_sum_r[RP_WRITE]))
+  else $error("soft completion of line %0h applied a byte firing", rp_stage.line);
 `endif
 
 endmodule

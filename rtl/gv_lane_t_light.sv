@@ -3,7 +3,8 @@
 // whose line is free issues, so a doorbell that waits for a write to its line
 // does not hold the ones behind it. A doorbell reads TX and rc, takes a
 // scheduler node for an IDLE QP and writes the new state two cycles after its
-// issue. A fill waits for an empty window, picks a victim way that no
+// issue, or takes rc from the result of a cut of its line written in its issue
+// cycle. A fill waits for an empty window, picks a victim way that no
 // operation, parked event or pending list holds, reads the victim a cycle
 // before it changes the tag, and hands the victim to the miss unit in the
 // cycle of the fill handshake.
@@ -104,6 +105,12 @@ module gv_lane_t_light
     input  np_write_t   i_np_last,
     input  np_write_t   i_np_fill_entry,
     output np_write_t   o_np_fill,
+
+    // Cut path write of this cycle and its result in the next
+    input line_view_t i_cut_write_line,
+    input logic       i_cut_result_valid,
+    input line_t      i_cut_result_line,
+    input rp_ctx_t    i_cut_result,
 
     // Wheel and doorbell return
     output logic                  o_alloc_valid,
@@ -321,6 +328,10 @@ module gv_lane_t_light
   logic alt_sweep;
   tev_t issue_ev;
   line_t issue_line;
+  logic pick_flag;
+  logic alt_flag;
+  logic issue_flag;
+  logic [WINDOW-1:0] window_marked;
 
   // The main slot most likely reads the bank of its oldest entry in this
   // cycle, so doorbells on other banks go first. Once refused, a doorbell
@@ -352,16 +363,22 @@ module gv_lane_t_light
       .o_sweep     (window_sweep),
       .i_ready     (entry_ready),
       .i_prefer    (prefer),
+      .i_flag      ('0),
+      .i_mark      ('0),
+      .o_marked    (window_marked),
       .o_pick_valid(pick_valid),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
+      .o_pick_flag (pick_flag),
       .o_alt_valid (alt_valid),
       .o_alt_line  (alt_line),
       .o_alt_sweep (alt_sweep),
+      .o_alt_flag  (alt_flag),
       .i_take_pick (db_issue),
       .i_take_alt  (1'b0),
       .o_issue_ev  (issue_ev),
-      .o_issue_line(issue_line)
+      .o_issue_line(issue_line),
+      .o_issue_flag(issue_flag)
   );
 
   always_comb begin
@@ -508,6 +525,22 @@ module gv_lane_t_light
     o_np_fill.entry.line.hold = hold_from_rp(fill_ctx_r.rp);
   end
 
+  // A doorbell issued in the write cycle of a cut of its line reads the word
+  // before it lands, so it takes rc from the cut's result
+  logic db_take_r;
+  rp_ctx_t db_rp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      db_take_r <= 1'b0;
+    end else begin
+      db_take_r <= db_issue && i_cut_write_line.valid && (i_cut_write_line.line == pick_line)
+          && !i_cut_write_line.tx_pending;
+    end
+  end
+
+  assign db_rp = db_take_r ? i_cut_result : i_rp_rdata;
+
   // Doorbell stages after the issue. The fill commit shares the slot's TX
   // write port, which it never needs in a cycle with a doorbell write.
   logic db_tx_we;
@@ -526,7 +559,7 @@ module gv_lane_t_light
       .i_ev          (pick_ev),
       .i_line        (pick_line),
       .i_tx_rdata    (i_tx_rdata),
-      .i_rp_rdata    (i_rp_rdata),
+      .i_rp_rdata    (db_rp),
       .o_room        (db_room),
       .o_stage_valid (db_valid),
       .o_stage_line  (db_line),
@@ -591,7 +624,9 @@ module gv_lane_t_light
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, victim_np.gen, window_sweep,
-                           alt_valid, alt_line, alt_sweep, issue_ev, issue_line};
+                           alt_valid, alt_line, alt_sweep, alt_flag, issue_ev, issue_line,
+                           issue_flag, pick_flag, window_marked, i_cut_write_line, i_cut_result_valid,
+                           i_cut_result_line};
 
 `ifndef SYNTHESIS
   a_replay_hits :
@@ -651,6 +686,17 @@ module gv_lane_t_light
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_db_valid, i_fill_valid, i_rpl_valid}
   ));
+
+  // A doorbell that read RP in a cut's write cycle of its line takes the result
+  a_take_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      db_valid[1] && db_take_r |-> i_cut_result_valid && (i_cut_result_line == db_line[1]))
+  else $error("doorbell took the result of another line");
+
+  a_no_missed_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      db_valid[1] && !db_take_r |-> !(i_cut_result_valid && (i_cut_result_line == db_line[1])))
+  else $error("doorbell read missed a cut's write of line %0h", db_line[1]);
 `endif
 
 endmodule

@@ -6,6 +6,9 @@ module gv_main_slot
 #(
     parameter int NODE_BITS = 12,
     parameter int WINDOW = 4,
+    parameter int CUT_WRITTEN = 8,
+    parameter int CUT_VIEWS = 20,
+    localparam int CUT_STAGES = 1 + CUT_PATH_LAT,
     localparam int RP_WRITE = CATCHUP_LAT + 4,
     localparam int TX_WRITE = RP_WRITE + PACER_LAT,
     localparam int MAIN_TAG_W = 1 + $bits(line_t)
@@ -56,6 +59,9 @@ module gv_main_slot
     output line_t       [WINDOW-1:0] o_window_lines,
     output logic        [WINDOW-1:0] o_window_sweep,
     input  logic        [WINDOW-1:0] i_order_ok,
+    input  logic        [WINDOW-1:0] i_drop_rp,
+    input  logic        [WINDOW-1:0] i_window_mark,
+    output logic        [WINDOW-1:0] o_window_marked,
     output bank_req_t                o_bank_req,
     input  logic                     i_grant,
     output bank_req_t                o_alt_req,
@@ -71,6 +77,7 @@ module gv_main_slot
     output logic        o_rp_we,
     output line_t       o_rp_wline,
     output rp_ctx_t     o_rp_wdata,
+    output logic        o_rp_wsoft,
     output logic        o_tx_we,
     output line_t       o_tx_wline,
     output tx_ctx_t     o_tx_wdata,
@@ -81,6 +88,15 @@ module gv_main_slot
     input  np_write_t   i_np_last,
     input  np_write_t   i_np_fill_entry,
     output np_write_t   o_np_sweep,
+
+    // Cut path and fill writes
+    input line_view_t [ CUT_STAGES-1:0] i_cut_pipe_lines,
+    input line_view_t [CUT_WRITTEN-1:0] i_cut_written,
+    input line_view_t [  CUT_VIEWS-1:0] i_cut_queue_lines,
+    input logic                         i_cut_result_valid,
+    input line_t                        i_cut_result_line,
+    input rp_ctx_t                      i_cut_result,
+    input logic                         i_fill_write,
 
     // Wheel
     output logic                   o_ins_valid,
@@ -130,8 +146,10 @@ module gv_main_slot
   logic [MAIN_TAG_W-1:0] pace_out_tag;
 
   gv_lane_t #(
-      .NODE_BITS(NODE_BITS),
-      .WINDOW   (WINDOW)
+      .NODE_BITS  (NODE_BITS),
+      .WINDOW     (WINDOW),
+      .CUT_WRITTEN(CUT_WRITTEN),
+      .CUT_VIEWS  (CUT_VIEWS)
   ) u_lane_t (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -170,6 +188,9 @@ module gv_main_slot
       .o_window_lines(o_window_lines),
       .o_window_sweep(o_window_sweep),
       .i_order_ok(i_order_ok),
+      .i_drop_rp(i_drop_rp),
+      .i_window_mark(i_window_mark),
+      .o_window_marked(o_window_marked),
       .o_bank_req(o_bank_req),
       .i_grant(i_grant),
       .o_alt_req(o_alt_req),
@@ -183,6 +204,7 @@ module gv_main_slot
       .o_rp_we(o_rp_we),
       .o_rp_wline(o_rp_wline),
       .o_rp_wdata(o_rp_wdata),
+      .o_rp_wsoft(o_rp_wsoft),
       .o_tx_we(o_tx_we),
       .o_tx_wline(o_tx_wline),
       .o_tx_wdata(o_tx_wdata),
@@ -193,6 +215,13 @@ module gv_main_slot
       .i_np_last(i_np_last),
       .i_np_fill_entry(i_np_fill_entry),
       .o_np_sweep(o_np_sweep),
+      .i_cut_pipe_lines(i_cut_pipe_lines),
+      .i_cut_written(i_cut_written),
+      .i_cut_queue_lines(i_cut_queue_lines),
+      .i_cut_result_valid(i_cut_result_valid),
+      .i_cut_result_line(i_cut_result_line),
+      .i_cut_result(i_cut_result),
+      .i_fill_write(i_fill_write),
       .o_catch_valid(catch_valid),
       .o_catch_rp(catch_rp),
       .o_catch_now(catch_now),

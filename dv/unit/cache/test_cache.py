@@ -1013,7 +1013,8 @@ async def test_command_passes_waiting_cut(dut):
         node = tb.node_of_tag[tag]
         waiting = node["qpn"]
         tb.granted.add(tag)
-        tb.cpl_queue.append((waiting, tag, node["incarnation"], node["tc"], 64, 1))
+        # The completion fires a byte stage, so the cut behind it waits for its RP write
+        tb.cpl_queue.append((waiting, tag, node["incarnation"], node["tc"], 3000, 1))
         await tb.cycles(tb.rng.randrange(0, 3))
         tb.rx_queue.append((FEV_CNP, waiting))
         await tb.cycles(tb.rng.randrange(0, 3))
