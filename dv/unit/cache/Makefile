@@ -10,13 +10,13 @@ all:
 else
 
 COCOTB_TOPLEVEL := tb_cache
-COCOTB_TEST_MODULES := test_cache
+COCOTB_TEST_MODULES := test_cache,test_cut_pass
 GV_BUILD := $(VARIANT)
 RTL_FILELIST ?= $(CURDIR)/cache.f
 TB_SOURCES := $(CURDIR)/tb_cache.sv
 ifeq ($(VARIANT),small)
   COMPILE_ARGS += -GBUILD=0
-  COCOTB_TEST_FILTER ?= 'test_cache\.test_(?!cnp_latency_busy)'
+  COCOTB_TEST_FILTER ?= 'test_cache\.test_(?!cnp_latency_busy)|test_cut_pass\.'
 else
   COMPILE_ARGS += -GBUILD=1
   COCOTB_TEST_FILTER ?= 'test_(create_read|misses_and_evictions|set_thrash|destroy_busy|np_bank_flood)'
