@@ -113,8 +113,7 @@ module gv_ctx_hazard
 
       // The bank scheduler refuses a cut whose write meets a main slot write
       // booked for the same cycle and bank. Such an entry waits a cycle, so
-      // that another one can take the port. A visit that dropped its RP write
-      // at issue booked none.
+      // that another one can take the port. A marked visit books no RP write.
       if (i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].valid
           && i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].rp_pending
           && (i_main_lines[MAIN_FORWARD + 1 - CUT_STAGES].line.way == line.way)) begin
@@ -148,8 +147,8 @@ module gv_ctx_hazard
   // Lane T issue: shared part for both slots. The lane F views leave out CE
   // marks, which only a sweep has to wait for. An operation may issue in the
   // write cycle of a cut of its line and take the cut's result instead of its
-  // read. A visit that a younger cut passed skips RP, so it waits for commands
-  // only.
+  // read. A visit that a younger cut passed skips RP, so in the cut path it
+  // waits for commands only.
   function automatic logic lane_t_clear(
       order_view_t self, line_t line, logic skip_rp, order_view_t [2:0] f_views,
       cut_view_t [CUT_VIEWS-1:0] cuts, line_view_t [CUT_STAGES-1:0] cut_pipe,

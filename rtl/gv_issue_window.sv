@@ -4,7 +4,7 @@
 // ready entry among those the slot prefers goes ahead of the others. With
 // ALTERNATE set, the oldest ready entry on another bank is offered as well,
 // so that a refused bank does not cost the slot its cycle. Each entry may carry
-// a flag from outside (i_flag), which goes along with whichever entry is offered,
+// flags from outside (i_flag), which go along with whichever entry is offered,
 // and a mark that stays set from the cycle i_mark sets it until the entry issues.
 module gv_issue_window
   import gv_pkg::*;
@@ -13,6 +13,7 @@ module gv_issue_window
     parameter  int WINDOW    = 4,
     parameter  bit ALTERNATE = 1'b1,
     parameter  bit PREFER    = 1'b0,
+    parameter  int FLAG_W    = 1,
     localparam int PICK_W    = (WINDOW > 1) ? $clog2(WINDOW) : 1
 ) (
     input logic i_clk,
@@ -28,10 +29,11 @@ module gv_issue_window
     output logic        [  PICK_W:0] o_count,
     output order_view_t [WINDOW-1:0] o_views,
     output line_t       [WINDOW-1:0] o_lines,
+    output tev_t        [WINDOW-1:0] o_events,
     output logic        [WINDOW-1:0] o_sweep,
     input  logic        [WINDOW-1:0] i_ready,
     input  logic        [WINDOW-1:0] i_prefer,
-    input  logic        [WINDOW-1:0] i_flag,
+    input  logic        [WINDOW-1:0][FLAG_W-1:0] i_flag,
     input  logic        [WINDOW-1:0] i_mark,
     output logic        [WINDOW-1:0] o_marked,
 
@@ -39,16 +41,16 @@ module gv_issue_window
     output logic  o_pick_valid,
     output line_t o_pick_line,
     output tev_t  o_pick_ev,
-    output logic  o_pick_flag,
+    output logic  [FLAG_W-1:0] o_pick_flag,
     output logic  o_alt_valid,
     output line_t o_alt_line,
     output logic  o_alt_sweep,
-    output logic  o_alt_flag,
+    output logic  [FLAG_W-1:0] o_alt_flag,
     input  logic  i_take_pick,
     input  logic  i_take_alt,
     output tev_t  o_issue_ev,
     output line_t o_issue_line,
-    output logic  o_issue_flag
+    output logic  [FLAG_W-1:0] o_issue_flag
 );
 
   typedef struct packed {
@@ -75,6 +77,7 @@ module gv_issue_window
       o_views[entry].qpn = window_r[entry].ev.qpn;
       o_views[entry].key = tev_key(window_r[entry].ev.kind, window_r[entry].ev.seq);
       o_lines[entry] = window_r[entry].line;
+      o_events[entry] = window_r[entry].ev;
       o_sweep[entry] = (window_r[entry].ev.kind == TEV_SWEEP);
     end
   end
@@ -159,15 +162,15 @@ module gv_issue_window
     alternate = '0;
     pick = '0;
     alt_pick = '0;
-    o_pick_flag = 1'b0;
-    o_alt_flag = 1'b0;
+    o_pick_flag = '0;
+    o_alt_flag = '0;
     for (int entry = 0; entry < WINDOW; entry++) begin
       alt_onehot[entry] = alt_ready[entry] && !alt_seen;
       alt_seen = alt_seen || alt_ready[entry];
       primary = primary | (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});
       alternate = alternate | (window_r[entry] & {$bits(entry_t){alt_onehot[entry]}});
-      o_pick_flag = o_pick_flag | (i_flag[entry] & pick_onehot[entry]);
-      o_alt_flag = o_alt_flag | (i_flag[entry] & alt_onehot[entry]);
+      o_pick_flag = o_pick_flag | (i_flag[entry] & {FLAG_W{pick_onehot[entry]}});
+      o_alt_flag = o_alt_flag | (i_flag[entry] & {FLAG_W{alt_onehot[entry]}});
       if (pick_onehot[entry]) pick = PICK_W'(entry);
       if (alt_onehot[entry]) alt_pick = PICK_W'(entry);
     end

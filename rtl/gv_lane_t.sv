@@ -341,9 +341,15 @@ module gv_lane_t
   logic alt_sweep;
   tev_t issue_ev;
   line_t issue_line;
+  tev_t [WINDOW-1:0] window_events;
+  logic [WINDOW-1:0][2:0] entry_flags;
   logic pick_drop;
   logic alt_drop;
+  logic [1:0] pick_flags_unused;
+  logic [1:0] alt_flags_unused;
   logic issue_drop;
+  logic issue_take;
+  logic issue_soft;
 
   // We take a completion only while fewer than QUEUE_LIMIT operations wait
   // in the window and the insert queue. Its node must be granted within 40
@@ -362,7 +368,8 @@ module gv_lane_t
 
   gv_issue_window #(
       .WINDOW   (WINDOW),
-      .ALTERNATE(1'b1)
+      .ALTERNATE(1'b1),
+      .FLAG_W   (3)
   ) u_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -373,25 +380,26 @@ module gv_lane_t
       .o_count     (window_count),
       .o_views     (o_window_views),
       .o_lines     (o_window_lines),
+      .o_events    (window_events),
       .o_sweep     (o_window_sweep),
       .i_ready     (entry_ready),
       .i_prefer    ('1),
-      .i_flag      (i_drop_rp),
+      .i_flag      (entry_flags),
       .i_mark      (i_window_mark),
       .o_marked    (o_window_marked),
       .o_pick_valid(pick_valid),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
-      .o_pick_flag (pick_drop),
+      .o_pick_flag ({pick_drop, pick_flags_unused}),
       .o_alt_valid (alt_valid),
       .o_alt_line  (alt_line),
       .o_alt_sweep (alt_sweep),
-      .o_alt_flag  (alt_drop),
+      .o_alt_flag  ({alt_drop, alt_flags_unused}),
       .i_take_pick (i_grant),
       .i_take_alt  (i_alt_grant),
       .o_issue_ev  (issue_ev),
       .o_issue_line(issue_line),
-      .o_issue_flag(issue_drop)
+      .o_issue_flag({issue_drop, issue_take, issue_soft})
   );
 
   always_comb begin
@@ -441,12 +449,9 @@ module gv_lane_t
   // it fires no byte stage when its bytes stay below BYTE_THRESH. Nothing but
   // a fill can write the line between that cut and the read, because the
   // completion waited for the TX writes of the main slot, which come seven
-  // cycles after its RP writes.
+  // cycles after its RP writes. Every window entry works out its flags from
+  // flops, and the issue only selects them.
   logic [CUT_WRITTEN-1:0] fill_seen_r;
-  logic issue_take;
-  logic written_cut;
-  logic written_cmd;
-  logic issue_soft;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -456,32 +461,46 @@ module gv_lane_t
     end
   end
 
-  always_comb begin
+  function automatic logic soft_start(logic sweep, bytes_t bytes, line_t line, logic take,
+                                      line_view_t [CUT_WRITTEN-1:0] written, logic fill_seen,
+                                      bytes_t threshold);
+    logic written_cut;
+    logic written_cmd;
     written_cut = 1'b0;
     written_cmd = 1'b0;
     for (int age = 0; age < CUT_WRITTEN; age++) begin
-      if (cut_of(i_cut_written[age], issue_line)) written_cut = 1'b1;
-      if (i_cut_written[age].valid && (i_cut_written[age].line == issue_line)
-          && i_cut_written[age].tx_pending) begin
+      if (cut_of(written[age], line)) written_cut = 1'b1;
+      if (written[age].valid && (written[age].line == line) && written[age].tx_pending) begin
         written_cmd = 1'b1;
       end
     end
-    issue_take = !issue_drop && cut_of(i_cut_pipe_lines[CUT_WRITE], issue_line);
-    issue_soft = (issue_ev.kind == TEV_SWEEP)
-        || ((issue_ev.bytes < i_cfg.byte_thresh)
-            && (issue_take || (written_cut && !written_cmd && (fill_seen_r == '0))));
+    return sweep || ((bytes < threshold) && (take || (written_cut && !written_cmd && !fill_seen)));
+  endfunction
+
+  always_comb begin
+    for (int entry = 0; entry < WINDOW; entry++) begin
+      logic take;
+      take = !i_drop_rp[entry] && cut_of(i_cut_pipe_lines[CUT_WRITE], o_window_lines[entry]);
+      entry_flags[entry] = {i_drop_rp[entry], take,
+                            soft_start(o_window_sweep[entry], window_events[entry].bytes,
+                                       o_window_lines[entry], take, i_cut_written, |fill_seen_r,
+                                       i_cfg.byte_thresh)};
+    end
   end
 
   // Fixed-latency stages
   stage_t first;
   logic   stray;
   rp_ctx_t rp_word;
-  logic    word_soft;
+  logic [BYTES_W:0] soft_limit;
+  logic word_soft;
 
-  // A taken result replaces the read, which missed the cut's write
+  // A taken result replaces the read, which missed the cut's write. The soft
+  // test compares byte_count with BYTE_THRESH - bytes, formed from flops
+  // beside the read.
   assign rp_word = stage_r[1].take ? i_cut_result : i_rp_rdata;
-  assign word_soft = ({1'b0, rp_word.byte_count} + {1'b0, stage_r[1].ev.bytes})
-      < {1'b0, i_cfg.byte_thresh};
+  assign soft_limit = {1'b0, i_cfg.byte_thresh} - {1'b0, stage_r[1].ev.bytes};
+  assign word_soft = !soft_limit[BYTES_W] && (rp_word.byte_count < soft_limit[BYTES_W-1:0]);
 
   assign stray = (i_tx_rdata.state != QP_BUSY && i_tx_rdata.state != QP_BUSY_DB)
       || (i_tx_rdata.incarnation != stage_r[1].ev.incarnation);
@@ -722,8 +741,9 @@ module gv_lane_t
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, compare_r.valid, compare_r.line, pick_line.set, pick_ev,
-                           alt_line.set, window_valid[WINDOW-2:0], rp_stage.take, last.booked, last.drop, last.rp_soft, last.take,
-                           i_cut_queue_lines,
+                           alt_line.set, window_events, pick_flags_unused,
+                           alt_flags_unused, window_valid[WINDOW-2:0], rp_stage.take,
+                           last.booked, last.drop, last.rp_soft, last.take, i_cut_queue_lines,
                            i_cut_pipe_lines, i_cut_written, i_cut_result_valid,
                            i_cut_result_line};
 

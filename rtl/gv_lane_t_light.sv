@@ -332,6 +332,7 @@ module gv_lane_t_light
   logic alt_flag;
   logic issue_flag;
   logic [WINDOW-1:0] window_marked;
+  tev_t [WINDOW-1:0] window_events;
 
   // The main slot most likely reads the bank of its oldest entry in this
   // cycle, so doorbells on other banks go first. Once refused, a doorbell
@@ -360,6 +361,7 @@ module gv_lane_t_light
       .o_count     (window_count),
       .o_views     (o_issue_views[WINDOW:1]),
       .o_lines     (o_issue_line),
+      .o_events    (window_events),
       .o_sweep     (window_sweep),
       .i_ready     (entry_ready),
       .i_prefer    (prefer),
@@ -625,7 +627,7 @@ module gv_lane_t_light
   logic unused_fields;
   assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, victim_np.gen, window_sweep,
                            alt_valid, alt_line, alt_sweep, alt_flag, issue_ev, issue_line,
-                           issue_flag, pick_flag, window_marked, i_cut_write_line, i_cut_result_valid,
+                           issue_flag, pick_flag, window_marked, window_events, i_cut_write_line, i_cut_result_valid,
                            i_cut_result_line};
 
 `ifndef SYNTHESIS
