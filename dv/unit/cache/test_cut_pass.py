@@ -242,12 +242,13 @@ async def test_firing_completion_between_cuts(dut):
     await tb.command(FEV_CREATE, qpn, tc=1)
     line = await line_of(tb, qpn, watch)
     await quiet(tb)
-    rounds = 0
+    latencies = {1: [], 2: []}
     for gap in (1, 2) * 6:
         result = await cut_pair(tb, watch, qpn, line, gap, "cpl", nbytes=100)
         if result is None:
             continue
-        first, cpl, second, _ = result
+        first, cpl, second, written = result
+        latencies[gap].append(written - second.key[0])
         issue = [issue for issue in watch.main_issues if issue["line"] == line and
                  issue["kind"] == TEV_CPL and issue["cycle"] > cpl.key[0]][0]
         cut = [cycle for cycle, cut_line in watch.cut_issues if cut_line == line and
@@ -257,11 +258,12 @@ async def test_firing_completion_between_cuts(dut):
             f"cut 2 issued at {cut}, completion issued at {issue['cycle']}"
         assert (issue["cycle"] + MAIN_RP_WRITE, line) in watch.main_writes, \
             "firing completion dropped its RP write"
-        rounds += 1
     await tb.drain()
     await tb.command(FEV_READ, qpn)
     tb.check([qpn])
-    assert rounds >= 5, f"test defect: only {rounds} rounds as planned"
+    dut._log.info(f"cut 2 written after CNP 2 by CNP spacing: {latencies}")
+    assert all(len(values) >= 3 for values in latencies.values()), \
+        f"test defect: too few rounds as planned {latencies}"
 
 
 @cocotb.test()
