@@ -699,15 +699,16 @@ the four cycles.
    * - p
      - Work
    * - 0
-     - RP and TX read (and NP copy 2 for a sweep)
+     - RP and TX read (and NP copy 2 for a sweep), no RP read for a marked visit
    * - 1
-     - Stray check, ``gv_catchup`` starts; a sweep ages its NP view and writes its stale request
+     - Stray check, ``gv_catchup`` starts on the read word or a taken result, the soft test of a
+       completion; a sweep ages its NP view and writes its stale request
    * - 2
      - A sweep raises a ``t_next`` older than now - SLACK
    * - 7 to 9
      - Byte step after the catch-up: add, compare and recovery (one add per stage)
    * - 10
-     - RP write, ``gv_pacer`` starts with the new rc
+     - RP write unless dropped, ``gv_pacer`` starts with the new rc
    * - 17
      - TX write, wheel re-insert (queued) or node free, tombstone clear for a stray
 
@@ -716,6 +717,105 @@ wrote the line first, and without the check the wrapped age would set ``np_stale
 CE that still has to come. The check takes every age of 2^15 or more for such a time, so a visit
 sets ``np_stale`` only for ages from ``NP_INTERVAL`` up to 2^15. This is where the register's limit
 comes from, because some visit of every QP must fall in that range.
+
+Soft RP writes
+~~~~~~~~~~~~~~
+
+A visit changes the RP word only by a catch-up, and the catch-up of ``k1`` firings followed by one
+of ``k2`` equals one of ``k1 + k2``, bit for bit. A completion that applies no byte firing adds a
+catch-up and its bytes to ``byte_count``, which the next cut clears. A cut therefore computes the
+same result from the word before such a write as from the word after it, and we call the write
+soft. Cuts do not wait for soft writes, and they do not wait for the issue of older visits of their
+QP either. They still wait for the issue of every older completion and doorbell, and a command
+still waits for everything, because it also writes TX.
+
+A visit is always soft. A completion is soft from its issue when its bytes are below
+``BYTE_THRESH`` and the word it reads was written by a cut, so ``byte_count`` is 0. That is the case
+when it takes a cut's result (see below), or when the cut path wrote the line in one of the eight
+cycles before the issue (``o_written_views``), no command of the cut path wrote it in those cycles
+and no fill wrote any line in them. No main slot write can fall between that cut's write and the
+read. The completion waited for the TX writes of the main slot operations of its line, which come
+seven cycles after their RP writes, so those RP writes came at least eight cycles before its issue
+and before the cut's write. Otherwise a completion becomes soft in stage 2 when ``byte_count`` of the word it
+read plus its bytes stays below ``BYTE_THRESH``. The catch-up leaves ``byte_count`` alone, so the
+test needs no catch-up. A completion that applies a byte firing is never soft, and a younger cut
+waits for its RP write as before.
+
+The stage of a soft operation in which a younger cut of its line issues decides which write lands
+last.
+
+.. list-table:: A younger cut beside a soft main slot operation
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cut issues at
+     - Result
+   * - p = 0 or 1
+     - The cut writes at p = 8 or 9, before the operation, so the operation drops its RP write. Its
+       pacer and TX write go ahead with the rc it computed. Only a visit can meet a cut at p = 0.
+   * - p = 2
+     - Both writes are due at p = 10 on one bank, so the bank scheduler refuses the cut, and the
+       hazard check holds it for that cycle so that another window entry can issue.
+   * - p = 3 to 10
+     - The cut reads the word from before the operation's write and writes after it.
+   * - p = 11 on
+     - The cut reads the operation's word.
+
+A cut that issues while an older visit of its line still waits in the main window marks the visit's
+entry (``o_main_mark``, kept in the window). The cut's word carries a ``t_ref`` after the visit's
+stamp, which the visit's catch-up would take for a wrap, and it already holds every change the
+visit would make. A marked visit therefore neither reads nor books RP and writes no RP word, so it
+takes no RP bank cycle from the cut path. Its TX read and write and its NP update go ahead.
+
+An unmarked visit waits for older queued cuts and for cut writes in flight, like any other lane T
+operation. We do not let it drop its write in favour of such a cut, because a doorbell reads rc
+without a catch-up. Take a visit V of QP 5, then a doorbell D of QP 5, then a cut C, where a timer
+firing lies between V and C. If V dropped its write because C was queued, D would read the rc
+from before V's catch-up, while the model applies V first. C waits for D's issue and D for V's TX
+write, so nothing else would repair the word in time. With the mark, such a doorbell cannot exist,
+because C could not have passed V while D waited behind V.
+
+Taking a cut's result
+~~~~~~~~~~~~~~~~~~~~~
+
+A main slot or light slot operation whose only remaining hazard is the RP write of a cut of its line
+may issue in that write cycle. Its read misses the word, which lands a cycle later, so in the next
+cycle it uses the cut's result from ``o_result`` (``cut_result_r`` in ``gv_cut_path``) instead of
+the read data, as a chained cut at distance 8 does. A command in the cut path's write stage is never
+taken this way, because it writes TX as well.
+
+For example, take a handled CNP of QP 7 and a completion of QP 7 accepted in cycle c, and a second
+CNP in c + 1. Cut 1 issues in c + 4 and writes in c + 12. The completion issues in c + 12, takes
+cut 1's result and is soft from its issue. Cut 2 issues in c + 13, writes in c + 21, 20 cycles after
+its CNP, and the completion drops its RP write. With the second CNP in c + 2 the figure is 19, and a
+doorbell in place of the completion gives the same figures. With a completion that fires a byte
+stage, cut 2 issues at the completion's stage 9 and writes 28 cycles after its CNP.
+
+``test_cut_pass`` in ``dv/unit/cache`` runs these cases against the model and measures 20 and 19
+cycles with a soft completion, 20 with a doorbell and 28 and 27 with a firing completion. It also
+sets visits beside the cuts of their QP at offsets from -10 to 20 cycles, alone, behind a completion
+that holds the visit while cuts pass it, and beside two CNPs one cycle apart, and it runs a random
+mix of CNPs, CE marks, doorbells, completions around ``BYTE_THRESH`` and visits over four QPs at
+``TIMER`` 8. Each test requires that the passes, drops and takes it is meant to cover happened.
+
+.. list-table:: Main slot and hazard signals for soft writes and takes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``line_view_t.rp_soft``
+     - The operation's RP write is soft. Only the main slot sets it.
+   * - ``line_view_t.rp_pending``
+     - An RP write is booked. A marked visit books none.
+   * - ``o_main_drop``
+     - The window entry is a marked visit, which skips RP.
+   * - ``o_rp_wsoft``
+     - The main slot's RP write of this cycle is soft, so the cut path does not forward it.
+   * - ``o_result``, ``o_result_line``, ``o_result_valid``
+     - Result of the cut written in the previous cycle.
+   * - ``o_written_views``
+     - Lines of the cut path's RP writes in the last eight cycles, with commands marked.
 
 Lane T light slot
 -----------------
@@ -756,7 +856,9 @@ grant slots rose from 149 to 615 in 9,999 cycles when the window was added
    * - 3
      - Allowance ``max(ALLOW_MIN, rc * GRANT_BYTES >> 20)`` and the first insert
 
-A doorbell uses the stored rc without a catch-up, because the light slot has no catch-up unit.
+A doorbell uses the stored rc without a catch-up, because the light slot has no catch-up unit. A
+doorbell that issues in the write cycle of a cut of its line takes rc from the cut's result (see
+Taking a cut's result).
 
 A fill takes a snapshot of its set's tags in its compare stage and picks a victim way: a free way
 first, otherwise the next one in rotation. Free ways are searched from the rotation as well, so the
@@ -794,7 +896,7 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - 8
      - 8 (command)
    * - Completion, sweep
-     - 10
+     - 10 (none for a marked visit)
      - 17
    * - Doorbell
      -
@@ -815,7 +917,8 @@ is only a few gates behind its request. The booking means that no two writes eve
 port, which an assertion checks for every bank.
 
 The main slot also offers an alternate request, its oldest ready entry on a bank other than that of
-the main request. The alternate has the same write offsets. It is granted only in a cycle that
+the main request. The alternate has the same write offsets, but its RP read and write are its own,
+since one of the two may be a marked visit that skips RP. It is granted only in a cycle that
 refuses the main request, when its writes meet no booked write and no granted request clashes with
 it, so it never takes a port from lane F or the light slot. The main slot's wait count follows the
 main request alone, so an oldest entry that is passed by alternates still goes ahead of lane F after
@@ -832,8 +935,9 @@ valid arrive late in the cycle from the issue choices, so they select among the 
 afterwards. A write booked at offset 31 is due in 30 cycles by the time it joins, so a table has 31
 bits. ``o_rp_write_due`` and ``o_tx_write_due`` are bit 0 of the view. A granted
 alternate books with the main request's offsets, which are its own (an assertion checks this), so
-the main slot's pending register only keeps the alternate's bank beside the main one. The granted
-one is picked a cycle later, and the main grant selects nothing on its way to the port.
+the main slot's pending register only keeps the alternate's bank and RP due bits beside the main
+ones. The granted one is picked a cycle later, and the main grant selects nothing on its way to the
+port.
 
 Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler has 2,664 cells and a
 worst slack of 18 ps. Its worst path there starts at the main slot's RP offset, which is a constant
@@ -925,14 +1029,44 @@ Ordering under slow memory below). An operation issues only when all of these ho
 
 * No older event of its QP is still before its issue in another slot. Every older event is in a
   compare stage or past it, so the compare stages, windows and issue registers are all there is to
-  check.
+  check. A cut does not wait for older visits. A command does.
 * No older cut or command of its line is still queued (for lane T operations).
 * No write to its line is pending in any pipeline. The views of all stages serve as the
-  scoreboard, and a stage stays pending until the cycle after its write. The one exception is the
-  main slot's RP write in the cycle after a cut's issue, which the cut path forwards.
+  scoreboard, and a stage stays pending until the cycle after its write. There are four
+  exceptions. A cut passes a soft main slot RP write, and the main slot's RP write in the cycle
+  after its issue, which the cut path forwards. A lane T operation may issue in the write cycle of
+  a cut of its line and take the cut's result. A marked visit ignores the RP writes of cuts, since
+  it skips RP.
 * A sweep also waits for older CEs of its QP, because its NP update must not reach them. It also
   waits while a lane F event of its line is in its NP read, because that event would decide in the
   cycle the sweep posts its NP update, without seeing it, and its NP write would drop the update.
+
+Assertions in the cache and the lanes check these rules where they are used.
+
+.. list-table:: Order and write assertions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Checks
+   * - ``a_no_stale_read``
+     - No slot reads a line with another write pending, apart from the four exceptions above.
+   * - ``a_no_lost_cut``
+     - A main slot RP write never lands after a cut that wrote the line after the operation's read.
+   * - ``a_drop_after_cut``, ``a_drop_soft``
+     - A write dropped after its issue belongs to a soft operation, and a cut wrote the line after
+       the read or is queued or in flight.
+   * - ``a_soft_no_firing``
+     - A soft completion applies no byte firing: its sum stays below ``BYTE_THRESH``, and the byte
+       step adds its bytes to the count it found.
+   * - ``a_take_line``, ``a_no_missed_result``
+     - An operation that takes a result takes the one of its own line, and an operation that read
+       RP in a cut's write cycle of its line takes it.
+   * - ``a_drop_visit``
+     - Only a visit skips RP at its issue.
+   * - ``a_no_read_beside_write`` (``gv_cut_path``)
+     - A cut never issues in the cycle of a main slot RP write to its line unless that write is
+       soft.
 
 The parks follow the same order. The oldest park queue head goes first, and only after every older
 event of its QP in another slot has passed its own lookup. An event whose QP has a parked event
@@ -1213,17 +1347,32 @@ Known limitations
   backlog is nearly full.
 * One QP's cuts follow each other two cycles apart at the fastest, so two handled CNPs of one QP in
   consecutive cycles cost an issue cycle. A burst of such CNPs misses the 20-cycle bound from its
-  tenth cut on, and after 16 of them a doorbell of the QP is granted one cycle past the bound of the
-  specification (``CutBehindOtherQpCuts``). A cut behind a completion that itself waits for a cut of
-  the QP lands about 28 cycles after its CNP.
+  tenth cut on.
+* A cut behind a completion that fires a byte stage and itself waits for a cut of the QP lands
+  about 28 cycles after its CNP (27 with the CNPs two cycles apart). A cut behind a soft completion
+  or a doorbell lands one cycle later for every cycle the main or light slot issues that operation
+  after the earlier cut's write cycle, and two more once the completion issues more than eight
+  cycles after that write, since it is then soft only from stage 2.
 * The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
   completions of a QP between its cuts, can fill the backlog and close the receive credit. At
   ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
   eight cycles after it, which makes this worse. Over four QPs with a receive event in every cycle,
-  ``o_rx_ready`` is low in 2,041 of 20,000 cycles there when every event is a handled CNP, and in
-  779 with half CNPs among completions and doorbells of the same QPs, and in 3 to 82 at the other
-  settings of ``TargetRxShortTimerAllCnps`` and ``TargetRxShortTimerMixed``. With half CNPs and no
-  lane T traffic (``TargetRxShortTimer``) it is never low.
+  ``o_rx_ready`` is low in 1,863 of 20,000 cycles there when every event is a handled CNP, and in
+  101 with half CNPs among completions and doorbells of the same QPs, and in 1 to 23 at the other
+  settings of ``TargetRxShortTimerAllCnps`` and ``TargetRxShortTimerMixed``. With a handled CNP in
+  every cycle over four QPs at the default timer and visits in the window (``SweepUnderCnpFlood``)
+  it is low in 14 of 12,000 cycles. With half CNPs and no lane T traffic (``TargetRxShortTimer``)
+  it is never low.
+* A visit waits for the older cuts of its line, queued or in flight, and only a visit that a
+  younger cut passed skips RP. A visit behind an older cut therefore still reads and writes RP on
+  the cut's bank, and a marked visit still takes its TX port and NP copy 2.
+* For eight cycles after any fill write, a completion is not soft from its issue through a recent
+  cut write of its line (a taken result still counts), because the check compares no fill lines.
+  It becomes soft in stage 2 then, which costs a cut behind it two cycles.
+* The soft test of a completion uses ``BYTE_THRESH`` of its issue cycle or of stage 1, and the byte
+  step the value of stage 8. A ``BYTE_THRESH`` written while completions are in flight can
+  therefore let a completion that a cut passed fire a byte stage, which ``a_soft_no_firing``
+  reports in simulation. Nothing holds the write back.
 * The completion credit keeps about three events of room in front of the four-entry main window,
   where the completion skid gave seven. Under the CNP flood of ``PerfGrantRateFourQps`` the grant
   port idles in 39 of 3,000 cycles with a node eligible for 16 cycles or more (7 with the skid), and
