@@ -939,10 +939,10 @@ the main slot's pending register only keeps the alternate's bank and RP due bits
 ones. The granted one is picked a cycle later, and the main grant selects nothing on its way to the
 port.
 
-Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler has 2,664 cells and a
-worst slack of 18 ps. Its worst path there starts at the main slot's RP offset, which is a constant
-in the block, and ends at ``o_grant[2]``, between the default input and output delays of 500 ps
-each.
+Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler has 2,873 cells and a
+worst slack of 32 ps. Its worst path there starts at the light slot's RP offset, which comes from
+constants in the block, and ends at ``o_alt_grant``, between the default input and output delays of
+500 ps each.
 
 Dispatch
 --------
