@@ -9,7 +9,8 @@ from test_cache import qpn_in_set, setup
 # CNP acceptance to its new rate on a hit
 TARGET = 20
 
-# Main slot stage whose RP write a cut takes from the write port, and the RP write stage
+# Main slot stage in which a cut may issue and take the next cycle's RP write from the write
+# port, and the RP write stage
 MAIN_FORWARD = 9
 MAIN_RP_WRITE = 10
 
@@ -75,7 +76,7 @@ class Watch:
         return count
 
 
-async def line_of(tb, qpn, watch):
+async def line_of(tb, qpn):
     """Line of a resident QP, from a doorbell's issue in the light slot."""
     light = tb.dut.u_cache.u_lane_light
     tb.db_queue.append(qpn)
@@ -155,7 +156,7 @@ async def test_visit_beside_cuts(dut):
     watch = Watch(tb)
     qpn = qpn_in_set(70, 1)
     await tb.command(FEV_CREATE, qpn, tc=1)
-    line = await line_of(tb, qpn, watch)
+    line = await line_of(tb, qpn)
     await quiet(tb)
     for offset in range(-10, 21):
         for shape in ("alone", "behind_completion", "two_cuts"):
@@ -207,7 +208,7 @@ async def test_soft_completion_between_cuts(dut):
     watch = Watch(tb)
     qpn = qpn_in_set(71, 2)
     await tb.command(FEV_CREATE, qpn, tc=1)
-    line = await line_of(tb, qpn, watch)
+    line = await line_of(tb, qpn)
     await quiet(tb)
     latencies = {1: [], 2: []}
     for gap in (1, 2) * 12:
@@ -240,7 +241,7 @@ async def test_firing_completion_between_cuts(dut):
     watch = Watch(tb)
     qpn = qpn_in_set(72, 3)
     await tb.command(FEV_CREATE, qpn, tc=1)
-    line = await line_of(tb, qpn, watch)
+    line = await line_of(tb, qpn)
     await quiet(tb)
     latencies = {1: [], 2: []}
     for gap in (1, 2) * 6:
@@ -275,7 +276,7 @@ async def test_doorbell_between_cuts(dut):
     watch = Watch(tb)
     qpn = qpn_in_set(73, 1)
     await tb.command(FEV_CREATE, qpn, tc=1)
-    line = await line_of(tb, qpn, watch)
+    line = await line_of(tb, qpn)
     await quiet(tb)
     latencies = []
     for _ in range(12):
