@@ -1214,6 +1214,23 @@ the model computes them.
        offered with the fifth CNP, and the completion of the grant that follows is offered d cycles
        after the last CNP or one cycle after that grant, whichever is later. The grants are checked
        as in the other chain tests
+   * - ``CutBurstOneQp``
+     - QP 10 of 64 at ``TB_SHIFT`` 4, ``TIMER`` 64, ``HOLDOFF`` 0, ``NP_INTERVAL`` 0, zero ``TPB``,
+       ``RATE_MIN`` 0x100 and ``GRANT_BYTES`` 60,000. ``SWEEP_INTERVAL`` is 6,144, so no visit of the
+       QP falls in the test. For n from 1 to 24, CNPs of QP 10 in n consecutive cycles and a doorbell
+       with 1,000 bytes one cycle after the last. The doorbell finishes at most 27 cycles after the
+       last CNP, and its grant must be presented at most 16 cycles after that. A modify sets QP 10
+       back to the line rate before each trial, and the cycles past the bound are logged per n
+   * - ``CutRunCompletionAmong``
+     - QP 10 of 64 at ``TB_SHIFT`` 0, ``TIMER`` 1, ``HOLDOFF`` 0, zero ``TPB`` and ``GRANT_BYTES``
+       60,000, with its grant out for its last 1,000 bytes. 15 CNPs of QP 10 come two cycles apart,
+       or with the gaps 4, 2, 1, 1, 3, 5, 3, 1, 3, 9, 9, 2, 3 and 2. The completion (no more work) is
+       offered with CNP k, for k from 0 to 14, and a doorbell with 1,000 bytes one cycle after the
+       last CNP. The doorbell's grant must be presented within 16 cycles of its node's eligibility,
+       taken from the finish rules as in the chain tests. A trial that meets a sweeper visit or a
+       miss of QP 10 fails as a test defect
+   * - ``RxAllCnpsFourQps``
+     - As ``TargetRxShortTimerAllCnps``, at (``TB_SHIFT``, ``TIMER``) (0, 1), (0, 2) and (1, 4)
 
 .. list-table:: Settings of the chain tests
    :header-rows: 1
@@ -1471,6 +1488,16 @@ top-level test ran.
      - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 25 to 56 of 20,000 cycles at
        every pair but ``TB_SHIFT`` 0 with ``TIMER`` 1, where it is low in 2,041. Over the mixed
        traffic it is low in 3 to 82 cycles, and in 779 at ``TB_SHIFT`` 0 with ``TIMER`` 1. Before the chain link the figures were 831 to 11,672 and 5 to 5,747
+   * - ``CutBurstOneQp`` (run alone on both builds)
+     - Fails. The doorbell behind n CNPs in consecutive cycles is granted 2n + 28 cycles after the
+       first CNP against a bound of n + 43, so 1 cycle past it at n = 16 and 9 cycles past at n = 24
+   * - ``CutRunCompletionAmong`` (run alone on both builds)
+     - Fails. With the CNPs two cycles apart the grant is 2 cycles past its bound for k = 0, 1 and 2.
+       With the irregular gaps it is 2 cycles past for k = 1, 2, 3 and 7 and 1 cycle past for k = 4,
+       6 and 8
+   * - ``RxAllCnpsFourQps`` (run alone on both builds)
+     - Fails. ``o_rx_ready`` is low in 2,021, 67 and 34 of 20,000 cycles at (``TB_SHIFT``,
+       ``TIMER``) (0, 1), (0, 2) and (1, 4)
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch

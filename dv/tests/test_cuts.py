@@ -9,7 +9,7 @@ import test_mix
 from gv_env import GvTest
 from gv_measure import PRESENTATION_BOUND, check_grant_slots, create_many, tpb_for, watch_grant_slots
 from gv_model import COMPLETION_FINISH, CUT_FINISH, DOORBELL_FINISH
-from gv_stimulus import grant_out, record_completions, release_completion
+from gv_stimulus import grant_out, record_completions, release_completion, slot_reads
 from test_cache_cases import ReadyWatch, enable_cycle
 from test_review import send_in_order
 from test_targets import record_cuts, record_doorbells
@@ -1011,3 +1011,203 @@ class CutChainCompletionAfter(CutChain):
         taken = [cycle for cycle, item in bench.rx_seen[first:] if item["qpn"] == qpn]
         if any(taken[0] < cycle < taken[-1] for cycle, number in self.completions if number == qpn):
             self.features["completion between"] += 1
+
+
+# 8. Runs of one QP's handled CNPs against the finish rules
+
+
+@pyuvm.test()
+class CutBurstOneQp(GvTest):
+    """QP 10 of 64 at TB_SHIFT 4, TIMER 64, HOLDOFF 0, zero TPB and GRANT_BYTES 60,000. In trial n, CNPs of
+    QP 10 in n consecutive cycles and a doorbell with 1,000 bytes one cycle after the last. Every cut is
+    done within 20 cycles of its CNP, so the doorbell finishes at most 27 cycles after the last CNP and
+    its grant is presented at most 16 cycles after that. n runs from 1 to 24, and a modify sets QP 10
+    back to the line rate before each trial."""
+
+    qpn = 10
+    depth = 24
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, tb_shift=4, timer=64, SWEEP_INTERVAL=6144, RATE_MIN=0x100)
+        self.enable = enable_cycle(bench)
+        await env.configure(HOLDOFF=0, TPB=0, NP_INTERVAL=0, RATE_INIT=0xFFFFF, GRANT_BYTES=60000, ALLOW_MIN=64)
+        await create_many(self, [self.qpn], tc_of=lambda qpn: 0)
+        env.engine.configure(self.qpn, packet=1000)
+        self.doorbells = record_doorbells(env)
+        self.probe = ProbeAfter(env)
+        self.watch = ReadyWatch(bench)
+
+        rows = [await self.trial(n) for n in range(1, self.depth + 1)]
+        self.logger.info("(n, last CNP, doorbell taken, latest finish, grant) in cycles from the first CNP: "
+                         + ", ".join(f"({row['n']}, {row['last']}, {row['taken']}, {row['finish']}, {row['grant']})"
+                                     for row in rows))
+        over = {row["n"]: row["grant"] - row["finish"] - PRESENTATION_BOUND for row in rows}
+        self.logger.info(f"grant against its bound by n, in cycles (positive is late): {over}")
+        self.logger.info(f"o_rx_ready low in {len(self.watch.low)} cycles of the trials (first {self.watch.low[:4]})")
+        await env.check_counters()
+
+        spread = [row["n"] for row in rows if row["last"] != row["n"] - 1]
+        if spread:
+            bench.fail(f"test defect: the CNPs were not taken in consecutive cycles at n = {spread}")
+        missed = [row["n"] for row in rows if row["misses"]]
+        if missed:
+            bench.fail(f"test defect: QP {self.qpn} was read from memory during the trials at n = {missed}")
+        late = {n: cycles for n, cycles in over.items() if cycles > 0}
+        if late:
+            bench.fail(f"{len(late)} of {self.depth} doorbells granted past their bound, by n and cycles past it: "
+                       f"{late}")
+        env.check()
+
+    async def trial(self, n):
+        env = self.env
+        bench = env.bench
+        qpn = self.qpn
+        await env.modify(qpn, rate=0xFFFFF)
+        await clear_of_visits(env, self.enable, qpn, n + 300)
+
+        start = bench.cycle + 10
+        handled = env.model.counters["CNP_HANDLED"]
+        seen = len(bench.rx_seen)
+        send_in_order(env, [(start + k, qpn, 1) for k in range(n)])
+        self.probe.arm(n, qpn, "doorbell", qpn)
+        self.watch.active = True
+        while self.probe.armed is not None and bench.cycle < start + 400:
+            await env.cycles(1)
+        if self.probe.fired is None:
+            bench.fail(f"n = {n}: the CNPs were not all taken within 400 cycles")
+            env.check()
+        last = self.probe.fired
+        taken = None
+        grant = None
+        for _ in range(600):
+            if taken is None:
+                taken = next((cycle for cycle, number in self.doorbells if number == qpn and cycle > last), None)
+            if taken is not None:
+                grant = next((g for _, g in bench.grants if g["qpn"] == qpn and g["first_valid"] > taken), None)
+                if grant is not None:
+                    break
+            await env.cycles(1)
+        self.watch.active = False
+        if grant is None:
+            bench.fail(f"n = {n}: no grant of QP {qpn} within 600 cycles (doorbell taken at {taken})")
+            env.check()
+        misses = slot_reads(env, qpn, start)
+        await env.drain(limit=4000)
+        if env.model.counters["CNP_HANDLED"] != handled + n:
+            bench.fail(f"n = {n}: {env.model.counters['CNP_HANDLED'] - handled} CNPs handled, expected {n}")
+        await env.read_qp(qpn)
+
+        first = next(cycle for cycle, item in bench.rx_seen[seen:] if item["qpn"] == qpn)
+        finish = max(taken, last + CUT_FINISH) + DOORBELL_FINISH
+        return {"n": n, "last": last - first, "taken": taken - first, "finish": finish - first,
+                "grant": grant["first_valid"] - first, "misses": misses}
+
+
+@pyuvm.test()
+class CutRunCompletionAmong(GvTest):
+    """QP 10 of 64 at TB_SHIFT 0, TIMER 1, HOLDOFF 0, zero TPB and GRANT_BYTES 60,000, with its grant out
+    for its last 1,000 bytes. 15 CNPs of QP 10 come two cycles apart, or with the gaps 4, 2, 1, 1, 3, 5,
+    3, 1, 3, 9, 9, 2, 3 and 2, and the completion (no more work) is offered with CNP k, k from 0 to 14.
+    A doorbell with 1,000 bytes follows one cycle after the last CNP. Every cut is done within 20 cycles
+    of its CNP, the completion within 24 cycles and the doorbell within 8 cycles of the later of their
+    acceptance and the finish of the QP's events ahead of them. The doorbell's grant must be presented
+    within 16 cycles of that finish."""
+
+    qpn = 10
+    patterns = ((2,) * 14, (4, 2, 1, 1, 3, 5, 3, 1, 3, 9, 9, 2, 3, 2))
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        await self.standard_setup(qp_count=64, tb_shift=0, timer=1, SWEEP_INTERVAL=384, RATE_MIN=0x100)
+        self.enable = enable_cycle(bench)
+        await env.configure(HOLDOFF=0, TPB=0, NP_INTERVAL=0, RATE_INIT=0xFFFFF, GRANT_BYTES=60000, ALLOW_MIN=64)
+        await create_many(self, [self.qpn], tc_of=lambda qpn: 0)
+        self.completions = record_completions(env)
+        self.doorbells = record_doorbells(env)
+        self.bounds = GrantBounds(env, self.enable)
+        self.watch = ReadyWatch(bench)
+
+        rows = []
+        for pattern, gaps in enumerate(self.patterns):
+            for k in range(len(gaps) + 1):
+                rows.append(await self.trial(pattern, gaps, k))
+        for pattern, gaps in enumerate(self.patterns):
+            chosen = [row for row in rows if row["pattern"] == pattern]
+            self.logger.info(f"gaps {gaps}: (k, completion taken, doorbell taken, eligible, grant) in cycles from the "
+                             f"first CNP: " + ", ".join(f"({row['k']}, {row['completion']}, {row['doorbell']}, "
+                                                        f"{row['eligible']}, {row['grant']})" for row in chosen))
+            self.logger.info(f"gaps {gaps}: grant against its bound by k, in cycles (positive is late): "
+                             f"{ {row['k']: row['over'] for row in chosen} }")
+        self.logger.info(f"o_rx_ready low in {len(self.watch.low)} cycles of the trials (first {self.watch.low[:4]})")
+        await env.check_counters()
+
+        defects = [(row["pattern"], row["k"]) for row in rows if row["misses"] or row["skipped"]]
+        if defects:
+            bench.fail(f"test defect: a miss or a sweeper visit of QP {self.qpn} in the trials (pattern, k) {defects}")
+        late = {(row["pattern"], row["k"]): row["over"] for row in rows if row["over"] > 0}
+        if late:
+            bench.fail(f"{len(late)} of {len(rows)} doorbells granted past their bound, by (pattern, k) and cycles "
+                       f"past it: {late}")
+        env.check()
+
+    async def trial(self, pattern, gaps, k):
+        env = self.env
+        bench = env.bench
+        qpn = self.qpn
+        await env.modify(qpn, rate=0xFFFFF)
+        await clear_of_visits(env, self.enable, qpn, 600)
+        await grant_out(env, qpn, packet=1000, packets=1)
+
+        start = bench.cycle + 12
+        cycles = [start]
+        for gap in gaps:
+            cycles.append(cycles[-1] + gap)
+        if not release_completion(env, qpn, cycles[k]):
+            bench.fail(f"no held completion of QP {qpn}")
+            env.check()
+        env.engine.latency = NORMAL_LATENCY
+        env.engine.add_work(cycles[-1] + 1, qpn, packets=1)
+        handled = env.model.counters["CNP_HANDLED"]
+        seen = len(bench.rx_seen)
+        completions = len(self.completions)
+        doorbells = len(self.doorbells)
+        rows = len(self.bounds.rows)
+        skipped = len(self.bounds.skipped)
+        self.bounds.qpn = qpn
+        self.bounds.label = (pattern, k)
+        send_in_order(env, [(cycle, qpn, 1) for cycle in cycles])
+        self.watch.active = True
+        while bench.rx.busy() or len(self.bounds.rows) + len(self.bounds.skipped) == rows + skipped:
+            if bench.cycle > cycles[-1] + 600:
+                bench.fail(f"gaps {gaps}, k = {k}: no grant of QP {qpn} within 600 cycles of its last CNP")
+                env.check()
+            await env.cycles(1)
+        self.watch.active = False
+        self.bounds.qpn = None
+        misses = slot_reads(env, qpn, start)
+        await env.drain(limit=4000)
+        if env.model.counters["CNP_HANDLED"] != handled + len(cycles):
+            bench.fail(f"gaps {gaps}, k = {k}: {env.model.counters['CNP_HANDLED'] - handled} CNPs handled, "
+                       f"expected {len(cycles)}")
+        await env.read_qp(qpn)
+
+        first = next(cycle for cycle, item in bench.rx_seen[seen:] if item["qpn"] == qpn)
+        completion = next(cycle for cycle, number in self.completions[completions:] if number == qpn)
+        doorbell = next(cycle for cycle, number in self.doorbells[doorbells:] if number == qpn)
+        checked = (self.bounds.rows[rows:] + self.bounds.skipped[skipped:])[0]
+        return {"pattern": pattern, "k": k, "completion": completion - first, "doorbell": doorbell - first,
+                "eligible": checked[2] - first, "grant": checked[1] - first, "over": checked[3] - PRESENTATION_BOUND,
+                "misses": misses, "skipped": len(self.bounds.skipped) > skipped}
+
+
+@pyuvm.test()
+class RxAllCnpsFourQps(RxShortTimer):
+    """As TargetRxShortTimerAllCnps, every receive event a CNP, at (TB_SHIFT, TIMER) (0, 1), (0, 2) and
+    (1, 4)."""
+
+    settings = ((0, 1), (0, 2), (1, 4))
+    cnp = 1.0
+    seed = 294
