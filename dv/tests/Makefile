@@ -5,7 +5,7 @@ GV_BUILD_PARAM = 1
 GV_BUILD ?= large
 VARIANT ?= $(GV_BUILD)
 
-SUITE_LARGE = test_regs,test_cmd,test_np,test_rp,test_tx,test_reset,test_errors,test_perf,test_order,test_hold,test_mix,test_targets,test_review,test_cuts,test_arb
+SUITE_LARGE = test_regs,test_cmd,test_np,test_rp,test_tx,test_reset,test_errors,test_perf,test_order,test_hold,test_mix,test_targets,test_review,test_cuts,test_arb,test_rp_order
 SUITE_SMALL = test_miss,test_loop,test_sweep,test_slow,test_race,test_cache_cases,test_incast,test_np_sweep
 COCOTB_TEST_MODULES ?= $(SUITE_LARGE)
 SUITE_JOBS ?= $(shell nproc)
