@@ -1272,6 +1272,65 @@ the model computes them.
 
 Each test reads back the QPs it used and checks the counters against the model after a drain.
 
+Event order around close cuts
+-----------------------------
+
+``test_rp_order`` checks that every event of a QP still takes effect in acceptance order when its
+cuts come close together and its other events fall between them. One to eight QPs are resident at
+``HOLDOFF`` 0, with ``QP_COUNT`` equal to their number and ``SWEEP_INTERVAL`` 96, so a QP is
+visited every ``96 * QP_COUNT`` cycles. The receive port carries runs of two to eight CNPs of one QP, mostly
+one to three cycles apart, and runs of different QPs interleave. Some runs are placed around the due
+cycle of a visit of their QP. The engine holds every completion and releases it into a gap of at
+most four cycles between two CNPs of its QP when such a gap comes within 40 cycles, and doorbells
+are planned into such gaps as well. A completion carries a random byte count, zero included, and a
+random more-work flag. In two bursts of three, read commands of random QPs run beside the traffic.
+
+Each test runs one (``TB_SHIFT``, ``TIMER``) pair through six rounds of two bursts of 3,000 cycles.
+A round sets its own QP count, ``STAGE_F`` (0 and 1 in the first two rounds), ``ALPHA_GAIN``,
+``ALPHA_INIT``, ``RATE_AI``, ``RATE_HAI`` and ``RATE_MAX``, and a ``RATE_MIN`` high enough that cuts
+clamp. The first burst of a round uses a ``BYTE_THRESH`` of 1 to 4,000, so most completions apply a
+byte firing, and the second the reset value, so few do. A modify sets most QPs to a random rate
+before each burst. After the burst the block settles, every QP is read back and the counters are
+checked. The model also checks each grant's allowance, which must equal the value for the ``rc``
+left by the completion that scheduled its node.
+
+.. list-table:: Settings of ``test_rp_order``
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Test
+     - ``TB_SHIFT``
+     - ``TIMER``
+     - Other
+   * - ``RpOrderShift0Timer1``
+     - 0
+     - 1
+     - ``RATE_MIN`` 0x20000 to 0x90000
+   * - ``RpOrderShift0Timer2``
+     - 0
+     - 2
+     - As above
+   * - ``RpOrderShift1Timer1``
+     - 1
+     - 1
+     - As above
+   * - ``RpOrderShift2Timer3``
+     - 2
+     - 3
+     - As above
+   * - ``RpOrderShift4Timer64``
+     - 4
+     - 64
+     - ``RATE_MIN`` 0x1000 to 0x30000, ``ALPHA_INIT`` mostly 8 to 128, ``ALPHA_GAIN`` 6 to 10 and
+       sparser runs, because within a burst only byte firings recover a QP
+
+A test also fails when it misses its coverage. It needs at least 200 cuts that come 1, 2 and 3
+cycles after the previous cut of their QP, 150 completions and 100 doorbells taken between two cuts
+of their QP at most four cycles apart (40 of the completions with a byte firing), 20 visits due
+between such cuts, 200 clamped and 200 unclamped cuts, 500 grants whose allowance is checked
+exactly, and 200 completions with a byte firing and 200 without. Visits are counted at their due
+cycles, which the block may pass by a few cycles, and no miss may occur.
+
 Protocol-model cases
 --------------------
 
@@ -1514,6 +1573,12 @@ top-level test ran.
    * - The other tests of ``make -C dv/tests measure`` (run on earlier designs that pace and
        schedule the same way, and ``MeasurePacing*`` on the final pacer)
      - Pass, with the figures in the README
+   * - ``RpOrderShift0Timer1``, ``RpOrderShift0Timer2``, ``RpOrderShift1Timer1``,
+       ``RpOrderShift2Timer3``, ``RpOrderShift4Timer64``
+       (``make test ONLY="tests/test_rp_order"``, large build)
+     - Pass at seeds 1 to 6, in about 3 CPU minutes per seed for the five tests. Each test fails on a
+       copy of the model that drops the byte firing of a completion taken within three cycles after
+       a cut of its QP, first at a grant allowance and, with that check off, at a read-back
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
 

@@ -269,7 +269,7 @@ class RpOrder(GvTest):
         shapes = Counter()
         qpns = []
         for index in range(self.rounds):
-            qpns = await self.setup_round(rng, qpns, counts[index % len(counts)], stage_fs[index])
+            qpns = await self.setup_round(rng, qpns, counts[index % len(counts)], stage_fs[index], index % 2 == 0)
             for burst in range(self.bursts):
                 shapes.update(await self.burst(rng, qpns, small=burst % 2 == 0))
         found = Counter(self.record.counts)
@@ -280,14 +280,16 @@ class RpOrder(GvTest):
             bench.fail(f"test defect: coverage short of {self.needs}: {short}")
         env.check()
 
-    async def setup_round(self, rng, qpns, count, stage_f):
+    async def setup_round(self, rng, qpns, count, stage_f, high_floor):
         env = self.env
         for qpn in qpns:
             await env.destroy(qpn)
         await env.configure(CTRL=0)
 
         rate_max = rng.choice((0xFFFFF, 0xFFFFF, rng.randint(0xA0000, 0xFFFFF)))
-        rate_min = rng.randint(*self.rate_min)
+        # Every other round keeps RATE_MIN in the upper half of its range, so that cuts clamp often
+        low, high = self.rate_min
+        rate_min = rng.randint((low + high) // 2 if high_floor else low, high)
         rate_ai = rng.choice((0x100, rng.randint(0x400, 0x20000)))
         statics = {
             "QP_COUNT": count,
