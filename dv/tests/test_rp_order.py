@@ -305,6 +305,11 @@ class RpOrder(GvTest):
                             ALPHA_INIT=rng.choice(self.alpha_inits) or rng.randint(0, 1023))
         await env.wait_ready()
 
+        # SLACK changes only here, before the creates, because the model lets a read-back show t_next
+        # raised by a visit to no more than now - SLACK, and a visit made under a smaller SLACK can
+        # leave it higher
+        await env.configure(SLACK=rng.choice((0, 0, 8, 64)))
+
         # A new grid of visits starts when the sweeper is enabled again
         qpns = list(range(count))
         await create_many(self, qpns, tc_of=lambda qpn: rng.randrange(8))
@@ -313,7 +318,7 @@ class RpOrder(GvTest):
         regs = env.model.regs
         self.logger.info(f"round: {count} QPs, STAGE_F {stage_f}, ALPHA_GAIN {regs['ALPHA_GAIN']}, ALPHA_INIT "
                          f"{regs['ALPHA_INIT']}, RATE_AI {rate_ai:#x}, RATE_HAI {regs['RATE_HAI']:#x}, RATE_MIN "
-                         f"{rate_min:#x}, RATE_MAX {rate_max:#x}")
+                         f"{rate_min:#x}, RATE_MAX {rate_max:#x}, SLACK {regs['SLACK']}")
         return qpns
 
     async def burst(self, rng, qpns, small):
@@ -321,7 +326,8 @@ class RpOrder(GvTest):
         bench = env.bench
         regs = env.model.regs
         thresh = rng.choice((1, 64, 500, 4000, rng.randint(1, 4000))) if small else 0x100000
-        tpb = rng.choice((0, (1 << 15) >> self.tb_shift)) if small else 0
+        # A slower TPB with the reset BYTE_THRESH, whose completions carry up to 64 KiB
+        tpb = rng.choice((0, (1 << 15 if small else 1 << 12) >> self.tb_shift))
         await env.configure(BYTE_THRESH=thresh, TPB=tpb)
         for qpn in qpns:
             if rng.random() < 0.7:
