@@ -1288,9 +1288,10 @@ random more-work flag. In two bursts of three, read commands of random QPs run b
 Each test runs one (``TB_SHIFT``, ``TIMER``) pair through six rounds of two bursts of 3,000 cycles.
 A round sets its own QP count, ``STAGE_F`` (0 and 1 in the first two rounds), ``ALPHA_GAIN``,
 ``ALPHA_INIT``, ``RATE_AI``, ``RATE_HAI`` and ``RATE_MAX``, and a ``RATE_MIN`` high enough that cuts
-clamp. The first burst of a round uses a ``BYTE_THRESH`` of 1 to 4,000, so most completions apply a
-byte firing, and the second the reset value, so few do. A modify sets most QPs to a random rate
-before each burst. After the burst the block settles, every QP is read back and the counters are
+clamp, and ``SLACK`` (0, 8 or 64 ticks). The first burst of a round uses a ``BYTE_THRESH`` of 1 to
+4,000, so most completions apply a byte firing, and the second the reset value, so few do. ``TPB``
+is zero or paces a grant of 4 KiB at the line rate 8 or 32 cycles on in the first burst, and one of
+64 KiB 16 or 32 cycles on in the second. A modify sets most QPs to a random rate before each burst. After the burst the block settles, every QP is read back and the counters are
 checked. The model also checks each grant's allowance, which must equal the value for the ``rc``
 left by the completion that scheduled its node.
 
@@ -1322,7 +1323,8 @@ left by the completion that scheduled its node.
      - 4
      - 64
      - ``RATE_MIN`` 0x1000 to 0x30000, ``ALPHA_INIT`` mostly 8 to 128, ``ALPHA_GAIN`` 6 to 10 and
-       sparser runs, because within a burst only byte firings recover a QP
+       sparser runs, because within a burst only byte firings recover a QP. Only the lighter
+       ``TPB`` of each burst, because grants at such rates would be paced thousands of cycles apart
 
 A test also fails when it misses its coverage. It needs at least 200 cuts that come 1, 2 and 3
 cycles after the previous cut of their QP, 150 completions and 100 doorbells taken between two cuts

@@ -248,6 +248,9 @@ class RpOrder(GvTest):
     spacings = (2, 4, 8, 16)
     gains = (0, 1, 2, 4, 4, 6, 10)
     alpha_inits = (1023, 1023, 512, None)
+    # TPB is 2^step >> TB_SHIFT, for the small BYTE_THRESH and for the reset value, whose completions
+    # carry up to 64 KiB. At step 17 a grant of 4 KiB at the line rate is paced 32 cycles on.
+    tpb_steps = ((15, 17), (12, 13))
     needs = {"cuts 1 apart": 200, "cuts 2 apart": 200, "cuts 3 apart": 200, "completion between cuts": 150,
              "byte firing between cuts": 40, "doorbell between cuts": 100, "visit due between cuts": 20,
              "cut clamped": 200, "cut above RATE_MIN": 200, "grant allowance exact": 500,
@@ -326,8 +329,7 @@ class RpOrder(GvTest):
         bench = env.bench
         regs = env.model.regs
         thresh = rng.choice((1, 64, 500, 4000, rng.randint(1, 4000))) if small else 0x100000
-        # A slower TPB with the reset BYTE_THRESH, whose completions carry up to 64 KiB
-        tpb = rng.choice((0, (1 << 15 if small else 1 << 12) >> self.tb_shift))
+        tpb = rng.choice([0] + [(1 << step) >> self.tb_shift for step in self.tpb_steps[0 if small else 1]])
         await env.configure(BYTE_THRESH=thresh, TPB=tpb)
         for qpn in qpns:
             if rng.random() < 0.7:
@@ -412,3 +414,4 @@ class RpOrderShift4Timer64(RpOrder):
     spacings = (8, 16, 32)
     gains = (6, 8, 10)
     alpha_inits = (8, 32, 128, None)
+    tpb_steps = ((15,), (12,))
