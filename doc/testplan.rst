@@ -1578,9 +1578,11 @@ top-level test ran.
    * - ``RpOrderShift0Timer1``, ``RpOrderShift0Timer2``, ``RpOrderShift1Timer1``,
        ``RpOrderShift2Timer3``, ``RpOrderShift4Timer64``
        (``make test ONLY="tests/test_rp_order"``, large build)
-     - Pass at seeds 1 to 6, in about 3 CPU minutes per seed for the five tests. Each test fails on a
-       copy of the model that drops the byte firing of a completion taken within three cycles after
-       a cut of its QP, first at a grant allowance and, with that check off, at a read-back
+     - Pass at seeds 1 to 6, in about 2.5 CPU minutes per seed for the five tests. Each test fails on
+       a copy of the model that drops the byte firing of a completion taken within three cycles after
+       a cut of its QP, first at a grant allowance and, with that check off, at a read-back. A copy
+       that paces such a completion with the rate from before the cut fails four of the five at seed
+       1 (all but ``RpOrderShift4Timer64``), at the ``t_next`` of a read-back
    * - Model self-checks (``test_gv_model.py``, 10 checks)
      - Pass
 
