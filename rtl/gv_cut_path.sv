@@ -184,14 +184,14 @@ module gv_cut_path
   );
 
   // A window entry chains on the cut it follows when its own flags allow, so
-  // the hazard check gets the flag from flops. The pick takes the first ready
-  // entry in window order. Only an entry in its last cycle to chain goes ahead,
-  // and its flag comes from flops as well. At most one entry is in that cycle,
-  // because one entry issued seven cycles ago. The pick is one-hot, so the late
-  // ready bits only pass AND-OR levels on their way to the bank request.
+  // the hazard check gets the flag from flops. The pick takes the oldest ready
+  // entry rather than the first in window order, because a released follower
+  // sits behind younger leaders of other QPs, and under a stream of handled
+  // CNPs every cycle it loses there is lost for good. The age order comes from
+  // flops, and the pick is one-hot, so the late ready bits only pass AND-OR
+  // levels on their way to the bank request.
   logic [LOOKAHEAD-1:0] ready;
-  logic [LOOKAHEAD-1:0] first_ready;
-  logic last_take;
+  logic [LOOKAHEAD-1:0][LOOKAHEAD-1:0] older;
   tick_t head_tick;
   seq_t head_seq;
   line_t head_line;
@@ -204,13 +204,28 @@ module gv_cut_path
   // A cut in its predecessor's write cycle passes that write as well
   assign o_head_chain = window_chain | window_take;
 
+  // Age order: older[first][second] when first was accepted before second
+  always_comb begin
+    for (int first = 0; first < LOOKAHEAD; first++) begin
+      for (int second = 0; second < LOOKAHEAD; second++) begin
+        older[first][second] = (first != second)
+            && key_older(o_head_views[first].key, o_head_views[second].key);
+      end
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < LOOKAHEAD; slot++) begin
       ready[slot] = window_valid[slot] && i_order_ok[slot] && !i_cut_busy;
     end
-    first_ready = ready & ~(ready - 1'b1);
-    last_take = |(ready & window_last);
-    picked = last_take ? window_last : first_ready;
+    for (int slot = 0; slot < LOOKAHEAD; slot++) begin
+      logic passed;
+      passed = 1'b0;
+      for (int other = 0; other < LOOKAHEAD; other++) begin
+        if (ready[other] && older[other][slot]) passed = 1'b1;
+      end
+      picked[slot] = ready[slot] && !passed;
+    end
 
     head_tick = '0;
     head_seq = '0;
@@ -678,6 +693,15 @@ module gv_cut_path
 
   a_one_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(window_last));
+
+  // Window entries are distinct events, so the age order is total
+  for (genvar first = 0; first < LOOKAHEAD; first++) begin : g_age
+    for (genvar second = first + 1; second < LOOKAHEAD; second++) begin : g_pair
+      a_age_total :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          window_valid[first] && window_valid[second] |-> older[first][second] != older[second][first]);
+    end
+  end
 
   // The lane F copy of the validity matches the TX state
   a_np_valid_matches :

@@ -916,6 +916,86 @@ async def test_cut_distance_seven_half_tick(dut):
     await distance_seven(dut, 1, 1, [3, 4], seed=36)
 
 
+async def way_groups(tb, qpns):
+    """QPs by the cache way of their line, from the RP write of one cut of each."""
+    cut_path = tb.dut.u_cache.u_cut_path
+    set_bits = len(cut_path.o_rp_wline) - 2
+    groups = {}
+    for qpn in qpns:
+        tb.rx_queue.append((FEV_CNP, qpn))
+        way = None
+        for _ in range(30):
+            await RisingEdge(tb.dut.i_clk)
+            await ReadOnly()
+            if int(cut_path.o_rp_we.value) and not int(cut_path.o_tx_we.value):
+                way = int(cut_path.o_rp_wline.value) >> set_bits
+        assert way is not None, f"no cut written for QP {qpn:#x}"
+        groups.setdefault(way, []).append(qpn)
+    return groups
+
+
+@cocotb.test()
+async def test_cut_stream_oldest_first(dut):
+    """TB_SHIFT 0, TIMER 1, HOLDOFF 0: a handled CNP in every cycle for 3,000 cycles, each of one of
+    four QPs that share a cache way, picked at random. Sweeper visits of a fifth, idle QP of that way
+    now and then book an RP write that keeps the cut path off the bank for a cycle (two when the
+    visit's RP read wins the bank), so cuts queue up behind each other. A follower's k is at most the
+    cycles between its CNP and its predecessor's, and dmin(k) <= max(1, k), so in acceptance order
+    every cut is ready by its turn. With the oldest ready cut first, the cuts must issue in
+    acceptance order, no issue cycle may be lost with a cut queued apart from the visits' cycles,
+    o_rx_ready must stay high and the contexts must match the model."""
+    tb = await setup(dut, Config(tb_shift=0, timer=1, holdoff=0, stage_f=1, rate_ai=0x2000,
+                                 rate_min=0x10, np_interval=0), seed=41)
+    created = list(range(0x40, 0x51))
+    for qpn in created:
+        await tb.command(FEV_CREATE, qpn, tc=1)
+    await tb.cycles(20)
+    groups = await way_groups(tb, created)
+    way, members = max(groups.items(), key=lambda item: len(item[1]))
+    assert len(members) >= 5, f"no cache way holds five of the QPs: {groups}"
+    qpns, idle = members[:4], members[4]
+    await tb.cycles(40)
+
+    cut_path = dut.u_cache.u_cut_path
+    seq_mask = (1 << len(cut_path.o_leave_seq)) - 1
+    handled = tb.counts["cnp_handled"]
+    first = len(tb.events)
+    visits = 0
+    lost = 0
+    order_breaks = []
+    last_seq = None
+    tb.rx_intake = True
+    for step in range(3000):
+        if len(tb.rx_queue) < 2:
+            tb.rx_queue.append((FEV_CNP, tb.rng.choice(qpns)))
+        if step % 200 == 100 and step < 2500:
+            tb.sweep_queue.append(idle)
+            visits += 1
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        if int(cut_path.o_leave_valid.value):
+            seq = int(cut_path.o_leave_seq.value)
+            if last_seq is not None and not 0 < ((seq - last_seq) & seq_mask) <= seq_mask >> 1:
+                order_breaks.append((tb.cycle, last_seq, seq))
+            last_seq = seq
+        elif int(cut_path.window_valid.value):
+            lost += 1
+    tb.rx_intake = False
+    await tb.drain()
+    sent = sum(1 for ev in tb.events[first:] if ev.kind == "cnp")
+    for qpn in qpns + [idle]:
+        await tb.command(FEV_READ, qpn)
+    tb.check(qpns + [idle])
+    dut._log.info(f"way {way}, QPs {[hex(qpn) for qpn in qpns]}, idle {idle:#x}: {visits} visits, "
+                  f"{lost} issue cycles lost with a cut queued, o_rx_ready low in "
+                  f"{tb.rx_ready_low} cycles, {len(order_breaks)} cuts out of acceptance order")
+    assert not order_breaks, f"cuts out of acceptance order (cycle, last, next): {order_breaks[:5]}"
+    assert lost <= 2 * visits, f"{lost} issue cycles lost with a cut queued, {visits} visits"
+    assert tb.rx_ready_low == 0, f"o_rx_ready low in {tb.rx_ready_low} cycles"
+    assert tb.counts["cnp_handled"] == handled + sent, \
+        f"{tb.counts['cnp_handled'] - handled} of {sent} CNPs handled"
+
+
 @cocotb.test()
 async def test_cnp_latency_busy(dut):
     """CNP to the RP write when a completion of the same QP is still in lane T."""
