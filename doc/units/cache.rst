@@ -321,20 +321,20 @@ Cut path
 --------
 
 Handled CNPs and commands wait in the cut queue, which has two parts: an issue window of four
-entries and a 16-entry backlog. The window holds leaders only, that is entries with no older entry of
-their QP anywhere in the queue, so its four entries always belong to four different QPs. Every
+entries and a 16-entry backlog. The window holds leaders only, that is entries with no older entry
+of their QP anywhere in the queue, so its four entries always belong to four different QPs. Every
 other entry waits in the backlog in acceptance order, and each backlog entry carries a follower bit
 that says whether an older entry of its QP is still queued. A window entry may issue when every
 older lane T event of its QP has issued and no older write to its line is pending (see Chained cuts
-for the one exception). The first such entry in window order goes first. Only an entry in its last
-cycle to chain goes ahead of it, and at most one entry can be in that cycle. Only the window entries
-have hazard checks, four slots fed from flops. The pick is one-hot, and the flags it uses besides
-the hazard checks come from flops, so the late ready bits pass only AND-OR levels on their way to
-the bank request. They reach the queue's next state the same way. The queue forms every select of
-its next state once for each of the five issue options (no issue, or an issue from one of the four
-window slots) from flops and the push, and the pick only chooses one. This includes the one-hot
-position of the oldest backlog follower of each window entry's line. Every entry that can land in
-the window is aged, that is given its ``since`` and flags of the next cycle, before these selects.
+for the one exception). The oldest such entry goes first, by acceptance order and not by its place
+in the window. Only the window entries have hazard checks, four slots fed from flops. The pick is
+one-hot, and the age order of the four entries and the flags the pick uses besides the hazard checks
+come from flops, so the late ready bits pass only AND-OR levels on their way to the bank request.
+They reach the queue's next state the same way. The queue forms every select of its next state once
+for each of the five issue options (no issue, or an issue from one of the four window slots) from
+flops and the push, and the pick only chooses one. This includes the one-hot position of the oldest
+backlog follower of each window entry's line. Every entry that can land in the window is aged, that
+is given its ``since`` and flags of the next cycle, before these selects.
 
 An entry also waits while the main slot operation issued two cycles earlier sits on the entry's bank.
 That operation booked its RP write for the cycle in which the cut would write, so the bank scheduler
@@ -383,7 +383,25 @@ whose cuts pile up therefore holds one window entry, and up to three other QPs i
 example, with eight handled CNPs of QP 10 and then one of QP 9, the first cut of QP 10 and the cut
 of QP 9 are both in the window, and the other seven cuts of QP 10 wait in the backlog as followers.
 When the first cut of QP 10 issues, the second takes its place at the end of the window, behind the
-cut of QP 9, so the first-ready pick keeps QP 9 ahead of it.
+cut of QP 9. It is older than the cut of QP 9, so it goes first whenever both are ready.
+
+The age order matters most when handled CNPs arrive in every cycle. A follower whose CNP came ``g``
+cycles after its predecessor's has at most ``g`` firings between the stamps at ``TIMER`` 1 and
+``TB_SHIFT`` 0, and fewer at any other setting, and its chain rules let it issue ``g`` cycles after
+its predecessor (see Chained cuts). When the queue issues in acceptance order, one cut per cycle,
+the ``g - 1`` cuts accepted between the two fill exactly those cycles, so every cut is ready by its
+turn and no issue cycle is lost. A pick in window order would let younger leaders of other QPs pass
+a released follower, which then meets its own successor's distance rule late, and at ``TIMER`` 1
+the issue cycles lost this way pile up in the queue until the receive credit closes. For example,
+CNPs of QP 1, QP 1 and QP 3 are taken in three consecutive cycles while the queue is backed up. The
+first cut of QP 1 and the cut of QP 3 lead in the window, and the second cut of QP 1 waits in the
+backlog. When the first one issues, the second enters the window behind the cut of QP 3, but it is
+older and may chain a cycle later (``k = 1`` at ``TIMER`` 1), so it issues first.
+
+A refused receive cycle leaves a cycle without a CNP, so the stamps of the CNPs on either side lie
+one firing further apart than their turns in the queue, and a cut after it may wait a cycle for its
+distance. Commands and lane T events of a QP also hold its cuts, so the argument covers streams of
+handled CNPs only.
 
 Lane T still waits for every older queued cut of its line. The check covers the window and the
 backlog, 20 views in all, and the victim check of a fill covers both as well. A command's arguments
@@ -473,12 +491,12 @@ entry has its chain flag set, and issues as a chained cut, when all of these hol
 The queue keeps ``d`` in every entry as ``since``. A follower is released in its predecessor's
 issue cycle, so its ``since`` is right from then on, in the backlog as well as in the window, and a
 CNP pushed in that cycle leads from there. Either one can issue a cycle after its predecessor, at
-``d = 1``. It sits at the end of the window, so a ready older entry of another QP goes first, and a
-follower that loses its ``d = 1`` cycle chains at a later distance. A leader pushed later finds its
-predecessor in the cut pipe. The chain flags for the next cycle are formed from these fields, so
-the flag that goes into the hazard check comes from a flop. The last chain cycle (``since = 7``)
-belongs to one entry at most, because one entry issued seven cycles ago, and that entry goes first
-if it is ready.
+``d = 1``. A ready older entry of another QP goes first, and a follower that loses its ``d = 1``
+cycle chains at a later distance. A leader pushed later finds its predecessor in the cut pipe. The
+chain flags for the next cycle are formed from these fields, so the flag that goes into the hazard
+check comes from a flop. The last chain cycle (``since = 7``) belongs to one entry at most, because
+one entry issued seven cycles ago. It has no priority, since an entry that misses it takes the
+predecessor's result a cycle later.
 
 A follower at ``d = 7`` issues in its predecessor's multiply stage, so its ``k`` would reach
 ``gv_rp_cut`` a cycle too late to mark the predecessor for the link. The queue marks it instead. In
@@ -677,13 +695,14 @@ cycles before to 14 cycles after the completion. From lane F it measures 12 cycl
 of 0, 18 at 1, one less for every further cycle down to 12 at 7, 13 at 8, where the cut meets the
 main slot's write cycle and waits for the cycle after, and 12 from 9 on.
 
-Queued cuts of other QPs add nothing to these figures while the window has room, which it always
-has while at most three other QPs have cuts queued, however many cuts each of them has. When four
-other QPs hold the window, a new leader waits until one of them issues and every older backlog
-leader has moved in, released followers included. Since the pick takes the first ready entry in
-window order, a ready entry waits only for the entries ahead of it, three at most, plus an entry in
-its last chain cycle. When the four wait for completions of their own instead, each issues no
-later than the busy line figure allows for its own CNP.
+Queued cuts of other QPs add to these figures only when they are older and ready in the same
+cycles. A ready entry waits one cycle for each older ready entry, so a QP whose cuts wait for their
+distance or for lane T never holds up a younger cut of another QP, while a run of older cuts that
+become ready together goes first. A new leader finds room in the window while at most three other
+QPs have cuts queued, however many cuts each of them has. When four other QPs hold the window, it
+waits until one of them issues and every older backlog leader has moved in, released followers
+included. When the four wait for completions of their own instead, each issues no later than the
+busy line figure allows for its own CNP.
 
 A QP's own cuts chain, so they do not wait for each other's writes. Stamps and cycles are tied by
 ``tick = c >> TB_SHIFT``, so a follower whose stamp lies ``k >= 1`` firings after its predecessor's
@@ -726,14 +745,19 @@ six firings cannot lie between CNPs seven cycles apart, because seven cycles hol
      - runs of 1 to 24 at g = 1
      - 12
 
-Three cases still miss the bound or the receive target, and they are listed under Known
-limitations. A receive stream of handled CNPs only (or nearly only) needs one cut per cycle, and
-every cycle in which no window entry can issue adds an entry to the queue for good, until the
-backlog fills and the receive credit closes. At ``TIMER`` 1 and ``TB_SHIFT`` 0 a follower queued
-behind its predecessor with nine or more firings issues eight cycles after it, which lowers the cut
-path's rate, so when handled CNPs fill most receive cycles the backlog can grow as well.
+A receive stream of handled CNPs only needs one cut per cycle, and every cycle in which no window
+entry can issue adds an entry to the queue for good. In acceptance order every cut of such a stream
+is ready by its turn (see Cut path), so it loses issue cycles only to lane T, when a main slot RP
+write is booked on the cuts' bank for their write cycle or a hard main slot write is pending on
+their line. Over four QPs that is 1 to 7 of 20,000 cycles at the settings of
+``TargetRxShortTimerAllCnps``, which the backlog absorbs.
 
-A cut of QP q behind a completion of q that itself waits for an older cut of q is the third case.
+Two cases still miss the bound or the receive target, and they are listed under Known limitations.
+When completions and doorbells of a QP come between its cuts, each of them waits for the write of
+the cut before it and the next cut waits for its issue. With receive traffic of mostly handled CNPs
+every queued cut can then wait for lane T at once, and those issue cycles are lost for good as well.
+
+A cut of QP q behind a completion of q that itself waits for an older cut of q is the second case.
 The completion issues after the first cut's write and the second cut after the completion's RP
 write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
 first cut's result and the second cut needs the completion's, and the specification's own example
@@ -1371,24 +1395,27 @@ Verification
 ------------
 
 The unit testbench in ``dv/unit/cache`` runs every test on the small build and the miss, command and
-thrash tests again on the large build. It plays the intake
-(an event only under the receive credit), ``gv_cmd``, the wheel and the transmit engine, and keeps the backing store in
-a cocotbext-axi RAM, with random stalls in one test. A Python model in ``cache_model.py`` applies the
-accepted events of every QP in key order, one timer or byte firing at a time, and predicts the CNP
-requests, the wheel inserts, frees and returns, the tombstone traffic, the command answers and the
-final contexts, which the tests read back. The pacer's ``t_next`` is compared within the pacer's
-tolerance (its interval saturates at half the stamp wrap) and taken over from each insert that
-shows it. The tests cover commands on missing QPs, CE and CNP streams, the transmit loop with
-sweeps, sixteen QPs thrashing one set over a stalling memory, destroy of a busy QP, a full CNP
-queue and no free nodes, back-to-back cuts with HOLDOFF 0, one QP's cuts at CNP spacings of 2 to 10
-cycles with ``TIMER`` 1, pairs of one QP's CNPs seven cycles apart at six timer settings, runs of 1
-to 24 CNPs of one QP in consecutive cycles at ``TIMER`` 1 and at ``TB_SHIFT`` 4 with ``TIMER`` 64,
-commands that issue past an older cut
-still waiting for a completion of its QP, sweeper visits offered while the main window is full, a
-CE flood on one QP's NP bank while other QPs thrash three sets, and the throughput figures below.
-In the flood (``test_np_bank_flood``, 3,000 cycles) the fill entry claims 15 receive cycles, each
-after 7 NP writes of its bank in the 8 cycles that end five cycles before it, and the doorbell port
-never closes.
+thrash tests again on the large build. It plays the intake (an event only under the receive credit),
+``gv_cmd``, the wheel and the transmit engine, and keeps the backing store in a cocotbext-axi RAM,
+with random stalls in one test. A Python model in ``cache_model.py`` applies the accepted events of
+every QP in key order, one timer or byte firing at a time, and predicts the CNP requests, the wheel
+inserts, frees and returns, the tombstone traffic, the command answers and the final contexts, which
+the tests read back. The pacer's ``t_next`` is compared within the pacer's tolerance (its interval
+saturates at half the stamp wrap) and taken over from each insert that shows it. The tests cover
+commands on missing QPs, CE and CNP streams, the transmit loop with sweeps, sixteen QPs thrashing
+one set over a stalling memory, destroy of a busy QP, a full CNP queue and no free nodes,
+back-to-back cuts with HOLDOFF 0, one QP's cuts at CNP spacings of 2 to 10 cycles with ``TIMER`` 1,
+pairs of one QP's CNPs seven cycles apart at six timer settings, runs of 1 to 24 CNPs of one QP in
+consecutive cycles at ``TIMER`` 1 and at ``TB_SHIFT`` 4 with ``TIMER`` 64, commands that issue past
+an older cut still waiting for a completion of its QP, a handled CNP in every cycle over four QPs of
+one way while visits of a fifth keep the cut path off the bank now and then, sweeper visits offered
+while the main window is full, a CE flood on one QP's NP bank while other QPs thrash three sets, and
+the throughput figures below. In the flood (``test_np_bank_flood``, 3,000 cycles) the fill entry
+claims 15 receive cycles, each after 7 NP writes of its bank in the 8 cycles that end five cycles
+before it, and the doorbell port never closes. In the CNP stream (``test_cut_stream_oldest_first``,
+3,000 cycles at ``TIMER`` 1 and ``TB_SHIFT`` 0) the cuts must issue in acceptance order, the twelve
+visits may cost two issue cycles each at most (they cost one each), and the receive credit must
+never be low.
 
 Three tests cover the stale array. In ``test_np_way_flood_visits`` 64 QPs are resident, a CE mark
 that asks for a CNP arrives in every cycle for the QPs of way 0, and visits age every QP, one every
@@ -1437,16 +1464,15 @@ Known limitations
   or a doorbell lands one cycle later for every cycle the main or light slot issues that operation
   after the earlier cut's write cycle, and two more once the completion issues more than eight
   cycles after that write, since it is then soft only from stage 2.
-* The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
-  completions of a QP between its cuts, can fill the backlog and close the receive credit. At
-  ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
-  eight cycles after it, which makes this worse. Over four QPs with a receive event in every cycle,
-  ``o_rx_ready`` is low in 1,863 of 20,000 cycles there when every event is a handled CNP, and in
-  101 with half CNPs among completions and doorbells of the same QPs, and in 1 to 23 at the other
-  settings of ``TargetRxShortTimerAllCnps`` and ``TargetRxShortTimerMixed``. With a handled CNP in
-  every cycle over four QPs at the default timer and visits in the window (``SweepUnderCnpFlood``)
-  it is low in 14 of 12,000 cycles. With half CNPs and no lane T traffic (``TargetRxShortTimer``)
-  it is never low.
+* The cut path issues one cut per cycle, and a cut waits for the issue of every older completion
+  and doorbell of its QP, which waits for the write of the QP's cut before it. Receive traffic of
+  half handled CNPs among completions and doorbells of the same four QPs can therefore fill the
+  backlog and close the receive credit. In ``TargetRxShortTimerMixed`` ``o_rx_ready`` is low in 9
+  and 4 of 20,000 cycles at (``TB_SHIFT``, ``TIMER``) (0, 1) and (0, 2), and in none at its other
+  five settings. In the 40 cycles before each refused cycle at (0, 1), 125 of the 127 issue cycles
+  lost had every queued cut waiting, some of them for lane T. A stream of handled CNPs only is
+  never refused (``TargetRxShortTimerAllCnps``, ``RxAllCnpsFourQps``, ``SweepUnderCnpFlood``), and
+  neither are half CNPs without lane T traffic (``TargetRxShortTimer``).
 * A visit waits for the older cuts of its line, queued or in flight, and only a visit that a
   younger cut passed skips RP. A visit behind an older cut therefore still reads and writes RP on
   the cut's bank, and a marked visit still takes its TX port and NP copy 2.
