@@ -613,7 +613,10 @@ distance and flags of its 20 entries, by ``cut_result_r`` and by the per-option 
 queue. Its latest path runs from the busy input of the alpha tables through the pick into the
 ``since`` of a backlog entry, and the bank request and the read line have at least 279 ps to spare.
 With the queue's selects formed after the pick, raising the chain distance to 7 and adding the late
-mark left 26 ps. ``gv_rp_cut`` grows by
+mark left 26 ps. The age order of the pick (see Cut path) adds the pairwise compares of the four
+window sequence numbers. With it the cut path has 18,834 cells and 174 ps to spare, against 18,358
+cells and 204 ps for the pick in window order in the same flow, and its latest path runs from the
+push line through the push match into a window entry. ``gv_rp_cut`` grows by
 ``gv_cut_link`` (11,458 cells), which holds the two sets of Booth rows and their reduction, the
 three 33-bit adds of the multiply stage, the rows and carry-save sum of ``X``, the add of the cut
 stage, eight decay steps, six link stages and the static steps. The alpha and digit flops that feed
