@@ -2,7 +2,7 @@
 
 import pyuvm
 
-from gv_env import GvTest, read_int
+from gv_env import SLOT_BYTES, GvTest, read_int
 from gv_measure import create_many
 from gv_regmap import ERR_OK, OP_CREATE, OP_DESTROY, OP_MODIFY, OP_READ, STATUS_SWEEP_LATE
 from gv_stimulus import (
@@ -541,43 +541,66 @@ class ReviewVisitsMissingSlowStore(GvTest):
 
 @pyuvm.test()
 class ReviewCommandAfterRefusal(GvTest):
-    """CMD written inside a burst of handled CNPs of one QP in every cycle (HOLDOFF 0), which fills
-    the cut queue and closes the receive port, because one QP's cuts issue two cycles apart at the
-    fastest. Read, modify, create and destroy must each end with CMD_STATUS.BUSY clear within 2,000
-    cycles of the write."""
+    """CMD written while o_rx_ready is low because the receive lane's share of the ordering queue is
+    full. QP 40 is evicted, its slot answers reads in 600 cycles, and CNPs of it come in every cycle for
+    1,200 cycles, so they queue behind its miss until the port closes. The command is written 0, 40
+    or 200 cycles after the port has been low for 8 cycles, and the CNPs go on past it. Read,
+    modify, create and destroy of a resident QP, and read and modify of QP 40, must each end with
+    CMD_STATUS.BUSY clear within 2,000 cycles of the write."""
 
     bound = 2000
+    slow_read = 600
+    burst = 1200
 
     async def body(self):
         env = self.env
         bench = env.bench
-        await self.standard_setup(qp_count=64, tb_shift=2, timer=1)
-        await env.configure(HOLDOFF=0)
-        qpns = [0, 1, 2, 3, 10]
+        count = await setup_beyond(self)
+        victim = 40
+        qpns = [1, 2, 10, victim]
         await create_many(self, qpns, tc_of=lambda qpn: 1)
+        slot = env.model.regs["CTX_BASE_LO"] + victim * SLOT_BYTES
         watch = Readies(env)
         table = []
         steps = [(OP_READ, 10, {}), (OP_MODIFY, 10, {"set_rate": 1, "rate": 0x80000}), (OP_DESTROY, 10, {}),
-                 (OP_CREATE, 10, {"tc": 2}), (OP_READ, 2, {}), (OP_MODIFY, 1, {"set_tc": 1, "tc": 5})]
-        for lead in (40, 48, 60):
+                 (OP_CREATE, 10, {"tc": 2}), (OP_READ, victim, {}), (OP_MODIFY, victim, {"set_tc": 1, "tc": 5})]
+        for lead in (0, 40, 200):
             for op, qpn, fields in steps:
+                bench.store.read_latency = None
+                await evict(env, victim, range(2000, count))
+                bench.store.read_latency = FAST_READS
+                bench.store.slot_latency[slot] = self.slow_read
                 start = bench.cycle + 4
-                send_in_order(env, [(start + k, qpns[0], 1) for k in range(lead + 60)])
-                while bench.cycle < start + lead:
+                send_in_order(env, [(start + k, victim, 1) for k in range(self.burst)])
+                # The port can drop for a cycle or two before the share fills, so we wait for a run of 8
+                while len(watch.low_in("rx", bench.cycle - 8, bench.cycle - 1)) < 8:
+                    if bench.cycle > start + self.slow_read:
+                        bench.fail(f"the CNPs of evicted QP {victim} did not close the receive port within "
+                                   f"{self.slow_read} cycles, so the case was not reached")
+                        env.check()
                     await env.cycles(1)
+                closed = bench.cycle - 8
+                await env.cycles(lead)
                 await env.start_command(op, qpn, **fields)
                 written = bench.cycle
                 low = len(watch.low_in("rx", written - 12, written))
                 err, _ = await env.finish_command(op, limit=self.bound)
                 took = bench.cycle - written
-                table.append((lead, op, low, took))
+                left = len(bench.rx.queue)
+                table.append((lead, op, qpn, closed - start, low, took, left))
                 if err != ERR_OK:
                     bench.fail(f"command {op} of QP {qpn} ended with {err}")
                 if took > self.bound:
                     bench.fail(f"command {op} written at {written} was done only {took} cycles later")
-                await env.drain(limit=4000)
+                while bench.rx.busy():
+                    await env.cycles(1)
+                del bench.store.slot_latency[slot]
+                await env.drain(limit=6000)
         await finish(self, qpns)
-        self.logger.info(f"(lead, op, o_rx_ready low in the 12 cycles before the write, cycles to done): {table}")
-        if not any(low for _, _, low, _ in table):
-            bench.fail("the receive port never closed before a CMD write, so the case was not reached")
+        self.logger.info(f"(lead, op, QP, port closed from the burst's start, o_rx_ready low in the 12 cycles before "
+                         f"the write, cycles to done, CNPs still to come): {table}")
+        open_writes = [(lead, op, qpn) for lead, op, qpn, _, low, _, _ in table if not low]
+        if open_writes:
+            bench.fail(f"the receive port was open in the 12 cycles before the CMD write at (lead, op, QP) "
+                       f"{open_writes}, so the case was not reached")
         env.check()
