@@ -6,7 +6,7 @@ from collections import Counter
 import pyuvm
 
 import test_mix
-from gv_env import GvTest
+from gv_env import GvTest, read_int
 from gv_measure import PRESENTATION_BOUND, check_grant_slots, create_many, tpb_for, watch_grant_slots
 from gv_model import COMPLETION_FINISH, CUT_FINISH, DOORBELL_FINISH
 from gv_stimulus import grant_out, record_completions, release_completion, slot_reads
@@ -1211,3 +1211,113 @@ class RxAllCnpsFourQps(RxShortTimer):
     settings = ((0, 1), (0, 2), (1, 4))
     cnp = 1.0
     seed = 294
+
+
+# 9. A flood of handled CNPs beside a loaded transmit side
+
+
+@pyuvm.test()
+class CutFloodBesideTransmit(GvTest):
+    """64 resident QPs of eight classes, all backlogged at a zero TPB with one-byte packets, each completion
+    1 or 2 cycles after its grant, and a doorbell offered in every cycle, half of them for QPs 60 to 63 and
+    the rest for any QP. A CNP of one of QPs 60 to 63 comes in every cycle at HOLDOFF 0 and TB_SHIFT 4,
+    so every CNP is handled and the cut path and the transmit lane work on the same QPs at full rate.
+    For 20,000 cycles o_rx_ready must stay high, no grant slot may be lost, and every grant of QPs 60 to 63
+    must be presented within 16 cycles of its node's eligibility, which takes each cut as done 20 cycles
+    after its CNP."""
+
+    cycles = 20000
+    qp_count = 64
+    hot = (60, 61, 62, 63)
+
+    async def body(self):
+        env = self.env
+        bench = env.bench
+        engine = env.engine
+        qpns = list(range(self.qp_count))
+        hot = list(self.hot)
+        # A pass takes 393,216 cycles and visits QP 0 first, so QPs 60 to 63 see no visit in the window
+        await self.standard_setup(qp_count=self.qp_count, tb_shift=4, timer=64, SWEEP_INTERVAL=6144)
+        enable = enable_cycle(bench)
+        await env.configure(HOLDOFF=0, NP_INTERVAL=0, TPB=0, SLACK=0, GRANT_BYTES=1000, ALLOW_MIN=64)
+        await create_many(self, sorted(qpns, key=lambda qpn: qpn % 8), tc_of=lambda qpn: qpn % 8)
+        engine.latency = (1, 2)
+        for qpn in qpns:
+            engine.start_endless(bench.cycle, qpn, 1)
+        completions = record_completions(env)
+        doorbells = record_doorbells(env)
+        rng = env.random(301)
+
+        def doorbell(cycle):
+            qpn = engine.next_doorbell(cycle)
+            if qpn is None:
+                qpn = rng.choice(hot) if rng.random() < 0.5 else rng.choice(qpns)
+            return {"qpn": qpn}
+
+        def flood(cycle):
+            return {"qpn": rng.choice(hot), "ecn": 0, "cnp": 1, "tc": 0, "len": 64}
+
+        bench.db.source = doorbell
+        await env.cycles(400)
+
+        bounds = []
+        for qpn in hot:
+            bound = GrantBounds(env, enable)
+            bound.qpn = qpn
+            bounds.append(bound)
+        low = {"o_cpl_ready": [], "o_db_ready": []}
+
+        def transmit_readies(cycle):
+            for name in low:
+                if not read_int(getattr(bench.dut, name)):
+                    low[name].append(cycle)
+
+        watch = ReadyWatch(bench)
+        before = await env.read_counters()
+        begin = bench.cycle
+        bench.rx.source = flood
+        bench.listeners.append(transmit_readies)
+        watch.active = True
+        slots = await watch_grant_slots(env, self.cycles)
+        watch.active = False
+        bench.listeners.remove(transmit_readies)
+        bench.rx.source = None
+        for bound in bounds:
+            bound.qpn = None
+        end = bench.cycle
+        taken = sum(1 for cycle, _ in completions if begin <= cycle < end)
+        rung = sum(1 for cycle, _ in doorbells if begin <= cycle < end)
+
+        for qpn in qpns:
+            engine.stop(qpn)
+        bench.db.source = bench._engine_doorbell
+        await env.drain(limit=40000)
+        for qpn in hot + [0, 17, 42]:
+            await env.read_qp(qpn)
+        seen = await env.check_counters()
+        handled = seen["CNP_HANDLED"] - before["CNP_HANDLED"]
+        misses = seen["CACHE_MISSES"] - before["CACHE_MISSES"]
+
+        rows = [row for bound in bounds for row in bound.rows]
+        skipped = sum(len(bound.skipped) for bound in bounds)
+        late = sorted(row[:4] for row in rows if row[3] > PRESENTATION_BOUND)
+        worst = max((row[3] for row in rows), default=None)
+        self.logger.info(f"{handled} CNPs handled, {taken} completions and {rung} doorbells taken in {self.cycles} "
+                         f"cycles, o_rx_ready low in {len(watch.low)} (first {watch.low[:4]}), o_cpl_ready low in "
+                         f"{len(low['o_cpl_ready'])}, o_db_ready low in {len(low['o_db_ready'])}")
+        self.logger.info(f"{len(rows)} grants of QPs {hot} checked ({skipped} behind a possible visit set apart), "
+                         f"latest {worst} cycles after eligibility against {PRESENTATION_BOUND}, {len(late)} late "
+                         f"(first {late[:4]} as (QP, presented, eligible, cycles))")
+        check_grant_slots(env, "64 QPs at full transmit rate under a flood of handled CNPs", slots)
+
+        if handled < 1000 or misses or len(rows) < 100:
+            bench.fail(f"test defect: {handled} CNPs handled, {misses} misses and {len(rows)} grants checked, so the "
+                       f"flood did not run as planned")
+        if watch.low:
+            bench.fail(f"o_rx_ready low in {len(watch.low)} of {self.cycles} cycles with every context resident, "
+                       f"first at cycle {watch.low[0]}")
+        if late:
+            bench.fail(f"{len(late)} of {len(rows)} grants of QPs {hot} presented more than {PRESENTATION_BOUND} "
+                       f"cycles after eligibility, worst {worst - PRESENTATION_BOUND} cycles past, first {late[:4]}")
+        env.check()
+
