@@ -1131,9 +1131,12 @@ trip an RTL assertion or hang.
        with ``o_cpl_ready`` high and the visits taken are logged, because the specification bounds
        neither with such a store. Completions must be taken in every 2,000 cycles
    * - ``ReviewCommandAfterRefusal``
-     - 64 QPs, ``HOLDOFF`` 0. Read, modify, destroy and create written 40, 48 and 60 cycles into a
-       burst of CNPs of one QP in every cycle. Each must be done within 2,000 cycles of the ``CMD``
-       write, and the receive port must have closed before some write
+     - 6,144 QPs, ``HOLDOFF`` 0. QP 40 is evicted and its slot answers reads in 600 cycles, so its
+       CNPs, one in every cycle for 1,200 cycles, fill the receive lane's share of the ordering queue
+       and close ``o_rx_ready``. Read, modify, destroy and create of a resident QP, and read and
+       modify of QP 40, are written 0, 40 and 200 cycles after the port has been low for 8 cycles in
+       a row. Each must be done within 2,000 cycles of the ``CMD`` write, and the port must be low in
+       the 12 cycles before every write
 
 Cut queue cases
 ---------------
@@ -1231,6 +1234,14 @@ the model computes them.
        miss of QP 10 fails as a test defect
    * - ``RxAllCnpsFourQps``
      - As ``TargetRxShortTimerAllCnps``, at (``TB_SHIFT``, ``TIMER``) (0, 1), (0, 2) and (1, 4)
+   * - ``CutFloodBesideTransmit``
+     - 64 QPs of eight classes at ``TB_SHIFT`` 4, ``TIMER`` 64, ``HOLDOFF`` 0 and zero ``TPB``, all
+       backlogged with one-byte packets and ``GRANT_BYTES`` 1,000. Every completion comes 1 or 2
+       cycles after its grant, a doorbell is offered in every cycle (half of them for QPs 60 to 63),
+       and a CNP of one of QPs 60 to 63 comes in every cycle, so the cut path and lane T work on the
+       same QPs at full rate. For 20,000 cycles ``o_rx_ready`` must stay high, no grant slot may be
+       lost, and every grant of QPs 60 to 63 must be presented within 16 cycles of its node's
+       eligibility as in the chain tests. No visit of those QPs falls in the window
 
 .. list-table:: Settings of the chain tests
    :header-rows: 1
@@ -1499,9 +1510,12 @@ functional coverage, so a changed test could drop one without notice.
 Status
 ------
 
-The table gives the result of ``make test`` on the final design with the dispatch stage, both builds
-at seed 1 (182 jobs passed and 5 known issues failed as listed). Every unit folder and every
-top-level test ran.
+The table gives the result of ``make test ONLY="tests"`` (every top-level test, both builds, seed 1)
+on the design in which one QP's cuts can issue in consecutive cycles and pass some sweeper visits
+and completions. 199 tests passed and 7 failed, 6 of them known issues. ``ReviewCommandAfterRefusal``
+in its present form and ``CutFloodBesideTransmit`` were run alone after that. The unit folders were
+not run on this design, so their row and the rows marked as earlier give the result of the design
+with the dispatch stage.
 
 .. list-table::
    :header-rows: 1
@@ -1522,10 +1536,10 @@ top-level test ran.
      - Pass with the leader window and chained cuts of the cut path (before it, ``o_rx_ready`` was low
        in 238 and 773 of 6,000 cycles in the first two, and the flood lost 6,177 grant slots in
        12,000 cycles)
-   * - ``CutBehindOtherQpCuts``
-     - Fails in its last trial only. After 16 back-to-back CNPs of one QP, which chain two cycles
-       apart, a doorbell of that QP is granted 1 cycle past its bound. Behind 1 to 16 cuts of another
-       QP every probe is granted 15 or 16 cycles inside its bound
+   * - ``CutBehindOtherQpCuts``, ``SweepUnderCnpFlood``
+     - Pass. Before one QP's cuts could issue in consecutive cycles, the doorbell behind 16
+       back-to-back CNPs of its QP was granted 1 cycle past its bound, and ``o_rx_ready`` was low in
+       676 of 12,000 cycles under the CNP flood with sweeper visits
    * - ``CutRunTwoCyclesApart``, ``TargetRxShortTimer``, ``CutChainTimerTwoTicks``,
        ``CutChainRateMin``, ``CutChainLongTick``, ``CutChainHoldoff``, ``CutChainTickWrap``
        (``make test ONLY="tests/test_cuts tests/test_rp"``, large build)
@@ -1538,31 +1552,34 @@ top-level test ran.
        the chain tests at ``TIMER`` 2 and 3 found grants up to 25 cycles past their bound and
        ``o_rx_ready`` low in up to 178 cycles (98 in the tick-wrap test)
    * - ``CutChainTimerOneTick``
-     - Passes at seeds 1 to 3 and fails at seeds 4 and 5, with one grant 1 and 4 cycles past its
-       bound where a completion without more work came among the CNPs. Before the chain link 29 of
-       58 grants were late, by up to 59 cycles
-   * - ``CutChainCompletionAfter``
-     - Fails. 23 of 447 grants are 1 or 2 cycles past their bound, all where a completion without
-       more work comes with one of the first CNPs and a doorbell follows the last (256 of 448, by up
-       to 93 cycles, before the chain link)
-   * - ``TargetRxShortTimerAllCnps``, ``TargetRxShortTimerMixed``
-     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 25 to 56 of 20,000 cycles at
-       every pair but ``TB_SHIFT`` 0 with ``TIMER`` 1, where it is low in 2,041. Over the mixed
-       traffic it is low in 3 to 82 cycles, and in 779 at ``TB_SHIFT`` 0 with ``TIMER`` 1. Before the chain link the figures were 831 to 11,672 and 5 to 5,747
-   * - ``CutBurstOneQp`` (run alone on both builds)
-     - Fails. The doorbell behind n CNPs in consecutive cycles is granted 2n + 28 cycles after the
-       first CNP against a bound of n + 43, so 1 cycle past it at n = 16 and 9 cycles past at n = 24
-   * - ``CutRunCompletionAmong`` (run alone on both builds)
-     - Fails. With the CNPs two cycles apart the grant is 2 cycles past its bound for k = 0, 1 and 2.
-       With the irregular gaps it is 2 cycles past for k = 1, 2, 3 and 7 and 1 cycle past for k = 4,
-       6 and 8
-   * - ``RxAllCnpsFourQps`` (run alone on both builds)
-     - Fails. ``o_rx_ready`` is low in 2,021, 67 and 34 of 20,000 cycles at (``TB_SHIFT``,
-       ``TIMER``) (0, 1), (0, 2) and (1, 4)
+     - Passes at seed 1. On the earlier design it passed at seeds 1 to 3 and failed at seeds 4 and 5,
+       with one grant 1 and 4 cycles past its bound, and these seeds have not been run again
+   * - ``CutChainCompletionAfter``, ``CutBurstOneQp``, ``CutRunCompletionAmong``
+     - Pass. Before, 23 of 447 chain grants were 1 or 2 cycles past their bound, the doorbell behind
+       n CNPs in consecutive cycles was granted 2n + 28 cycles after the first CNP against a bound of
+       n + 43, and the doorbell behind a run with a completion among the CNPs came up to 2 cycles late
+   * - ``TargetRxShortTimerAllCnps``, ``TargetRxShortTimerMixed``, ``RxAllCnpsFourQps``
+     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 205 and 288 of 20,000 cycles at
+       ``TB_SHIFT`` 0 with ``TIMER`` 1 (2,041 and 2,021 on the earlier design) and never at the other
+       pairs. Over the mixed traffic it is low in 41 cycles at that pair, in 2, 1 and 3 at (3, 2),
+       (0, 2) and (0, 4), and never at the others (3 to 779 on the earlier design)
    * - ``PerfGrantRateFourQps``
-     - Fails. Under a CNP flood over 4 QPs the grant port idles in 39 of 3,000 cycles with a node
-       eligible for 16 cycles or more, and in 2 without the flood (7 and none before the dispatch
-       stage)
+     - Fails. Under a CNP flood over 4 QPs the grant port idles in 6 of 3,000 cycles with a node
+       eligible for 16 cycles or more, and in 2 without the flood (39 and 2 on the earlier design)
+   * - ``PerfGrantRate``
+     - Fails. Under the CNP flood the grant port idles in 1 of 2,000 cycles while QP 80 has been
+       eligible for 22 cycles, at 0.959 grants per cycle. Without the flood it reaches 0.989 with no
+       lost slot. It passed on the earlier design
+   * - ``CutFloodBesideTransmit`` (run alone)
+     - Fails. ``o_rx_ready`` is low in 5,088 of 20,000 cycles, 792 grant slots are lost (0.867 grants
+       per cycle) and 297 of 884 grants of the cut QPs are 1 to 40 cycles past their bound. Variants
+       run once and not kept show where the cycles go. Without the extra doorbells the figures are
+       4,283, 699 and 349. With the transmit side on QPs 0 to 59 only, ``o_rx_ready`` is still low in
+       3,983 cycles while no slot is lost, and with no transmit traffic it is never low
+   * - ``ReviewCommandAfterRefusal`` (run alone)
+     - Passes. The port closes 199 cycles into the burst and stays low until every write. Commands
+       of the resident QP are done 216 to 432 cycles after the write, and those of QP 40 in 816 to
+       1,032, behind its 600-cycle read
    * - ``TxPauseCascade``
      - Fails. While a class is paused, 10 of 34,000 cycles are lost for a lone node of another class
        (23 before the dispatch stage)
