@@ -2,9 +2,11 @@
 // its reads in the issue cycle and for writes a fixed number of cycles later,
 // and a table per bank and array remembers the writes already promised.
 // Lane F's cut path goes first unless the main slot has waited two cycles;
-// the light slot goes last until it has been refused once. The main slot may
-// also offer an alternate on another bank, which is granted only in a cycle
-// that refuses the main request, after every other grant.
+// the light slot goes last until it has been refused once. A lane T slot that
+// may hold an operation in a cut's write cycle, its only take cycle, goes
+// ahead of the others in that cycle. The main slot may also offer an
+// alternate on another bank, which is granted only in a cycle that refuses
+// the main request, after every other grant.
 module gv_bank_sched
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -19,6 +21,10 @@ module gv_bank_sched
     output logic      [REQUESTERS-1:0] o_grant,
     input  bank_req_t                  i_alt_req,
     output logic                       o_alt_grant,
+
+    // Lane T slots that may issue a take in the next cycle
+    input logic i_main_take_next,
+    input logic i_light_take_next,
 
     // Writes due this cycle, for the write-side assertions
     output logic [WAYS-1:0] o_rp_write_due,
@@ -46,9 +52,17 @@ module gv_bank_sched
   logic [AGE_W-1:0] light_wait_r;
   logic main_aged;
   logic light_aged;
+  logic main_take_r;
+  logic light_take_r;
+  logic main_first;
+  logic light_first;
 
+  // Takes in both slots are two operations of one QP, and only the older one
+  // can issue. The main slot then keeps its place ahead of the light slot.
   assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));
   assign light_aged = (light_wait_r >= AGE_W'(LIGHT_AGE_LIMIT));
+  assign main_first = main_aged || main_take_r;
+  assign light_first = (light_aged || light_take_r) && !main_take_r;
 
   // Precedence, from registers only: ahead[first][second] is set when
   // first goes ahead of second
@@ -56,12 +70,12 @@ module gv_bank_sched
 
   always_comb begin
     ahead = '0;
-    ahead[REQ_F][REQ_MAIN] = !main_aged;
-    ahead[REQ_MAIN][REQ_F] = main_aged;
-    ahead[REQ_LIGHT][REQ_F] = light_aged;
-    ahead[REQ_LIGHT][REQ_MAIN] = light_aged;
-    ahead[REQ_F][REQ_LIGHT] = !light_aged;
-    ahead[REQ_MAIN][REQ_LIGHT] = !light_aged;
+    ahead[REQ_F][REQ_MAIN] = !main_first;
+    ahead[REQ_MAIN][REQ_F] = main_first;
+    ahead[REQ_LIGHT][REQ_F] = light_aged || light_take_r;
+    ahead[REQ_LIGHT][REQ_MAIN] = light_first;
+    ahead[REQ_F][REQ_LIGHT] = !(light_aged || light_take_r);
+    ahead[REQ_MAIN][REQ_LIGHT] = !light_first;
   end
 
   // Pair clashes, leaving out the valids, which come last. A clash is
@@ -262,7 +276,11 @@ module gv_bank_sched
       tx_table_r   <= '0;
       main_wait_r  <= '0;
       light_wait_r <= '0;
+      main_take_r  <= 1'b0;
+      light_take_r <= 1'b0;
     end else begin
+      main_take_r  <= i_main_take_next;
+      light_take_r <= i_light_take_next;
       rp_table_r <= rp_table_nxt;
       tx_table_r <= tx_table_nxt;
       if (o_grant[REQ_MAIN] || !i_req[REQ_MAIN].valid) begin

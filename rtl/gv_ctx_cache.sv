@@ -407,6 +407,8 @@ module gv_ctx_cache
 
   // Bank scheduler
   bank_req_t [2:0] bank_req;
+  logic main_take_next;
+  logic light_take_next;
   logic [2:0] grant;
   bank_req_t main_alt_req;
   logic main_alt_grant;
@@ -414,14 +416,16 @@ module gv_ctx_cache
   logic [WAYS-1:0] tx_write_due;
 
   gv_bank_sched u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_req         (bank_req),
-      .o_grant       (grant),
-      .i_alt_req     (main_alt_req),
-      .o_alt_grant   (main_alt_grant),
-      .o_rp_write_due(rp_write_due),
-      .o_tx_write_due(tx_write_due)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_req            (bank_req),
+      .o_grant          (grant),
+      .i_alt_req        (main_alt_req),
+      .o_alt_grant      (main_alt_grant),
+      .i_main_take_next (main_take_next),
+      .i_light_take_next(light_take_next),
+      .o_rp_write_due   (rp_write_due),
+      .o_tx_write_due   (tx_write_due)
   );
 
   // Hazard views
@@ -462,6 +466,26 @@ module gv_ctx_cache
   assign query_qpn[SLOT_MAIN] = cam_qpn[SLOT_MAIN];
   assign query_qpn[SLOT_LIGHT] = cam_qpn[SLOT_LIGHT];
   assign query_qpn[CAM_VICTIM] = cam_qpn[CAM_VICTIM];
+
+  // Window entries of the line a cut writes in the next cycle. They take the
+  // cut's result then or not at all, so their slot goes first at the bank
+  // scheduler in that cycle.
+  always_comb begin
+    main_take_next = 1'b0;
+    light_take_next = 1'b0;
+    for (int entry = 0; entry < MAIN_WINDOW; entry++) begin
+      if (main_window_views[entry].valid
+          && cut_of(cut_pipe_lines[CUT_STAGES-2], main_window_lines[entry])) begin
+        main_take_next = 1'b1;
+      end
+    end
+    for (int entry = 0; entry < LIGHT_WINDOW; entry++) begin
+      if (light_issue_views[entry+1].valid
+          && cut_of(cut_pipe_lines[CUT_STAGES-2], light_line[entry])) begin
+        light_take_next = 1'b1;
+      end
+    end
+  end
 
   gv_ctx_hazard #(
       .CUT_VIEWS   (CUT_VIEWS),
@@ -1024,7 +1048,7 @@ module gv_ctx_cache
   for (genvar req = 0; req < 3; req++) begin : g_read_check
     a_no_stale_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rp_re[req] && !((req == SLOT_F) && cut_issue_chain) |-> !pending_write(
+        (rp_re[req] || tx_re[req]) && !((req == SLOT_F) && cut_issue_chain) |-> !pending_write(
         rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines, req == SLOT_F
     ))
     else $error("slot %0d read a line with a write pending", req);

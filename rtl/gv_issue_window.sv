@@ -6,6 +6,8 @@
 // so that a refused bank does not cost the slot its cycle. Each entry may carry
 // flags from outside (i_flag), which go along with whichever entry is offered,
 // and a mark that stays set from the cycle i_mark sets it until the entry issues.
+// A ready entry with i_first set goes ahead of every other entry, and the
+// window then offers no alternate.
 module gv_issue_window
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -33,6 +35,7 @@ module gv_issue_window
     output logic        [WINDOW-1:0] o_sweep,
     input  logic        [WINDOW-1:0] i_ready,
     input  logic        [WINDOW-1:0] i_prefer,
+    input  logic        [WINDOW-1:0] i_first,
     input  logic        [WINDOW-1:0][FLAG_W-1:0] i_flag,
     input  logic        [WINDOW-1:0] i_mark,
     output logic        [WINDOW-1:0] o_marked,
@@ -119,6 +122,11 @@ module gv_issue_window
   entry_t primary;
   entry_t alternate;
 
+  logic [WINDOW-1:0] first_ready;
+  logic [WINDOW-1:0] usual_onehot;
+
+  assign first_ready = ready & i_first;
+
   // The alternate relies on the pick being the oldest ready entry
   if (PREFER && ALTERNATE) begin : g_prefer_alternate
     $error("gv_issue_window: PREFER and ALTERNATE exclude each other");
@@ -141,19 +149,22 @@ module gv_issue_window
       end
     end
 
-    assign pick_onehot = (preferred != '0) ? oldest_preferred : oldest_ready;
+    assign usual_onehot = (preferred != '0) ? oldest_preferred : oldest_ready;
 
 `ifndef SYNTHESIS
     a_pick_preferred :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (preferred != '0) |-> (pick_onehot & i_prefer) != '0);
+        (preferred != '0) && (first_ready == '0) |-> (pick_onehot & i_prefer) != '0);
 `endif
   end else begin : g_oldest
     logic unused_prefer;
 
-    assign pick_onehot = oldest_ready;
+    assign usual_onehot = oldest_ready;
     assign unused_prefer = ^i_prefer;
   end
+
+  // Entries with i_first come from one cut write, so at most one is ready
+  assign pick_onehot = (first_ready != '0) ? first_ready : usual_onehot;
 
   always_comb begin
     logic alt_seen;
@@ -179,7 +190,7 @@ module gv_issue_window
   assign o_pick_valid = |ready;
   assign o_pick_line = primary.line;
   assign o_pick_ev = primary.ev;
-  assign o_alt_valid = |alt_ready;
+  assign o_alt_valid = |alt_ready && (first_ready == '0);
   assign o_alt_line = alternate.line;
   assign o_alt_sweep = (alternate.ev.kind == TEV_SWEEP);
 
@@ -271,6 +282,9 @@ module gv_issue_window
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(pick_onehot) && ((pick_onehot != '0) == o_pick_valid));
+
+  a_one_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first_ready));
 
   a_alt_other_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,9 +3,10 @@
 // pending and no older event of its QP is still ahead in another slot; from
 // then on it runs at fixed latency: catch-up, byte step, early RP write,
 // pacer, late TX write, and the wheel re-insert or free at the end. The
-// window offers its oldest ready entry to the bank scheduler and, as an
-// alternate, the oldest ready entry on another bank, so a cut on one bank
-// does not cost the slot its cycle. Visits and completions without a byte
+// window offers its oldest ready entry to the bank scheduler (an entry that
+// can take a cut's result in this cycle goes first) and, as an alternate, the
+// oldest ready entry on another bank, so a cut on one bank does not cost the
+// slot its cycle. Visits and completions without a byte
 // firing write RP softly: a younger cut may pass the write, and the write is
 // dropped when that cut lands first.
 module gv_lane_t
@@ -344,8 +345,10 @@ module gv_lane_t
   tev_t [WINDOW-1:0] window_events;
   logic [WINDOW-1:0][2:0] entry_flags;
   logic pick_drop;
+  logic pick_take;
+  logic pick_soft_unused;
   logic alt_drop;
-  logic [1:0] pick_flags_unused;
+  logic [WINDOW-1:0] entry_take;
   logic [1:0] alt_flags_unused;
   logic issue_drop;
   logic issue_take;
@@ -384,13 +387,14 @@ module gv_lane_t
       .o_sweep     (o_window_sweep),
       .i_ready     (entry_ready),
       .i_prefer    ('1),
+      .i_first     (entry_take),
       .i_flag      (entry_flags),
       .i_mark      (i_window_mark),
       .o_marked    (o_window_marked),
       .o_pick_valid(pick_valid),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
-      .o_pick_flag ({pick_drop, pick_flags_unused}),
+      .o_pick_flag ({pick_drop, pick_take, pick_soft_unused}),
       .o_alt_valid (alt_valid),
       .o_alt_line  (alt_line),
       .o_alt_sweep (alt_sweep),
@@ -406,7 +410,7 @@ module gv_lane_t
     o_bank_req = '0;
     o_bank_req.valid = pick_valid;
     o_bank_req.bank = pick_line.way;
-    o_bank_req.rp_read = !pick_drop;
+    o_bank_req.rp_read = !pick_drop && !pick_take;
     o_bank_req.tx_read = 1'b1;
     o_bank_req.np2_read = (pick_ev.kind == TEV_SWEEP);
     o_bank_req.rp_write = !pick_drop;
@@ -425,7 +429,7 @@ module gv_lane_t
   // refuses the oldest entry. The valids stay out of issue, which feeds the
   // compare stage and the port.
   assign issue = i_grant || i_alt_grant;
-  assign o_rp_re = issue && !issue_drop;
+  assign o_rp_re = issue && !issue_drop && !issue_take;
   assign o_rp_rline = issue_line;
   assign o_tx_re = issue;
   assign o_tx_rline = issue_line;
@@ -477,10 +481,14 @@ module gv_lane_t
     return sweep || ((bytes < threshold) && (take || (written_cut && !written_cmd && !fill_seen)));
   endfunction
 
+  // An entry in its take cycle goes first, because a cycle later it issues
+  // after the cut's write and the next cut of its QP is held a cycle longer.
+  // It takes the result, so it reads no RP.
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
       logic take;
       take = !i_drop_rp[entry] && cut_of(i_cut_pipe_lines[CUT_WRITE], o_window_lines[entry]);
+      entry_take[entry] = take;
       entry_flags[entry] = {i_drop_rp[entry], take,
                             soft_start(o_window_sweep[entry], window_events[entry].bytes,
                                        o_window_lines[entry], take, i_cut_written, |fill_seen_r,
@@ -741,7 +749,7 @@ module gv_lane_t
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, compare_r.valid, compare_r.line, pick_line.set, pick_ev,
-                           alt_line.set, window_events, pick_flags_unused,
+                           alt_line.set, window_events, pick_soft_unused,
                            alt_flags_unused, window_valid[WINDOW-2:0], rp_stage.take,
                            last.booked, last.drop, last.rp_soft, last.take, i_cut_queue_lines,
                            i_cut_pipe_lines, i_cut_written, i_cut_result_valid,

@@ -339,11 +339,15 @@ module gv_lane_t_light
   // goes ahead of the main slot, which then loses its cycle unless it has
   // an alternate on another bank.
   logic [WINDOW-1:0] prefer;
+  logic [WINDOW-1:0] entry_take;
 
+  // A doorbell in the write cycle of a cut of its line goes before every
+  // other one, since it takes rc from the cut's result only in that cycle
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
       entry_ready[entry] = i_order_ok[entry] && db_room && !issue_valid_r;
       prefer[entry] = !i_main_head_valid || (o_issue_line[entry].way != i_main_head_bank);
+      entry_take[entry] = cut_of(i_cut_write_line, o_issue_line[entry]);
     end
   end
 
@@ -365,7 +369,8 @@ module gv_lane_t_light
       .o_sweep     (window_sweep),
       .i_ready     (entry_ready),
       .i_prefer    (prefer),
-      .i_flag      ('0),
+      .i_first     (entry_take),
+      .i_flag      (entry_take),
       .i_mark      ('0),
       .o_marked    (window_marked),
       .o_pick_valid(pick_valid),
@@ -388,7 +393,7 @@ module gv_lane_t_light
     if (!issue_valid_r) begin
       o_bank_req.valid = pick_valid;
       o_bank_req.bank = pick_line.way;
-      o_bank_req.rp_read = 1'b1;
+      o_bank_req.rp_read = !pick_flag;
       o_bank_req.tx_read = 1'b1;
       o_bank_req.tx_write = 1'b1;
       o_bank_req.tx_offset = OFFSET_W'(TX_WRITE);
@@ -419,9 +424,9 @@ module gv_lane_t_light
   assign fill_give_up = issue_valid_r && issue_r.fill && (fill_state_r == FILL_READ)
       && victim_refused && ((tried_r | (WAYS'(1) << victim_r)) == '1);
 
-  assign o_rp_re = db_issue || (fill_issue && victim_valid);
+  assign o_rp_re = (db_issue && !pick_flag) || (fill_issue && victim_valid);
   assign o_rp_rline = issue_valid_r ? victim_line : pick_line;
-  assign o_tx_re = o_rp_re;
+  assign o_tx_re = db_issue || (fill_issue && victim_valid);
   assign o_tx_rline = o_rp_rline;
   // An empty victim way is read as well, because the fill clears the line's
   // stale request in the word it reads
@@ -536,8 +541,7 @@ module gv_lane_t_light
     if (!i_rst_n) begin
       db_take_r <= 1'b0;
     end else begin
-      db_take_r <= db_issue && i_cut_write_line.valid && (i_cut_write_line.line == pick_line)
-          && !i_cut_write_line.tx_pending;
+      db_take_r <= db_issue && pick_flag;
     end
   end
 
@@ -627,7 +631,7 @@ module gv_lane_t_light
   logic unused_fields;
   assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, victim_np.gen, window_sweep,
                            alt_valid, alt_line, alt_sweep, alt_flag, issue_ev, issue_line,
-                           issue_flag, pick_flag, window_marked, window_events, i_cut_write_line, i_cut_result_valid,
+                           issue_flag, window_marked, window_events, i_cut_result_valid,
                            i_cut_result_line};
 
 `ifndef SYNTHESIS
