@@ -44,7 +44,9 @@ class Model:
     """Precedence, clashes and booked writes as the cache unit page states them.
 
     Lane F goes first, the main slot goes first once it has waited two cycles and the light slot
-    once it has waited one. A request is granted when its writes meet no booked write and no
+    once it has waited one. A lane T slot flagged a cycle earlier as holding a take goes ahead of
+    the others, and when both slots are flagged the main slot stays ahead of the light slot. A
+    request is granted when its writes meet no booked write and no
     request ahead of it that is granted clashes with it. A grant in cycle t books its writes for
     cycle t + offset on its bank. The main slot's alternate is granted only when the main request
     is not, after the three grants, and its grant books its writes like a main grant.
@@ -57,10 +59,16 @@ class Model:
         self.cycle = 0
         self.waited = [0, 0, 0]
         self.booked = set()
+        self.take = [False, False, False]
 
     def order(self):
-        first = [MAIN, F] if self.waited[MAIN] >= MAIN_AGE_LIMIT else [F, MAIN]
-        if self.waited[LIGHT] >= LIGHT_AGE_LIMIT:
+        take_main, take_light = self.take[MAIN], self.take[LIGHT]
+        main_first = self.waited[MAIN] >= MAIN_AGE_LIMIT or take_main
+        light_over_f = self.waited[LIGHT] >= LIGHT_AGE_LIMIT or take_light
+        if take_main and light_over_f:
+            return [MAIN, LIGHT, F]
+        first = [MAIN, F] if main_first else [F, MAIN]
+        if light_over_f:
             return [LIGHT] + first
         return first + [LIGHT]
 
@@ -74,7 +82,7 @@ class Model:
                     return False
         return True
 
-    def step(self, requests, alternate):
+    def step(self, requests, alternate, take_next=(False, False, False)):
         granted = []
         for slot in self.order():
             if self.able(requests[slot]) and not any(clash(requests[slot], requests[other])
@@ -99,6 +107,7 @@ class Model:
                 self.waited[slot] = 0
             else:
                 self.waited[slot] += 1
+        self.take = list(take_next)
         self.cycle += 1
         return sum(1 << slot for slot in granted), alternate_granted, due
 
@@ -119,6 +128,9 @@ class Bench:
         self.grants = [0, 0, 0]
         self.refusals = [0, 0, 0]
         self.aged_grants = [0, 0, 0]
+        self.take_rate = 0.0
+        self.take_next = [False, False, False]
+        self.take_wins = [0, 0, 0]
 
     def new_request(self, slot):
         rng = self.rng
@@ -151,10 +163,13 @@ class Bench:
         self.dut.i_req.value = sum(pack_request(requests[slot]) << (slot * REQ_BITS)
                                    for slot in range(3))
         self.dut.i_alt_req.value = pack_request(alternate)
+        self.dut.i_main_take_next.value = int(self.take_next[MAIN])
+        self.dut.i_light_take_next.value = int(self.take_next[LIGHT])
 
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
+        self.take_next = [False, False, False]
         self.drive([dict(IDLE) for _ in range(3)], dict(IDLE))
         for _ in range(3):
             await RisingEdge(dut.i_clk)
@@ -169,11 +184,13 @@ class Bench:
     async def cycle(self, requests, alternate=IDLE):
         """Drive one cycle's requests at the falling edge and compare the outputs."""
         dut = self.dut
+        self.take_next = [False] + [self.rng.random() < self.take_rate for _ in range(2)]
         self.drive(requests, alternate)
         await ReadOnly()
         aged = [False, self.model.waited[MAIN] >= MAIN_AGE_LIMIT,
                 self.model.waited[LIGHT] >= LIGHT_AGE_LIMIT]
-        grant, alternate_grant, due = self.model.step(requests, alternate)
+        taking = list(self.model.take)
+        grant, alternate_grant, due = self.model.step(requests, alternate, self.take_next)
         seen = int(dut.o_grant.value)
         seen_alternate = int(dut.o_alt_grant.value)
         rp_due = int(dut.o_rp_write_due.value)
@@ -193,6 +210,9 @@ class Bench:
             if grant >> slot & 1:
                 self.grants[slot] += 1
                 self.aged_grants[slot] += int(aged[slot])
+                self.take_wins[slot] += int(taking[slot] and not aged[slot] and any(
+                    requests[other]["valid"] and clash(requests[slot], requests[other])
+                    for other in range(3) if other != slot))
             elif requests[slot]["valid"]:
                 self.refusals[slot] += 1
         await FallingEdge(dut.i_clk)
@@ -220,6 +240,10 @@ class Bench:
         assert self.alternate_grants, "the alternate was never granted"
         assert self.alternate_own_write, "no alternate with its own RP write was granted"
         assert self.aged_grants[MAIN] and self.aged_grants[LIGHT], "the main or the light slot never reached its wait limit"
+        if self.take_rate:
+            self.dut._log.info(f"grants over a clashing request by a take: main {self.take_wins[MAIN]}, "
+                               f"light {self.take_wins[LIGHT]}")
+            assert self.take_wins[MAIN] and self.take_wins[LIGHT], "a take never went first"
 
 
 # Write offsets of the issuing slots (cut or command; completion, sweep or doorbell; fill)
@@ -229,8 +253,9 @@ ANY_OFFSETS = {slot: list(range(1, 1 << OFFSET_BITS)) for slot in range(3)}
 
 @cocotb.test()
 async def test_cache_offsets(dut):
-    """Requests shaped like the cache slots' on two busy banks."""
+    """Requests shaped like the cache slots' on two busy banks, with a take flagged now and then."""
     bench = Bench(dut, seed=1, banks=[0, 1], offsets=CACHE_OFFSETS)
+    bench.take_rate = 0.1
     await bench.start()
     await bench.run(6000)
     bench.summary()
@@ -238,8 +263,10 @@ async def test_cache_offsets(dut):
 
 @cocotb.test()
 async def test_any_offsets(dut):
-    """Every bank and every nonzero offset, with requests that change while they wait."""
+    """Every bank and every nonzero offset, with requests that change while they wait and takes
+    flagged in both slots, sometimes together."""
     bench = Bench(dut, seed=2, banks=list(range(WAYS)), offsets=ANY_OFFSETS, hold=0.5, busy=0.9)
+    bench.take_rate = 0.2
     await bench.start()
     await bench.run(6000)
     bench.summary()

@@ -29,6 +29,9 @@ class Watch:
         self.main_drops = []
         self.main_writes = []
         self.light_takes = []
+        self.contested = {"main": 0, "light": 0}
+        self.bank_contested = 0
+        self.light_issues = []
         cocotb.start_soon(self.run())
 
     async def run(self):
@@ -44,6 +47,17 @@ class Watch:
                 self.cut_issues.append((cycle, int(cut_path.head_line.value)))
             if int(cut_path.cut_done.value):
                 self.cut_writes.append((cycle, int(cut_path.o_rp_wline.value)))
+            # A take that an older ready entry of the window would have had ahead of it
+            for slot, window in (("main", lane_t.u_window), ("light", light.u_window)):
+                first = int(window.first_ready.value)
+                if first and int(window.pick_onehot.value) == first and \
+                        int(window.usual_onehot.value) != first:
+                    self.contested[slot] += 1
+            # A doorbell's take granted while the main slot asked for the same bank
+            if int(light.db_issue.value) and int(light.pick_flag.value) and \
+                    int(lane_t.pick_valid.value) and \
+                    int(lane_t.pick_line.value) >> 10 == int(light.pick_line.value) >> 10:
+                self.bank_contested += 1
             if int(lane_t.issue.value):
                 ev = int(lane_t.issue_ev.value)
                 kind = ev >> (TEV_W - 2)
@@ -59,6 +73,8 @@ class Watch:
                     self.main_drops.append((cycle, line))
             if int(light.db_take_r.value):
                 self.light_takes.append(cycle)
+            if int(light.db_issue.value):
+                self.light_issues.append((cycle, int(light.pick_line.value)))
 
     def cut_writes_of(self, line, after):
         return [cycle for cycle, written in self.cut_writes if written == line and cycle > after]
@@ -343,3 +359,134 @@ async def test_random_cut_mix(dut):
     assert visits_skipped >= 5, "test defect: too few visits skipped RP"
     assert len(watch.main_drops) > visits_skipped, "test defect: no write dropped after its issue"
     assert cpl_takes >= 5 and len(watch.light_takes) >= 5, "test defect: too few takes"
+
+
+async def other_qpn(tb, line, same_bank, first_set=90):
+    """Another resident QP on the bank (way) of line or on another one."""
+    for set_index in range(first_set, first_set + 16):
+        qpn = qpn_in_set(set_index, 3)
+        await tb.command(FEV_CREATE, qpn, tc=2)
+        other = await line_of(tb, qpn)
+        if (other >> 10 == line >> 10) == same_bank:
+            return qpn
+    raise AssertionError("test defect: no QP found for the bank of the cut's line")
+
+
+async def busy_round(tb, watch, qpn, line, middle, other, third, lead):
+    """CNP 1 of qpn with a completion or doorbell of qpn in the same cycle, CNP 2 a cycle later,
+    and work of other QPs that becomes ready about when cut 1 writes: a visit of other lead
+    cycles ahead, and a second visit (main slot) or a doorbell (light slot) of other two cycles
+    ahead, which waits for the first visit's TX write. With a doorbell, a third QP gets the
+    two visits, so that the main slot has work as well. Returns CNP 2 and the cycle its cut was
+    written, or None when the ports did not take the events as planned."""
+    mark = len(tb.events)
+    tb.sweep_queue.append(other)
+    if middle == "db":
+        tb.sweep_queue.append(third)
+    await tb.cycles(lead - 2)
+    if middle == "cpl":
+        tag, node = await take_node(tb, qpn)
+        tb.sweep_queue.append(other)
+    else:
+        tb.db_queue.append(other)
+        tb.sweep_queue.append(third)
+    await tb.cycles(2)
+    if middle == "cpl":
+        tb.cpl_queue.append((qpn, tag, node["incarnation"], node["tc"], 100, 1))
+    else:
+        tb.db_queue.append(qpn)
+    tb.rx_queue.append((FEV_CNP, qpn))
+    await tb.cycles(1)
+    tb.rx_queue.append((FEV_CNP, qpn))
+    for _ in range(100):
+        await RisingEdge(tb.dut.i_clk)
+        await ReadOnly()
+        cnps = [ev for ev in tb.events[mark:] if ev.kind == "cnp" and ev.qpn == qpn]
+        if len(cnps) == 2 and len(watch.cut_writes_of(line, cnps[0].key[0])) >= 2:
+            break
+    cnps = [ev for ev in tb.events[mark:] if ev.kind == "cnp" and ev.qpn == qpn]
+    mine = [ev for ev in tb.events[mark:] if ev.kind == middle and ev.qpn == qpn]
+    assert len(cnps) == 2 and len(mine) == 1, "round lost an event"
+    writes = watch.cut_writes_of(line, cnps[0].key[0])
+    assert len(writes) >= 2, "second cut never written"
+    planned = mine[0].key[0] == cnps[0].key[0] and cnps[1].key[0] - cnps[0].key[0] == 1
+    # Doorbells of a BUSY QP merge, so their nodes are completed before the next round
+    if middle == "db":
+        await tb.drain()
+    else:
+        await quiet(tb, 60)
+    return (cnps[1], writes[1]) if planned else None
+
+
+async def busy_slot_rounds(dut, middle, seed, leads, same_bank=True, contested=3):
+    tb = await setup(dut, Config(holdoff=0, byte_thresh=1 << 20, rate_min=0x10), seed=seed)
+    watch = Watch(tb)
+    qpn = qpn_in_set(74, 1)
+    await tb.command(FEV_CREATE, qpn, tc=1)
+    line = await line_of(tb, qpn)
+    other = await other_qpn(tb, line, same_bank)
+    third = await other_qpn(tb, line, True, 110) if middle == "db" else None
+    await quiet(tb)
+    latencies = []
+    for lead in leads * 4:
+        result = await busy_round(tb, watch, qpn, line, middle, other, third, lead)
+        if result is not None:
+            second, written = result
+            latencies.append(written - second.key[0])
+    await tb.drain()
+    await tb.command(FEV_READ, qpn)
+    await tb.command(FEV_READ, other)
+    qpns = [qpn, other]
+    if third is not None:
+        await tb.command(FEV_READ, third)
+        qpns.append(third)
+    tb.check(qpns)
+    slot = "main" if middle == "cpl" else "light"
+    dut._log.info(f"cut 2 written after CNP 2: {latencies}; takes ahead of an older ready "
+                  f"entry: {watch.contested}, doorbell takes beside a main slot request on "
+                  f"their bank: {watch.bank_contested}")
+    assert len(latencies) >= 2 * len(leads), f"test defect: only {len(latencies)} rounds as planned"
+    assert watch.contested[slot] >= contested, \
+        f"test defect: the {slot} slot had other ready work in only {watch.contested[slot]} take cycles"
+    if middle == "db":
+        assert watch.bank_contested >= contested, \
+            f"test defect: only {watch.bank_contested} doorbell takes met a main slot request"
+    assert max(latencies) <= TARGET, f"cut 2 later than {TARGET} cycles: {latencies}"
+
+
+@cocotb.test()
+async def test_soft_completion_busy_main_slot(dut):
+    """A soft completion between two CNPs of its QP one cycle apart, while a visit of another QP
+    on another bank, older than the completion, becomes ready in the completion's take cycle.
+    The completion must go first, so cut 2 is written no later than 20 cycles after its CNP."""
+    await busy_slot_rounds(dut, "cpl", seed=36, leads=list(range(5, 12)), same_bank=False)
+
+
+@cocotb.test()
+async def test_doorbell_busy_light_slot(dut):
+    """A doorbell between two CNPs of its QP one cycle apart, while an older doorbell of another
+    QP on the same bank becomes ready in the take cycle and visits of a third QP on that bank
+    keep the main slot busy. The doorbell must go first in the light slot and at the bank
+    scheduler, so cut 2 is written no later than 20 cycles after its CNP."""
+    await busy_slot_rounds(dut, "db", seed=37, leads=[7, 8, 9, 11])
+
+
+@cocotb.test()
+async def test_completion_meets_booked_write(dut):
+    """A round of test_soft_completion_busy_main_slot with both QPs on one bank and the first
+    visit nine cycles ahead of the completion. The second visit issues a cycle before the take
+    and books its RP write (main slot stage 10) for the cycle in which cut 2 would write, and
+    the completion's own RP write refuses the cycle after, so cut 2 waits two more cycles. Cut
+    2 must still be written no later than 20 cycles after its CNP."""
+    await busy_slot_rounds(dut, "cpl", seed=38, leads=[9], contested=0)
+
+
+@cocotb.test()
+async def test_doorbell_meets_booked_write(dut):
+    """Rounds of test_doorbell_busy_light_slot in which the third QP's visits book a write that
+    the doorbell or cut 2 meets. With the doorbell six cycles behind the first visit, a visit
+    issued fifteen cycles before the take books its TX write (stage 17) for the cycle of the
+    doorbell's own TX write (stage 2), so the doorbell misses its take cycle. With ten cycles, a
+    visit issued a cycle before the take books its RP write for the cycle in which cut 2 would
+    write. Cut 2 must still be written no later than 20 cycles after its CNP."""
+    await busy_slot_rounds(dut, "db", seed=39, leads=[6, 10], contested=0)
