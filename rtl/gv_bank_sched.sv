@@ -52,17 +52,39 @@ module gv_bank_sched
   logic [AGE_W-1:0] light_wait_r;
   logic main_aged;
   logic light_aged;
-  logic main_take_r;
-  logic light_take_r;
-  logic main_first;
-  logic light_first;
+  logic main_aged_nxt;
+  logic light_aged_nxt;
+  logic main_first_r;
+  logic light_over_f_r;
+  logic light_first_r;
+
+  assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));
+  assign light_aged = (light_wait_r >= AGE_W'(LIGHT_AGE_LIMIT));
+
+  // The wait counts saturate at their limits, so a slot is aged in the next
+  // cycle when it is refused now at one below the limit or more. The light
+  // slot's limit is one, so any refusal ages it.
+  assign main_aged_nxt = i_req[REQ_MAIN].valid && !o_grant[REQ_MAIN]
+      && (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT - 1));
+  assign light_aged_nxt = i_req[REQ_LIGHT].valid && !o_grant[REQ_LIGHT];
+
+  if (LIGHT_AGE_LIMIT != 1) begin : g_light_limit
+    $error("gv_bank_sched: light_aged_nxt assumes LIGHT_AGE_LIMIT 1");
+  end
 
   // Takes in both slots are two operations of one QP, and only the older one
   // can issue. The main slot then keeps its place ahead of the light slot.
-  assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));
-  assign light_aged = (light_wait_r >= AGE_W'(LIGHT_AGE_LIMIT));
-  assign main_first = main_aged || main_take_r;
-  assign light_first = (light_aged || light_take_r) && !main_take_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_first_r   <= 1'b0;
+      light_over_f_r <= 1'b0;
+      light_first_r  <= 1'b0;
+    end else begin
+      main_first_r   <= main_aged_nxt || i_main_take_next;
+      light_over_f_r <= light_aged_nxt || i_light_take_next;
+      light_first_r  <= (light_aged_nxt || i_light_take_next) && !i_main_take_next;
+    end
+  end
 
   // Precedence, from registers only: ahead[first][second] is set when
   // first goes ahead of second
@@ -70,12 +92,12 @@ module gv_bank_sched
 
   always_comb begin
     ahead = '0;
-    ahead[REQ_F][REQ_MAIN] = !main_first;
-    ahead[REQ_MAIN][REQ_F] = main_first;
-    ahead[REQ_LIGHT][REQ_F] = light_aged || light_take_r;
-    ahead[REQ_LIGHT][REQ_MAIN] = light_first;
-    ahead[REQ_F][REQ_LIGHT] = !(light_aged || light_take_r);
-    ahead[REQ_MAIN][REQ_LIGHT] = !light_first;
+    ahead[REQ_F][REQ_MAIN] = !main_first_r;
+    ahead[REQ_MAIN][REQ_F] = main_first_r;
+    ahead[REQ_LIGHT][REQ_F] = light_over_f_r;
+    ahead[REQ_LIGHT][REQ_MAIN] = light_first_r;
+    ahead[REQ_F][REQ_LIGHT] = !light_over_f_r;
+    ahead[REQ_MAIN][REQ_LIGHT] = !light_first_r;
   end
 
   // Pair clashes, leaving out the valids, which come last. A clash is
@@ -276,11 +298,7 @@ module gv_bank_sched
       tx_table_r   <= '0;
       main_wait_r  <= '0;
       light_wait_r <= '0;
-      main_take_r  <= 1'b0;
-      light_take_r <= 1'b0;
     end else begin
-      main_take_r  <= i_main_take_next;
-      light_take_r <= i_light_take_next;
       rp_table_r <= rp_table_nxt;
       tx_table_r <= tx_table_nxt;
       if (o_grant[REQ_MAIN] || !i_req[REQ_MAIN].valid) begin
@@ -334,6 +352,12 @@ module gv_bank_sched
 
   // The alternate's RP write may differ from the main request's, its offsets
   // and TX write may not
+  // The precedence flops agree with the wait counts they stand in for
+  a_precedence_flops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> (main_first_r == (main_aged || $past(i_main_take_next)))
+      && (light_over_f_r == (light_aged || $past(i_light_take_next))));
+
   a_alt_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alt_req.valid |-> i_req[REQ_MAIN].valid

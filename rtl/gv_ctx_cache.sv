@@ -1015,22 +1015,23 @@ module gv_ctx_cache
   // A cut may read past a soft main slot write, and past the main slot stage
   // one cycle before its RP write, because the cut path forwards that word. A
   // chained cut does not use its read at all. Lane T may read in the write
-  // cycle of a cut, whose result it takes (a_take_line).
+  // cycle of a cut, whose result it takes (a_take_line), and then reads TX
+  // only, as a marked visit does.
   function automatic logic pending_write(
-      line_t line, logic with_tx, line_view_t [CUT_STAGES-1:0] cut_pipe,
+      line_t line, logic with_rp, logic with_tx, line_view_t [CUT_STAGES-1:0] cut_pipe,
       line_view_t [MAIN_STAGES:0] main, line_view_t [LIGHT_STAGES:0] light, logic cut_reader);
     logic found;
     found = 1'b0;
     for (int stage = 0; stage < CUT_STAGES; stage++) begin
       if (cut_pipe[stage].valid && (cut_pipe[stage].line == line)
-          && (cut_pipe[stage].rp_pending || (with_tx && cut_pipe[stage].tx_pending))
+          && ((with_rp && cut_pipe[stage].rp_pending) || (with_tx && cut_pipe[stage].tx_pending))
           && (cut_reader || (stage != CUT_STAGES - 1) || cut_pipe[stage].tx_pending)) begin
         found = 1'b1;
       end
     end
     for (int stage = 1; stage <= MAIN_STAGES; stage++) begin
       if (main[stage].valid && (main[stage].line == line)
-          && (main[stage].rp_pending || (with_tx && main[stage].tx_pending))
+          && ((with_rp && main[stage].rp_pending) || (with_tx && main[stage].tx_pending))
           && !(cut_reader && !with_tx
                && ((stage == MAIN_RP_WRITE - 1) || main[stage].rp_soft))) begin
         found = 1'b1;
@@ -1049,7 +1050,8 @@ module gv_ctx_cache
     a_no_stale_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (rp_re[req] || tx_re[req]) && !((req == SLOT_F) && cut_issue_chain) |-> !pending_write(
-        rp_rline[req], tx_re[req], cut_pipe_lines, main_lines, light_lines, req == SLOT_F
+        rp_rline[req], rp_re[req], tx_re[req], cut_pipe_lines, main_lines, light_lines,
+        req == SLOT_F
     ))
     else $error("slot %0d read a line with a write pending", req);
   end
