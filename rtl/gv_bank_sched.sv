@@ -55,7 +55,6 @@ module gv_bank_sched
   logic main_aged_nxt;
   logic light_aged_nxt;
   logic main_first_r;
-  logic light_over_f_r;
   logic light_first_r;
 
   assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));
@@ -73,16 +72,16 @@ module gv_bank_sched
   end
 
   // Takes in both slots are two operations of one QP, and only the older one
-  // can issue. The main slot then keeps its place ahead of the light slot.
+  // can issue. A main slot take then puts the light slot last for the cycle,
+  // so the light slot is always either first or last, which keeps the
+  // refusal logic as small as with the wait limits alone.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      main_first_r   <= 1'b0;
-      light_over_f_r <= 1'b0;
-      light_first_r  <= 1'b0;
+      main_first_r  <= 1'b0;
+      light_first_r <= 1'b0;
     end else begin
-      main_first_r   <= main_aged_nxt || i_main_take_next;
-      light_over_f_r <= light_aged_nxt || i_light_take_next;
-      light_first_r  <= (light_aged_nxt || i_light_take_next) && !i_main_take_next;
+      main_first_r  <= main_aged_nxt || i_main_take_next;
+      light_first_r <= (light_aged_nxt || i_light_take_next) && !i_main_take_next;
     end
   end
 
@@ -94,9 +93,9 @@ module gv_bank_sched
     ahead = '0;
     ahead[REQ_F][REQ_MAIN] = !main_first_r;
     ahead[REQ_MAIN][REQ_F] = main_first_r;
-    ahead[REQ_LIGHT][REQ_F] = light_over_f_r;
+    ahead[REQ_LIGHT][REQ_F] = light_first_r;
     ahead[REQ_LIGHT][REQ_MAIN] = light_first_r;
-    ahead[REQ_F][REQ_LIGHT] = !light_over_f_r;
+    ahead[REQ_F][REQ_LIGHT] = !light_first_r;
     ahead[REQ_MAIN][REQ_LIGHT] = !light_first_r;
   end
 
@@ -356,7 +355,8 @@ module gv_bank_sched
   a_precedence_flops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_rst_n) |-> (main_first_r == (main_aged || $past(i_main_take_next)))
-      && (light_over_f_r == (light_aged || $past(i_light_take_next))));
+      && (light_first_r == ((light_aged || $past(i_light_take_next))
+                            && !$past(i_main_take_next))));
 
   a_alt_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -45,8 +45,7 @@ class Model:
 
     Lane F goes first, the main slot goes first once it has waited two cycles and the light slot
     once it has waited one. A lane T slot flagged a cycle earlier as holding a take goes ahead of
-    the others, and when both slots are flagged the main slot stays ahead of the light slot. A
-    request is granted when its writes meet no booked write and no
+    the others, and a flagged main slot puts the light slot last. A request is granted when its writes meet no booked write and no
     request ahead of it that is granted clashes with it. A grant in cycle t books its writes for
     cycle t + offset on its bank. The main slot's alternate is granted only when the main request
     is not, after the three grants, and its grant books its writes like a main grant.
@@ -64,11 +63,9 @@ class Model:
     def order(self):
         take_main, take_light = self.take[MAIN], self.take[LIGHT]
         main_first = self.waited[MAIN] >= MAIN_AGE_LIMIT or take_main
-        light_over_f = self.waited[LIGHT] >= LIGHT_AGE_LIMIT or take_light
-        if take_main and light_over_f:
-            return [MAIN, LIGHT, F]
+        light_first = (self.waited[LIGHT] >= LIGHT_AGE_LIMIT or take_light) and not take_main
         first = [MAIN, F] if main_first else [F, MAIN]
-        if light_over_f:
+        if light_first:
             return [LIGHT] + first
         return first + [LIGHT]
 
