@@ -6,8 +6,8 @@
 // so that a refused bank does not cost the slot its cycle. Each entry may carry
 // flags from outside (i_flag), which go along with whichever entry is offered,
 // and a mark that stays set from the cycle i_mark sets it until the entry issues.
-// A ready entry with i_first set goes ahead of every other entry, and the
-// window then offers no alternate.
+// While an entry has i_first set, only such entries may be offered, and there
+// is no alternate.
 module gv_issue_window
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -36,12 +36,14 @@ module gv_issue_window
     input  logic        [WINDOW-1:0] i_ready,
     input  logic        [WINDOW-1:0] i_prefer,
     input  logic        [WINDOW-1:0] i_first,
+    output logic                     o_first_any,
     input  logic        [WINDOW-1:0][FLAG_W-1:0] i_flag,
     input  logic        [WINDOW-1:0] i_mark,
     output logic        [WINDOW-1:0] o_marked,
 
     // Offers to the bank scheduler and the issue
     output logic  o_pick_valid,
+    output logic  [WAY_W-1:0] o_pick_bank,
     output line_t o_pick_line,
     output tev_t  o_pick_ev,
     output logic  [FLAG_W-1:0] o_pick_flag,
@@ -64,18 +66,27 @@ module gv_issue_window
   entry_t [WINDOW-1:0] window_r;
   logic [WINDOW-1:0] valid_r;
   logic [WINDOW-1:0] marked_r;
+  logic [WINDOW-1:0] clear;
   logic [WINDOW-1:0] ready;
   logic [WINDOW-1:0] alt_ready;
+  logic first_any;
+
+  // The first flags come from flops, so they mask the late ready inputs with
+  // no select after them. An entry with the flag that is not ready costs the
+  // slot its cycle.
+  assign first_any = |(valid_r & i_first);
+  assign o_first_any = first_any;
 
   // Entry checks: ready from outside, and no older entry of the same QP
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
-      ready[entry] = valid_r[entry] && i_ready[entry];
+      clear[entry] = valid_r[entry] && i_ready[entry];
       for (int older = 0; older < entry; older++) begin
         if (valid_r[older] && (window_r[older].ev.qpn == window_r[entry].ev.qpn)) begin
-          ready[entry] = 1'b0;
+          clear[entry] = 1'b0;
         end
       end
+      ready[entry] = clear[entry] && (!first_any || i_first[entry]);
       o_views[entry].valid = valid_r[entry];
       o_views[entry].qpn = window_r[entry].ev.qpn;
       o_views[entry].key = tev_key(window_r[entry].ev.kind, window_r[entry].ev.seq);
@@ -122,11 +133,6 @@ module gv_issue_window
   entry_t primary;
   entry_t alternate;
 
-  logic [WINDOW-1:0] first_ready;
-  logic [WINDOW-1:0] usual_onehot;
-
-  assign first_ready = ready & i_first;
-
   // The alternate relies on the pick being the oldest ready entry
   if (PREFER && ALTERNATE) begin : g_prefer_alternate
     $error("gv_issue_window: PREFER and ALTERNATE exclude each other");
@@ -149,22 +155,19 @@ module gv_issue_window
       end
     end
 
-    assign usual_onehot = (preferred != '0) ? oldest_preferred : oldest_ready;
+    assign pick_onehot = (preferred != '0) ? oldest_preferred : oldest_ready;
 
 `ifndef SYNTHESIS
     a_pick_preferred :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (preferred != '0) && (first_ready == '0) |-> (pick_onehot & i_prefer) != '0);
+        (preferred != '0) |-> (pick_onehot & i_prefer) != '0);
 `endif
   end else begin : g_oldest
     logic unused_prefer;
 
-    assign usual_onehot = oldest_ready;
+    assign pick_onehot = oldest_ready;
     assign unused_prefer = ^i_prefer;
   end
-
-  // Entries with i_first come from one cut write, so at most one is ready
-  assign pick_onehot = (first_ready != '0) ? first_ready : usual_onehot;
 
   always_comb begin
     logic alt_seen;
@@ -187,19 +190,40 @@ module gv_issue_window
     end
   end
 
+  // Bank of the pick, found apart from the wide entry select, since the bank
+  // request only needs these bits and should not wait for that fan-out
+  always_comb begin
+    logic [WAY_W-1:0] ready_bank;
+    logic [WAY_W-1:0] preferred_bank;
+    logic preferred_any;
+    ready_bank = '0;
+    preferred_bank = '0;
+    preferred_any = 1'b0;
+    for (int entry = WINDOW - 1; entry >= 0; entry--) begin
+      if (ready[entry]) ready_bank = window_r[entry].line.way;
+      if (ready[entry] && i_prefer[entry]) begin
+        preferred_bank = window_r[entry].line.way;
+        preferred_any = 1'b1;
+      end
+    end
+    o_pick_bank = (PREFER && preferred_any) ? preferred_bank : ready_bank;
+  end
+
   assign o_pick_valid = |ready;
   assign o_pick_line = primary.line;
   assign o_pick_ev = primary.ev;
-  assign o_alt_valid = |alt_ready && (first_ready == '0);
+  assign o_alt_valid = |alt_ready;
   assign o_alt_line = alternate.line;
   assign o_alt_sweep = (alternate.ev.kind == TEV_SWEEP);
 
   // The grants select the issued entry; their valids stay out of the
-  // window's own checks
+  // window's own checks. The wide issue select follows the alternate's
+  // grant, which comes a little later, so that the pick's grant does not fan
+  // out to every bit of it on its way to the slot's read selects.
   assign taken = i_take_pick ? pick : alt_pick;
-  assign o_issue_ev = i_take_pick ? primary.ev : alternate.ev;
-  assign o_issue_line = i_take_pick ? primary.line : alternate.line;
-  assign o_issue_flag = i_take_pick ? o_pick_flag : o_alt_flag;
+  assign o_issue_ev = i_take_alt ? alternate.ev : primary.ev;
+  assign o_issue_line = i_take_alt ? alternate.line : primary.line;
+  assign o_issue_flag = i_take_alt ? o_alt_flag : o_pick_flag;
 
   // Update: drop the issued entry, keep the age order, append behind
   logic issue;
@@ -283,8 +307,15 @@ module gv_issue_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0(pick_onehot) && ((pick_onehot != '0) == o_pick_valid));
 
+  // Entries with i_first share one line, so they are of one QP and only the
+  // oldest of them can be ready
   a_one_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(first_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(ready & i_first) && !(first_any && o_alt_valid));
+
+  a_pick_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pick_valid |-> o_pick_bank == o_pick_line.way);
 
   a_alt_other_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -335,6 +335,7 @@ module gv_lane_t
   logic insert_room_r;
   logic [INSERT_COUNT_W-1:0] insert_count;
   logic pick_valid;
+  logic [WAY_W-1:0] pick_bank;
   line_t pick_line;
   tev_t pick_ev;
   logic alt_valid;
@@ -346,7 +347,7 @@ module gv_lane_t
   logic [WINDOW-1:0][2:0] entry_flags;
   logic pick_drop;
   logic pick_take;
-  logic pick_soft_unused;
+  logic [1:0] pick_flags_unused;
   logic alt_drop;
   logic [WINDOW-1:0] entry_take;
   logic [1:0] alt_flags_unused;
@@ -388,13 +389,15 @@ module gv_lane_t
       .i_ready     (entry_ready),
       .i_prefer    ('1),
       .i_first     (entry_take),
+      .o_first_any (pick_take),
       .i_flag      (entry_flags),
       .i_mark      (i_window_mark),
       .o_marked    (o_window_marked),
       .o_pick_valid(pick_valid),
+      .o_pick_bank (pick_bank),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
-      .o_pick_flag ({pick_drop, pick_take, pick_soft_unused}),
+      .o_pick_flag ({pick_drop, pick_flags_unused}),
       .o_alt_valid (alt_valid),
       .o_alt_line  (alt_line),
       .o_alt_sweep (alt_sweep),
@@ -409,7 +412,7 @@ module gv_lane_t
   always_comb begin
     o_bank_req = '0;
     o_bank_req.valid = pick_valid;
-    o_bank_req.bank = pick_line.way;
+    o_bank_req.bank = pick_bank;
     o_bank_req.rp_read = !pick_drop && !pick_take;
     o_bank_req.tx_read = 1'b1;
     o_bank_req.np2_read = (pick_ev.kind == TEV_SWEEP);
@@ -428,13 +431,23 @@ module gv_lane_t
   // The scheduler grants only valid requests, and the alternate only when it
   // refuses the oldest entry. The valids stay out of issue, which feeds the
   // compare stage and the port.
+  // The read ports take the line and flags of the two offers selected by the
+  // pick's grant alone, which keeps the grant off the window's wide select.
+  // The take never goes with an alternate.
+  logic read_sweep;
+  logic read_drop;
+  line_t read_line;
+
   assign issue = i_grant || i_alt_grant;
-  assign o_rp_re = issue && !issue_drop && !issue_take;
-  assign o_rp_rline = issue_line;
+  assign read_line = i_grant ? pick_line : alt_line;
+  assign read_sweep = i_grant ? (pick_ev.kind == TEV_SWEEP) : alt_sweep;
+  assign read_drop = i_grant ? (pick_drop || pick_take) : alt_drop;
+  assign o_rp_re = issue && !read_drop;
+  assign o_rp_rline = read_line;
   assign o_tx_re = issue;
-  assign o_tx_rline = issue_line;
-  assign o_np2_re = issue && (issue_ev.kind == TEV_SWEEP);
-  assign o_np2_line = issue_line;
+  assign o_tx_rline = read_line;
+  assign o_np2_re = issue && read_sweep;
+  assign o_np2_line = read_line;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -483,7 +496,8 @@ module gv_lane_t
 
   // An entry in its take cycle goes first, because a cycle later it issues
   // after the cut's write and the next cut of its QP is held a cycle longer.
-  // It takes the result, so it reads no RP.
+  // It takes the result, so it reads no RP. The window then offers no other
+  // entry, so the RP read of the request follows the flag alone.
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
       logic take;
@@ -749,7 +763,7 @@ module gv_lane_t
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, compare_r.valid, compare_r.line, pick_line.set, pick_ev,
-                           alt_line.set, window_events, pick_soft_unused,
+                           alt_line.set, window_events, pick_flags_unused,
                            alt_flags_unused, window_valid[WINDOW-2:0], rp_stage.take,
                            last.booked, last.drop, last.rp_soft, last.take, i_cut_queue_lines,
                            i_cut_pipe_lines, i_cut_written, i_cut_result_valid,
@@ -851,6 +865,11 @@ module gv_lane_t
       i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(
       i_cpl_qpn
   ));
+
+  a_read_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> (read_line == issue_line) && (o_rp_re == !(issue_drop || issue_take))
+      && (read_sweep == (issue_ev.kind == TEV_SWEEP)));
 
   // Only a visit skips RP at its issue
   a_drop_visit :

@@ -161,6 +161,7 @@ module gv_lane_t_light
   logic [WINDOW-1:0] window_valid;
   logic [WINDOW-1:0] entry_ready;
   logic pick_valid;
+  logic [WAY_W-1:0] pick_bank;
   line_t pick_line;
   tev_t pick_ev;
   logic fill_in_pipe_r;
@@ -340,9 +341,11 @@ module gv_lane_t_light
   // an alternate on another bank.
   logic [WINDOW-1:0] prefer;
   logic [WINDOW-1:0] entry_take;
+  logic take_any;
 
   // A doorbell in the write cycle of a cut of its line goes before every
-  // other one, since it takes rc from the cut's result only in that cycle
+  // other one, since it takes rc from the cut's result only in that cycle.
+  // The window offers no other doorbell then.
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
       entry_ready[entry] = i_order_ok[entry] && db_room && !issue_valid_r;
@@ -370,10 +373,12 @@ module gv_lane_t_light
       .i_ready     (entry_ready),
       .i_prefer    (prefer),
       .i_first     (entry_take),
-      .i_flag      (entry_take),
+      .o_first_any (take_any),
+      .i_flag      ('0),
       .i_mark      ('0),
       .o_marked    (window_marked),
       .o_pick_valid(pick_valid),
+      .o_pick_bank (pick_bank),
       .o_pick_line (pick_line),
       .o_pick_ev   (pick_ev),
       .o_pick_flag (pick_flag),
@@ -392,8 +397,8 @@ module gv_lane_t_light
     o_bank_req = '0;
     if (!issue_valid_r) begin
       o_bank_req.valid = pick_valid;
-      o_bank_req.bank = pick_line.way;
-      o_bank_req.rp_read = !pick_flag;
+      o_bank_req.bank = pick_bank;
+      o_bank_req.rp_read = !take_any;
       o_bank_req.tx_read = 1'b1;
       o_bank_req.tx_write = 1'b1;
       o_bank_req.tx_offset = OFFSET_W'(TX_WRITE);
@@ -424,7 +429,7 @@ module gv_lane_t_light
   assign fill_give_up = issue_valid_r && issue_r.fill && (fill_state_r == FILL_READ)
       && victim_refused && ((tried_r | (WAYS'(1) << victim_r)) == '1);
 
-  assign o_rp_re = (db_issue && !pick_flag) || (fill_issue && victim_valid);
+  assign o_rp_re = (db_issue && !take_any) || (fill_issue && victim_valid);
   assign o_rp_rline = issue_valid_r ? victim_line : pick_line;
   assign o_tx_re = db_issue || (fill_issue && victim_valid);
   assign o_tx_rline = o_rp_rline;
@@ -541,7 +546,7 @@ module gv_lane_t_light
     if (!i_rst_n) begin
       db_take_r <= 1'b0;
     end else begin
-      db_take_r <= db_issue && pick_flag;
+      db_take_r <= db_issue && take_any;
     end
   end
 
@@ -631,7 +636,7 @@ module gv_lane_t_light
   logic unused_fields;
   assign unused_fields = ^{i_cfg, issue_r.replay, victim_np.qp_valid, victim_np.gen, window_sweep,
                            alt_valid, alt_line, alt_sweep, alt_flag, issue_ev, issue_line,
-                           issue_flag, window_marked, window_events, i_cut_result_valid,
+                           issue_flag, pick_flag, window_marked, window_events, i_cut_result_valid,
                            i_cut_result_line};
 
 `ifndef SYNTHESIS

@@ -47,14 +47,15 @@ class Watch:
                 self.cut_issues.append((cycle, int(cut_path.head_line.value)))
             if int(cut_path.cut_done.value):
                 self.cut_writes.append((cycle, int(cut_path.o_rp_wline.value)))
-            # A take that an older ready entry of the window would have had ahead of it
-            for slot, window in (("main", lane_t.u_window), ("light", light.u_window)):
-                first = int(window.first_ready.value)
-                if first and int(window.pick_onehot.value) == first and \
-                        int(window.usual_onehot.value) != first:
+            # A take issued while an older entry of the window was ready as well
+            for slot, window, issued in (("main", lane_t.u_window, lane_t.issue),
+                                         ("light", light.u_window, light.db_issue)):
+                take = int(window.ready.value) & int(window.i_first.value)
+                others = int(window.clear.value) & ~int(window.i_first.value)
+                if int(issued.value) and take and others & (take - 1):
                     self.contested[slot] += 1
             # A doorbell's take granted while the main slot asked for the same bank
-            if int(light.db_issue.value) and int(light.pick_flag.value) and \
+            if int(light.db_issue.value) and int(light.take_any.value) and \
                     int(lane_t.pick_valid.value) and \
                     int(lane_t.pick_line.value) >> 10 == int(light.pick_line.value) >> 10:
                 self.bank_contested += 1
