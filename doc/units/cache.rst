@@ -763,7 +763,10 @@ entry that passes its checks issues, but never ahead of an older entry of its ow
 scheduler refuses it, the oldest ready entry on another bank issues instead, so that a cut on one RP
 bank does not cost the slot its cycle. Only entries without an older entry of their QP in the
 window may pass, and events of different QPs may take effect in any order. After the issue every
-stage is fixed.
+stage is fixed. The bank of the offered entry comes from a select of its own, and the read ports
+take the line of the offered entry or the alternate by the main grant alone, while the wide issue
+select of the whole entry follows the alternate's grant. Neither the bank request nor the reads
+then wait for the fan-out of the wide select, which lies on the cache's worst path.
 
 ``o_cpl_ready`` also goes low while six or more operations wait in the window and the insert
 queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
@@ -784,7 +787,7 @@ the four cycles.
    * - p
      - Work
    * - 0
-     - RP and TX read (and NP copy 2 for a sweep), no RP read for a marked visit
+     - RP and TX read (and NP copy 2 for a sweep), no RP read for a marked visit or a take
    * - 1
      - Stray check, ``gv_catchup`` starts on the read word or a taken result, the soft test of a
        completion; a sweep ages its NP view and writes its stale request
@@ -864,10 +867,21 @@ Taking a cut's result
 ~~~~~~~~~~~~~~~~~~~~~
 
 A main slot or light slot operation whose only remaining hazard is the RP write of a cut of its line
-may issue in that write cycle. Its read misses the word, which lands a cycle later, so in the next
-cycle it uses the cut's result from ``o_result`` (``cut_result_r`` in ``gv_cut_path``) instead of
-the read data, as a chained cut at distance 8 does. A command in the cut path's write stage is never
-taken this way, because it writes TX as well.
+may issue in that write cycle. Its read would miss the word, which lands a cycle later, so in the
+next cycle it uses the cut's result from ``o_result`` (``cut_result_r`` in ``gv_cut_path``) instead,
+as a chained cut at distance 8 does, and it asks for no RP read at all. A command in the cut path's
+write stage is never taken this way, because it writes TX as well.
+
+The write cycle is the only cycle in which the operation can take the result, and a cut of its QP
+behind it waits for its issue. So while a window entry can take (``i_first`` of
+``gv_issue_window``), the window offers that entry and no other, and no alternate. The flags come
+from flops (the cut pipe's write stage against the window lines), so they mask the late ready inputs
+without a select after them. An entry that can take but is not ready costs the slot that cycle.
+Only one line is written per cycle and only the oldest entry of a QP is ready, so at most one entry
+can take. The slot also goes ahead of the others at the bank scheduler in that cycle (see Bank
+ports). Without this, a main slot that has an older visit of another QP ready in the take
+cycle issues the visit first, the completion issues a cycle later and the next cut lands 21 cycles
+after its CNP.
 
 For example, take a handled CNP of QP 7 and a completion of QP 7 accepted in cycle c, and a second
 CNP in c + 1. Cut 1 issues in c + 4 and writes in c + 12. The completion issues in c + 12, takes
@@ -877,7 +891,14 @@ doorbell in place of the completion gives the same figures. With a completion th
 stage, cut 2 issues at the completion's stage 9 and writes 28 cycles after its CNP.
 
 ``test_cut_pass`` in ``dv/unit/cache`` runs these cases against the model and measures 20 and 19
-cycles with a soft completion, 20 with a doorbell and 28 and 27 with a firing completion. It also
+cycles with a soft completion, 20 with a doorbell and 28 and 27 with a firing completion. It repeats
+the soft completion and the doorbell with CNP 2 one cycle after CNP 1 while work of other QPs
+becomes ready in the take cycle: an older visit of a QP on another bank in the main slot
+(``test_soft_completion_busy_main_slot``), and an older doorbell of a QP on the same bank with
+visits of a third QP on that bank in the main slot (``test_doorbell_busy_light_slot``). Every cut 2
+is written 20 cycles after its CNP. On a copy with the window's ``i_first`` tied off, the same
+rounds give 21 cycles in 4 of 28 completion rounds and 23 in 4 of 16 doorbell rounds, and with the
+scheduler's take inputs tied off, 22 in 4 of 16 doorbell rounds. It also
 sets visits beside the cuts of their QP at offsets from -10 to 20 cycles, alone, behind a completion
 that holds the visit while cuts pass it, and beside two CNPs one cycle apart, and it runs a random
 mix of CNPs, CE marks, doorbells, completions around ``BYTE_THRESH`` and visits over four QPs at
@@ -991,8 +1012,16 @@ writes are booked for a fixed number of cycles later in a table per bank and arr
      - 1
 
 Lane F goes first, except that the main slot goes first after it has waited two cycles and the light
-slot after one. The light slot has no alternate request, so every cycle a doorbell waits at issue
-delays its node and the doorbells behind it. With single-packet messages over 4,096
+slot after one. A lane T slot that has a window entry of the line the cut path writes in the next
+cycle goes ahead of lane F and of the other lane T slot in that cycle, because that entry can take
+the cut's result only then (see Taking a cut's result). When both slots have one, they hold two
+operations of one QP and only the older can issue, and we let the main slot's flag put the light
+slot last for that cycle. The light slot is then always first or last, as with the wait limits
+alone, which keeps the refusal logic small. The flags are worked out a cycle early from the cut pipe stage before
+the write (``i_main_take_next``, ``i_light_take_next``), and together with the wait limits they set
+two precedence flops, so the precedence still comes from registers. The light slot has no
+alternate request, so every cycle a doorbell waits at issue delays its node and the doorbells
+behind it. With single-packet messages over 4,096
 QPs the light slot going first after one refusal instead of four raised the grant rate from 0.903 to
 0.928 per cycle (``MeasureSinglePacketMessages``, ``make -C dv/tests measure``). Two requests clash when they read
 the same bank of one array, both read NP copy 2, or write the same bank of one array at the same
@@ -1024,10 +1053,10 @@ the main slot's pending register only keeps the alternate's bank and RP due bits
 ones. The granted one is picked a cycle later, and the main grant selects nothing on its way to the
 port.
 
-Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler has 2,873 cells and a
-worst slack of 32 ps. Its worst path there starts at the light slot's RP offset, which comes from
-constants in the block, and ends at ``o_alt_grant``, between the default input and output delays of
-500 ps each.
+Synthesized alone (``make synth SYNTH_TOP=gv_bank_sched``), the scheduler has 2,910 cells and a
+worst slack of 7.8 ps (2,873 cells and 31.6 ps before the take precedence). Its worst path there
+starts at the light slot's TX offset, which comes from constants in the block, and ends at
+``o_alt_grant``, between the default input and output delays of 500 ps each.
 
 Dispatch
 --------
@@ -1405,7 +1434,8 @@ requests. All three are checked against the model like the other tests.
 The results do not show which slot got a bank port first, so ``dv/unit/bank_sched`` runs
 ``gv_bank_sched`` alone against a cycle model of the precedence, clash and booking rules above. It
 checks every grant and every write-due bit, with requests shaped like the three slots' and with any
-bank and offset, and with all three slots asking for one bank in the first cycle after a reset.
+bank and offset, with takes flagged in one or both slots, and with all three slots asking for one
+bank in the first cycle after a reset.
 
 .. list-table:: Measured in ``test_resident_throughput`` (64 resident QPs, 2,000 cycles, the share set by ``CACHE_CNP_SHARE``)
    :header-rows: 1
@@ -1437,6 +1467,19 @@ Known limitations
   or a doorbell lands one cycle later for every cycle the main or light slot issues that operation
   after the earlier cut's write cycle, and two more once the completion issues more than eight
   cycles after that write, since it is then soft only from stage 2.
+* Going first does not help a take against a write that is already booked. A doorbell that would
+  take in a cycle whose TX write (d = 2) meets a main slot TX write booked on its bank (p = 17)
+  misses its take cycle, and a main slot operation of another QP on the cut's bank that issued in
+  the cycle before the take books its RP write (p = 10) for the cycle in which the next cut would
+  write. With CNP 2 one cycle after CNP 1 the next cut then lands 21 or 22 cycles after its CNP
+  (``test_completion_meets_booked_write`` and ``test_doorbell_meets_booked_write``, both failing).
+* A completion that arrives within 17 cycles after a sweeper visit of its QP issued waits in the
+  main window for the visit's TX write (p = 17), like any operation behind a write of its line, so
+  its node reaches the wheel up to 17 cycles later than usual. Under the CNP flood of
+  ``PerfGrantRate`` at seed 1 the completion of QP 80 arrives three cycles after such a visit and
+  waits 13 cycles, and the grant port idles once (cycle 14,533) while its node has been eligible
+  for 22 cycles. Whether a seed hits this depends only on where the completions of the visited QPs
+  fall against the sweeper's visits.
 * The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
   completions of a QP between its cuts, can fill the backlog and close the receive credit. At
   ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
