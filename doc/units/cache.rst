@@ -1476,10 +1476,10 @@ Known limitations
 * A completion that arrives within 17 cycles after a sweeper visit of its QP issued waits in the
   main window for the visit's TX write (p = 17), like any operation behind a write of its line, so
   its node reaches the wheel up to 17 cycles later than usual. Under the CNP flood of
-  ``PerfGrantRate`` at seed 1 the completion of QP 80 arrives three cycles after such a visit and
-  waits 13 cycles, and the grant port idles once (cycle 14,533) while its node has been eligible
-  for 22 cycles. Whether a seed hits this depends only on where the completions of the visited QPs
-  fall against the sweeper's visits.
+  ``PerfGrantRate`` at seed 1 the completion of QP 79 waits 14 cycles this way, and the grant port
+  idles in 3 cycles while its node has been eligible for 18 to 25 cycles. Whether a seed hits this
+  depends on where the completions of the visited QPs fall against the sweeper's visits, and seed
+  2 passes.
 * The cut path issues one cut per cycle, so a receive stream of handled CNPs only, or one with
   completions of a QP between its cuts, can fill the backlog and close the receive credit. At
   ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower nine or more firings behind its predecessor issues
