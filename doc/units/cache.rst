@@ -766,7 +766,10 @@ window may pass, and events of different QPs may take effect in any order. After
 stage is fixed. The bank of the offered entry comes from a select of its own, and the read ports
 take the line of the offered entry or the alternate by the main grant alone, while the wide issue
 select of the whole entry follows the alternate's grant. Neither the bank request nor the reads
-then wait for the fan-out of the wide select, which lies on the cache's worst path.
+then wait for the fan-out of the wide select, which lies on the cache's worst path. The large build
+(``make synth``) has 234,802 cells and a worst slack of -733.1 ps with these selects, against
+233,930 cells and -872.9 ps without them. Its worst path now runs from the light window through the
+hazard checks, the light window's ready inputs and the bank scheduler into the cut queue.
 
 ``o_cpl_ready`` also goes low while six or more operations wait in the window and the insert
 queue. The interface makes a completion's node eligible 24 cycles after the acceptance and
