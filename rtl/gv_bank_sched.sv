@@ -2,9 +2,11 @@
 // its reads in the issue cycle and for writes a fixed number of cycles later,
 // and a table per bank and array remembers the writes already promised.
 // Lane F's cut path goes first unless the main slot has waited two cycles;
-// the light slot goes last until it has been refused once. The main slot may
-// also offer an alternate on another bank, which is granted only in a cycle
-// that refuses the main request, after every other grant.
+// the light slot goes last until it has been refused once. A lane T slot that
+// may hold an operation in a cut's write cycle, its only take cycle, goes
+// ahead of the others in that cycle. The main slot may also offer an
+// alternate on another bank, which is granted only in a cycle that refuses
+// the main request, after every other grant.
 module gv_bank_sched
   import gv_pkg::*;
   import gv_cache_pkg::*;
@@ -19,6 +21,10 @@ module gv_bank_sched
     output logic      [REQUESTERS-1:0] o_grant,
     input  bank_req_t                  i_alt_req,
     output logic                       o_alt_grant,
+
+    // Lane T slots that may issue a take in the next cycle
+    input logic i_main_take_next,
+    input logic i_light_take_next,
 
     // Writes due this cycle, for the write-side assertions
     output logic [WAYS-1:0] o_rp_write_due,
@@ -46,9 +52,38 @@ module gv_bank_sched
   logic [AGE_W-1:0] light_wait_r;
   logic main_aged;
   logic light_aged;
+  logic main_aged_nxt;
+  logic light_aged_nxt;
+  logic main_first_r;
+  logic light_first_r;
 
   assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));
   assign light_aged = (light_wait_r >= AGE_W'(LIGHT_AGE_LIMIT));
+
+  // The wait counts saturate at their limits, so a slot is aged in the next
+  // cycle when it is refused now at one below the limit or more. The light
+  // slot's limit is one, so any refusal ages it.
+  assign main_aged_nxt = i_req[REQ_MAIN].valid && !o_grant[REQ_MAIN]
+      && (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT - 1));
+  assign light_aged_nxt = i_req[REQ_LIGHT].valid && !o_grant[REQ_LIGHT];
+
+  if (LIGHT_AGE_LIMIT != 1) begin : g_light_limit
+    $error("gv_bank_sched: light_aged_nxt assumes LIGHT_AGE_LIMIT 1");
+  end
+
+  // Takes in both slots are two operations of one QP, and only the older one
+  // can issue. A main slot take then puts the light slot last for the cycle,
+  // so the light slot is always either first or last, which keeps the
+  // refusal logic as small as with the wait limits alone.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_first_r  <= 1'b0;
+      light_first_r <= 1'b0;
+    end else begin
+      main_first_r  <= main_aged_nxt || i_main_take_next;
+      light_first_r <= (light_aged_nxt || i_light_take_next) && !i_main_take_next;
+    end
+  end
 
   // Precedence, from registers only: ahead[first][second] is set when
   // first goes ahead of second
@@ -56,12 +91,12 @@ module gv_bank_sched
 
   always_comb begin
     ahead = '0;
-    ahead[REQ_F][REQ_MAIN] = !main_aged;
-    ahead[REQ_MAIN][REQ_F] = main_aged;
-    ahead[REQ_LIGHT][REQ_F] = light_aged;
-    ahead[REQ_LIGHT][REQ_MAIN] = light_aged;
-    ahead[REQ_F][REQ_LIGHT] = !light_aged;
-    ahead[REQ_MAIN][REQ_LIGHT] = !light_aged;
+    ahead[REQ_F][REQ_MAIN] = !main_first_r;
+    ahead[REQ_MAIN][REQ_F] = main_first_r;
+    ahead[REQ_LIGHT][REQ_F] = light_first_r;
+    ahead[REQ_LIGHT][REQ_MAIN] = light_first_r;
+    ahead[REQ_F][REQ_LIGHT] = !light_first_r;
+    ahead[REQ_MAIN][REQ_LIGHT] = !light_first_r;
   end
 
   // Pair clashes, leaving out the valids, which come last. A clash is
@@ -316,6 +351,13 @@ module gv_bank_sched
 
   // The alternate's RP write may differ from the main request's, its offsets
   // and TX write may not
+  // The precedence flops agree with the wait counts they stand in for
+  a_precedence_flops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> (main_first_r == (main_aged || $past(i_main_take_next)))
+      && (light_first_r == ((light_aged || $past(i_light_take_next))
+                            && !$past(i_main_take_next))));
+
   a_alt_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alt_req.valid |-> i_req[REQ_MAIN].valid
