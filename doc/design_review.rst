@@ -777,33 +777,35 @@ the clamp, the width of ``X``, both examples and the tick-to-cycle gap) was foun
        cycle over five QPs, a cut that waits for its predecessor's write is passed over by chained
        followers from cycle 13 to 32 and lands 34 cycles after its CNP.
      - high
-     - The pick takes the first ready entry in window order. Only an entry in its last chain cycle
-       (``since = 6``, one entry at most) goes ahead, from a flop.
-     - ``test_chain_flags`` (``dv/unit/cut_queue``), ``a_one_last`` in ``gv_cut_path``,
-       ``TargetRxShortTimer``, ``CutRunTwoCyclesApart``
+     - The pick takes the oldest ready entry, so no chain goes ahead of an older cut. A follower
+       that misses its last chain cycle takes its predecessor's result at ``d = 8``.
+     - ``test_chain_flags`` (``dv/unit/cut_queue``), ``test_cut_stream_oldest_first``
+       (``dv/unit/cache``), ``TargetRxShortTimer``, ``CutRunTwoCyclesApart``
    * - 86
      - Two handled CNPs of one QP in consecutive cycles lose an issue cycle, and with no idle
        receive cycle the losses add up. A A B B A A B B at ``TIMER`` 1: the 18th cut lands 21
        cycles after its CNP.
      - high
-     - None. One QP's cuts are at least two cycles apart (multiply, then cut). Listed on the cache
-       page.
-     - ``CutBehindOtherQpCuts`` (fails), ``TargetRxShortTimerAllCnps`` (fails)
+     - Mended by the one-cycle chain (row 93): a follower with at most one firing issues in the
+       cycle after its predecessor.
+     - ``CutBehindOtherQpCuts``, ``CutBurstOneQp``, ``TargetRxShortTimerAllCnps``
    * - 87
      - The listed misses are requirement misses: a burst of one QP's handled CNPs in consecutive
        cycles, a cut behind a completion that waits for a cut of the QP (about 28 cycles), and a
        receive stream of handled CNPs only.
      - high
-     - None in this revision. Each is stated with its figure as a known limitation.
-     - ``CutBehindOtherQpCuts``, ``TargetRxShortTimerMixed``, ``TargetRxShortTimerAllCnps`` (fail)
+     - Mended in the next revision (rows 93 to 104), apart from a cut behind a completion with a
+       byte firing and the cases of rows 95 and 96.
+     - ``CutBurstOneQp``, ``CutRunCompletionAmong``, ``RxAllCnpsFourQps``,
+       ``TargetRxShortTimerMixed`` (fails)
    * - 88
      - At ``TIMER`` 1 and ``TB_SHIFT`` 0 a queued follower with nine or more firings waits for the
        write, and with handled CNPs in nine cycles of ten over four QPs the backlog grows.
      - medium
-     - In part. Such a follower may now issue in its predecessor's write cycle and take its result
-       from a register, eight cycles after it instead of nine. The link itself stops at eight
-       firings. Listed on the cache page.
-     - ``TargetRxShortTimerMixed``, ``TargetRxShortTimerAllCnps`` (fail at ``TB_SHIFT`` 0)
+     - Such a follower issues in its predecessor's write cycle and takes its result from a
+       register. It was accepted nine or more cycles after its predecessor, so with the oldest-ready
+       pick it never falls behind.
+     - ``TargetRxShortTimerAllCnps``, ``RxAllCnpsFourQps``
    * - 89
      - ``k`` is wrong if the hold copy's ``t_cut`` holds the decide time of a late CNP instead of
        its stamp.
@@ -820,11 +822,116 @@ the clamp, the width of ``X``, both examples and the tick-to-cycle gap) was foun
      - ``since`` of a follower released while the window is full, and of a CNP pushed in the cycle
        its predecessor issues.
      - low
-     - Text. Release is always the cycle after the issue, ``since`` counts in the backlog too, and a
-       push in the issue cycle becomes a follower.
+     - Text. A follower is released in its predecessor's issue cycle and has ``since = 1`` in the
+       next, ``since`` counts in the backlog too, and a CNP pushed in its predecessor's issue cycle
+       enters the window directly with ``since = 1``.
      - ``test_chain_flags``, ``test_random`` (``dv/unit/cut_queue``)
    * - 92
      - The latency budget's end points: the receive port and the grant, not lane F and the write.
      - low
      - Text. The intake adds no cycle, and the interface defines a cut as finished at its RP write.
      - None, text only
+
+Review of the one-cycle chain and the passes
+--------------------------------------------
+
+The cut path was revised so that one QP's cuts chain one cycle apart for at most one firing and up
+to seven cycles apart for eight, that cuts pass sweeper visits and completions that apply no byte
+firing, and that lane T takes a cut's result in its write cycle. The revised design was reviewed
+before its RTL against the requirements and the design text alone, with a queue model of the issue
+rules. The arithmetic of the one-cycle link (the ceil form of the cut, the nested-floor form for one
+firing and the clamp test) was checked against firings one at a time over two million random cases
+and an exhaustive sweep of small rates, with no mismatch. The lanes model was extended with the new
+rules, and rows 97 and 98 come from its counterexamples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 93
+     - A follower exactly seven cycles behind its predecessor can neither chain nor take, so in a
+       stream of one handled CNP per cycle the lost cycle is never recovered (backlog full at cycle
+       765 at ``TIMER`` 1 in the queue model).
+     - high
+     - ``CHAIN_DISTANCE_MAX`` is 7. The window entry seven cycles behind the op in the multiply
+       stage marks it for the link from flops, whether or not it issues then.
+     - ``test_distance_seven`` (``dv/unit/rp``), ``test_cut_distance_seven_*``,
+       ``test_late_mark`` (``dv/unit/cut_queue``), ``a_late_follower``
+   * - 94
+     - Lane T shares the RP bank ports with the cut path, so under full transmit load a handled CNP
+       in every cycle loses issue cycles for good.
+     - high
+     - In part. Chained cuts and takes read no RP, visits that skip RP neither read nor book it,
+       and the pick takes the oldest ready entry. The cut path still issues one cut per cycle, and
+       beside a transmit side at full rate the backlog fills (listed).
+     - ``CutFloodBesideTransmit`` (fails), ``test_cut_chain_spacing``
+   * - 95
+     - A cut behind a completion with a byte firing lands 28 cycles after its CNP, and a soft
+       completion issued a cycle late costs the cut behind it the 20-cycle bound.
+     - high
+     - In part. A lane T operation in its take cycle goes first in its slot and at the bank
+       scheduler. The byte firing case is listed (27 and 28 cycles), and so is a take that meets a
+       write already booked on its bank (21 and 22 cycles).
+     - ``test_soft_completion_busy_main_slot``, ``test_doorbell_busy_light_slot``,
+       ``test_firing_completion_between_cuts``, ``unit/cache_booked`` (fails)
+   * - 96
+     - A visit can catch a word up past the stamp of an older CNP that is not yet in the cut queue.
+     - high
+     - A visit waits for every older lane F event of its QP up to the push and for every older cut
+       of its line, and takes that cut's result in its write cycle.
+     - ``test_visit_beside_cuts`` (CNP 1 to 10 cycles before the visit)
+   * - 97
+     - An older visit held behind a completion reads a word that a younger cut wrote, and its age
+       wraps (lanes model).
+     - high
+     - A cut that issues while an older visit of its line waits marks the visit, and a marked visit
+       neither reads nor writes RP.
+     - ``test_visit_beside_cuts``, ``test_random_cut_mix``, ``gv_lanes.m``
+   * - 98
+     - A cut writing in the visit's issue cycle, or issuing with it, falls outside the drop window
+       (lanes model).
+     - medium
+     - A visit takes the result of a cut issued eight cycles before it, waits for cuts issued one to
+       seven cycles before it, and drops its RP write for a cut issued in its own cycle or the next.
+     - ``test_visit_beside_cuts`` (offsets -10 to 20), ``a_no_lost_cut``, ``a_drop_after_cut``
+   * - 99
+     - The latency end point is not defined, and the soft completion case has no slack.
+     - medium
+     - Text. The interface defines a cut as finished at its RP write. The soft completion case
+       stays at exactly 20 cycles.
+     - ``test_soft_completion_between_cuts``, ``CutRunCompletionAmong``
+   * - 100
+     - Passing a visit or a soft completion needs a catch-up that keeps the timer remainder.
+     - medium
+     - ``gv_catchup`` advances ``t_ref`` by exactly ``k * TIMER``, which an assertion checks.
+       Ages at or past 2^15 ticks are not tested.
+     - ``test_visit_beside_cuts`` (``TIMER`` 4, unaligned stamps), ``test_random_cut_mix``,
+       ``RpOrder*``
+   * - 101
+     - The one-cycle loop has no timing figure.
+     - medium
+     - ``gv_rp_cut`` alone meets 1,667 ps with the loop at +81 ps, with four copies of the alpha and
+       digit flops that feed the rows.
+     - ``make synth SYNTH_TOP=gv_rp_cut``
+   * - 102
+     - Soft from issue relies on the main slot's wait for the line's writes, and its window needs a
+       number.
+     - low
+     - Text. A cut write of the line in the last eight cycles and no command or fill write in them.
+     - ``test_random_cut_mix`` (bytes around ``BYTE_THRESH``), ``a_soft_no_firing``
+   * - 103
+     - Chain followers take a bank read they do not need.
+     - low
+     - Chained cuts and takes neither read nor book RP.
+     - ``test_cut_chain_spacing`` (RP reads per run)
+   * - 104
+     - ``dmin`` and ``step_1`` assume ``TIMER`` of at least one tick and "above ``STAGE_F``" as
+       strictly greater.
+     - low
+     - Text. The interface gives both.
+     - ``test_one_cycle_chains`` (``STAGE_F`` 0 and 1)
