@@ -70,18 +70,23 @@ and writes it back in a loop of one cycle, with forwarding so that the same QP c
 cycle. A CNP makes its hold-off decision on the same loop. A handled CNP writes the hold-off copy at
 once, so the next CNP of that QP already sees the cut, and then joins the cut queue. The queue's issue
 window holds the oldest queued entry of up to four QPs, and later entries of a QP wait behind it in a
-backlog, so cuts of one QP never hold those of another. A window entry issues into the cut unit once
-every older lane T event of its QP has issued and no older write to the line is pending. A CNP at
-most eight timer firings after its QP's previous cut chains on that cut two to six cycles behind it.
-It multiplies the rate and alpha that a short link derives from that cut's values instead of
-waiting for its write. Only handled CNPs and commands touch the RP banks, so a flood of ignored CNPs cannot starve
-lane T.
+backlog, so cuts of one QP never hold those of another. The oldest ready window entry issues into the
+cut unit once every older lane T event of its QP has issued and no older write to the line is
+pending. A CNP at most eight timer firings after its QP's previous cut chains on that cut up to seven
+cycles behind it, and one cycle behind it for at most one firing. It multiplies the rate and alpha
+that a short link derives from that cut's values instead of waiting for its write. A cut need not
+wait for the RP write of an older sweeper visit, nor for that of an older completion that applies no
+byte firing (a soft completion), because a cut restarts the byte count and a catch-up split in two
+gives the same word. Such a write is dropped when the cut writes first. Only handled CNPs and
+commands touch the RP banks, so a flood of ignored CNPs cannot starve lane T.
 
 Lane T has a main slot for completions and sweeper visits and a light slot for doorbells, fills and
 evictions. The main slot catches the RP fields up, applies the byte step, writes the RP bank early and
 the TX bank after the pacer. A lane T operation whose line has an older write pending stalls at issue.
-The stall is bounded by the length of the cut path. Meanwhile a younger operation of another QP may
-issue, and it also issues when a cut holds the older one's bank. The light slot keeps up to four
+The stall is bounded by the length of the cut path. An operation waiting for a cut may issue in that
+cut's write cycle and take its result from the cut path's register, and it then goes first in its
+slot and at the bank scheduler. Meanwhile a younger operation of another QP may issue, and it also
+issues when a cut holds the older one's bank. The light slot keeps up to four
 doorbells in an issue window for the same reason, so a doorbell that waits for its line does not
 hold the doorbells behind it.
 
@@ -166,10 +171,11 @@ five-minute limit, outside CI.
        dispatch input of 2, lane queues of 1, an ordering queue of 3, 4 events
      - 324,094
    * - ``dv/model/gv_lanes.m``: dispatch with its credits, then lane F and lane T cycle by cycle, with
-       the write scoreboard, forwarding, the cut queue and bank booking
-     - 2 QPNs in one bank, queues of 2, an ordering queue of 4, one eviction, write distances
-       shortened to 3, 2, 4 and 1 cycles, 3 events
-     - 507,287
+       the write scoreboard, forwarding, the cut queue, bank booking, chained cuts, sweeper visits,
+       soft completions, dropped writes and takes of a cut's result
+     - 2 QPNs in one bank, queues of 2, an ordering queue of 4, one eviction, one main slot stall,
+       write distances shortened to 2, 4, 5 and 1 cycles, 3 events
+     - 1,699,507
    * - ``dv/model/gv_order.m``: keys compared modulo the wrap, quarter counts and the order hold
      - 1 QPN, a 3-bit sequence, 3 outstanding events, a miss list of any latency
      - 17,580
@@ -193,6 +199,10 @@ getting a counterexample, and the RTL keeps every one of them.
 * A cut may issue a cycle before the main slot's RP write of its QPN because it takes that word from
   the main slot's write port. If it read the array instead, it would miss the completion's write.
 * Lane F takes a CE whatever the cut-queue credits, so queued cuts never hold CE marks.
+* A visit that a younger cut passed while it waited must not touch RP. Otherwise it catches up from a
+  word stamped after it and writes it back behind the cut.
+* A visit or soft completion drops its RP write when a cut of its line writes between its read and
+  its write, including a cut presented in the cycle of its read. Otherwise the cut is lost.
 * Writes of different distances to one bank are booked at issue. Otherwise a completion and a
   doorbell three cycles apart write the same TX bank in one cycle.
 * A read waits for the BRESP of its QPN, a victim has no operation in a lane, no MSHR and no queued
@@ -201,8 +211,9 @@ getting a counterexample, and the RTL keeps every one of them.
   events. Without the hold, or with a hold on the quarter three back, a completion stalled at lookup
   is overtaken by a receive event accepted four accepting cycles later.
 
-The models leave out values (they track versions), the hold-off path, the sweeper's NP writes, misses
-in the lanes model, and any bound on waiting. Starvation freedom is therefore checked only by the
+The models leave out values (they track versions, with the RP word split into its rate part and its
+byte count), the hold-off path, the sweeper's NP writes, misses in the lanes model, stamps (so the
+lanes model lets every pair of cuts chain one stage apart), and any bound on waiting. Starvation freedom is therefore checked only by the
 RTL assertions and the tests.
 
 Unit pages

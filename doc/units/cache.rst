@@ -1387,11 +1387,17 @@ without a port event and a refused replay gets the next one. Every ready is deci
 at the start of the cycle. Besides the versions every write
 must see, the model checks that no queue or credit overruns, that no state is stuck, and that with
 no list open the receive port closes only for a CNP or command short of cut queue credit. It is
-cut to three events over two QPs with one eviction per run, queues of two entries that issue in
-order, commands in the receive slot and no sweeper visits. A cut may chain on the youngest flight
-of its QP two or more stages behind it, up to that cut's write stage, when that flight is a cut, and
-take that cut's result, which the model allows for every pair of cuts because it has no stamps. Without the forwarded result a chained cut reads a version that misses the first cut's
-write. A list must stay open until its last
+cut to three events over two QPs with one eviction and one main slot stall per run, queues of two
+entries that issue in order and commands in the receive slot. Sweeper visits are in the model
+without their NP work, and the RP word is split into its rate part and its byte count, so that a
+soft completion changes only the second. A cut may chain on the youngest flight of its QP one or
+more stages behind it, up to that cut's write stage, when that flight is a cut, and take that cut's
+result, which the model allows for every pair of cuts because it has no stamps. Without the
+forwarded result a chained cut reads a version that misses the first cut's write. Cuts pass visits
+and soft completions, which drop their RP write when a cut writes first, and a lane T operation
+may take a cut's result in its write cycle. A visit that a younger cut passed must not touch RP,
+or it catches up from a word stamped after it, and a cut presented in a visit's read cycle must
+count for the drop, or the visit's write lands over it. A list must stay open until its last
 replay has passed dispatch. With ``LIST_HOLDS_REPLAYS`` false, a doorbell that reaches dispatch one
 cycle ahead of the replayed completion of its QP hits, and it issues before that completion.
 
