@@ -761,10 +761,11 @@ the cut before it and the next cut waits for its issue. With receive traffic of 
 every queued cut can then wait for lane T at once, and those issue cycles are lost for good as well.
 
 A cut of QP q behind a completion of q that itself waits for an older cut of q is the second case.
-The completion issues after the first cut's write and the second cut after the completion's RP
-write, so the second cut lands about 28 cycles after its CNP. The completion's catch-up needs the
-first cut's result and the second cut needs the completion's, and the specification's own example
-of a completion right behind a cut finishing 44 cycles after the CNP shows the same serialisation.
+When the completion applies no byte firing it is soft: it takes the first cut's result in that cut's
+write cycle, and the second cut issues in the next cycle and lands 20 cycles after its CNP when the
+two CNPs are one cycle apart. When the completion applies a byte firing, the second cut waits for
+the completion's RP write and lands 27 or 28 cycles after its CNP, because its catch-up needs the
+completion's result.
 
 A command is stamped in the cycle lane F takes it, so it must not share that cycle with a receive
 event. ``o_rx_hold`` rises with the command's valid and closes the receive credit a cycle later,
