@@ -167,21 +167,19 @@ Results
 -------
 
 The last full run is a hierarchical ``make synth`` of the large build on the landed design, with the
-chain link of the cut path, the stale array beside the NP array, the shorter order and booking checks
-of the hazard unit, the bank scheduler and the park arbiter, and the registered insert room of lane T.
-It has 229,163 standard cells without macros (26,761 of them flops), 819 macros, and
-``repair_design`` added 43,968 buffers. The worst slack is -786 ps, with 3,948 violating endpoints and
-a total negative slack of -2.4 us. Both figures miss their targets. Two runs before these changes
-gave -931 ps (217,270 cells, 5,198 violating endpoints) and then -1,002 ps (222,184 cells, 5,454
-violating endpoints). Of the 6,979 added cells the chain link inside ``gv_rp_cut`` accounts for about
-9,800 and the cut queue's chain counts for about 2,600, while the hazard checks shrank by about
-7,600. The worst path starts at a view of the light slot's issue window, runs through the hazard
-checks, the light slot's pick and the bank scheduler, and ends at the stale-array read select of NP
-copy 2 in the arrays. Paths into the cut queue's window and to the RP read enables follow within
-30 ps. Runs of unchanged logic moved by up to about 100 ps when other units changed, so
-differences of that size between runs are not traced to a cause here. The small build, synthesized
-from the same design with ``make synth SYNTH_BUILD=small``, has 215,941 cells and a worst slack of
--785 ps with 2,901 violating endpoints (-883 ps and then -977 ps in the two runs before).
+one-cycle and seven-cycle chains of the cut path, the oldest-ready pick of the cut queue, the passes
+of visits and soft completions and the takes of a cut's result in lane T, with their precedence at
+the bank scheduler. It has 233,873 standard cells without macros (27,061 of them flops), 819
+macros, and ``repair_design`` added 46,015 buffers. The worst slack is -695 ps, with 3,708
+violating endpoints and a total negative slack of -2.1 us. Both figures miss their targets. The run
+before these changes gave -786 ps (229,163 cells, 3,948 violating endpoints). The worst path starts
+at the light slot's issue window, runs through the hazard checks, the light slot's pick and the bank
+scheduler, and ends in the main slot's issue window. Paths into the cut queue and the arrays' NP copy
+2 read selects follow within 50 ps. Runs of unchanged logic moved by up to about
+100 ps when other units changed, so differences of that size between runs are not traced to a
+cause here: the wheel's ready lists and the arbiter miss by 70 ps and 20 ps in this run. The small
+build, synthesized from the same design with ``make synth SYNTH_BUILD=small``, has 220,982 cells
+and a worst slack of -695 ps with 3,305 violating endpoints (-785 ps before).
 
 The table lists the units of the run by size. Cells are counted before ``repair_design``, and a unit
 name with a dot is a unit whose parent was flattened into the top. The logic of ``gv_ctx_cache``
@@ -199,100 +197,108 @@ the write-back and the ordering queue, ``u_ctx_cache.u_main.u_lane_t`` the byte 
      - Worst slack (ps)
      - Violating endpoints
    * - ``u_ctx_cache.u_miss``
-     - 39,234
-     - 20
+     - 39,114
+     - 11
      - 0
    * - ``u_ctx_cache.u_hazard``
-     - 25,090
+     - 25,241
      - no endpoint
      - 0
-   * - ``u_ctx_cache.u_rp_cut``
-     - 24,154
-     - 15
-     - 0
    * - ``u_ctx_cache.u_cut_path``
-     - 15,485
-     - -785
-     - 1,487
-   * - ``u_scheduler.u_wheel.u_levels``
-     - 13,893
-     - 220
-     - 0
+     - 18,673
+     - -691
+     - 1,427
    * - ``u_ctx_cache.u_lane_light``
-     - 13,362
-     - -679
-     - 476
+     - 14,035
+     - -677
+     - 481
+   * - ``u_scheduler.u_wheel.u_levels``
+     - 13,983
+     - 236
+     - 0
+   * - ``u_ctx_cache.u_main.u_lane_t``
+     - 13,189
+     - -695
+     - 584
    * - ``u_ctx_cache.u_arrays``
-     - 12,827
-     - -786
+     - 12,786
+     - -647
      - 1,188
    * - ``u_scheduler.u_wheel.u_ready``
-     - 12,567
-     - -188
-     - 34
-   * - ``u_ctx_cache.u_main.u_lane_t``
-     - 11,984
-     - -737
-     - 576
+     - 12,340
+     - -70
+     - 11
+   * - ``u_ctx_cache.u_rp_cut.u_link``
+     - 10,983
+     - 25
+     - 0
    * - ``u_ctx_cache.u_park``
      - 10,321
-     - 303
+     - 298
      - 0
    * - ``u_ctx_cache.u_main.u_catchup``
-     - 9,300
-     - 148
+     - 9,869
+     - 80
+     - 0
+   * - ``u_ctx_cache.u_rp_cut.u_catchup``
+     - 9,405
+     - 21
      - 0
    * - ``u_regs``
-     - 8,432
+     - 8,439
      - 150
      - 0
    * - ``u_ctx_cache.u_main.u_pacer``
-     - 6,691
-     - 191
+     - 6,530
+     - 173
      - 0
    * - ``u_scheduler.u_tc_arb``
      - 5,410
-     - -136
-     - 172
+     - -20
+     - 3
    * - ``(top)``
-     - 3,062
-     - 28
+     - 3,603
+     - 8
      - 0
    * - ``u_scheduler.u_wheel.u_pool``
-     - 3,011
-     - 164
-     - 0
-   * - ``u_ctx_cache.u_lane_f``
-     - 2,875
-     - 314
-     - 0
-   * - ``u_tombstones``
-     - 2,841
-     - 2
+     - 2,904
+     - 249
      - 0
    * - ``u_ctx_cache.u_sched``
-     - 2,649
-     - -96
-     - 10
+     - 2,893
+     - -104
+     - 9
+   * - ``u_ctx_cache.u_lane_f``
+     - 2,877
+     - 393
+     - 0
+   * - ``u_tombstones``
+     - 2,840
+     - 113
+     - 0
+   * - ``u_ctx_cache.u_rp_cut.u_alpha``
+     - 2,463
+     - 210
+     - 0
    * - ``u_ctx_cache.u_tags``
      - 2,054
-     - 167
+     - 200
      - 0
    * - ``u_sweeper``
      - 1,485
-     - 562
+     - 575
      - 0
    * - ``u_cmd``
      - 1,192
-     - 374
+     - 801
      - 0
    * - ``u_ctx_cache.u_dispatch.u_order``
      - 692
-     - -308
+     - -322
      - 5
    * - ``u_scheduler.u_wheel.u_allowance_copy``
      - 550
-     - 444
+     - 461
      - 0
 
 The register file, the sweeper and the intake no longer fail in the full chip. Before the dispatch
@@ -333,10 +339,9 @@ The paths that miss in ``gv_scheduler`` alone were in the block before, where th
 arbiter met in the top, and the move changed none of their logic. The worst one starts at
 ``walk_tc_r`` in the ready lists, whose fanout alone takes about 550 ps of buffers, and runs through
 a head flag into the arbiter's choice and back into ``buffer_count_r`` of the ready lists. In the
-full run before the RAM wrappers' change ``u_wheel.u_ready`` had 43 ps of slack. In the last one
-``u_scheduler.u_wheel.u_ready`` misses by 188 ps at 34 endpoints and ``u_scheduler.u_tc_arb`` by
-136 ps at 172, with no change to their logic since the run before, where they had 4 ps and 67 ps.
-These paths were not traced. The clear QPN to the tombstones misses only against
+full run before the RAM wrappers' change ``u_wheel.u_ready`` had 43 ps of slack. Since then it has
+missed by 188 ps and then by 70 ps, and ``u_scheduler.u_tc_arb`` by 136 ps and then by 20 ps, with
+no change to their logic. These paths were not traced. The clear QPN to the tombstones misses only against
 the output delay of the alone run. In the block it ends in ``u_tombstones``.
 
 .. list-table:: Parts of the large build against their shares of the cell budget
@@ -349,32 +354,32 @@ the output delay of the alone run. In the block it ends in ``u_tombstones``.
      - Source
    * - Cache control
      - 45,000
-     - about 136,000
-     - The ``u_ctx_cache`` rows of the full run (176,718) and the cache's logic outside its parts
+     - about 141,300
+     - The ``u_ctx_cache`` rows of the full run (181,125) and the cache's logic outside its parts
        (about 1,100), less the arithmetic inside it
    * - Arithmetic
      - 28,000
-     - about 41,900
-     - ``u_ctx_cache.u_rp_cut`` 24,154 (with the chain link), ``u_ctx_cache.u_main.u_catchup`` 9,300 and
-       ``u_ctx_cache.u_main.u_pacer`` 6,691 of the full run, and the byte step alone (1,714)
+     - about 41,000
+     - The ``u_ctx_cache.u_rp_cut`` rows 22,851 (with the chain link), ``u_ctx_cache.u_main.u_catchup``
+       9,869 and ``u_ctx_cache.u_main.u_pacer`` 6,530 of the full run, and the byte step alone (1,714)
    * - Scheduler
      - 22,000
-     - about 34,000
-     - The wheel's parts in the full run (30,021), the wheel's own logic alone (1,127) and
-       ``u_tombstones`` (2,841)
+     - about 33,700
+     - The wheel's parts in the full run (29,777), the wheel's own logic alone (1,127) and
+       ``u_tombstones`` (2,840)
    * - Arbiter
      - 6,000
      - 5,410
      - ``u_scheduler.u_tc_arb`` of the full run
    * - Periphery
      - 14,000
-     - about 11,900
+     - about 12,500
      - ``u_regs``, ``u_cmd``, ``u_sweeper`` and the top's row of the full run, less the cache's and
        the wheel's own logic in that row. The intake, the CNP queue, the timebase and the glue
        modules count with the top's row
    * - Total
      - 120,000
-     - 229,163
+     - 233,873
      - The full run
 
 The wrappers and the FIFO were also synthesized alone, at sizes the units use, to check the macro

@@ -171,9 +171,10 @@ def main():
                     f"{escape(new_text)} | {kind} | {tests[unit]} | not run | |")
         next_id += 1
 
-    with TABLE.open("a") as table:
-        for row in rows:
-            table.write(row + "\n")
+    # New rows go right after the last row of the table, ahead of the notes below it
+    lines = TABLE.read_text().split("\n")
+    last = max(index for index, line in enumerate(lines) if re.match(r"^\| *M\d+ ", line))
+    TABLE.write_text("\n".join(lines[:last + 1] + rows + lines[last + 1:]))
     print(f"draw: {len(rows)} rows appended ({control_count} control, {data_count} data)")
     if any(not tests[unit] for unit in args.units):
         print("draw: some rows have no catching test, fill the test column before a run")

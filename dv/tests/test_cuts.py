@@ -1117,13 +1117,15 @@ class CutRunCompletionAmong(GvTest):
 
     qpn = 10
     patterns = ((2,) * 14, (4, 2, 1, 1, 3, 5, 3, 1, 3, 9, 9, 2, 3, 2))
+    byte_thresh = 0x100000
 
     async def body(self):
         env = self.env
         bench = env.bench
         await self.standard_setup(qp_count=64, tb_shift=0, timer=1, SWEEP_INTERVAL=384, RATE_MIN=0x100)
         self.enable = enable_cycle(bench)
-        await env.configure(HOLDOFF=0, TPB=0, NP_INTERVAL=0, RATE_INIT=0xFFFFF, GRANT_BYTES=60000, ALLOW_MIN=64)
+        await env.configure(HOLDOFF=0, TPB=0, NP_INTERVAL=0, RATE_INIT=0xFFFFF, GRANT_BYTES=60000, ALLOW_MIN=64,
+                            BYTE_THRESH=self.byte_thresh)
         await create_many(self, [self.qpn], tc_of=lambda qpn: 0)
         self.completions = record_completions(env)
         self.doorbells = record_doorbells(env)
@@ -1202,6 +1204,14 @@ class CutRunCompletionAmong(GvTest):
                 "eligible": checked[2] - first, "grant": checked[1] - first, "over": checked[3] - PRESENTATION_BOUND,
                 "misses": misses, "skipped": len(self.bounds.skipped) > skipped}
 
+
+
+@pyuvm.test()
+class CutRunFiringCompletionAmong(CutRunCompletionAmong):
+    """CutRunCompletionAmong with BYTE_THRESH at 1,000, so that the completion's 1,000 bytes apply a
+    byte firing between two cuts of QP 10. The bounds are the same."""
+
+    byte_thresh = 1000
 
 @pyuvm.test()
 class RxAllCnpsFourQps(RxShortTimer):

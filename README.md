@@ -84,15 +84,15 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs with `HOLDOFF * 2^TB_SHIFT >= 32` cycles, also with bursts of CNPs on consecutive QPs that run a cut almost every cycle (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096). With CNPs right after completions or doorbells of their own QP no cycle is refused in the random mixes over 4 and 64 QPs (`test_mix`), nor with a doorbell in every cycle and CNPs behind completions and doorbells over 4, 64 and 4,096 QPs (`TargetRx*`). Over 64 QPs with a CNP one cycle behind a completion of its QP in every cycle no cycle is refused either (`CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), nor under a flood of handled CNPs over 4 QPs at `HOLDOFF` 0 (`CutFloodFourQps`) or random receive events at `HOLDOFF` 0 over 4 and 4,096 QPs (`TargetRxHoldoffZero*`), nor over 64 QPs with `HOLDOFF * 2^TB_SHIFT` at 16, 8 and 0 cycles (`TargetRxBelowCondition`). Handled cuts of each QP every 32 cycles and every 16 over 4 and 4,096 QPs give no refused cycle. Half CNPs and half CE marks over 4 QPs at `TIMER` down to 1 and `TB_SHIFT` 0 to 4 give none (`TargetRxShortTimer`), nor does a CE flood on the QPs of one cache way while sweeper visits age the others (`IncastOneWayShift*`, `NpOneWayFlood`). A stream of handled CNPs only over 4 QPs is refused in 25 to 2,041 of 20,000 cycles (worst at `TIMER` 1, `TB_SHIFT` 0), and half CNPs with completions of a QP between its cuts in 3 to 779 (`TargetRxShortTimerAllCnps`, `TargetRxShortTimerMixed`, `SweepUnderCnpFlood`, fail) | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs, with bursts of CNPs on consecutive QPs (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096), with CNPs right after completions or doorbells of their own QP (`test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), at `HOLDOFF` 0 (`CutFloodFourQps`, `TargetRxHoldoffZero*`) and below the hold-off condition (`TargetRxBelowCondition`). A handled CNP in every cycle over four QPs is never refused at any tested `TIMER` and `TB_SHIFT`, down to `TIMER` 1 at `TB_SHIFT` 0, with sweeper visits in the window (`TargetRxShortTimerAllCnps`, `RxAllCnpsFourQps`, `SweepUnderCnpFlood`), and neither are half CNPs and half CE marks (`TargetRxShortTimer`) or a CE flood on one cache way (`IncastOneWayShift*`, `NpOneWayFlood`). Misses: half CNPs among completions and doorbells of the same four backlogged QPs are refused in MIXED_FIGURES (`TargetRxShortTimerMixed`, fails), and a handled CNP in every cycle beside a transmit side at full rate on 64 QPs in 4,344 of 20,000 cycles with 689 lost grant slots (`CutFloodBesideTransmit`, fails; 8,063 and 1,609 on the design before the one-cycle chain) | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `RxAllCnpsFourQps`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
 | Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
-| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. Behind 1 to 16 queued cuts of another QP at `HOLDOFF` 0 the QP's next grant comes 15 or 16 cycles inside the bound the specification gives; after 16 CNPs of its own QP in consecutive cycles, which chain two cycles apart, a doorbell is granted 1 cycle past it (`CutBehindOtherQpCuts`, fails). One QP's handled CNPs every second cycle, their stamps `TIMER` or more apart, land within the bound for any run length (`CutRunTwoCyclesApart`), and chains across 0 to 10 firings keep every grant within its bound (`CutChain*`), except where a completion of the QP lies between its cuts: 23 of 447 grants 1 or 2 cycles late (`CutChainCompletionAfter`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `CutBehindOtherQpCuts` (`make test`) |
+| CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. One QP's handled CNPs chain one cycle apart for at most one timer firing and up to seven cycles apart for eight, so every cut of a run is written 12 cycles after lane F takes its CNP at every spacing from 1 to 10 cycles and for runs of 1 to 24 in consecutive cycles (`test_cut_chain_spacing`, `test_cut_chain_consecutive`, `test_cut_distance_seven_*`), and after 1 to 24 such CNPs a doorbell is granted 14 cycles inside its bound (`CutBurstOneQp`, `CutBehindOtherQpCuts`). A cut behind a completion without a byte firing, or behind a doorbell, of its QP that sits between two CNPs one cycle apart is written 20 cycles after its CNP (19 two cycles apart), and runs of 15 CNPs with such a completion among them keep every grant within its bound (`test_cut_pass`, `CutRunCompletionAmong`, `CutChainCompletionAfter`). Misses: behind a completion that applies a byte firing the cut is written 27 or 28 cycles after its CNP (`test_firing_completion_between_cuts`), and when the completion or doorbell meets a write already booked on its bank in its take cycle, 21 or 22 (`unit/cache_booked`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `dv/unit/cache`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `test_cuts` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 229,163, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -786 ps, 3,948 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build -785 ps with 2,901 violating endpoints (a miss). The reset is timed like every other input, and its paths met the clock in the run of the reset tree alone | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 233,873, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | worst slack -694.8 ps, 3,708 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build 220,982 cells, -694.8 ps with 3,305 violating endpoints (a miss). The reset is timed like every other input, and its paths met the clock in the run of the reset tree alone | `make synth`, `make synth SYNTH_BUILD=small` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -120,43 +120,46 @@ loop closed around the reference model alone settles at 0.499 and 0.509, and the
 model's trajectory window by window. The shares are measured on the sending side, because the
 port's output splits evenly between the senders even when the queue grows without bound.
 
-The Murphi models pass (`make model`, last run on a machine loaded by other simulations): the
-cache model explores 324,094 states in 127 s, the lanes model (dispatch with its credits, the
-cut's forward of the main slot's RP word and chained cuts) 507,757 in 12 s (run alone) and the order-hold model 17,580 states in
-2 s. The lanes model was cut from four events to three and the cache model from five to four to stay
-under the 300 s limit. Neither models the light slot's issue window.
+The Murphi models pass (`make model`, run beside other simulations): the cache model explores
+324,094 states in 8 s, the lanes model (dispatch with its credits, the cut's forward of the main
+slot's RP word, chained cuts, sweeper visits and soft completions that cuts pass, dropped writes and
+takes of a cut's result) 1,699,507 in 87 s and the order-hold model 17,580 states in under a second.
+The lanes model was cut from four events to three, with one main slot stall, and the cache model
+from five to four to stay under the 300 s limit. Neither models the light slot's issue window.
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 229,163 standard cells against the 120,000 target (`make synth`; 222,184
-  before the chain link, the stale array and the shorter hazard checks). The context cache is about
-  176,700 of them, about 136,000 without the arithmetic inside it, against the cache control's share
+- The large build has 233,873 standard cells against the 120,000 target (`make synth`; 229,163
+  before the one-cycle chain and the passes of visits and completions). The context cache is about
+  182,200 of them, about 141,300 without the arithmetic inside it, against the cache control's share
   of 45,000. The cache keeps order in two steps: a dispatch stage that every port reaches one cycle
   after acceptance, and behind it the acceptance keys, hazard checks, park queues and order hold of
   the earlier design. The per-line tickets and the victim choice at dispatch of the revised plan,
   which would replace those, are not built, and the hazard checks (25,090 cells), the miss unit with
   its lookup CAM, write-back and ordering queue (39,234) and the park queues (10,321) hold most of the
-  cache control's cells. The arithmetic is about 41,900 against 28,000, of which the cut path's chain
-  link takes about 9,800. The other parts against their shares: the scheduler about 34,000 against
-  22,000, the arbiter 5,410 against 6,000, and the periphery about 11,900 against 14,000. The
+  cache control's cells. The arithmetic is about 41,000 against 28,000, of which the cut path's chain
+  link takes about 11,000. The other parts against their shares: the scheduler about 33,700 against
+  22,000, the arbiter 5,410 against 6,000, and the periphery about 12,500 against 14,000. The
   per-unit table and the parts table are on the Memories and synthesis page.
-- Timing misses 600 MHz after synthesis: a worst slack of -786 ps with 3,948 violating endpoints at
-  the slow corner (`make synth`; -931 ps and then -1,002 ps in the two runs before). The small build
-  gives 215,941 cells, -785 ps and 2,901 violating endpoints (`make synth SYNTH_BUILD=small`; -883 ps
-  and then -977 ps before). The worst path runs from a view of the light slot's issue window through
-  the hazard checks, the light slot's pick and the bank scheduler to the stale-array read select of
-  NP copy 2, inside the context cache, and paths into the cut queue's window and to the RP read
-  enables follow within 30 ps. Outside the cache the wheel's ready lists miss by 188 ps and the
-  arbiter by 136 ps in the large build, and the top's own logic by 22 ps in the small build, with no
-  change to their logic since the run before, where they met the clock. These have not been traced.
-  `make pnr` has not been run.
+- Timing misses 600 MHz after synthesis: a worst slack of -695 ps with 3,708 violating endpoints at
+  the slow corner (`make synth`; -786 ps and then -931 ps in the two runs before). The small build
+  gives 220,982 cells, -695 ps and 3,305 violating endpoints (`make synth SYNTH_BUILD=small`; -785 ps
+  with 2,901 before). The worst path runs from the light slot's issue window through the hazard
+  checks, the light slot's pick and the bank scheduler into the main slot's issue window, inside the
+  context cache, and paths into the cut queue and the NP copy 2 read selects follow within 50 ps.
+  Outside the cache the wheel's ready lists miss by 70 ps and the arbiter by 20 ps in the large
+  build, with no change to their logic (188 ps and 136 ps in the run before). These have not been
+  traced. `make pnr` has not been run.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
-  or more). Under a CNP flood over 4 QPs 39 of 3,000 cycles are lost and 2 without the flood
-  (`PerfGrantRateFourQps`; 7 and none before the dispatch stage), and with a class paused 10 of
-  34,000 (`TxPauseCascade`, 23 before the dispatch stage). In `TxPauseCascade` a completion waits
+  or more). Under a CNP flood over 4 QPs 6 of 3,000 cycles are lost and 2 without the flood
+  (`PerfGrantRateFourQps`; 39 and 2 before the one-cycle chain), under a CNP flood over 96 QPs 1 of
+  2,000 (`PerfGrantRate`, none before), and with a class paused 10 of 34,000 (`TxPauseCascade`). In
+  `PerfGrantRate` a completion that arrives a few cycles after a sweeper visit of its QP waits in the
+  main window for the visit's TX write, and whether a seed meets this depends on where completions
+  fall against the visits (seed 2 passes). In `TxPauseCascade` a completion waits
   in lane T for a sweeper visit of its own QP, because lane T runs the updates of one QP one after
   another. The larger loss under the flood has not been traced. A six-entry main window gives the
   same figures, so the shorter buffering in front of lane T is not its cause. With 4,096 resident
@@ -190,20 +193,21 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   finds it takes the read port only after 30 refused cycles, which can cost one grant in 32 while
   such a walk runs. A walk started by a push alone gets no such share. The bounded proofs in
   `dv/formal/wheel` tie `i_xoff` low, so the walk is covered by the cocotb tests only.
-- One QP's cuts chain on each other across up to eight timer firings, two cycles apart at the
-  fastest, so two handled CNPs of one QP in consecutive cycles cost an issue cycle. A burst of one
-  QP's handled CNPs in consecutive cycles misses the 20-cycle target from its tenth cut: after 16
-  such CNPs at `HOLDOFF` 0 its doorbell is granted 1 cycle past the bound (`CutBehindOtherQpCuts`,
-  fails). A cut behind a completion that itself waits for a cut of the QP lands about 28 cycles
-  after its CNP. A receive stream of handled CNPs only, or one with completions of the QP between
-  its cuts, can outrun the cut path's one cut per cycle, and at `TIMER` 1 with `TB_SHIFT` 0 a
-  follower nine or more firings behind its predecessor issues eight cycles after it, so the receive
-  credit then closes (`TargetRxShortTimerAllCnps` and `TargetRxShortTimerMixed`, `make test`: low in
-  2,041 and 779 of 20,000 cycles at `TB_SHIFT` 0 and `TIMER` 1, and in 3 to 82 at the other
-  settings). A one-cycle exception remains in the chain itself: a CNP that could issue seven cycles
-  after its QP's previous cut lands one cycle later than that cut did (`test_cut_chain_spacing`).
-  Half-CNP random receive traffic over four QPs is never refused at any of the tested `TIMER` and
-  `TB_SHIFT` settings (`TargetRxShortTimer`).
+- The cut path issues at most one cut per cycle, and a cut waits for the issue of every older
+  completion and doorbell of its QP, which waits for the write of the QP's cut before it. Half
+  handled CNPs among completions and doorbells of the same four backlogged QPs therefore still close
+  the receive credit in MIXED_FIGURES (`TargetRxShortTimerMixed`, fails; 779 at `TIMER` 1 before
+  the one-cycle chain). Beside a transmit side at full rate on 64 QPs, a handled CNP in every cycle
+  is refused in 4,344 of 20,000 cycles, 689 grant slots are lost and 248 of 810 grants of the cut
+  QPs come up to 17 cycles past their bound (`CutFloodBesideTransmit`, fails; 8,063, 1,609 and 380
+  of 801 up to 49 past on the design before), because lane T and the cut path share the RP bank ports.
+- A cut behind a completion of its QP that applies a byte firing waits for that completion's RP
+  write and is written 27 or 28 cycles after its CNP (`test_firing_completion_between_cuts` in
+  `dv/unit/cache` measures it; no test fails on it). A completion or doorbell that would take the
+  earlier cut's result in its write cycle but meets a write already booked on its bank issues later,
+  and the next cut is then written 21 or 22 cycles after its CNP (`unit/cache_booked`, fails). A
+  `BYTE_THRESH` written while completions are in flight can let a completion that a cut passed apply
+  a byte firing, which an assertion reports in simulation but nothing prevents.
 - While a context is fetched, its NP state waits for a cycle in which receive events leave its NP
   bank alone, and after 8 cycles it closes `o_rx_ready` for one cycle, landing within 24 cycles. A
   flood of CE marks that all ask for CNPs on QPs of one cache way, with misses into that way, meets

@@ -14,21 +14,20 @@ run on. A row that survives is either equivalent, with the reason in
 
 | id | unit | file | line | old | new | kind | test | status | run on |
 |----|------|------|------|-----|-----|------|------|--------|--------|
-| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 269 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion a_no_query_busy in tb_alpha_exhaustive | 86d9cdc |
+| M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 271 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive | 220de2e |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 146 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
-| M011 | gv_cut_path | rtl/gv_cut_path.sv | 350 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_command_passes_waiting_cut | caa9ce1 |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 50 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
+| M011 | gv_cut_path | rtl/gv_cut_path.sv | 391 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_command_passes_waiting_cut | 220de2e |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 60 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 995c5e0 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_miss_table | rtl/gv_miss_table.sv | 154 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 82 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 117 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
-| M040 | gv_bank_sched | rtl/gv_bank_sched.sv | 265 | `light_wait_r <= '0;` | `light_wait_r <= '1;` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
 | M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
-| M043 | gv_cut_path | rtl/gv_cut_path.sv | 414 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | caa9ce1 |
+| M043 | gv_cut_path | rtl/gv_cut_path.sv | 455 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | 220de2e |
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 473 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 3207e61 |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
@@ -53,9 +52,9 @@ run on. A row that survives is either equivalent, with the reason in
 | M070 | gv_catchup | rtl/gv_catchup.sv | 243 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M071 | gv_byte_step | rtl/gv_byte_step.sv | 74 | `over_twice = {1'b0, count_r.sum} - {1'b0, i_cfg.byte_thresh, 1'b0};` | `over_twice = {1'b0, count_r.sum} + {1'b0, i_cfg.byte_thresh, 1'b0};` | control | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
 | M072 | gv_byte_step | rtl/gv_byte_step.sv | 89 | `(i_cfg.byte_thresh - 1'b1);` | `(i_cfg.byte_thresh + 1'b1);` | data | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
-| M073 | gv_rp_cut | rtl/gv_rp_cut.sv | 224 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | caa9ce1 |
-| M074 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 426 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | 86d9cdc |
-| M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 241 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | 86d9cdc |
+| M073 | gv_rp_cut | rtl/gv_rp_cut.sv | 209 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | 220de2e |
+| M074 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 435 | `assign ladder_en = ladder_we_r \|\| q4_read;` | `assign ladder_en = ladder_we_r && q4_read;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive | 220de2e |
+| M075 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 243 | `first_nxt = 1'b1;` | `first_nxt = 1'b0;` | data | unit/rp | killed by the assertion in tb_alpha_exhaustive | 220de2e |
 | M076 | gv_reg_counters | rtl/gv_reg_counters.sv | 129 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M077 | gv_reg_counters | rtl/gv_reg_counters.sv | 93 | `picked_delta = picked_delta \| delta_r[index];` | `picked_delta = picked_delta & delta_r[index];` | data | unit/reg_counters | killed by test_reg_counters.test_random_traffic | d1d4448 |
 | M080 | gv_reg_rules | rtl/gv_reg_rules.sv | 40 | `for (int lane = 0; lane < 3; lane++) begin` | `for (int lane = 0; lane <= 3; lane++) begin` | data | tests:test_regs | equivalent (waived.txt) | aeb9248 |
@@ -73,18 +72,22 @@ run on. A row that survives is either equivalent, with the reason in
 | M150 | gv_order_lists | rtl/gv_order_lists.sv | 115 | `else if (o_done[s]) go_r[s] <= 1'b0;` | `else if (o_done[s]) go_r[s] <= 1'b1;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M151 | gv_order_alloc | rtl/gv_order_alloc.sv | 90 | `for (int l = 0; l < LANES; l++) begin` | `for (int l = 0; l <= LANES; l++) begin` | data | unit/order_queue | equivalent (waived.txt) | b69bbe3 |
 | M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
-| M153 | gv_lane_t | rtl/gv_lane_t.sv | 280 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | caa9ce1 |
-| M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 563 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | caa9ce1 |
+| M153 | gv_lane_t | rtl/gv_lane_t.sv | 306 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | caa9ce1 |
+| M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 607 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | caa9ce1 |
 | M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 995c5e0 |
-| M156 | gv_issue_window | rtl/gv_issue_window.sv | 156 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | caa9ce1 |
-| M157 | gv_lane_t | rtl/gv_lane_t.sv | 497 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | caa9ce1 |
+| M156 | gv_issue_window | rtl/gv_issue_window.sv | 184 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | caa9ce1 |
+| M157 | gv_lane_t | rtl/gv_lane_t.sv | 628 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | caa9ce1 |
 | M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
-| M159 | gv_cut_queue | rtl/gv_cut_queue.sv | 167 | `push_backlog = i_push && !push_window;` | `push_backlog = i_push \|\| !push_window;` | control | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 2f172f1 |
-| M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 228 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 2f172f1 |
+| M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 417 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 220de2e |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
-| M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 220 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | caa9ce1 |
-| M123 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 410 | `jump_we_r   <= (state_r == BUILD_WALK) && jump_write;` | `jump_we_r   <= (state_r == BUILD_WALK) \|\| jump_write;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive (query mismatch) | 86d9cdc |
+| M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 205 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 220de2e |
+| M123 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 419 | `jump_we_r   <= (state_r == BUILD_WALK) && jump_write;` | `jump_we_r   <= (state_r == BUILD_WALK) \|\| jump_write;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive | 220de2e |
+| M161 | gv_cut_queue | rtl/gv_cut_queue.sv | 443 | `if (window_r[slot].valid && window_r[slot].last) begin` | `if (!(window_r[slot].valid && window_r[slot].last)) begin` | control | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 220de2e |
+| M162 | gv_cut_queue | rtl/gv_cut_queue.sv | 225 | `for (int slot = 0; slot < LOOKAHEAD; slot++) begin` | `for (int slot = 0; slot <= LOOKAHEAD; slot++) begin` | data | unit/cut_queue | killed by test_cut_queue.test_window_order_kept | 220de2e |
+| M163 | gv_cut_link | rtl/gv_cut_link.sv | 136 | `if (link.left != '0) begin` | `if (link.left == '0) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 220de2e |
+| M164 | gv_cut_link | rtl/gv_cut_link.sv | 106 | `for (int span = 1; span < 32; span = span * 2) begin` | `for (int span = 1; span <= 32; span = span * 2) begin` | data | unit/rp | equivalent, see waived.txt | 220de2e |
+| M165 | gv_bank_sched | rtl/gv_bank_sched.sv | 239 | `tx_busy[req][bank] = \|(tx_booked[bank] & tx_at[req][SLOTS-1:0]);` | `tx_busy[req][bank] = \|(tx_booked[bank] \| tx_at[req][SLOTS-1:0]);` | control | unit/bank_sched | not run | |
 
 ## Results
 
@@ -306,7 +309,7 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_ctx_wb | M010 | unit/ctx_miss | 3.6 min | yes |
 | gv_tombstones | M024 | unit/wheel | 4.0 min | yes |
 | gv_node_pool | M030 | unit/wheel | 3.7 min | yes |
-| gv_bank_sched | M020, M032, M040 | unit/bank_sched | 1.4 to 1.8 min | yes |
+| gv_bank_sched | M020, M032, M165 | unit/bank_sched | 1.4 to 1.8 min | yes |
 | gv_miss_table | M031, M037 | unit/ctx_miss | 3.5 to 3.9 min | no, time |
 | gv_ctx_miss | (M045 equivalent) | unit/ctx_miss | | no, time |
 | gv_ram_1rw | M021 | unit/gv_ram_1rw | 3.8 min | no, time |
@@ -338,5 +341,6 @@ jobs on a loaded machine, each one a mutated copy built and run until its first 
 | gv_wheel_cascade | M066 | unit/wheel | 2.4 min | no, time |
 | gv_wheel_cursor | M067 | unit/wheel | 2.9 min | no, time |
 | gv_byte_step | M071, M072 | unit/rp | 7.6 to 8.0 min | no, time |
-| gv_rp_cut | M073, M122 | unit/rp | 6.9 to 8.9 min | no, time |
-| gv_cut_queue | M159, M160 | unit/cut_queue | 0.6 min | yes |
+| gv_rp_cut | M073, M122 | unit/rp | 2.3 to 2.4 min | no, time |
+| gv_cut_queue | M160, M161, M162 | unit/cut_queue | 0.2 to 0.3 min | yes |
+| gv_cut_link | M163 (M164 equivalent) | unit/rp | 2.4 min | no, time |
