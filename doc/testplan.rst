@@ -1232,6 +1232,9 @@ the model computes them.
        last CNP. The doorbell's grant must be presented within 16 cycles of its node's eligibility,
        taken from the finish rules as in the chain tests. A trial that meets a sweeper visit or a
        miss of QP 10 fails as a test defect
+   * - ``CutRunFiringCompletionAmong``
+     - As ``CutRunCompletionAmong`` with ``BYTE_THRESH`` 1,000, so that the completion's 1,000 bytes
+       apply a byte firing between two cuts
    * - ``RxAllCnpsFourQps``
      - As ``TargetRxShortTimerAllCnps``, at (``TB_SHIFT``, ``TIMER``) (0, 1), (0, 2) and (1, 4)
    * - ``CutFloodBesideTransmit``
@@ -1551,30 +1554,36 @@ the dispatch stage.
        the chain tests at ``TIMER`` 2 and 3 found grants up to 25 cycles past their bound and
        ``o_rx_ready`` low in up to 178 cycles (98 in the tick-wrap test)
    * - ``CutChainTimerOneTick``
-     - Passes at seed 1. On the earlier design it passed at seeds 1 to 3 and failed at seeds 4 and 5,
-       with one grant 1 and 4 cycles past its bound, and these seeds have not been run again
+     - Passes at seeds 1, 4 and 5 (``make test SEED=4 ONLY=tests/test_cuts.CutChainTimerOneTick``). On
+       the earlier design seeds 4 and 5 failed, with one grant 1 and 4 cycles past its bound
    * - ``CutChainCompletionAfter``, ``CutBurstOneQp``, ``CutRunCompletionAmong``
      - Pass. Before, 23 of 447 chain grants were 1 or 2 cycles past their bound, the doorbell behind
        n CNPs in consecutive cycles was granted 2n + 28 cycles after the first CNP against a bound of
        n + 43, and the doorbell behind a run with a completion among the CNPs came up to 2 cycles late
-   * - ``TargetRxShortTimerAllCnps``, ``TargetRxShortTimerMixed``, ``RxAllCnpsFourQps``
-     - Fail. With every receive event a CNP, ``o_rx_ready`` is low in 205 and 288 of 20,000 cycles at
-       ``TB_SHIFT`` 0 with ``TIMER`` 1 (2,041 and 2,021 on the earlier design) and never at the other
-       pairs. Over the mixed traffic it is low in 41 cycles at that pair, in 2, 1 and 3 at (3, 2),
-       (0, 2) and (0, 4), and never at the others (3 to 779 on the earlier design)
+   * - ``TargetRxShortTimerAllCnps``, ``RxAllCnpsFourQps``, ``SweepUnderCnpFlood``
+     - Pass. With every receive event a handled CNP, ``o_rx_ready`` was low in 2,041 and 2,021 of
+       20,000 cycles at ``TB_SHIFT`` 0 with ``TIMER`` 1 on the earlier design, and in 676 of 12,000
+       under the flood with sweeper visits
+   * - ``TargetRxShortTimerMixed``
+     - Fails. Over the mixed traffic ``o_rx_ready`` is low in MIXED_FIGURES (3 to 779 on the
+       earlier design)
+   * - ``CutRunFiringCompletionAmong``
+     - Passes. With the completion applying a byte firing, the cut behind it is written 27 or 28
+       cycles after its CNP (``test_firing_completion_between_cuts``), but every doorbell's grant stays
+       within the bound that the finish rules give, because the completion ahead of the cut may finish
+       up to 24 cycles after the cut before it
    * - ``PerfGrantRateFourQps``
      - Fails. Under a CNP flood over 4 QPs the grant port idles in 6 of 3,000 cycles with a node
        eligible for 16 cycles or more, and in 2 without the flood (39 and 2 on the earlier design)
    * - ``PerfGrantRate``
-     - Fails. Under the CNP flood the grant port idles in 1 of 2,000 cycles while QP 80 has been
-       eligible for 22 cycles, at 0.959 grants per cycle. Without the flood it reaches 0.989 with no
-       lost slot. It passed on the earlier design
+     - Fails. Under the CNP flood the grant port idles in 1 of 2,000 cycles while QP 78 has been
+       eligible for 17 cycles (cycle 14,332), because its completion waited in the main window for
+       the TX write of a sweeper visit of its QP. Without the flood it reaches 0.989 with no lost
+       slot. It passed at seed 1 on the earlier design, which lost slots the same way at seed 2
    * - ``CutFloodBesideTransmit``
-     - Fails. ``o_rx_ready`` is low in 5,088 of 20,000 cycles, 792 grant slots are lost (0.867 grants
-       per cycle) and 297 of 884 grants of the cut QPs are 1 to 40 cycles past their bound. Variants
-       run once and not kept show where the cycles go. Without the extra doorbells the figures are
-       4,283, 699 and 349. With the transmit side on QPs 0 to 59 only, ``o_rx_ready`` is still low in
-       3,983 cycles while no slot is lost, and with no transmit traffic it is never low
+     - Fails. ``o_rx_ready`` is low in 4,344 of 20,000 cycles, 689 grant slots are lost and 248 of
+       810 grants of the cut QPs are up to 17 cycles past their bound (8,063, 1,609 and 380 of 801 up
+       to 49 cycles past on the earlier design). With no transmit traffic it is never low
    * - ``ReviewCommandAfterRefusal``
      - Passes. The port closes 199 cycles into the burst and stays low until every write. Commands
        of the resident QP are done 216 to 432 cycles after the write, and those of QP 40 in 816 to
