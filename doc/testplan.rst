@@ -1565,8 +1565,8 @@ the dispatch stage.
        20,000 cycles at ``TB_SHIFT`` 0 with ``TIMER`` 1 on the earlier design, and in 676 of 12,000
        under the flood with sweeper visits
    * - ``TargetRxShortTimerMixed``
-     - Fails. Over the mixed traffic ``o_rx_ready`` is low in MIXED_FIGURES (3 to 779 on the
-       earlier design)
+     - Fails. Over the mixed traffic ``o_rx_ready`` is low in 38, 1 and 1 of 20,000 cycles at
+       (0, 1), (2, 1) and (0, 4) (3 to 779 on the earlier design)
    * - ``CutRunFiringCompletionAmong``
      - Passes. With the completion applying a byte firing, the cut behind it is written 27 or 28
        cycles after its CNP (``test_firing_completion_between_cuts``), but every doorbell's grant stays

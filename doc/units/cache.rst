@@ -1523,9 +1523,9 @@ Known limitations
 * The cut path issues one cut per cycle, and a cut waits for the issue of every older completion
   and doorbell of its QP, which waits for the write of the QP's cut before it. Receive traffic of
   half handled CNPs among completions and doorbells of the same four QPs can therefore fill the
-  backlog and close the receive credit. In ``TargetRxShortTimerMixed`` ``o_rx_ready`` is low in 9
-  and 4 of 20,000 cycles at (``TB_SHIFT``, ``TIMER``) (0, 1) and (0, 2), and in none at its other
-  five settings. In the 40 cycles before each refused cycle at (0, 1), 125 of the 127 issue cycles
+  backlog and close the receive credit. In ``TargetRxShortTimerMixed`` ``o_rx_ready`` is low in 38,
+  1 and 1 of 20,000 cycles at (``TB_SHIFT``, ``TIMER``) (0, 1), (2, 1) and (0, 4), and in none at
+  its other four settings. In the 40 cycles before each refused cycle at (0, 1), 125 of the 127 issue cycles
   lost had every queued cut waiting, some of them for lane T. A stream of handled CNPs only is
   never refused (``TargetRxShortTimerAllCnps``, ``RxAllCnpsFourQps``, ``SweepUnderCnpFlood``), and
   neither are half CNPs without lane T traffic (``TargetRxShortTimer``).

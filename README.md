@@ -84,8 +84,8 @@ schedules the same way.
 
 | Target | Requirement | Measured | Where |
 |---|---|---|---|
-| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs, with bursts of CNPs on consecutive QPs (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096), with CNPs right after completions or doorbells of their own QP (`test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), at `HOLDOFF` 0 (`CutFloodFourQps`, `TargetRxHoldoffZero*`) and below the hold-off condition (`TargetRxBelowCondition`). A handled CNP in every cycle over four QPs is never refused at any tested `TIMER` and `TB_SHIFT`, down to `TIMER` 1 at `TB_SHIFT` 0, with sweeper visits in the window (`TargetRxShortTimerAllCnps`, `RxAllCnpsFourQps`, `SweepUnderCnpFlood`), and neither are half CNPs and half CE marks (`TargetRxShortTimer`) or a CE flood on one cache way (`IncastOneWayShift*`, `NpOneWayFlood`). Misses: half CNPs among completions and doorbells of the same four backlogged QPs are refused in MIXED_FIGURES (`TargetRxShortTimerMixed`, fails), and a handled CNP in every cycle beside a transmit side at full rate on 64 QPs in 4,344 of 20,000 cycles with 689 lost grant slots (`CutFloodBesideTransmit`, fails; 8,063 and 1,609 on the design before the one-cycle chain) | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `RxAllCnpsFourQps`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
-| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without and under a CNP flood (0.989 and 0.965 grants per cycle offered) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (39 in 3,000 cycles, and 2 without the flood) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
+| Receive events with resident contexts | with all contexts resident, random traffic over 4 to 4,096 queue pairs, never backpressure receive events | no refused cycle with random receive traffic over 4, 256 and 4,096 QPs, with bursts of CNPs on consecutive QPs (2,000 of 2,000 CNPs handled over 4 QPs, 10,016 of 10,016 over 4,096), with CNPs right after completions or doorbells of their own QP (`test_mix`, `TargetRx*`, `CacheCnpBehindCompletionEveryQp`, `CutBehindCompletionEveryQp`), at `HOLDOFF` 0 (`CutFloodFourQps`, `TargetRxHoldoffZero*`) and below the hold-off condition (`TargetRxBelowCondition`). A handled CNP in every cycle over four QPs is never refused at any tested `TIMER` and `TB_SHIFT`, down to `TIMER` 1 at `TB_SHIFT` 0, with sweeper visits in the window (`TargetRxShortTimerAllCnps`, `RxAllCnpsFourQps`, `SweepUnderCnpFlood`), and neither are half CNPs and half CE marks (`TargetRxShortTimer`) or a CE flood on one cache way (`IncastOneWayShift*`, `NpOneWayFlood`). Misses: half CNPs among completions and doorbells of the same four backlogged QPs are refused in 38, 1 and 1 of 20,000 cycles at (`TB_SHIFT`, `TIMER`) (0, 1), (2, 1) and (0, 4) (`TargetRxShortTimerMixed`, fails), and a handled CNP in every cycle beside a transmit side at full rate on 64 QPs in 4,344 of 20,000 cycles with 689 lost grant slots (`CutFloodBesideTransmit`, fails; 8,063 and 1,609 on the design before the one-cycle chain) | `PerfRxFourQps`, `PerfRxManyQps`, `PerfRxCutLimitFourQps`, `PerfRxCutLimitManyQps`, `test_mix`, `TargetRx*`, `RxAllCnpsFourQps`, `CacheCnpBehindCompletionEveryQp`, `test_cuts` (`make test`), `MeasureRxCutsFourQps`, `MeasureRxCutsManyQps` (`make -C dv/tests measure`) |
+| Grants | one per cycle whenever one is eligible | no lost slot over 96 QPs without a CNP flood (0.989 grants per cycle), 1 under it at seed 1 (0.958) and over 1,024 QPs with intervals beyond level 0. No lost slot with every node due in one level-1 slot (2,048 and 4,096 nodes). Lost slots under a CNP flood over 4 QPs (6 in 3,000 cycles, and 2 without the flood) and over 96 QPs (1 in 2,000) and with a class paused (10 in 34,000). Over 4,096 QPs 0.938 grants per cycle with 78 lost slots in 40,000 cycles (0.957 with 1 lost in 20,000 under a CNP flood), and 0.931 with 591 lost slots in 9,999 cycles with single-packet messages against 0.95 (fails) | `PerfGrantRate`, `PerfGrantRateLongIntervals`, `PerfGrantRateFourQps`, `PerfGrantRateOneSlot`, `TxPauseCascade` (`make test`), `MeasureGrantRateManyQps`, `MeasureGrantRateOneSlot`, `MeasureSinglePacketMessages` (`make -C dv/tests measure`) |
 | CNP to new rate, hit, idle line | at most 20 cycles | 12 cycles from lane F to the RP write, at most 14 from the port | `dv/unit/cache` `test_resident_throughput` (`make test`) |
 | CNP to new rate, hit, busy line | at most 20 cycles | 18 cycles from lane F to the RP write, at most 20 from the port, at the worst of 18 offsets between the CNP and a completion of its QP. 18 from the port behind a completion of its QP still queued behind completions of other QPs, 12 behind a queued doorbell. The ports see at most 17 behind a loaded completion or doorbell port, a lower bound, because they see the rate only through the QP's next event. One QP's handled CNPs chain one cycle apart for at most one timer firing and up to seven cycles apart for eight, so every cut of a run is written 12 cycles after lane F takes its CNP at every spacing from 1 to 10 cycles and for runs of 1 to 24 in consecutive cycles (`test_cut_chain_spacing`, `test_cut_chain_consecutive`, `test_cut_distance_seven_*`), and after 1 to 24 such CNPs a doorbell is granted 14 cycles inside its bound (`CutBurstOneQp`, `CutBehindOtherQpCuts`). A cut behind a completion without a byte firing, or behind a doorbell, of its QP that sits between two CNPs one cycle apart is written 20 cycles after its CNP (19 two cycles apart), and runs of 15 CNPs with such a completion among them keep every grant within its bound (`test_cut_pass`, `CutRunCompletionAmong`, `CutChainCompletionAfter`). Misses: behind a completion that applies a byte firing the cut is written 27 or 28 cycles after its CNP (`test_firing_completion_between_cuts`), and when the completion or doorbell meets a write already booked on its bank in its take cycle, 21 or 22 (`unit/cache_booked`, fails) | `dv/unit/cache_latency`, `dv/unit/cache_skid`, `dv/unit/cache`, `PerfCnpToRate`, `TargetCnpBehind*`, `ReviewCnpLatencyBehind*`, `test_cuts` (`make test`) |
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
@@ -196,7 +196,7 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - The cut path issues at most one cut per cycle, and a cut waits for the issue of every older
   completion and doorbell of its QP, which waits for the write of the QP's cut before it. Half
   handled CNPs among completions and doorbells of the same four backlogged QPs therefore still close
-  the receive credit in MIXED_FIGURES (`TargetRxShortTimerMixed`, fails; 779 at `TIMER` 1 before
+  the receive credit in 38, 1 and 1 of 20,000 cycles at (`TB_SHIFT`, `TIMER`) (0, 1), (2, 1) and (0, 4) (`TargetRxShortTimerMixed`, fails; 779 at `TIMER` 1 before
   the one-cycle chain). Beside a transmit side at full rate on 64 QPs, a handled CNP in every cycle
   is refused in 4,344 of 20,000 cycles, 689 grant slots are lost and 248 of 810 grants of the cut
   QPs come up to 17 cycles past their bound (`CutFloodBesideTransmit`, fails; 8,063, 1,609 and 380
