@@ -236,16 +236,16 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   rests on its concurrent assertion in the `dv/unit/wheel` runs, and the ready lists, node pool and
   skids lie outside the proof. Every property of the ordering-queue proof also runs as a concurrent
   assertion in the `sva` variant of `dv/unit/order_queue`.
-- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 71 rows) is killed or
-  equivalent at its last run. Six equivalent rows are waived with reasons in `dv/mutants/waived.txt`
-  (M028, M045, M069, M080, M121 and M151), against the limit of two. Only M121 was checked by a tool
-  (a Yosys `sat` miter of the function in both forms, whose script is not in the repository). M016
-  left the table because its line is gone. The rows of the units changed by the chain link, the
-  stale array and the transmit mends (M011, M043, M073, M122, M153, M154, M156 and M157) were run
-  again on the final design and are killed. The rows of `gv_tc_arb` (M054, M055) and
-  `gv_reg_rules` (M080, M083, M084) were not run again after those units last changed. CI runs only
-  the units of `dv/mutants/enabled.txt`, because a mutant of the cache or of the register file takes
-  4 to 8 minutes.
+- Every planted fault of `dv/mutants/mutants.md` (deliberate test bugs, 74 rows) is killed or
+  equivalent at its last run. Seven equivalent rows are waived with reasons in `dv/mutants/waived.txt`
+  (M028, M045, M069, M080, M121, M151 and M164), against the limit of two. Only M121 was checked by a
+  tool (a Yosys `sat` miter of the function in both forms, whose script is not in the repository).
+  M040 and M159 left the table because their lines are gone, and M161 to M165 were drawn for the
+  changed units. The rows of every unit changed by the one-cycle chain and the passes (21 rows) were
+  run again on the final design, and all but the equivalent M164 are killed. The rows of `gv_tc_arb`
+  (M054, M055) and `gv_reg_rules` (M080, M083, M084) were not run again after those units last
+  changed. CI runs only the units of `dv/mutants/enabled.txt`, because a mutant of the cache or of
+  the register file takes 1 to 8 minutes.
 - The specification leaves several bounds open that tests would need: when `o_rx_ready` must be high
   again after a fill while events of the missing QP keep arriving, what "every context resident"
   means when `QP_COUNT` exceeds the lines (sweeper visits fetch QPNs that are not resident), that a

@@ -17,14 +17,14 @@ run on. A row that survives is either equivalent, with the reason in
 | M006 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 271 | `if (start) begin` | `if (!(start)) begin` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive | 220de2e |
 | M010 | gv_ctx_wb | rtl/gv_ctx_wb.sv | 146 | `else run_r <= 1'b1;` | `else run_r <= 1'b0;` | data | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M011 | gv_cut_path | rtl/gv_cut_path.sv | 391 | `if (pipe_valid_r[1] && pipe_r[1].cmd) begin` | `if (pipe_valid_r[1] \|\| pipe_r[1].cmd) begin` | control | unit/cache | killed by test_cache.test_command_passes_waiting_cut | 220de2e |
-| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 60 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
+| M020 | gv_bank_sched | rtl/gv_bank_sched.sv | 60 | `assign main_aged  = (main_wait_r >= AGE_W'(MAIN_AGE_LIMIT));` | `assign main_aged  = (main_wait_r > AGE_W'(MAIN_AGE_LIMIT));` | data | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 220de2e |
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 995c5e0 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
 | M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_miss_table | rtl/gv_miss_table.sv | 154 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
-| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 117 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 726c7a1 |
+| M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 117 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 220de2e |
 | M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M041 | gv_regs | rtl/gv_regs.sv | 487 | `cmd_arg_r <= '0;` | `cmd_arg_r <= '1;` | data | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M043 | gv_cut_path | rtl/gv_cut_path.sv | 455 | `np_result.line.hold.cut_live = 1'b1;` | `np_result.line.hold.cut_live = 1'b0;` | data | unit/cache | killed by test_cache.test_notification_point | 220de2e |
@@ -72,11 +72,11 @@ run on. A row that survives is either equivalent, with the reason in
 | M150 | gv_order_lists | rtl/gv_order_lists.sv | 115 | `else if (o_done[s]) go_r[s] <= 1'b0;` | `else if (o_done[s]) go_r[s] <= 1'b1;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M151 | gv_order_alloc | rtl/gv_order_alloc.sv | 90 | `for (int l = 0; l < LANES; l++) begin` | `for (int l = 0; l <= LANES; l++) begin` | data | unit/order_queue | equivalent (waived.txt) | b69bbe3 |
 | M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
-| M153 | gv_lane_t | rtl/gv_lane_t.sv | 306 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | caa9ce1 |
-| M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 607 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | caa9ce1 |
-| M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 995c5e0 |
-| M156 | gv_issue_window | rtl/gv_issue_window.sv | 184 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | caa9ce1 |
-| M157 | gv_lane_t | rtl/gv_lane_t.sv | 628 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | caa9ce1 |
+| M153 | gv_lane_t | rtl/gv_lane_t.sv | 306 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | 220de2e |
+| M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 607 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
+| M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
+| M156 | gv_issue_window | rtl/gv_issue_window.sv | 184 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
+| M157 | gv_lane_t | rtl/gv_lane_t.sv | 628 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
 | M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
 | M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 417 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 220de2e |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
@@ -87,7 +87,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M162 | gv_cut_queue | rtl/gv_cut_queue.sv | 225 | `for (int slot = 0; slot < LOOKAHEAD; slot++) begin` | `for (int slot = 0; slot <= LOOKAHEAD; slot++) begin` | data | unit/cut_queue | killed by test_cut_queue.test_window_order_kept | 220de2e |
 | M163 | gv_cut_link | rtl/gv_cut_link.sv | 136 | `if (link.left != '0) begin` | `if (link.left == '0) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 220de2e |
 | M164 | gv_cut_link | rtl/gv_cut_link.sv | 106 | `for (int span = 1; span < 32; span = span * 2) begin` | `for (int span = 1; span <= 32; span = span * 2) begin` | data | unit/rp | equivalent, see waived.txt | 220de2e |
-| M165 | gv_bank_sched | rtl/gv_bank_sched.sv | 239 | `tx_busy[req][bank] = \|(tx_booked[bank] & tx_at[req][SLOTS-1:0]);` | `tx_busy[req][bank] = \|(tx_booked[bank] \| tx_at[req][SLOTS-1:0]);` | control | unit/bank_sched | not run | |
+| M165 | gv_bank_sched | rtl/gv_bank_sched.sv | 239 | `tx_busy[req][bank] = \|(tx_booked[bank] & tx_at[req][SLOTS-1:0]);` | `tx_busy[req][bank] = \|(tx_booked[bank] \| tx_at[req][SLOTS-1:0]);` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 220de2e |
 
 ## Results
 
@@ -288,6 +288,15 @@ a sweeper visit without window or park room, survived, because no test of `unit/
 visit while the main window was full. `test_visit_at_full_window` now keeps visits offered while
 completions wait in a full window behind cuts of their QPs, and kills it (run with `run.py --all
 --jobs 2 M153`, seed 1, on 0e6871a, where the new test trips `a_no_overrun`).
+
+## One-cycle chain and the passes of visits and completions
+
+The one-cycle and seven-cycle chains, the oldest-ready pick of the cut queue and the passes of visits
+and completions in lane T removed the lines of M040 and M159. `draw.py --seed 1` appended M161 and
+M162 for `gv_cut_queue`, M163 and M164 for the new logic of `gv_cut_link` and M165 for
+`gv_bank_sched`. The rows of every changed unit with rows (M006, M011, M020, M032, M043, M073 to
+M075, M122, M123, M153 to M157, M160 to M165) were run with `run.py --all --jobs 4` and `--jobs 5`,
+seed 1, on 220de2e. All are killed except M164, which is equivalent (see `waived.txt`).
 
 ## Units in CI
 
