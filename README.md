@@ -203,7 +203,10 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   of 801 up to 49 past on the design before), because lane T and the cut path share the RP bank ports.
 - A cut behind a completion of its QP that applies a byte firing waits for that completion's RP
   write and is written 27 or 28 cycles after its CNP (`test_firing_completion_between_cuts` in
-  `dv/unit/cache` measures it; no test fails on it). A completion or doorbell that would take the
+  `dv/unit/cache` measures it). No port check fails on it, because the finish rules let the
+  completion ahead of the cut finish 24 cycles after the cut before it, so a doorbell behind such a
+  run still meets its bound (`CutRunFiringCompletionAmong` passes), and no test asserts the 20
+  cycles inside the block for this case. A completion or doorbell that would take the
   earlier cut's result in its write cycle but meets a write already booked on its bank issues later,
   and the next cut is then written 21 or 22 cycles after its CNP (`unit/cache_booked`, fails). A
   `BYTE_THRESH` written while completions are in flight can let a completion that a cut passed apply
