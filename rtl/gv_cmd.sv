@@ -40,6 +40,7 @@ module gv_cmd
 
     // Scrub
     output logic o_scrub_req,
+    output logic o_scrub_start,
     input  logic i_scrub_done,
     input  logic i_scrub_err
 );
@@ -286,8 +287,21 @@ module gv_cmd
   end
 
   assign o_fev_valid = (state == ST_ISSUE);
-  assign o_tomb_qpn = i_cmd_qpn;
+  assign o_tomb_qpn  = i_cmd_qpn;
   assign o_scrub_req = (state == ST_SCRUB);
+
+  // The request holds until done, and the write-back unit takes a single start pulse
+  logic scrub_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_req_r <= 1'b0;
+    end else begin
+      scrub_req_r <= o_scrub_req;
+    end
+  end
+
+  assign o_scrub_start = o_scrub_req && !scrub_req_r;
 
   // Status to the register file
   assign o_cmd_busy = (state != ST_IDLE);

@@ -58,8 +58,25 @@ module gv_node_pool
     end
   end
 
-  assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);
-  assign o_alloc_ok = ready_r && (fresh_left || !free_empty) && quota_ok;
+  // The quotas pass through a register, so that o_alloc_ok takes only the class select after
+  // the input. A NODE_QUOTA write therefore reaches the pool a cycle late.
+  logic [TC_COUNT-1:0][QUOTA_W-1:0] quota_r;
+  logic [TC_COUNT-1:0] room;
+  logic available;
+
+  always_ff @(posedge i_clk) begin
+    quota_r <= i_cfg.node_quota;
+  end
+
+  always_comb begin
+    for (int tc = 0; tc < TC_COUNT; tc++) begin
+      room[tc] = (used_r[tc] < quota_r[tc]);
+    end
+  end
+
+  assign available = ready_r && (fresh_left || !free_empty);
+  assign quota_ok = room[i_alloc_tc];
+  assign o_alloc_ok = available && quota_ok;
   assign o_alloc_tag = fresh_left ? fresh_r[NODE_BITS-1:0] : free_head;
   assign alloc = i_alloc_valid && o_alloc_ok;
   assign alloc_from_fifo = alloc && !fresh_left;
@@ -141,9 +158,17 @@ module gv_node_pool
       used_r <= '0;
     end else begin
       returned_r <= returned;
+      // The counts one up and one down are ready early, and the allocation only selects
       for (int tc = 0; tc < TC_COUNT; tc++) begin
-        used_r[tc] <= used_r[tc] + QUOTA_W'(alloc && (i_alloc_tc == tc_t'(tc))) -
-            QUOTA_W'(returned_r && (returned_tc == tc_t'(tc)));
+        logic taken;
+        logic given_back;
+        taken = alloc && (i_alloc_tc == tc_t'(tc));
+        given_back = returned_r && (returned_tc == tc_t'(tc));
+        if (taken && !given_back) begin
+          used_r[tc] <= used_r[tc] + 1'b1;
+        end else if (given_back && !taken) begin
+          used_r[tc] <= used_r[tc] - 1'b1;
+        end
       end
     end
   end

@@ -132,6 +132,7 @@ module gv_ready_lists
   qpn_t victim_qpn_r;
   logic victim_incarnation_r;
 
+  logic [TC_COUNT-1:0] present_r;
   logic walk_in_list;
   logic steal_allowed_r;
   logic [WAIT_W-1:0] walk_denied_r;
@@ -319,7 +320,7 @@ module gv_ready_lists
     for (int tc = 0; tc < TC_COUNT; tc++) begin
       spent_head[tc] = (buffer_count_r[tc] != '0) && spent_r[tc][read_slot_r[tc]];
       pop[tc] = (i_grant_pop && (i_grant_tc == tc_t'(tc))) ||
-          (i_discard_pop && (i_discard_tc == tc_t'(tc)) && !walk_discard) || spent_head[tc];
+          (i_discard_pop && (i_discard_tc == tc_t'(tc)) && !present_r[tc]) || spent_head[tc];
     end
   end
 
@@ -553,6 +554,24 @@ module gv_ready_lists
     end
   end
 
+  // Class whose victim is presented, one-hot. The head flags and the pops read this copy of the
+  // walker state, which keeps the fanout of walk_tc_r off the loop through the arbiter.
+  logic to_present;
+
+  assign to_present = ((walk_state_r == WALK_BUFFER) && !walk_abort && buffer_victim) ||
+      ((walk_state_r == WALK_CHECK) && read_dead) ||
+      ((walk_state_r == WALK_PRESENT) && !walk_discard);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      present_r <= '0;
+    end else begin
+      for (int tc = 0; tc < TC_COUNT; tc++) begin
+        present_r[tc] <= to_present && (walk_tc_r == tc_t'(tc));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     // Buffer victim
     if ((walk_state_r == WALK_BUFFER) && buffer_victim) begin
@@ -608,7 +627,7 @@ module gv_ready_lists
     for (int tc = 0; tc < TC_COUNT; tc++) begin
       logic present;
       logic [SLOT_W-1:0] slot;
-      present = (walk_state_r == WALK_PRESENT) && (walk_tc_r == tc_t'(tc));
+      present = present_r[tc];
       slot = (present && victim_in_buffer_r) ? victim_slot_r : read_slot_r[tc];
       o_head_valid[tc] = ((buffer_count_r[tc] != '0) && !spent_r[tc][read_slot_r[tc]]) || present;
       o_head_dead[tc] = buffer_r[tc][read_slot_r[tc]].dead || present;
@@ -654,6 +673,10 @@ module gv_ready_lists
       !(i_grant_pop && (i_grant_tc == walk_tc_r)));
 
   // The walked list is not refilled, so its head stays put
+  a_present_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      present_r == ((walk_state_r == WALK_PRESENT) ? (TC_COUNT'(1) << walk_tc_r) : '0));
+
   a_walk_no_refill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_in_list |-> !(refill_valid && (refill_tc == walk_tc_r)) &&

@@ -3,12 +3,16 @@
 // The port gate closes the block's handshakes from the edge that samples i_rst_n low until
 // the units show their own reset values.
 module gv_reset_tree #(
-    parameter int COPIES = 1
+    parameter int COPIES = 1,
+    parameter int GATED  = 1
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
     output logic [COPIES-1:0] o_rst_n,
-    output logic              o_ports_live
+
+    // Handshakes and the interrupt, ahead of the port gate and at the ports
+    input  logic [GATED-1:0] i_handshakes,
+    output logic [GATED-1:0] o_handshakes
 );
 
   logic              pin_r;
@@ -31,7 +35,7 @@ module gv_reset_tree #(
   end
 
   assign o_rst_n      = copy_r;
-  assign o_ports_live = ports_live_r;
+  assign o_handshakes = i_handshakes & {GATED{ports_live_r}};
 
 `ifndef SYNTHESIS
   // The units run for two edges after the pin falls, and a source reset by the pin may drop
@@ -48,7 +52,7 @@ module gv_reset_tree #(
 
   // The gate stays closed until the copies have carried the reset to the units
   a_gate_closed :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_ports_live [* 2]);
+  assert property (@(posedge i_clk) !i_rst_n |=> !ports_live_r [* 2]);
   a_copies_follow :
   assert property (@(posedge i_clk) !i_rst_n ##1 1'b1 |=> o_rst_n == '0);
 `endif

@@ -3,7 +3,9 @@
 // A CNP flag wins over the ECN bits, an out-of-range QPN is dropped whatever
 // its kind, and the rest is counted and dropped. The ready is our own flop
 // (enable and block ready) together with lane F's credit, which is a flop as
-// well, so lane F takes every event the port accepts.
+// well, so lane F takes every event the port accepts. The completion and
+// doorbell ports are gated here too: they open with the enable, and an event
+// with a QPN at or above QP_COUNT is taken with the port's ready and dropped.
 module gv_rx_intake
   import gv_pkg::*;
 #(
@@ -22,12 +24,28 @@ module gv_rx_intake
     input  logic [    TC_W-1:0] i_rx_tc,
     input  logic [        15:0] i_rx_len,
 
-    input stamp_t i_stamp,
-    input seq_t   i_seq,
-    input cfg_t   i_cfg,
-    input logic   i_block_ready,
-    input logic   i_order_hold,
-    input logic   i_fatal,
+    input  stamp_t i_stamp,
+    input  seq_t   i_seq,
+    input  cfg_t   i_cfg,
+    input  logic   i_init_busy,
+    input  logic   i_rx_hold,
+    input  logic   i_order_hold,
+    input  logic   i_fatal,
+    output logic   o_rx_accept,
+
+    // Completion and doorbell ports, ahead of the cache
+    input  logic                i_cpl_valid,
+    input  logic [QPN_BITS-1:0] i_cpl_qpn,
+    input  logic                i_cpl_ready,
+    output logic                o_cpl_valid,
+    output logic                o_cpl_open,
+    output logic                o_cpl_drop,
+    input  logic                i_db_valid,
+    input  logic [QPN_BITS-1:0] i_db_qpn,
+    input  logic                i_db_ready,
+    output logic                o_db_valid,
+    output logic                o_db_open,
+    output logic                o_db_drop,
 
     // Events to lane F, under its credit
     output logic o_ev_valid,
@@ -57,6 +75,10 @@ module gv_rx_intake
   logic cnt_range_drop_r;
   logic cnt_other_r;
 
+  logic block_ready;
+
+  assign block_ready = !i_init_busy && !i_fatal && !i_rx_hold && !i_order_hold;
+
   // Acceptance
   // The order hold and the fatal flag are registers that can rise while
   // ready_r is still set, so they also close the port directly: the hold's
@@ -64,6 +86,7 @@ module gv_rx_intake
   // close in the cycle the flag rises.
   assign o_rx_ready = ready_r && i_ev_ready && !i_order_hold && !i_fatal;
   assign accept = i_rx_valid && o_rx_ready;
+  assign o_rx_accept = accept;
 
   // Classification
   assign in_range = {1'b0, QPN_W'(i_rx_qpn)} < i_cfg.qp_count;
@@ -87,13 +110,28 @@ module gv_rx_intake
       cnt_range_drop_r <= 1'b0;
       cnt_other_r <= 1'b0;
     end else begin
-      ready_r <= i_cfg.enable && i_block_ready;
+      ready_r <= i_cfg.enable && block_ready;
       cnt_ce_rx_r <= accept && in_range && is_ce;
       cnt_cnp_rx_r <= accept && in_range && is_cnp;
       cnt_range_drop_r <= accept && !in_range;
       cnt_other_r <= accept && in_range && !is_cnp && !is_ce;
     end
   end
+
+  // Completion and doorbell gates
+  logic port_open;
+  logic cpl_in_range;
+  logic db_in_range;
+
+  assign port_open = !i_init_busy && !i_fatal && i_cfg.enable;
+  assign cpl_in_range = {1'b0, QPN_W'(i_cpl_qpn)} < i_cfg.qp_count;
+  assign db_in_range = {1'b0, QPN_W'(i_db_qpn)} < i_cfg.qp_count;
+  assign o_cpl_valid = i_cpl_valid && port_open && cpl_in_range;
+  assign o_cpl_open = i_cpl_ready && port_open;
+  assign o_cpl_drop = i_cpl_valid && o_cpl_open && !cpl_in_range;
+  assign o_db_valid = i_db_valid && port_open && db_in_range;
+  assign o_db_open = i_db_ready && port_open;
+  assign o_db_drop = i_db_valid && o_db_open && !db_in_range;
 
   assign o_ev_valid = forward;
   assign o_ev = incoming;
@@ -129,7 +167,7 @@ module gv_rx_intake
       rx_wait_q <= 1'b0;
     end else begin
       checked_q <= 1'b1;
-      gate_q    <= i_cfg.enable && i_block_ready;
+      gate_q    <= i_cfg.enable && block_ready;
       accept_q  <= accept;
       rx_wait_q <= i_rx_valid && !o_rx_ready;
     end

@@ -111,18 +111,20 @@ module gv_top
   localparam int CNT_SRC = 5;
 
   // Reset copies, one per unit
-  localparam int RESET_TOP = 0;
-  localparam int RESET_TIMEBASE = 1;
-  localparam int RESET_CFG = 2;
-  localparam int RESET_REGS = 3;
-  localparam int RESET_CMD = 4;
-  localparam int RESET_RX = 5;
-  localparam int RESET_NP = 6;
-  localparam int RESET_CACHE = 7;
-  localparam int RESET_SWEEPER = 8;
-  localparam int RESET_SCHEDULER = 9;
-  localparam int RESET_TOMBSTONES = 10;
-  localparam int RESET_COPIES = 11;
+  localparam int RESET_TIMEBASE = 0;
+  localparam int RESET_CFG = 1;
+  localparam int RESET_REGS = 2;
+  localparam int RESET_CMD = 3;
+  localparam int RESET_RX = 4;
+  localparam int RESET_NP = 5;
+  localparam int RESET_CACHE = 6;
+  localparam int RESET_SWEEPER = 7;
+  localparam int RESET_SCHEDULER = 8;
+  localparam int RESET_TOMBSTONES = 9;
+  localparam int RESET_COPIES = 10;
+
+  // Handshakes and the interrupt behind the port gate
+  localparam int GATED = 13;
 
   // The context must fit its 160-bit budget
   if (CTX_W > 160) begin : g_ctx_budget
@@ -160,7 +162,6 @@ module gv_top
   qpn_t                                                         tomb_query_qpn;
   logic                                                         tomb_query_hit;
   logic                                                         scrub_req;
-  logic                                                         scrub_req_r;
   logic                                                         scrub_start;
   logic                                                         scrub_done;
   logic                                                         scrub_err;
@@ -171,10 +172,7 @@ module gv_top
   logic                                                         rx_ev_valid;
   logic                                                         rx_ev_ready;
   fev_t                                                         rx_ev;
-  logic                                                         block_ready;
-  logic                                                         port_open;
-  logic                                                         cpl_in_range;
-  logic                                                         db_in_range;
+  logic                                                         rx_accept;
   logic                                                         cpl_drop;
   logic                                                         db_drop;
   cnt_ev_t                                                      cnt_ev                 [CNT_SRC];
@@ -262,15 +260,46 @@ module gv_top
 
   // Reset distribution
   logic     [                  RESET_COPIES-1:0]                unit_rst_n;
-  logic                                                         ports_live;
 
+  // The units take a reset two edges after the pin, so every handshake and the interrupt are
+  // held low from the edge that samples i_rst_n low until the units show their own reset values
   gv_reset_tree #(
-      .COPIES(RESET_COPIES)
+      .COPIES(RESET_COPIES),
+      .GATED (GATED)
   ) u_reset_tree (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .o_rst_n     (unit_rst_n),
-      .o_ports_live(ports_live)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(unit_rst_n),
+      .i_handshakes({
+        pready,
+        irq,
+        rx_ready,
+        cpl_open,
+        db_open,
+        dbr_valid,
+        gnt_valid,
+        cnp_valid,
+        axi_awvalid,
+        axi_wvalid,
+        axi_arvalid,
+        axi_bready,
+        axi_rready
+      }),
+      .o_handshakes({
+        o_pready,
+        o_irq,
+        o_rx_ready,
+        o_cpl_ready,
+        o_db_ready,
+        o_dbr_valid,
+        o_gnt_valid,
+        o_cnp_valid,
+        o_axi_awvalid,
+        o_axi_wvalid,
+        o_axi_arvalid,
+        o_axi_bready,
+        o_axi_rready
+      })
   );
 
   // Time base
@@ -372,26 +401,13 @@ module gv_top
       .o_tomb_qpn    (tomb_query_qpn),
       .i_tomb_hit    (tomb_query_hit),
       .o_scrub_req   (scrub_req),
+      .o_scrub_start (scrub_start),
       .i_scrub_done  (scrub_done),
       .i_scrub_err   (scrub_err)
   );
 
-  // The command path holds its scrub request until done, and the write-back
-  // unit takes a single start pulse
-  always_ff @(posedge i_clk) begin
-    if (!unit_rst_n[RESET_TOP]) begin
-      scrub_req_r <= 1'b0;
-    end else begin
-      scrub_req_r <= scrub_req;
-    end
-  end
 
-  assign scrub_start = scrub_req && !scrub_req_r;
-
-  // Receive intake
-  assign block_ready = !init_busy && !fatal && !rx_hold && !order_hold;
-  assign port_open   = !init_busy && !fatal && cfg.enable;
-
+  // Receive intake and the gates of the completion and doorbell ports
   gv_rx_intake #(
       .BUILD(BUILD)
   ) u_rx_intake (
@@ -407,9 +423,23 @@ module gv_top
       .i_stamp         (stamp),
       .i_seq           (seq),
       .i_cfg           (cfg),
-      .i_block_ready   (block_ready),
+      .i_init_busy     (init_busy),
+      .i_rx_hold       (rx_hold),
       .i_fatal         (fatal),
       .i_order_hold    (order_hold),
+      .o_rx_accept     (rx_accept),
+      .i_cpl_valid     (i_cpl_valid),
+      .i_cpl_qpn       (i_cpl_qpn),
+      .i_cpl_ready     (cpl_ready),
+      .o_cpl_valid     (cpl_valid),
+      .o_cpl_open      (cpl_open),
+      .o_cpl_drop      (cpl_drop),
+      .i_db_valid      (i_db_valid),
+      .i_db_qpn        (i_db_qpn),
+      .i_db_ready      (db_ready),
+      .o_db_valid      (db_valid),
+      .o_db_open       (db_open),
+      .o_db_drop       (db_drop),
       .o_ev_valid      (rx_ev_valid),
       .i_ev_ready      (rx_ev_ready),
       .o_ev            (rx_ev),
@@ -432,18 +462,7 @@ module gv_top
       .o_count    (cnp_count)
   );
 
-  // Transmit-side ports. A completion or doorbell for a QPN at or above
-  // QP_COUNT is taken with the port's own ready and dropped here, so it
-  // never reaches the cache or the backing store.
-  assign cpl_in_range = {1'b0, qpn_t'(i_cpl_qpn)} < cfg.qp_count;
-  assign db_in_range  = {1'b0, qpn_t'(i_db_qpn)} < cfg.qp_count;
-  assign cpl_valid    = i_cpl_valid && port_open && cpl_in_range;
-  assign cpl_open     = cpl_ready && port_open;
-  assign db_valid     = i_db_valid && port_open && db_in_range;
-  assign db_open      = db_ready && port_open;
-  assign cpl_drop     = i_cpl_valid && cpl_open && !cpl_in_range;
-  assign db_drop      = i_db_valid && db_open && !db_in_range;
-  assign o_dbr_qpn    = dbr_qpn[QPN_BITS-1:0];
+  assign o_dbr_qpn = dbr_qpn[QPN_BITS-1:0];
 
   // Context cache and both lanes
   gv_ctx_cache #(
@@ -455,7 +474,7 @@ module gv_top
       .i_stamp          (stamp),
       .o_seq            (seq),
       .o_order_hold     (order_hold),
-      .i_rx_accept      (i_rx_valid && rx_ready),
+      .i_rx_accept      (rx_accept),
       .i_rebuild        (rebuild),
       .i_rx_ev_valid    (rx_ev_valid),
       .o_rx_ev_ready    (rx_ev_ready),
@@ -652,22 +671,6 @@ module gv_top
       .o_cnt_ev       (cnt_ev)
   );
 
-  // Port gate. The units take a reset two edges after the pin, so every handshake and the
-  // interrupt are held low from the edge that samples i_rst_n low until the units show their
-  // own reset values.
-  assign o_pready      = pready && ports_live;
-  assign o_irq         = irq && ports_live;
-  assign o_rx_ready    = rx_ready && ports_live;
-  assign o_cpl_ready   = cpl_open && ports_live;
-  assign o_db_ready    = db_open && ports_live;
-  assign o_dbr_valid   = dbr_valid && ports_live;
-  assign o_gnt_valid   = gnt_valid && ports_live;
-  assign o_cnp_valid   = cnp_valid && ports_live;
-  assign o_axi_awvalid = axi_awvalid && ports_live;
-  assign o_axi_wvalid  = axi_wvalid && ports_live;
-  assign o_axi_arvalid = axi_arvalid && ports_live;
-  assign o_axi_bready  = axi_bready && ports_live;
-  assign o_axi_rready  = axi_rready && ports_live;
 
 `ifndef SYNTHESIS
   // Port rules. After every edge that samples i_rst_n low, the handshakes stay low for two
