@@ -21,8 +21,8 @@ run on. A row that survives is either equivalent, with the reason in
 | M021 | gv_ram_1rw | rtl/gv_ram_1rw.sv | 107 | `.i_en   (i_en && (row_sel == ROW_W'(row))),` | `.i_en   (i_en \|\| (row_sel == ROW_W'(row))),` | control | unit/gv_ram_1rw | killed by test_ram_1rw_shapes.test_shapes | 995c5e0 |
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
-| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 293 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
-| M030 | gv_node_pool | rtl/gv_node_pool.sv | 61 | `assign quota_ok = (used_r[i_alloc_tc] < i_cfg.node_quota[i_alloc_tc]);` | `assign quota_ok = (used_r[i_alloc_tc] <= i_cfg.node_quota[i_alloc_tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
+| M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 294 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
+| M030 | gv_node_pool | rtl/gv_node_pool.sv | 73 | `room[tc] = (used_r[tc] < quota_r[tc]);` | `room[tc] = (used_r[tc] <= quota_r[tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_miss_table | rtl/gv_miss_table.sv | 154 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 117 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 220de2e |
 | M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
@@ -31,9 +31,9 @@ run on. A row that survives is either equivalent, with the reason in
 | M045 | gv_ctx_miss | rtl/gv_ctx_miss.sv | 473 | `captured_write_r <= 1'b0;` | `captured_write_r <= 1'b1;` | data | unit/ctx_miss | equivalent (waived.txt) | 3207e61 |
 | M046 | gv_sweeper | rtl/gv_sweeper.sv | 174 | `late_r <= visit_late \|\| pass_late;` | `late_r <= visit_late && pass_late;` | control | unit/sweeper | killed by test_sweeper.test_late | d1d4448 |
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
-| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 567 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
-| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 340 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
-| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 328 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
+| M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 586 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
+| M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 341 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
+| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 395 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 155 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M056 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M057 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
@@ -63,8 +63,8 @@ run on. A row that survives is either equivalent, with the reason in
 | M084 | gv_reg_rules | rtl/gv_reg_rules.sv | 59 | `o_sweep = 1'b0;` | `o_sweep = 1'b1;` | data | tests:test_regs | killed by test_regs.RegAccess | aeb9248 |
 | M140 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 90 | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) != '0);` | `&& ((sum[LIMIT_SHIFT+1+:SHIFTS] & shift_is) == '0);` | control | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
 | M141 | gv_reg_sweep_rule | rtl/gv_reg_sweep_rule.sv | 84 | `assign low_mask   = SUM_W'({shift_above, {LIMIT_SHIFT{1'b1}}});` | `assign low_mask   = SUM_W'({shift_above, {LIMIT_SHIFT{1'b0}}});` | data | unit/reg_sweep_rule | killed by test_reg_sweep_rule.test_edges | aeb9248 |
-| M144 | gv_cmd | rtl/gv_cmd.sv | 122 | `if (i_cmd_start) begin` | `if (!(i_cmd_start)) begin` | control | tests:test_cmd | killed by test_cmd.CmdScrub | aeb9248 |
-| M145 | gv_cmd | rtl/gv_cmd.sv | 201 | `retry_nxt = retry_r - 1'b1;` | `retry_nxt = retry_r + 1'b1;` | data | tests:test_cmd | killed by the assertion a_retry_step in test_cmd.CmdTombstoneTableFull | 4b3f78c |
+| M144 | gv_cmd | rtl/gv_cmd.sv | 123 | `if (i_cmd_start) begin` | `if (!(i_cmd_start)) begin` | control | tests:test_cmd | killed by test_cmd.CmdScrub | aeb9248 |
+| M145 | gv_cmd | rtl/gv_cmd.sv | 202 | `retry_nxt = retry_r - 1'b1;` | `retry_nxt = retry_r + 1'b1;` | data | tests:test_cmd | killed by the assertion a_retry_step in test_cmd.CmdTombstoneTableFull | 4b3f78c |
 | M146 | gv_reg_map | rtl/gv_reg_map.sv | 63 | `assign in_counters = (i_addr[11:8] == ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | `assign in_counters = (i_addr[11:8] != ADDR_COUNTERS[11:8]) && (i_addr[7:2] <= CNT_LAST);` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M147 | gv_reg_map | rtl/gv_reg_map.sv | 240 | `end else if (in_cmd_data) begin` | `end else if (!(in_cmd_data)) begin` | control | tests:test_regs | killed by test_regs.RegResetValues | 57f03b7 |
 | M148 | gv_reg_map | rtl/gv_reg_map.sv | 132 | `o_read_only  = 1'b1;` | `o_read_only  = 1'b0;` | data | tests:test_regs | killed by test_regs.RegAccess | 57f03b7 |
@@ -77,7 +77,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
 | M156 | gv_issue_window | rtl/gv_issue_window.sv | 184 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
 | M157 | gv_lane_t | rtl/gv_lane_t.sv | 628 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
-| M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
+| M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 108 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
 | M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 417 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 220de2e |
 | M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
