@@ -120,10 +120,11 @@ transmit engine, which retries it. This keeps a paused class from holding any QP
 Top level
 ---------
 
-``gv_top`` instantiates the units and connects them by name. The glue that belongs to no single
-unit sits in four small modules, so the top itself holds only the port conditions of the
-transmit side and the receive intake, the reset gate of the ports, the scrub start pulse and the QPN
-widths of the handed-back doorbells.
+``gv_top`` instantiates the units and connects them by name and holds no logic of its own, so
+that every cell of the block sits in a unit that is laid out. The glue that belongs to no single
+unit sits in four small modules. The port conditions of the completion and doorbell ports and the
+block ready of the receive port are in ``gv_rx_intake``, the gate of the handshakes at the ports
+is in ``gv_reset_tree``, and ``gv_cmd`` gives the scrub start pulse beside its held request.
 
 .. list-table:: Glue modules of ``gv_top``
    :header-rows: 1
@@ -134,8 +135,8 @@ widths of the handed-back doorbells.
    * - ``gv_reset_tree``
      - The reset distribution. ``i_rst_n`` is registered once, and that flop drives one kept
        registered copy per unit, so every unit leaves reset at the same edge, two edges after the
-       pin. A gate flop closes the ports from the edge that samples ``i_rst_n`` low until the units
-       show their own reset values.
+       pin. A gate flop closes every handshake and the interrupt at the ports from the edge that
+       samples ``i_rst_n`` low until the units show their own reset values.
    * - ``gv_cfg_apply``
      - The configuration that every unit runs on. It is the register file's configuration with
        ``TIMER`` and ``timer_recip`` replaced by the last pair that ``gv_timer_recip`` finished, so
@@ -149,7 +150,7 @@ widths of the handed-back doorbells.
        completions and doorbells, lane F, the main and light slots of lane T, and the arbiter.
 
 A completion or doorbell for a QPN at or above ``QP_COUNT`` is taken with its port's own ready and
-dropped in the top, so it never reaches the cache or the backing store. It is counted as taken and
+dropped in the intake, so it never reaches the cache or the backing store. It is counted as taken and
 as stray (``COMPLETIONS`` and ``CPL_STRAY``, or ``DOORBELLS`` and ``DB_INVALID``).
 
 Protocol models

@@ -344,6 +344,75 @@ missed by 188 ps and then by 70 ps, and ``u_scheduler.u_tc_arb`` by 136 ps and t
 no change to their logic. These paths were not traced. The clear QPN to the tombstones misses only against
 the output delay of the alone run. In the block it ends in ``u_tombstones``.
 
+The scheduler's units and the periphery are laid out one by one, so each of them must meet the port
+budget alone. The table gives them alone and flat (``make synth SYNTH_TOP=<module>
+SYNTH_HIERARCHICAL=0``) on the design as it is now, with the parameters of the block where they
+differ from the defaults. Since the full run above, the arbiter picks from a class order that
+depends on flops only, the ready lists present their victims from a one-hot register, the node pool
+compares against its own copy of the quotas, and ``gv_top`` holds no logic of its own. These
+changes have not been through a full ``make synth`` yet. Before them, ``gv_tc_arb`` alone had 30 ps
+(on ``o_grant_tc``) and ``gv_wheel`` alone 52 ps (on ``o_alloc_ok``).
+
+.. list-table:: Scheduler and periphery alone and flat, slow corner, 1,667 ps
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Module
+     - Cells
+     - Worst slack (ps)
+     - Worst endpoint
+   * - ``gv_wheel``
+     - 28,927 and 576 macros
+     - 158
+     - Read address of the ready lists' link RAM, from the refill choice
+   * - ``gv_tc_arb``
+     - 5,897
+     - 165
+     - ``o_tomb_clr_qpn``, from the dead flags
+   * - ``gv_regs``
+     - 8,488 and 1 macro
+     - 205
+     - ``product_r`` of the sweep rule
+   * - ``gv_tombstones``
+     - 2,839
+     - 307
+     - ``o_check_hit``
+   * - ``gv_sweeper``
+     - 1,490
+     - 395
+     - ``interval_last_r``
+   * - ``gv_rx_intake``
+     - 303
+     - 351
+     - ``o_cpl_drop``
+   * - ``gv_cmd``
+     - 1,206
+     - 491
+     - ``o_fev``
+   * - ``gv_cfg_apply``
+     - 1,198
+     - 453
+     - ``rem_r`` of the reciprocal
+   * - ``gv_cnt_sources``
+     - 111
+     - 645
+     - Output strobes
+   * - ``gv_reset_tree`` (``COPIES 10 GATED 13``)
+     - 27
+     - 644
+     - Port gate outputs
+   * - ``gv_np``
+     - 500 and 2 macros
+     - 789
+     - Prefetch buffer of the queue
+   * - ``gv_timebase``
+     - 543
+     - 812
+     - ``o_stamp``
+
+``gv_regs`` was run with its default parameters, and not with the counter mask of the block, which
+the flow's parameter passing did not take as a 110-bit number.
+
 .. list-table:: Parts of the large build against their shares of the cell budget
    :header-rows: 1
    :widths: 30 14 14 42
