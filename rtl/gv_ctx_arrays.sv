@@ -22,8 +22,9 @@ module gv_ctx_arrays
     input logic i_rst_n,
 
     // NP writes
-    input  np_write_t i_np_write,
-    input  logic      i_np_write_mark,
+    input  np_write_t i_np_f_write,
+    input  logic      i_np_f_write_mark,
+    input  np_write_t i_np_cmd_write,
     input  np_write_t i_np_fill,
     input  np_write_t i_np_sweep,
     output np_write_t o_np_last,
@@ -35,8 +36,10 @@ module gv_ctx_arrays
     input  line_t       i_np1_line,
     output np_entry_t   o_np1_data,
     output np_request_t o_np1_request,
-    input  logic        i_np2_re,
-    input  line_t       i_np2_line,
+    input  logic        i_np2_main_re,
+    input  line_t       i_np2_main_line,
+    input  logic        i_np2_light_re,
+    input  line_t       i_np2_light_line,
     output np_entry_t   o_np2_data,
     output np_request_t o_np2_request,
 
@@ -89,6 +92,17 @@ module gv_ctx_arrays
     return SLOTS'(1) << low_set;
   endfunction
 
+  // Lane F and command writes, and the two lane T readers of copy 2
+  np_write_t np_write;
+  logic np_write_mark;
+  logic np2_re;
+  line_t np2_line;
+
+  assign np_write = i_np_cmd_write.valid ? i_np_cmd_write : i_np_f_write;
+  assign np_write_mark = !i_np_cmd_write.valid && i_np_f_write_mark;
+  assign np2_re = i_np2_main_re || i_np2_light_re;
+  assign np2_line = i_np2_main_re ? i_np2_main_line : i_np2_light_line;
+
   // Fill entry. It is pending until it lands, and it is written from its
   // register in the cycle after, where readers still forward from it.
   np_write_t fill_entry_r;
@@ -101,8 +115,8 @@ module gv_ctx_arrays
 
   // A lane F or command write of the line already holds the entry's word
   assign land_fill = fill_entry_r.valid
-      && !(i_np_write.valid && (i_np_write.line.way == fill_entry_r.line.way));
-  assign fill_dropped = i_np_write.valid && same_line(i_np_write.line, fill_entry_r.line);
+      && !(np_write.valid && (np_write.line.way == fill_entry_r.line.way));
+  assign fill_dropped = np_write.valid && same_line(np_write.line, fill_entry_r.line);
   assign fill_pending_nxt = i_np_fill.valid || (fill_entry_r.valid && !land_fill && !fill_dropped);
 
   // Claim a lane F bubble for an old entry, at most once in five cycles,
@@ -155,13 +169,13 @@ module gv_ctx_arrays
     if (!i_rst_n) begin
       last_r.valid <= 1'b0;
     end else begin
-      last_r.valid <= i_np_write.valid;
+      last_r.valid <= np_write.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    last_r.line  <= i_np_write.line;
-    last_r.entry <= i_np_write.entry;
+    last_r.line  <= np_write.line;
+    last_r.entry <= np_write.entry;
   end
 
   assign o_np_last = last_r;
@@ -186,14 +200,20 @@ module gv_ctx_arrays
   end
 
   // NP copies. A read of the word written in its own cycle takes the bank's
-  // landed_r a cycle later. All selects of an output are flops, so that an
-  // output bit is a single AND-OR.
+  // landed_r a cycle later. Lane F's selects are flops. Copy 2 is read late
+  // in the cycle by lane T, so its read set is only registered, and the
+  // compare with the landed write is made in the output cycle, where it is
+  // shorter than the macro's access time.
   logic [WAYS-1:0] np1_fresh;
-  logic [WAYS-1:0] np2_fresh;
   logic [WAYS-1:0] np1_fresh_r;
-  logic [WAYS-1:0] np2_fresh_r;
   logic [WAYS-1:0] np1_stale_r;
-  logic [WAYS-1:0] np2_stale_r;
+  logic [WAYS-1:0] np2_bank_r;
+  line_t np2_line_r;
+  logic [WAYS-1:0] np_we_r;
+  logic [WAYS-1:0][SET_BITS-1:0] np_waddr_r;
+  logic [WAYS-1:0] np2_landed;
+  logic [WAYS-1:0] np2_fresh;
+  logic [WAYS-1:0] np2_stale;
   logic [WAYS-1:0][NP_ENTRY_W-1:0] landed_r;
   logic [WAYS-1:0][NP_ENTRY_W-1:0] np1_ram_data;
   logic [WAYS-1:0][NP_ENTRY_W-1:0] np2_ram_data;
@@ -201,23 +221,35 @@ module gv_ctx_arrays
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
       np1_fresh[bank] = np_we[bank] && (np_waddr[bank] == i_np1_line.set[SET_BITS-1:0]);
-      np2_fresh[bank] = np_we[bank] && (np_waddr[bank] == i_np2_line.set[SET_BITS-1:0]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       np1_fresh_r <= '0;
-      np2_fresh_r <= '0;
       np1_stale_r <= '0;
-      np2_stale_r <= '0;
+      np2_bank_r  <= '0;
+      np_we_r     <= '0;
     end else begin
       for (int bank = 0; bank < WAYS; bank++) begin
         np1_fresh_r[bank] <= (i_np1_line.way == WAY_W'(bank)) && np1_fresh[bank];
         np1_stale_r[bank] <= (i_np1_line.way == WAY_W'(bank)) && !np1_fresh[bank];
-        np2_fresh_r[bank] <= (i_np2_line.way == WAY_W'(bank)) && np2_fresh[bank];
-        np2_stale_r[bank] <= (i_np2_line.way == WAY_W'(bank)) && !np2_fresh[bank];
+        np2_bank_r[bank]  <= (np2_line.way == WAY_W'(bank));
       end
+      np_we_r <= np_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    np2_line_r <= np2_line;
+    np_waddr_r <= np_waddr;
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < WAYS; bank++) begin
+      np2_landed[bank] = np_we_r[bank] && (np_waddr_r[bank] == np2_line_r.set[SET_BITS-1:0]);
+      np2_fresh[bank]  = np2_bank_r[bank] && np2_landed[bank];
+      np2_stale[bank]  = np2_bank_r[bank] && !np2_landed[bank];
     end
   end
 
@@ -247,8 +279,8 @@ module gv_ctx_arrays
         .i_we   (np_we[bank]),
         .i_waddr(np_waddr[bank]),
         .i_wdata(np_wdata[bank]),
-        .i_re   (i_np2_re && (i_np2_line.way == WAY_W'(bank))),
-        .i_raddr(i_np2_line.set[SET_BITS-1:0]),
+        .i_re   (np2_re && (np2_line.way == WAY_W'(bank))),
+        .i_raddr(np2_line.set[SET_BITS-1:0]),
         .o_rdata(np2_ram_data[bank])
     );
 
@@ -265,8 +297,8 @@ module gv_ctx_arrays
     for (int bank = 0; bank < WAYS; bank++) begin
       o_np1_data |= ({NP_ENTRY_W{np1_fresh_r[bank]}} & landed_r[bank])
           | ({NP_ENTRY_W{np1_stale_r[bank]}} & np1_ram_data[bank]);
-      o_np2_data |= ({NP_ENTRY_W{np2_fresh_r[bank]}} & landed_r[bank])
-          | ({NP_ENTRY_W{np2_stale_r[bank]}} & np2_ram_data[bank]);
+      o_np2_data |= ({NP_ENTRY_W{np2_fresh[bank]}} & landed_r[bank])
+          | ({NP_ENTRY_W{np2_stale[bank]}} & np2_ram_data[bank]);
     end
   end
 
@@ -276,8 +308,8 @@ module gv_ctx_arrays
   // and write the whole word back. The word thus reaches both copies alike,
   // whatever their power-up contents. Reads forward the write register and
   // the landed word, so a read sees every request made up to its own cycle.
-  // The address compares are made in the read cycle to keep them off the
-  // read data path.
+  // Lane F's address compares are made in the read cycle, and copy 2's in
+  // the output cycle, like their NP selects.
   typedef struct packed {
     logic          valid;
     request_addr_t addr;
@@ -295,11 +327,13 @@ module gv_ctx_arrays
   request_word_t request1_ram;
   request_word_t request2_ram;
   logic [SLOTS-1:0] request1_slot_r;
-  logic [SLOTS-1:0] request2_slot_r;
+  logic [SLOTS-1:0] request2_slot;
   logic request1_fresh_r;
-  logic request2_fresh_r;
+  logic request2_fresh;
   logic request1_last_r;
-  logic request2_last_r;
+  logic request2_last;
+  logic request_landed_valid_r;
+  request_addr_t request_landed_addr_r;
   request_word_t request_merged;
 
   line_t request_line;
@@ -321,18 +355,14 @@ module gv_ctx_arrays
     if (!i_rst_n) begin
       request_write_r.valid <= 1'b0;
       request1_fresh_r <= 1'b0;
-      request2_fresh_r <= 1'b0;
+      request_landed_valid_r <= 1'b0;
     end else begin
       request_write_r.valid <= i_np_sweep.valid || i_np_fill.valid;
-      rebase_r <= i_np_sweep.valid && i_np_write.valid && same_line(
-          i_np_write.line, i_np_sweep.line
-      );
+      rebase_r <= i_np_sweep.valid && np_write.valid && same_line(np_write.line, i_np_sweep.line);
       request1_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(
           i_np1_line
       ));
-      request2_fresh_r <= request_write_r.valid && (request_write_r.addr == request_addr(
-          i_np2_line
-      ));
+      request_landed_valid_r <= request_write_r.valid;
     end
   end
 
@@ -340,12 +370,11 @@ module gv_ctx_arrays
     request_write_r.addr <= request_addr(request_line);
     request_write_r.word <= request_merged;
     request_write_slot_r <= request_new_slot;
-    rebase_mark_r <= i_np_write_mark;
+    rebase_mark_r <= np_write_mark;
     request_landed_r <= request_write_word;
+    request_landed_addr_r <= request_write_r.addr;
     request1_slot_r <= request_slot(i_np1_line.set[SLOT_BITS-1:0]);
-    request2_slot_r <= request_slot(i_np2_line.set[SLOT_BITS-1:0]);
     request1_last_r <= (request_addr(request_line) == request_addr(i_np1_line));
-    request2_last_r <= (request_addr(request_line) == request_addr(i_np2_line));
   end
 
   // A lane F write of the visit's line in the visit's own cycle was decided
@@ -384,10 +413,17 @@ module gv_ctx_arrays
       .i_we   (request_write_r.valid),
       .i_waddr(request_write_r.addr),
       .i_wdata(request_write_word),
-      .i_re   (i_np2_re),
-      .i_raddr(request_addr(i_np2_line)),
+      .i_re   (np2_re),
+      .i_raddr(request_addr(np2_line)),
       .o_rdata(request2_ram)
   );
+
+  // Copy 2's compares use its registered read line, as its NP selects do
+  assign request2_fresh = request_landed_valid_r && (request_landed_addr_r == request_addr(
+      np2_line_r
+  ));
+  assign request2_last = (request_write_r.addr == request_addr(np2_line_r));
+  assign request2_slot = request_slot(np2_line_r.set[SLOT_BITS-1:0]);
 
   always_comb begin
     if (request_write_r.valid && request1_last_r) begin
@@ -397,9 +433,9 @@ module gv_ctx_arrays
     end else begin
       request1_word = request1_ram;
     end
-    if (request_write_r.valid && request2_last_r) begin
+    if (request_write_r.valid && request2_last) begin
       request2_word = request_write_word;
-    end else if (request2_fresh_r) begin
+    end else if (request2_fresh) begin
       request2_word = request_landed_r;
     end else begin
       request2_word = request2_ram;
@@ -409,7 +445,7 @@ module gv_ctx_arrays
     o_np2_request = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       o_np1_request |= {NP_REQUEST_W{request1_slot_r[slot]}} & request1_word[slot];
-      o_np2_request |= {NP_REQUEST_W{request2_slot_r[slot]}} & request2_word[slot];
+      o_np2_request |= {NP_REQUEST_W{request2_slot[slot]}} & request2_word[slot];
     end
   end
 
@@ -469,9 +505,9 @@ module gv_ctx_arrays
   a_request_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_np_sweep.valid || i_np_fill.valid |-> $past(
-      i_np2_re
+      np2_re
   ) && same_line(
-      $past(i_np2_line), request_line
+      $past(np2_line), request_line
   ));
 
   a_request_single :
@@ -488,16 +524,15 @@ module gv_ctx_arrays
   )));
 
   a_request_seen_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_np_sweep.valid && i_np2_re && same_line(
-      i_np_sweep.line, i_np2_line
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_np_sweep.valid && np2_re && same_line(
+      i_np_sweep.line, np2_line
   ) |=> o_np2_request == $past(
       np_request_of(i_np_sweep.entry)
   ));
 
   a_np_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_np_write.valid, i_np_fill.valid, i_np_sweep.valid, i_np1_re, i_np2_re}
+      {np_write.valid, i_np_fill.valid, i_np_sweep.valid, i_np1_re, np2_re}
   ));
 `endif
 

@@ -189,7 +189,6 @@ module gv_ctx_cache
   // Arrays
   np_write_t np_f_write;
   np_write_t np_cmd_write;
-  np_write_t np_write;
   logic np_f_write_mark;
   np_write_t np_fill;
   np_write_t np_sweep;
@@ -219,15 +218,14 @@ module gv_ctx_cache
   line_t [2:0] tx_wline;
   tx_ctx_t [2:0] tx_wdata;
 
-  assign np_write = np_cmd_write.valid ? np_cmd_write : np_f_write;
-
   gv_ctx_arrays #(
       .BUILD(BUILD)
   ) u_arrays (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_np_write     (np_write),
-      .i_np_write_mark(!np_cmd_write.valid && np_f_write_mark),
+      .i_np_f_write     (np_f_write),
+      .i_np_f_write_mark(np_f_write_mark),
+      .i_np_cmd_write   (np_cmd_write),
       .i_np_fill      (np_fill),
       .i_np_sweep     (np_sweep),
       .o_np_last      (np_last),
@@ -237,8 +235,10 @@ module gv_ctx_cache
       .i_np1_line     (np1_line),
       .o_np1_data     (np1_data),
       .o_np1_request  (np1_request),
-      .i_np2_re       (main_np2_re || light_np2_re),
-      .i_np2_line     (main_np2_re ? main_np2_line : light_np2_line),
+      .i_np2_main_re   (main_np2_re),
+      .i_np2_main_line (main_np2_line),
+      .i_np2_light_re  (light_np2_re),
+      .i_np2_light_line(light_np2_line),
       .o_np2_data     (np2_data),
       .o_np2_request  (np2_request),
       .i_rp_re        (rp_re),
@@ -270,7 +270,6 @@ module gv_ctx_cache
   logic fill_retry;
   logic [$clog2(SWEEP_SLOTS+1)-1:0] sweep_free;
   logic sweep_parked;
-  logic fill_done;
   qpn_t fill_qpn;
   ctx_t fill_ctx;
   logic fill_sweep;
@@ -358,15 +357,14 @@ module gv_ctx_cache
       .o_axi_rready   (o_axi_rready)
   );
 
-  // Lane T replays go to the slot of their kind
+  // Lane T replays, steered by dispatch
   tev_t t_replay;
+  logic main_rpl_valid;
   logic main_rpl_ready;
+  logic light_rpl_valid;
   logic light_rpl_ready;
-  logic replay_is_db;
 
   assign t_replay = tev_t'(rpl_ev[1]);
-  assign replay_is_db = (t_replay.kind == TEV_DB);
-  assign rpl_ready[1] = replay_is_db ? light_rpl_ready : main_rpl_ready;
 
   // Park queues
   logic [2:0] park_push;
@@ -376,8 +374,6 @@ module gv_ctx_cache
   logic [3:0] query_hit;
   order_view_t [2:0] compare_views;
   logic [2:0] compare_busy;
-
-  assign fill_done = fill_valid && fill_ready;
 
   logic [2:0] enter_valid;
 
@@ -393,7 +389,8 @@ module gv_ctx_cache
       .o_free         (park_free),
       .i_query_qpn    (query_qpn),
       .o_query_hit    (query_hit),
-      .i_fill_done    (fill_done),
+      .i_fill_valid   (fill_valid),
+      .i_fill_ready   (fill_ready),
       .i_fill_qpn     (fill_qpn),
       .i_compare_views(compare_views),
       .o_park_valid   (park_valid),
@@ -538,12 +535,9 @@ module gv_ctx_cache
   seq_t [2:0] enter_seq;
   logic [3:0] leave_valid;
   seq_t [3:0] leave_seq;
-  logic sweep_room;
-  logic sweep_hit;
+  logic main_sweep_valid;
+  logic main_sweep_ready;
   logic lanes_empty;
-
-  assign sweep_hit = o_cnt_t.cache_hit && compare_views[SLOT_MAIN].valid
-      && (compare_views[SLOT_MAIN].key.rank == RANK_SWEEP);
 
   gv_ctx_dispatch #(
       .ENTERS(3),
@@ -552,18 +546,32 @@ module gv_ctx_cache
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_rx_accept   (i_rx_accept),
-      .i_cpl_take    (i_cpl_valid && o_cpl_ready),
-      .i_db_take     (i_db_valid && o_db_ready),
-      .i_sweep_take  (i_sweep_valid && o_sweep_ready),
-      .i_cmd_take    (i_cmd_ev_valid && o_cmd_ev_ready),
+      .i_cpl_valid   (i_cpl_valid),
+      .i_cpl_ready   (o_cpl_ready),
+      .i_db_valid    (i_db_valid),
+      .i_db_ready    (o_db_ready),
+      .i_cmd_valid   (i_cmd_ev_valid),
+      .i_cmd_ready   (o_cmd_ev_ready),
+      .i_sweep_valid (i_sweep_valid),
+      .o_sweep_ready (o_sweep_ready),
+      .o_main_sweep_valid(main_sweep_valid),
+      .i_main_sweep_ready(main_sweep_ready),
+      .i_rpl_valid   (rpl_valid[1]),
+      .o_rpl_ready   (rpl_ready[1]),
+      .i_rpl_kind    (t_replay.kind),
+      .o_main_rpl_valid(main_rpl_valid),
+      .i_main_rpl_ready(main_rpl_ready),
+      .o_light_rpl_valid(light_rpl_valid),
+      .i_light_rpl_ready(light_rpl_ready),
       .i_enter_valid (enter_valid),
       .i_enter_seq   (enter_seq),
       .i_leave_valid (leave_valid),
       .i_leave_seq   (leave_seq),
       .i_sweep_free  (sweep_free),
-      .i_sweep_hit   (sweep_hit),
+      .i_main_hit    (o_cnt_t.cache_hit),
+      .i_main_valid  (compare_views[SLOT_MAIN].valid),
+      .i_main_rank   (compare_views[SLOT_MAIN].key.rank),
       .i_sweep_parked(sweep_parked),
-      .o_sweep_room  (sweep_room),
       .i_tags_busy   (tags_busy),
       .i_tables_busy (tables_busy),
       .i_fatal       (o_fatal),
@@ -771,11 +779,6 @@ module gv_ctx_cache
       .i_rebuild(i_rebuild)
   );
 
-  // Sweeper visits are taken only with a sweep slot sure to be free
-  logic main_sweep_ready;
-
-  assign o_sweep_ready = main_sweep_ready && sweep_room;
-
   // Lane T main slot with gv_catchup and gv_pacer
   gv_main_slot #(
       .NODE_BITS  (NODE_BITS),
@@ -799,10 +802,10 @@ module gv_ctx_cache
       .i_cpl_tc(i_cpl_tc),
       .i_cpl_bytes(i_cpl_bytes),
       .i_cpl_more(i_cpl_more),
-      .i_sweep_valid(i_sweep_valid && sweep_room),
+      .i_sweep_valid(main_sweep_valid),
       .o_sweep_ready(main_sweep_ready),
       .i_sweep_qpn(i_sweep_qpn),
-      .i_rpl_valid(rpl_valid[1] && !replay_is_db),
+      .i_rpl_valid(main_rpl_valid),
       .o_rpl_ready(main_rpl_ready),
       .i_rpl_ev(t_replay),
       .o_look_en(look_en[SLOT_MAIN]),
@@ -899,7 +902,7 @@ module gv_ctx_cache
       .i_db_valid        (i_db_valid),
       .o_db_ready        (o_db_ready),
       .i_db_qpn          (i_db_qpn),
-      .i_rpl_valid       (rpl_valid[1] && replay_is_db),
+      .i_rpl_valid       (light_rpl_valid),
       .o_rpl_ready       (light_rpl_ready),
       .i_rpl_ev          (t_replay),
       .i_fill_valid      (fill_valid),

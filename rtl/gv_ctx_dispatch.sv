@@ -3,10 +3,11 @@
 // and keeps their order: it closes every input during reset, the alpha table
 // build, a scrub or after a fatal error, steps the acceptance sequence with
 // the order hold, admits sweeper visits while a sweep slot is sure to be
-// free, and runs the scrub drain. The credits of the places behind dispatch
+// free, steers lane T replays to their slot and runs the scrub drain. The credits of the places behind dispatch
 // live in the lanes, next to the queues they count.
 module gv_ctx_dispatch
   import gv_pkg::*;
+  import gv_cache_pkg::*;
 #(
     parameter  int ENTERS  = 3,
     parameter  int LEAVES  = 4,
@@ -15,12 +16,27 @@ module gv_ctx_dispatch
     input logic i_clk,
     input logic i_rst_n,
 
-    // Port handshakes of this cycle
-    input logic i_rx_accept,
-    input logic i_cpl_take,
-    input logic i_db_take,
-    input logic i_sweep_take,
-    input logic i_cmd_take,
+    // Port handshakes of this cycle. Visits reach the main slot only with room.
+    input  logic i_rx_accept,
+    input  logic i_cpl_valid,
+    input  logic i_cpl_ready,
+    input  logic i_db_valid,
+    input  logic i_db_ready,
+    input  logic i_cmd_valid,
+    input  logic i_cmd_ready,
+    input  logic i_sweep_valid,
+    output logic o_sweep_ready,
+    output logic o_main_sweep_valid,
+    input  logic i_main_sweep_ready,
+
+    // Lane T replays go to the slot of their kind
+    input  logic i_rpl_valid,
+    output logic o_rpl_ready,
+    input  tev_kind_e i_rpl_kind,
+    output logic o_main_rpl_valid,
+    input  logic i_main_rpl_ready,
+    output logic o_light_rpl_valid,
+    input  logic i_light_rpl_ready,
 
     // Events entering a lane and leaving their last order check
     input logic [ENTERS-1:0] i_enter_valid,
@@ -28,11 +44,12 @@ module gv_ctx_dispatch
     input logic [LEAVES-1:0] i_leave_valid,
     input seq_t [LEAVES-1:0] i_leave_seq,
 
-    // Sweeper visits: free sweep slots, a visit that hit, one that parked
+    // Sweeper visits: free sweep slots, the main slot's lookup, a visit that parked
     input  logic [SWEEP_W-1:0] i_sweep_free,
-    input  logic               i_sweep_hit,
+    input  logic               i_main_hit,
+    input  logic               i_main_valid,
+    input  logic [RANK_W-1:0]  i_main_rank,
     input  logic               i_sweep_parked,
-    output logic               o_sweep_room,
 
     // Gating
     input  logic i_tags_busy,
@@ -53,9 +70,26 @@ module gv_ctx_dispatch
     output logic o_scrub_closed
 );
 
+  logic cpl_take;
+  logic db_take;
+  logic cmd_take;
+  logic sweep_take;
+  logic sweep_hit;
   logic accept;
 
-  assign accept = i_rx_accept || i_cpl_take || i_db_take || i_sweep_take || i_cmd_take;
+  assign cpl_take = i_cpl_valid && i_cpl_ready;
+  assign db_take = i_db_valid && i_db_ready;
+  assign cmd_take = i_cmd_valid && i_cmd_ready;
+  assign sweep_take = i_sweep_valid && o_sweep_ready;
+  assign accept = i_rx_accept || cpl_take || db_take || sweep_take || cmd_take;
+
+  // Replays
+  logic replay_is_db;
+
+  assign replay_is_db = (i_rpl_kind == TEV_DB);
+  assign o_main_rpl_valid = i_rpl_valid && !replay_is_db;
+  assign o_light_rpl_valid = i_rpl_valid && replay_is_db;
+  assign o_rpl_ready = replay_is_db ? i_light_rpl_ready : i_main_rpl_ready;
 
   // Gating
   assign o_init_busy = (i_tags_busy && !o_scrub_closed) || i_tables_busy;
@@ -85,14 +119,18 @@ module gv_ctx_dispatch
   // park stage). A parked visit then always finds its slot, and cannot hold
   // the lane T park stage, and with it the park port, for a whole read.
   logic [SWEEP_W-1:0] sweep_flight_r;
+  logic sweep_room;
 
-  assign o_sweep_room = (sweep_flight_r < i_sweep_free);
+  assign sweep_room = (sweep_flight_r < i_sweep_free);
+  assign o_sweep_ready = i_main_sweep_ready && sweep_room;
+  assign o_main_sweep_valid = i_sweep_valid && sweep_room;
+  assign sweep_hit = i_main_hit && i_main_valid && (i_main_rank == RANK_SWEEP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_flight_r <= '0;
     end else begin
-      sweep_flight_r <= sweep_flight_r + SWEEP_W'(i_sweep_take) - SWEEP_W'(i_sweep_hit)
+      sweep_flight_r <= sweep_flight_r + SWEEP_W'(sweep_take) - SWEEP_W'(sweep_hit)
           - SWEEP_W'(i_sweep_parked);
     end
   end
@@ -146,7 +184,7 @@ module gv_ctx_dispatch
 
   a_taken_enters :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ($countones({i_cpl_take, i_db_take, i_sweep_take, i_cmd_take}) <= $countones(i_enter_valid)));
+      ($countones({cpl_take, db_take, sweep_take, cmd_take}) <= $countones(i_enter_valid)));
 
   // A scrub starts from idle
   a_scrub_start_idle :

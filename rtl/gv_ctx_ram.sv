@@ -72,36 +72,43 @@ module gv_ctx_ram
   end
 
   // Fresh reads: a read of the word that lands in the same cycle returns
-  // the landed copy, because the macro still returns the old word
+  // the landed copy, because the macro still returns the old word. The read
+  // and write addresses are registered and compared in the output cycle,
+  // which keeps the late read requests off everything but the macro pins.
+  logic [WAYS-1:0] read_any_r;
+  logic [WAYS-1:0] write_any_r;
+  logic [WAYS-1:0][SET_BITS-1:0] raddr_r;
+  logic [WAYS-1:0][SET_BITS-1:0] waddr_r;
+  logic words_valid_r;
   logic [WAYS-1:0] fresh;
-  logic [WAYS-1:0] fresh_r;
-  logic [WAYS-1:0] stale_r;
+  logic [WAYS-1:0] stale;
   logic [WAYS-1:0][WIDTH-1:0] landed_r;
   logic [WAYS-1:0][WIDTH-1:0] bank_rdata;
   logic [WAYS-1:0][WIDTH-1:0] bank_word;
 
-  // Each requester's set is compared with the landing word before the read
-  // address is selected, which keeps the address multiplexer off the compare
-  always_comb begin
-    for (int bank = 0; bank < WAYS; bank++) begin
-      fresh[bank] = 1'b0;
-      for (int req = 0; req < REQUESTERS; req++) begin
-        fresh[bank] |= read_hit[bank][req]
-            && (i_rline[req].set[SET_BITS-1:0] == bank_waddr[bank]);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_any_r <= '0;
+      write_any_r <= '0;
+      words_valid_r <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < WAYS; bank++) begin
+        read_any_r[bank]  <= |read_hit[bank];
+        write_any_r[bank] <= |write_hit[bank];
       end
-      fresh[bank] = fresh[bank] && (|write_hit[bank]);
+      words_valid_r <= 1'b1;
     end
   end
 
-  // Both selects of the copy come from flops, so that each data bit is a
-  // single AND-OR
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= '0;
-      stale_r <= '0;
-    end else begin
-      fresh_r <= fresh;
-      stale_r <= ~fresh;
+    raddr_r <= bank_raddr;
+    waddr_r <= bank_waddr;
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < WAYS; bank++) begin
+      fresh[bank] = read_any_r[bank] && write_any_r[bank] && (raddr_r[bank] == waddr_r[bank]);
+      stale[bank] = words_valid_r && !fresh[bank];
     end
   end
 
@@ -111,8 +118,8 @@ module gv_ctx_ram
 
   always_comb begin
     for (int bank = 0; bank < WAYS; bank++) begin
-      bank_word[bank] = ({WIDTH{fresh_r[bank]}} & landed_r[bank])
-          | ({WIDTH{stale_r[bank]}} & bank_rdata[bank]);
+      bank_word[bank] = ({WIDTH{fresh[bank]}} & landed_r[bank])
+          | ({WIDTH{stale[bank]}} & bank_rdata[bank]);
     end
   end
 

@@ -24,7 +24,8 @@ module gv_park_arb
     output logic [QUERIES-1:0] o_query_hit,
 
     // Fill handshake of the miss unit
-    input logic i_fill_done,
+    input logic i_fill_valid,
+    input logic i_fill_ready,
     input qpn_t i_fill_qpn,
 
     // Events in the compare stages
@@ -110,17 +111,20 @@ module gv_park_arb
   // after the QP's list has drained would start a second fetch.
   park_t [SLOTS-1:0][DEPTH-1:0] queue_now;
   park_t [SLOTS-1:0] park_now;
+  logic fill_done;
+
+  assign fill_done = i_fill_valid && i_fill_ready;
 
   always_comb begin
     queue_now = queue_r;
     park_now  = i_park;
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (i_fill_done && (queue_r[slot][entry].qpn == i_fill_qpn)) begin
+        if (fill_done && (queue_r[slot][entry].qpn == i_fill_qpn)) begin
           queue_now[slot][entry].resident = 1'b1;
         end
       end
-      if (i_fill_done && (i_park[slot].qpn == i_fill_qpn)) park_now[slot].resident = 1'b1;
+      if (fill_done && (i_park[slot].qpn == i_fill_qpn)) park_now[slot].resident = 1'b1;
     end
   end
 
@@ -196,7 +200,7 @@ module gv_park_arb
 
   a_resident_after_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_park_valid && i_fill_done && (o_park_qpn == i_fill_qpn) |=>
+      o_park_valid && fill_done && (o_park_qpn == i_fill_qpn) |=>
       !o_park_valid || (o_park_qpn != $past(
       o_park_qpn
   )) || o_park_resident)

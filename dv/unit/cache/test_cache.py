@@ -1378,7 +1378,7 @@ async def test_np_way_flood_visits(dut):
 
     hot = [qpn for qpn in qpns if qpn % 8 == 0]
     cold = [qpn for qpn in qpns if qpn % 8 == 4]
-    np_write = dut.u_cache.np_write
+    np_write = dut.u_cache.u_arrays.np_write
     line_w = 2 + 10
     entry_w = len(np_write) - 1 - line_w
     flood = 4000
