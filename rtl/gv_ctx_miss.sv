@@ -234,10 +234,7 @@ module gv_ctx_miss
   assign park_fire = stage_valid_r[stage_sel] && run_r && !captured_r && share_ok[stage_sel] &&
       (park_hit || (stage_sweep ? have_sweep_slot : have_event_slot));
   assign alloc = park_fire && !park_hit;
-  // Dispatch takes a visit only with a sweep slot sure to be free, so a staged visit always has
-  // one. The CAM hit is left out of the visit's leave for that reason, which keeps it off the port.
-  assign o_sweep_parked = stage_valid_r[stage_sel] && stage_sweep && run_r && !captured_r &&
-      share_ok[stage_sel] && have_sweep_slot;
+  assign o_sweep_parked = park_fire && stage_sweep;
   assign append_list = park_hit ? park_slot : new_slot;
   assign wb_wait = alloc && !stage_resident && wb_lookup_hit;
 
@@ -555,11 +552,6 @@ module gv_ctx_miss
       stage_valid_r[stage_sel] && stage_fits[stage_sel] && run_r && !captured_r |-> park_fire);
   a_done_same :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done == queue_done);
-  a_staged_visit_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage_valid_r[stage_sel] && stage_sweep |-> have_sweep_slot)
-  else $error("staged sweeper visit without a free sweep slot");
-
   a_stage_qpn_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_valid_r[stage_sel] |-> stage_qpn_sel_r == stage_qpn_r[stage_sel]);

@@ -208,9 +208,11 @@ landing rules leave one writer per bank at most, so each bank picks its write wi
 ``gv_ctx_ram`` gives each of the three RP and TX requesters its own write register, which reaches
 its bank through a one-hot bank select. A word therefore lands a cycle after it is presented. The
 scheduler lets one requester read and one write each bank in a cycle, so a read meets at most one
-landing word. Each bank compares every requester's set with the set of its landing word, beside the
-read address multiplexer rather than behind it, and the read enables pick the result. When the
-reader's set matches, the read data of the next cycle comes from the bank's copy of that word
+landing word. The lanes decide their reads late in the cycle, after the bank grant, so the read
+requests drive only the macro pins and a few registers. Each bank registers its read address and
+whether it was read, next to its write address and enable, and compares them in the next cycle. The
+compare is shorter than the macro's access time (218 ps), so it adds nothing to the read data path.
+When the reader's set matches, the read data of the next cycle comes from the bank's copy of that word
 (``landed_r``) instead of the macro. The lanes thus see the timing of an unregistered write, and the
 scoreboard and the bank tables need no extra cycle. Read data is valid in the cycle after the read
 only, which is when every lane takes it.
@@ -236,18 +238,29 @@ macro still returns the old word.
    * - ``landed_r``
      - Bank
      - The word written to the bank in the previous cycle, which a matching read returns
-   * - ``fresh_r``, ``stale_r``
+   * - ``raddr_r``, ``waddr_r``
      - Bank
-     - The bank's read of the previous cycle met its landing word, or did not (reset)
+     - Read and write set of the previous cycle, loaded in every cycle
+   * - ``read_any_r``, ``write_any_r``
+     - Bank
+     - The bank was read or written in the previous cycle (reset)
    * - ``bank_r``
      - Requester and bank
      - The read of the previous cycle went to that bank (reset)
 
-Read data passes two AND-OR levels under these registered selects. Each bank picks ``landed_r`` or
-its macro word, and each requester picks the word of its bank. Inside ``gv_ram_1r1w`` the row of a
-read is registered one-hot as well, so the tiles of a bank are combined by one more AND-OR level.
-Every NP bank keeps its ``landed_r`` as well, and the two NP outputs choose between the banks'
-``landed_r`` and macro words in the same way.
+Read data passes two AND-OR levels. Each bank picks ``landed_r`` or its macro word by the compare
+above, and each requester picks the word of its bank by ``bank_r``. Inside ``gv_ram_1r1w`` the row
+of a read is registered one-hot as well, so the tiles of a bank are combined by one more AND-OR
+level. Every NP bank keeps its ``landed_r`` as well, and the two NP outputs choose between the
+banks' ``landed_r`` and macro words in the same way. Lane F's NP copy is read from lane F's own
+registers, so its selects are registered in the read cycle. Copy 2 is read by lane T after the
+grant, so it registers its read line and makes the compares of the NP word and of the stale word in
+the output cycle, as the RP and TX banks do.
+
+The cache's own glue sits in its parts. The arrays pick between the lane F and command NP writes
+and between the two lane T readers of copy 2, dispatch steers lane T replays to the slot of their
+kind and gates the sweeper port, and the park arbiter forms the fill handshake. Only the take-next
+compares of the window lines and ``cut_first_key_r`` remain in ``gv_ctx_cache``.
 
 A tag lookup compares the set word with the tag in the cycle after its read. An install of the
 read cycle comes from a register and one of the compare cycle straight from the install port. The
