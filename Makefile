@@ -36,7 +36,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint/verilato
 # The BUILD parameter is an enum, and slang only takes its number with this option
 SLANG_LINT := $(SLANG) --quiet --relax-enum-conversions -Werror
 
-.PHONY: ci lint elab test formal model synth synth-timing mutants clean tools
+.PHONY: ci lint elab test formal model synth synth-timing pnr pnr-report mutants clean tools
 
 # Every check runs even after one fails, so a CI log shows them all. Lint, elaboration and the
 # proofs run beside the tests, and their logs are printed when they end.
@@ -130,6 +130,33 @@ synth-timing:
 	rm -f $(SYNTH_REPORTS)/synth_timing.txt $(SYNTH_REPORTS)/synth_paths.txt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	@$(PYTHON) syn/synth_report.py $(SYNTH_REPORTS)
+
+# Layout of every unit of syn/pnr_units.txt with the stock ORFS flow (PNR_UNITS
+# for some of them), then the netlist test; outside CI. Two layouts of four
+# threads each run at once while their estimated memory fits in PNR_MEMORY GB.
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_UNITS ?=
+PNR_JOBS ?= 2
+PNR_CORES ?= 4
+PNR_MEMORY ?= 20
+PNR_TIMEOUT ?= 21600
+PNR_ARGS = --pnr-dir $(PNR_DIR) --units "$(PNR_UNITS)"
+
+pnr:
+	@[ -n "$${FLOW_HOME:-}" ] || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@status=0; \
+	$(PYTHON) syn/pnr.py run $(PNR_ARGS) --jobs $(PNR_JOBS) --cores $(PNR_CORES) \
+	  --memory $(PNR_MEMORY) --timeout $(PNR_TIMEOUT) || status=1; \
+	if grep -q '^gates:' $(firstword $(MAKEFILE_LIST)); then \
+	  $(MAKE) --no-print-directory gates || status=1; \
+	else \
+	  echo "pnr: there is no gates target, so the netlist test did not run" >&2; status=1; \
+	fi; \
+	exit $$status
+
+# The table again from the runs in PNR_DIR
+pnr-report:
+	@$(PYTHON) syn/pnr.py report $(PNR_ARGS)
 
 # Each mutant builds its models in its own job slot
 mutants:
