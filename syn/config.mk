@@ -56,3 +56,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Layout
+export PRE_CTS_TCL = $(GV_REPO)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GV_REPO)/syn/pnr_repair.tcl

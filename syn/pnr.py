@@ -268,6 +268,39 @@ class MemoryBudget:
             self.condition.notify_all()
 
 
+# The pin placer puts a pin on every second M4 or M5 track (48 nm pitch) of
+# the die edge, and we fill at most three quarters of those places
+PIN_PITCH = 0.096
+PIN_FILL = 0.75
+
+
+def stat_ports_area(path):
+    """Port bits and cell area of a flat synthesis, macros included."""
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    text = path.read_text()
+    ports = re.search(r"^\s*(\d+)\s+(?:\S+\s+)?port bits$", text, re.M)
+    area = re.findall(r"Chip area for (?:module|top module) '[^']*': ([0-9.]+)", text)
+    if not ports or not area:
+        raise ReportError(f"no port bits or chip area in {path}")
+    return int(ports.group(1)), float(area[-1])
+
+
+def flow_variable(work, unit, build, name):
+    command = flow_command(work, unit.module, unit.params, build, 1, [f"print-{name}"])
+    result = subprocess.run(command, capture_output=True, text=True)
+    match = re.search(rf"^{name}: (\S+)$", result.stdout, re.M)
+    if result.returncode != 0 or not match:
+        raise ReportError(f"cannot read {name} of {unit.name} from the config")
+    return float(match.group(1))
+
+
+def pin_utilization(ports, area, margin):
+    """Core utilization of a square die whose edge holds every port."""
+    side = ports * PIN_PITCH / PIN_FILL / 4 - 2 * margin
+    return 100 * area / (side * side) if side > 0 else 100.0
+
+
 def memory_estimate(cells):
     # About 18 GB at 60,000 cells, with a floor for detailed route
     return 2.0 + 0.3 * cells / 1000
@@ -290,18 +323,30 @@ def layout_unit(unit, args, budget):
             return None
         command = flow_command(work, unit.module, unit.params, build, args.cores,
                                ["SYNTH_HIERARCHICAL=0", f"POST_FINAL_REPORT_TCL={CHECK_TCL}"]
-                               + targets)
+                               + floorplan + targets)
         code = run_logged(command, log, remaining)
         status["steps"].append({"step": name, "code": code})
         return code
 
+    floorplan = []
     code = step("synth", ["synth"])
     if code == 0:
         reports, _, _ = folders(work, unit.module, build)
         try:
             cells, _ = stat_cells(reports / "synth_stat.txt")
-        except ReportError:
-            cells = CELL_LIMIT
+            ports, area = stat_ports_area(reports / "synth_stat.txt")
+            utilization = flow_variable(work, unit, build, "CORE_UTILIZATION")
+            margin = flow_variable(work, unit, build, "CORE_MARGIN")
+        except ReportError as error:
+            status["error"] = str(error)
+            code = 1
+    if code == 0:
+        # A unit with many ports for its area gets a larger die, so that the
+        # pins fit along its edge
+        needed = pin_utilization(ports, area, margin)
+        if needed < utilization:
+            floorplan = [f"CORE_UTILIZATION={int(needed * 10) / 10}"]
+        status.update(ports=ports, core_utilization=min(utilization, int(needed * 10) / 10))
         held = budget.acquire(memory_estimate(cells))
         try:
             code = step("layout", ["finish"])
@@ -437,6 +482,8 @@ def unit_result(unit, pnr_dir):
     elif status["code"] != 0:
         failed = status["steps"][-1]["step"] if status.get("steps") else "flow"
         problems.append(f"{failed} exit {status['code']}")
+    if status.get("error"):
+        problems.append(status["error"])
     row["seconds"] = status.get("seconds")
 
     reports, logs, _ = folders(work, unit.module, unit.builds[0] if unit.builds else "large")
