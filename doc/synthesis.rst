@@ -608,3 +608,80 @@ receiving side can meet the clock. Those paths could be fixed only where lane T 
 the ready. With the dispatch stage the visit ready is a registered credit, and neither unit fails in
 the last full run. The alone run of ``gv_regs`` has every strobe of every source late, so it counts 88
 endpoints where the full chip has two.
+
+Layout
+------
+
+The block is far past the 40,000 cells that one layout may hold, so ``make pnr`` lays it out unit
+by unit with the stock ORFS flow. The units are the instances of the hierarchy of ``gv_top``, taken
+down until each holds at most 40,000 cells: the children of ``gv_top``, the children of
+``gv_ctx_cache`` in place of the cache, and the wheel and the arbiter in place of
+``gv_scheduler``. ``syn/pnr_units.txt`` lists one unit a line, as its module followed by the
+parameters (name and value) in which its instance differs from the module's defaults. A unit whose
+parameters differ between the builds has a row for each build, and every other unit is laid out
+once for both. Eight units have two rows: ``gv_regs``, ``gv_rx_intake``, ``gv_ctx_tags`` and
+``gv_ctx_arrays`` through ``BUILD``, ``gv_main_slot``, ``gv_lane_t_light`` and ``gv_tc_arb``
+through ``NODE_BITS``, and ``gv_wheel`` through ``BUILD`` and ``NODES``.
+
+.. list-table:: Commands
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Command
+     - Result
+   * - ``make pnr``
+     - Every unit, the checks below, then ``make gates``
+   * - ``make pnr PNR_UNITS="gv_tc_arb gv_sweeper"``
+     - Only the rows of these modules (a row's folder name selects one row)
+   * - ``make pnr-report``
+     - The table again from the runs already in ``PNR_DIR``
+
+Each row runs in its own ORFS work folder under ``PNR_DIR`` (``build/pnr`` by default), from
+``syn/config.mk`` and ``syn/constraints.sdc`` as they stand, with a flat synthesis
+(``SYNTH_HIERARCHICAL=0``), and through the whole flow to the final report, which extracts the
+parasitics with OpenRCX. A folder is emptied before its run, so a table never mixes old and new
+results. Two rows run at once (``PNR_JOBS``) with four threads each (``PNR_CORES``), and a layout
+only starts while the peak memory we estimate for it (2 GB and 0.3 GB per 1,000 cells) fits with
+the others in ``PNR_MEMORY`` (20 GB). A row that fails or passes ``PNR_TIMEOUT`` (six hours) does
+not stop the others.
+
+The die of a unit is sized for its cells at a core utilization of 40%, unless its ports do not fit
+along the edge. The pin placer puts a pin on every second M4 or M5 track, about ten a micron of die
+edge. Many units have far more port bits than cells (``gv_cfg_apply`` has 1,299 port bits and 1,178
+cells), so ``syn/pnr.py`` reads the port bits and the cell area from the synthesis and lowers the
+utilization for the floorplan until the pins take at most three quarters of those places. The
+utilization used is kept in the row's ``pnr_status.json``.
+
+Hold repair needs far more buffers in these units than in a whole chip. The SDC lets an input
+change 20 ps after the clock edge at the port, while the clock reaches the flops and RAMs 100 ps
+or more later through the unit's own clock tree. Every input bit that goes straight into a flop or
+a RAM therefore needs a chain of hold buffers, and a small unit with wide ports passes the
+resizer's default cap of 20% of its instances (``gv_cmd`` stopped at 386 buffers with 221 hold
+violations). ``syn/pnr_repair.tcl``, sourced before CTS and global route, raises the cap to its
+limit of 100% for every repair the flow makes.
+
+After the final report, ``syn/pnr_check.tcl`` runs as the flow's ``POST_FINAL_REPORT_TCL`` on the
+routed design with its extracted parasitics and propagated clocks. It writes ``6_pnr_check.txt``
+with the clock period, the standard cells without fillers and taps, the macros and the signal nets
+that have pins but no wire, and for each corner (WC and BC) the worst setup and hold slack and the
+number of endpoints with negative setup or hold slack. The worst setup and hold path of each corner
+goes to ``6_pnr_paths.txt``. The router's DRC count is the final count of detailed route in
+``5_2_route.json``. A row passes only when the flow ends without error, the clock period is
+1,667 ps, no slack is negative, and no endpoint, DRC violation or unrouted net is counted. A
+missing report, section or value fails the row.
+
+Two checks cover the hierarchy. The script elaborates both builds with slang and walks every
+instance below ``gv_top``. An instance must match a row by module and parameters, or else its
+instances below are walked in turn, and it counts as a parent. A row that matches no instance, an
+instance of a unit's module without a matching row, and a macro outside every unit fail the run.
+Then ORFS synthesizes ``gv_top`` of each build with every unit's module as a black box
+(``SYNTH_BLACKBOXES``) and the hierarchy kept, so the cells that remain are those of the parents
+outside every unit. Any such cell fails the run, and the table lists them by module. On the present
+design the large build leaves 156 cells in ``gv_top`` and 311 in ``gv_ctx_cache``, and the small
+build 133 and 311. ``gv_scheduler`` holds none. ``gv_cnt_sources`` is laid out as a unit although it
+holds only wires and constants, because the hierarchical synthesis gives it 111 cells, the buffers
+that ORFS puts between its input and output ports and a tie cell.
+
+``make pnr`` then runs ``make gates``, the test of the synthesized netlist, and fails when that
+fails or when the Makefile has no ``gates`` target. ``syn/pnr.py`` writes the table to
+``PNR_DIR/pnr_summary.txt``, with the hierarchy checks and every reason a row failed below it.

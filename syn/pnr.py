@@ -205,8 +205,6 @@ def check_coverage(units, scratch):
     for unit in units:
         if not unit.builds:
             coverage.errors.append(f"row {unit.line} ({unit.name}) matches no instance")
-        if unit.module in coverage.parents:
-            coverage.errors.append(f"{unit.module} is both a unit and a parent")
     return coverage
 
 
@@ -487,6 +485,12 @@ def unit_result(unit, pnr_dir):
     row["seconds"] = status.get("seconds")
 
     reports, logs, _ = folders(work, unit.module, unit.builds[0] if unit.builds else "large")
+    try:
+        synth_cells, _ = stat_cells(reports / "synth_stat.txt")
+        if synth_cells > CELL_LIMIT:
+            problems.append(f"{synth_cells} cells after synthesis, over {CELL_LIMIT}")
+    except ReportError as error:
+        problems.append(str(error))
     try:
         check = read_check(reports / "6_pnr_check.txt")
         design = check["design"]

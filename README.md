@@ -53,7 +53,17 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | `make synth` | ORFS synthesis of the large build on ASAP7, then slow-corner timing and a table of cells and slack per unit (needs `FLOW_HOME`, not in CI) |
 | `make synth SYNTH_TOP=gv_order_queue` | The same for one module alone, with its default parameters (the large build's) |
 | `make synth-timing` | The timing step and table again, on the synthesis already in `SYNTH_DIR` |
+| `make pnr` | Layout of every unit with the stock ORFS flow, setup and hold slack at both corners, DRC and routing checks and the hierarchy checks, then `make gates` (needs `FLOW_HOME`, not in CI) |
+| `make pnr PNR_UNITS="gv_tc_arb gv_sweeper"` | The same for the units of these modules only |
+| `make pnr-report` | The table of the layouts in `PNR_DIR` again |
 | `make -C dv/tests measure` | Long measurement runs: pacing accuracy, throughput, closed loop |
+
+The block is too large for one layout, so `make pnr` lays it out unit by unit. The units are the
+children of `gv_top`, with the cache's children in place of the cache and the wheel and the
+arbiter in place of the scheduler, each under 40,000 cells. `syn/pnr_units.txt` lists them with
+their parameters, once for both builds or once per build where the parameters differ, and the run
+fails when the list misses an instance or a parent keeps cells of its own. The Layout section of
+[doc/synthesis.rst](doc/synthesis.rst) describes the checks and the results.
 
 The sources are listed in `rtl/gv_large.f` and `rtl/gv_small.f`, which select the build with
 `-GBUILD=1` or `-GBUILD=0`. slang and Yosys's `read_slang` need `--relax-enum-conversions` for that
