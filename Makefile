@@ -36,7 +36,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint/verilato
 # The BUILD parameter is an enum, and slang only takes its number with this option
 SLANG_LINT := $(SLANG) --quiet --relax-enum-conversions -Werror
 
-.PHONY: ci lint elab test formal model synth synth-timing mutants clean tools
+.PHONY: ci lint elab test formal model synth synth-timing gates mutants clean tools
 
 # Every check runs even after one fails, so a CI log shows them all. Lint, elaboration and the
 # proofs run beside the tests, and their logs are printed when they end.
@@ -130,6 +130,16 @@ synth-timing:
 	rm -f $(SYNTH_REPORTS)/synth_timing.txt $(SYNTH_REPORTS)/synth_paths.txt
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing
 	@$(PYTHON) syn/synth_report.py $(SYNTH_REPORTS)
+
+# The synthesized netlist of SYNTH_DIR in Icarus: reset from X with the inputs idle, and one
+# top-level test against the model (GATES_TEST); outside CI
+GATES_NETLIST ?= $(SYNTH_DIR)/results/asap7/gavotte_cc_$(SYNTH_BUILD)/base/1_2_yosys.v
+GATES_TEST ?= test_order.OrderMarksPastQueuedCuts
+GATES_IDLE_CYCLES ?= 1000
+
+gates:
+	@$(PYTHON) dv/gates/run.py --netlist $(GATES_NETLIST) --build-dir $(BUILD_DIR)/gates \
+	  --build $(SYNTH_BUILD) --test $(GATES_TEST) --seed $(SEED) --idle-cycles $(GATES_IDLE_CYCLES) --jobs $(JOBS)
 
 # Each mutant builds its models in its own job slot
 mutants:

@@ -484,7 +484,9 @@ class Bench(uvm_component):
                        dut.i_cnp_ready, dut.i_dbr_ready):
             handle.value = 0
         dut.i_xoff.value = 0
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start())
+        # Start the clock low, so that its first rising edge comes after the reset and the inputs
+        # are set. An event-driven gate-level simulation would otherwise race them at time 0.
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_PS, unit="ps").start(start_high=False))
         self.reset_left = reset_cycles
         cocotb.start_soon(self._loop())
 
