@@ -58,6 +58,10 @@ While ``i_rst_n`` is low and while ``CTRL.ENABLE`` is clear, ``o_rx_ready``, ``o
 change on the edge that samples ``i_rst_n`` low. ``o_gnt_valid`` and ``o_cnp_valid`` must never be
 high in the same cycle. AXI requests must be single 32-byte INCR beats inside the context slots.
 
+The bench starts the clock low, so its first rising edge comes half a period after the reset and
+the inputs are set. With a rising edge at time 0, the gate-level simulation in Icarus raced it
+against the reset and left the outputs X at the first edge of the reset.
+
 The RTL assertions are off from power-up and from every fall of ``i_rst_n`` until an edge at which
 every unit samples its reset copy low, because the units run for two edges after the pin falls while
 a source may already drop its valid. The testbench numbers cycles with the block's own count, so the
@@ -1476,6 +1480,74 @@ Every property of the ordering-queue proof is also a concurrent assertion. The `
 ``dv/unit/order_queue`` runs them in Verilator under random legal stimulus with 2, 4 and 72 lists,
 beside ``a_replay_in_order``, ``a_replay_after_go``, ``a_one_list_per_stream``,
 ``a_done_all_replayed``, ``a_reserve_kept`` and ``a_empty_nothing_parked`` of the queue itself.
+
+Gate-level simulation
+---------------------
+
+``make gates`` runs the netlist that ``make synth`` leaves in ``SYNTH_DIR``
+(``results/asap7/gavotte_cc_large/base/1_2_yosys.v``, or the file given as ``GATES_NETLIST``) in
+Icarus. The netlist is compiled with the ASAP7 RVT cell models and ``empty.v`` from the flow's
+platform folder, and with the macro models listed in ``rtl/gv_macros.f``. Icarus takes them with
+``-gno-specify``, because it cannot parse every specify block of the cell models and no delays are
+simulated, and with ``-gsupported-assertions``, which drops the concurrent assertions of the macro
+models. The RTL assertions are not in a netlist at all. Before compiling, the runner
+(``dv/gates/run.py``) fails if the netlist or any model holds an ``initial`` block or ``$readmem``,
+so every flop and macro word starts at X. The two simulations below then run side by side on the
+one compiled model, and the target fails unless both pass.
+
+The reset check (``dv/gates/test_gate_reset.py``) holds every input idle, with the stream valids
+low and the readies of the output streams and of AW, W and AR high. It drives ``i_rst_n`` low for
+one edge, the shortest reset the specification allows, and samples the outputs in the read-only
+phase of every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycles
+     - Check
+   * - Before the first edge
+     - At least one control output is X, which shows that the state starts unknown
+   * - From the reset edge to edge 1
+     - The outputs behind the reset gate are 0
+   * - 1,000 cycles from edge 2 (``GATES_IDLE_CYCLES``)
+     - Every control output is 0 or 1, and those that idle inputs cannot raise are 0. Every payload
+       output is known while its valid is high
+
+The control outputs are ``o_pready``, ``o_pslverr``, the three input readies, the three output
+valids, the AXI ``AWVALID``, ``WVALID``, ``ARVALID``, ``BREADY`` and ``RREADY``, and ``o_irq``.
+Every other output is the payload of one of these (``o_prdata`` of ``o_pready``). The check reads
+the port list from the netlist and fails if a control output is missing or an output is neither.
+Without any reset it fails, with every gated output X.
+
+The top-level test (``GATES_TEST``, by default ``test_order.OrderMarksPastQueuedCuts``) runs with
+cocotb on Icarus in the same environment and against the same model as in Verilator, after the
+bench's reset of 8 cycles from X. It uses the top's ports only. It creates 40 QPs and reads each
+back, grants 300 packets of QP 0 against completions, sends 180 CNPs and 90 CE marks, takes the CNP
+requests that the marks ask for, and reads every counter.
+
+These results are from ``make gates`` on the netlist of ``make synth`` of the design before the
+timing changes to the scheduler, the periphery and the arrays' read selects (233,873 cells and 819
+macros), at seed 1, on an 8-core machine that other runs kept busy. It was not run again on the
+netlist of the current design. The
+netlist simulates at about 18 cycles a second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Step
+     - Result
+     - Time
+   * - Compile
+     - Done
+     - 70 s
+   * - Reset check
+     - Pass, 14 control outputs and 27 payload outputs checked
+     - 82 s
+   * - ``OrderMarksPastQueuedCuts``
+     - Pass
+     - 817 s
 
 Cover points
 ------------

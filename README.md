@@ -53,6 +53,7 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | `make synth` | ORFS synthesis of the large build on ASAP7, then slow-corner timing and a table of cells and slack per unit (needs `FLOW_HOME`, not in CI) |
 | `make synth SYNTH_TOP=gv_order_queue` | The same for one module alone, with its default parameters (the large build's) |
 | `make synth-timing` | The timing step and table again, on the synthesis already in `SYNTH_DIR` |
+| `make gates` | The netlist of the last `make synth` in `SYNTH_DIR` in Icarus with the ASAP7 cell models: a reset from X with every input idle, and one top-level test against the model (`GATES_TEST`). About 16 minutes, needs `FLOW_HOME`, not in CI |
 | `make -C dv/tests measure` | Long measurement runs: pacing accuracy, throughput, closed loop |
 
 The sources are listed in `rtl/gv_large.f` and `rtl/gv_small.f`, which select the build with
