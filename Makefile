@@ -36,7 +36,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Wno-MULTITOP rtl/lint/verilato
 # The BUILD parameter is an enum, and slang only takes its number with this option
 SLANG_LINT := $(SLANG) --quiet --relax-enum-conversions -Werror
 
-.PHONY: ci lint elab test formal model synth synth-timing pnr pnr-report mutants clean tools
+.PHONY: ci lint elab test formal model synth synth-timing pnr pnr-report gates mutants clean tools
 
 # Every check runs even after one fails, so a CI log shows them all. Lint, elaboration and the
 # proofs run beside the tests, and their logs are printed when they end.
@@ -147,16 +147,22 @@ pnr:
 	@status=0; \
 	$(PYTHON) syn/pnr.py run $(PNR_ARGS) --jobs $(PNR_JOBS) --cores $(PNR_CORES) \
 	  --memory $(PNR_MEMORY) --timeout $(PNR_TIMEOUT) || status=1; \
-	if grep -q '^gates:' $(firstword $(MAKEFILE_LIST)); then \
-	  $(MAKE) --no-print-directory gates || status=1; \
-	else \
-	  echo "pnr: there is no gates target, so the netlist test did not run" >&2; status=1; \
-	fi; \
+	$(MAKE) --no-print-directory gates || status=1; \
 	exit $$status
 
 # The table again from the runs in PNR_DIR
 pnr-report:
 	@$(PYTHON) syn/pnr.py report $(PNR_ARGS)
+
+# The synthesized netlist of SYNTH_DIR in Icarus: reset from X with the inputs idle, and one
+# top-level test against the model (GATES_TEST); outside CI
+GATES_NETLIST ?= $(SYNTH_DIR)/results/asap7/gavotte_cc_$(SYNTH_BUILD)/base/1_2_yosys.v
+GATES_TEST ?= test_order.OrderMarksPastQueuedCuts
+GATES_IDLE_CYCLES ?= 1000
+
+gates:
+	@$(PYTHON) dv/gates/run.py --netlist $(GATES_NETLIST) --build-dir $(BUILD_DIR)/gates \
+	  --build $(SYNTH_BUILD) --test $(GATES_TEST) --seed $(SEED) --idle-cycles $(GATES_IDLE_CYCLES) --jobs $(JOBS)
 
 # Each mutant builds its models in its own job slot
 mutants:

@@ -56,6 +56,7 @@ Software sees the block through [sw/gv_cc_regs.h](sw/gv_cc_regs.h).
 | `make pnr` | Layout of every unit with the stock ORFS flow, setup and hold slack at both corners, DRC and routing checks and the hierarchy checks, then `make gates` (needs `FLOW_HOME`, not in CI) |
 | `make pnr PNR_UNITS="gv_tc_arb gv_sweeper"` | The same for the units of these modules only |
 | `make pnr-report` | The table of the layouts in `PNR_DIR` again |
+| `make gates` | The netlist of the last `make synth` in `SYNTH_DIR` in Icarus with the ASAP7 cell models: a reset from X with every input idle, and one top-level test against the model (`GATES_TEST`). About 16 minutes, needs `FLOW_HOME`, not in CI |
 | `make -C dv/tests measure` | Long measurement runs: pacing accuracy, throughput, closed loop |
 
 The block is too large for one layout, so `make pnr` lays it out unit by unit. The units are the
