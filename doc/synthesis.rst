@@ -349,7 +349,7 @@ budget alone. The table gives them alone and flat (``make synth SYNTH_TOP=<modul
 SYNTH_HIERARCHICAL=0``) on the design as it is now, with the parameters of the block where they
 differ from the defaults. Since the full run above, the arbiter picks from a class order that
 depends on flops only, the ready lists present their victims from a one-hot register, the node pool
-compares against its own copy of the quotas, and ``gv_top`` holds no logic of its own. These
+compares every class with its quota in parallel, and ``gv_top`` holds no logic of its own. These
 changes have not been through a full ``make synth`` yet. Before them, ``gv_tc_arb`` alone had 30 ps
 (on ``o_grant_tc``) and ``gv_wheel`` alone 52 ps (on ``o_alloc_ok``).
 

@@ -58,19 +58,13 @@ module gv_node_pool
     end
   end
 
-  // The quotas pass through a register, so that o_alloc_ok takes only the class select after
-  // the input. A NODE_QUOTA write therefore reaches the pool a cycle late.
-  logic [TC_COUNT-1:0][QUOTA_W-1:0] quota_r;
+  // Every class is compared in parallel, so that only the class select lies after i_alloc_tc
   logic [TC_COUNT-1:0] room;
   logic available;
 
-  always_ff @(posedge i_clk) begin
-    quota_r <= i_cfg.node_quota;
-  end
-
   always_comb begin
     for (int tc = 0; tc < TC_COUNT; tc++) begin
-      room[tc] = (used_r[tc] < quota_r[tc]);
+      room[tc] = (used_r[tc] < i_cfg.node_quota[tc]);
     end
   end
 

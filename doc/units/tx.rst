@@ -118,10 +118,8 @@ A node is identified by its tag. Its payload (QPN, class, incarnation, allowance
 written when the node leaves its insert skid, into one copy per reader, so no array is read by two
 units. The pool hands out tags 0 to N-1 in order after reset and then reuses tags from a free FIFO.
 ``o_alloc_ok`` is combinational on ``i_alloc_tc``: a node is available when the pool has one and the
-class holds fewer than ``NODE_QUOTA[tc]`` nodes. The pool keeps its own copy of the quotas, loaded
-in every cycle, so that only the class select lies between ``i_alloc_tc`` and ``o_alloc_ok``. A
-``NODE_QUOTA`` write therefore reaches the pool one cycle later, as a ``QUANTUM`` write reaches the
-arbiter. The class charged for a node is recorded at
+class holds fewer than ``NODE_QUOTA[tc]`` nodes. Every class is compared with its quota in
+parallel, so that only the class select lies between ``i_alloc_tc`` and ``o_alloc_ok``. The class charged for a node is recorded at
 allocation and credited back when the node returns, so a class change of the QP in between cannot
 unbalance the counts. A returned node counts against its class for two more cycles.
 

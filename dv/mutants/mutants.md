@@ -22,7 +22,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M022 | gv_fifo | rtl/gv_fifo.sv | 111 | `assign ram_read = (stored_r != '0) && (buffer_room != '0);` | `assign ram_read = (stored_r != '0) \|\| (buffer_room != '0);` | control | unit/gv_fifo | killed by test_gv_fifo.test_random_pressure | 2878241 |
 | M024 | gv_tombstones | rtl/gv_tombstones.sv | 43 | `if (!valid_r[entry]) free_index = INDEX_W'(entry);` | `if (valid_r[entry]) free_index = INDEX_W'(entry);` | control | unit/wheel | killed by test_wheel.test_random_mix | c12def7 |
 | M028 | gv_ready_lists | rtl/gv_ready_lists.sv | 294 | `refill_chase_r <= 1'b0;` | `refill_chase_r <= 1'b1;` | data | unit/wheel | equivalent (waived.txt) | c12def7 |
-| M030 | gv_node_pool | rtl/gv_node_pool.sv | 73 | `room[tc] = (used_r[tc] < quota_r[tc]);` | `room[tc] = (used_r[tc] <= quota_r[tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
+| M030 | gv_node_pool | rtl/gv_node_pool.sv | 67 | `room[tc] = (used_r[tc] < i_cfg.node_quota[tc]);` | `room[tc] = (used_r[tc] <= i_cfg.node_quota[tc]);` | data | unit/wheel | killed by test_wheel.test_quota | c12def7 |
 | M031 | gv_miss_table | rtl/gv_miss_table.sv | 154 | `if (alloc_onehot[s]) begin` | `if (!(alloc_onehot[s])) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
 | M032 | gv_bank_sched | rtl/gv_bank_sched.sv | 117 | `\|\| (same_bank && i_req[first].tx_write && i_req[second].tx_write` | `\|\| (same_bank \|\| i_req[first].tx_write && i_req[second].tx_write` | control | unit/bank_sched | killed by test_bank_sched.test_cache_offsets | 220de2e |
 | M037 | gv_miss_table | rtl/gv_miss_table.sv | 117 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/ctx_miss | killed by test_ctx_miss.test_random_small_cache | 3207e61 |
@@ -74,7 +74,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M153 | gv_lane_t | rtl/gv_lane_t.sv | 306 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | 220de2e |
 | M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 607 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
-| M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
+| M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 155 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
 | M156 | gv_issue_window | rtl/gv_issue_window.sv | 184 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
 | M157 | gv_lane_t | rtl/gv_lane_t.sv | 628 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
 | M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 108 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
