@@ -310,6 +310,16 @@ package gv_pkg;
     logic sweep_visit;
   } cnt_ev_t;
 
+  // Counter sources of the block, with the event bits that each one can raise
+  localparam int CNT_SOURCES = 5;
+  localparam logic [CNT_SOURCES-1:0][$bits(cnt_ev_t)-1:0] CNT_USED_BITS = {
+    cnt_ev_t'('h100040),
+    cnt_ev_t'('h78e),
+    cnt_ev_t'('h3d),
+    cnt_ev_t'('hee00c),
+    cnt_ev_t'('h211cb0)
+  };
+
   // Tick difference modulo the wrap
   function automatic tick_t tick_age(tick_t now, tick_t then_tick);
     return tick_t'(now - then_tick);

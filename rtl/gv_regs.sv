@@ -8,8 +8,8 @@ module gv_regs
   import gv_reg_pkg::*;
 #(
     parameter build_e BUILD = BUILD_LARGE,
-    parameter int CNT_SRC = 4,
-    parameter logic [CNT_SRC-1:0][$bits(cnt_ev_t)-1:0] CNT_USED = '1
+    parameter int CNT_SRC = CNT_SOURCES,
+    parameter logic [CNT_SRC-1:0][$bits(cnt_ev_t)-1:0] CNT_USED = CNT_USED_BITS
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -108,7 +108,7 @@ module gv_top
     output logic o_irq
 );
 
-  localparam int CNT_SRC = 5;
+  localparam int CNT_SRC = CNT_SOURCES;
 
   // Reset copies, one per unit
   localparam int RESET_TIMEBASE = 0;
@@ -327,13 +327,7 @@ module gv_top
   gv_regs #(
       .BUILD(BUILD),
       .CNT_SRC(CNT_SRC),
-      .CNT_USED({
-        cnt_ev_t'('h100040),
-        cnt_ev_t'('h78e),
-        cnt_ev_t'('h3d),
-        cnt_ev_t'('hee00c),
-        cnt_ev_t'('h211cb0)
-      })
+      .CNT_USED(CNT_USED_BITS)
   ) u_regs (
       .i_clk              (i_clk),
       .i_rst_n            (unit_rst_n[RESET_REGS]),
