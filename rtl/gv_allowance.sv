@@ -1,6 +1,7 @@
 // Grant allowance max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20), two cycles after the rate
 module gv_allowance
   import gv_pkg::*;
+  import gv_arith_pkg::*;
 (
     input  logic          i_clk,
     input  rate_t         i_rc,
@@ -39,11 +40,16 @@ module gv_allowance
 
   logic [PRODUCT_W-1:0] product;
 
+  // Rows in carry-save form, then one prefix add
   always_comb begin
-    product = '0;
+    carry_save_t partial;
+    partial = '0;
     for (int digit = 0; digit < DIGITS; digit++) begin
-      product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);
+      arith_t row;
+      row = ARITH_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);
+      partial = add_three(partial.sum, partial.carry, row);
     end
+    product = PRODUCT_W'(fast_add(partial.sum, partial.carry, 1'b0));
   end
 
   // Scale and floor

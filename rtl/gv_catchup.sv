@@ -6,6 +6,7 @@
 // nested ceilings of halvings, which we evaluate with shifts.
 module gv_catchup
   import gv_pkg::*;
+  import gv_arith_pkg::*;
 #(
     parameter int TAG_W = 1,
     // Without it alpha_cut is not carried and comes out as zero
@@ -216,7 +217,7 @@ module gv_catchup
   logic signed [TSTAGE_W:0] to_f;
 
   // The signs of rt - RMAX and F - t_stage give the compares
-  assign to_max = EXCESS_W'(i_rp.rt) - EXCESS_W'(i_cfg.rate_max);
+  assign to_max = EXCESS_W'(fast_subtract(ARITH_W'(i_rp.rt), ARITH_W'(i_cfg.rate_max)));
   assign to_f = (TSTAGE_W + 1)'(i_cfg.stage_f) - (TSTAGE_W + 1)'(i_rp.t_stage);
   assign below_max = to_max[EXCESS_W-1];
   assign t_past = to_f[TSTAGE_W];
@@ -250,7 +251,7 @@ module gv_catchup
     // steps RATE_AI with b_stage past F, else not at all. Both are zero at RMAX.
     s1_hyper_r <= below_max && b_past;
     s1_additive_r <= below_max && !b_past;
-    s1_gap_r <= i_rp.rt - i_rp.rc;
+    s1_gap_r <= rate_t'(fast_subtract(ARITH_W'(i_rp.rt), ARITH_W'(i_rp.rc)));
     s1_to_max_r <= to_max;
   end
 

@@ -12,6 +12,7 @@
 module gv_lane_t
   import gv_pkg::*;
   import gv_cache_pkg::*;
+  import gv_arith_pkg::*;
 #(
     parameter int NODE_BITS = 12,
     localparam int RP_WRITE = CATCHUP_LAT + 4,
@@ -498,12 +499,36 @@ module gv_lane_t
   // after the cut's write and the next cut of its QP is held a cycle longer.
   // It takes the result, so it reads no RP. The window then offers no other
   // entry, so the RP read of the request follows the flag alone.
+  // The cut pipe shifts every cycle, so we register the stage before the
+  // write stage, and a marked visit's drop is formed here from the window's
+  // own flops as the hazard checks form i_drop_rp. Both keep the take flags,
+  // which gate every offer, off the input ports.
+  line_view_t cut_write_r;
+  logic [WINDOW-1:0] entry_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_write_r.valid <= 1'b0;
+    end else begin
+      cut_write_r.valid <= i_cut_pipe_lines[CUT_WRITE-1].valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_write_r.line <= i_cut_pipe_lines[CUT_WRITE-1].line;
+    cut_write_r.rp_pending <= i_cut_pipe_lines[CUT_WRITE-1].rp_pending;
+    cut_write_r.tx_pending <= i_cut_pipe_lines[CUT_WRITE-1].tx_pending;
+    cut_write_r.rp_soft <= i_cut_pipe_lines[CUT_WRITE-1].rp_soft;
+  end
+
+  assign entry_drop = o_window_sweep & o_window_marked;
+
   always_comb begin
     for (int entry = 0; entry < WINDOW; entry++) begin
       logic take;
-      take = !i_drop_rp[entry] && cut_of(i_cut_pipe_lines[CUT_WRITE], o_window_lines[entry]);
+      take = !entry_drop[entry] && cut_of(cut_write_r, o_window_lines[entry]);
       entry_take[entry] = take;
-      entry_flags[entry] = {i_drop_rp[entry], take,
+      entry_flags[entry] = {entry_drop[entry], take,
                             soft_start(o_window_sweep[entry], window_events[entry].bytes,
                                        o_window_lines[entry], take, i_cut_written, |fill_seen_r,
                                        i_cfg.byte_thresh)};
@@ -595,24 +620,73 @@ module gv_lane_t
   assign np_word = np_forward(i_np2_data, stage_r[1].line, i_np_last, i_np_fill_entry);
   assign np_seen = np_apply(np_word, i_np2_request);
 
-  // A younger lane F event may already have written the line; its time then
-  // lies after the sweep's stamp and the age wraps, so such a field is left alone.
-  tick_t cut_age;
-  tick_t cnp_age;
+  // A younger lane F event may already have written the line. Its time then
+  // lies after the sweep's stamp and the age wraps, so such a field is left
+  // alone. An age from LIMIT up to 2^15 puts a time between now - 2^15 + 1
+  // and now - LIMIT, counted round the wrap. We form those ends from flops
+  // and compare the times of every word the forward may pick with them, so
+  // the read data pass only compare trees and a select on their way to the
+  // port, and the write goes out exactly when a field changes.
+  typedef struct packed {
+    logic  none;
+    logic  wraps;
+    tick_t low;
+    tick_t high;
+  } age_range_t;
 
-  assign cut_age = tick_age(sweep_now, np_seen.line.hold.t_cut);
-  assign cnp_age = tick_age(sweep_now, np_seen.line.np.t_last_cnp);
+  function automatic age_range_t age_range(tick_t now, tick_t limit);
+    age_range_t range;
+    range.none  = limit[TICK_W-1];
+    range.low   = tick_t'(fast_add(ARITH_W'(now), ARITH_W'(1) << (TICK_W - 1), 1'b1));
+    range.high  = tick_t'(fast_subtract(ARITH_W'(now), ARITH_W'(limit)));
+    range.wraps = !at_least(ARITH_W'(range.high), ARITH_W'(range.low));
+    return range;
+  endfunction
+
+  function automatic logic aged(age_range_t range, tick_t then_tick);
+    logic from_low;
+    logic to_high;
+    from_low = at_least(ARITH_W'(then_tick), ARITH_W'(range.low));
+    to_high  = at_least(ARITH_W'(range.high), ARITH_W'(then_tick));
+    return !range.none && (range.wraps ? (from_low || to_high) : (from_low && to_high));
+  endfunction
+
+  age_range_t holdoff_range;
+  age_range_t interval_range;
+  logic fill_hit;
+  logic last_hit;
+  logic cut_expired;
+  logic cnp_expired;
+  logic cut_clear;
+  logic stale_set;
+
+  assign holdoff_range = age_range(sweep_now, i_cfg.holdoff);
+  assign interval_range = age_range(sweep_now, i_cfg.np_interval);
+  assign fill_hit = i_np_fill_entry.valid && (i_np_fill_entry.line == stage_r[1].line);
+  assign last_hit = i_np_last.valid && (i_np_last.line == stage_r[1].line);
+
+  always_comb begin
+    if (fill_hit) begin
+      cut_expired = aged(holdoff_range, i_np_fill_entry.entry.line.hold.t_cut);
+      cnp_expired = aged(interval_range, i_np_fill_entry.entry.line.np.t_last_cnp);
+    end else if (last_hit) begin
+      cut_expired = aged(holdoff_range, i_np_last.entry.line.hold.t_cut);
+      cnp_expired = aged(interval_range, i_np_last.entry.line.np.t_last_cnp);
+    end else begin
+      cut_expired = aged(holdoff_range, i_np2_data.line.hold.t_cut);
+      cnp_expired = aged(interval_range, i_np2_data.line.np.t_last_cnp);
+    end
+  end
+
+  assign cut_clear = np_seen.line.hold.cut_live && cut_expired;
+  assign stale_set = !np_seen.line.np.np_stale && cnp_expired;
 
   always_comb begin
     np_aged = np_seen;
-    if (np_seen.line.hold.cut_live && !cut_age[TICK_W-1] && (cut_age >= i_cfg.holdoff)) begin
-      np_aged.line.hold.cut_live = 1'b0;
-    end
-    if (!np_seen.line.np.np_stale && !cnp_age[TICK_W-1] && (cnp_age >= i_cfg.np_interval)) begin
-      np_aged.line.np.np_stale = 1'b1;
-    end
+    np_aged.line.hold.cut_live = np_seen.line.hold.cut_live && !cut_clear;
+    np_aged.line.np.np_stale = np_seen.line.np.np_stale || stale_set;
     o_np_sweep.valid = stage_valid_r[1] && stage_r[1].sweep && np_seen.qp_valid
-        && (np_aged != np_seen);
+        && (cut_clear || stale_set);
     o_np_sweep.line = stage_r[1].line;
     o_np_sweep.entry = np_aged;
     o_np_sweep.entry.gen = !np_word.gen;
@@ -767,9 +841,30 @@ module gv_lane_t
                            alt_flags_unused, window_valid[WINDOW-2:0], rp_stage.take,
                            last.booked, last.drop, last.rp_soft, last.take, i_cut_queue_lines,
                            i_cut_pipe_lines, i_cut_written, i_cut_result_valid,
-                           i_cut_result_line};
+                           i_cut_result_line, i_drop_rp};
 
 `ifndef SYNTHESIS
+  a_cut_write_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cut_write_r.valid == i_cut_pipe_lines[CUT_WRITE].valid)
+      && (!cut_write_r.valid || (cut_write_r == i_cut_pipe_lines[CUT_WRITE])));
+
+  a_drop_local :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_drop == i_drop_rp);
+
+  // The sweep's age tests against a plain subtract and compare
+  tick_t cut_age;
+  tick_t cnp_age;
+
+  assign cut_age = tick_age(sweep_now, np_seen.line.hold.t_cut);
+  assign cnp_age = tick_age(sweep_now, np_seen.line.np.t_last_cnp);
+
+  a_sweep_ages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_valid_r[1] && stage_r[1].sweep |->
+      (cut_expired == (!cut_age[TICK_W-1] && (cut_age >= i_cfg.holdoff)))
+      && (cnp_expired == (!cnp_age[TICK_W-1] && (cnp_age >= i_cfg.np_interval))));
+
   a_grants_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_grant |-> o_bank_req.valid) and (i_alt_grant |-> o_alt_req.valid && !i_grant));

@@ -1,6 +1,7 @@
 // Gavotte-CC large build sources
 -GBUILD=1
 gv_pkg.sv
+gv_arith_pkg.sv
 gv_reset_tree.sv
 gv_cache_pkg.sv
 gv_ram_1r1w.sv

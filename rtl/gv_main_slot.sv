@@ -126,6 +126,14 @@ module gv_main_slot
     output cnt_ev_t o_cnt
 );
 
+  // Configuration a cycle behind i_cfg, so that no path of the slot starts at the port. An
+  // event may use either value of a dynamic register that changes while it runs.
+  cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r <= i_cfg;
+  end
+
   logic catch_valid;
   rp_ctx_t catch_rp;
   tick_t catch_now;
@@ -153,7 +161,7 @@ module gv_main_slot
   ) u_lane_t (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_cfg(i_cfg),
+      .i_cfg(cfg_r),
       .i_stamp(i_stamp),
       .i_seq(i_seq),
       .i_block(i_block),
@@ -268,7 +276,7 @@ module gv_main_slot
   ) u_catchup (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
+      .i_cfg        (cfg_r),
       .i_valid      (catch_valid),
       .i_rp         (catch_rp),
       .i_now        (catch_now),
@@ -289,7 +297,7 @@ module gv_main_slot
   ) u_pacer (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_cfg      (i_cfg),
+      .i_cfg      (cfg_r),
       .i_valid    (pace_valid),
       .i_rc       (pace_rc),
       .i_t_next   (pace_t_next),

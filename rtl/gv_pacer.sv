@@ -5,6 +5,7 @@
 // than 2^-10 relative plus one LSB. The fraction of t_next carries the rest forward.
 module gv_pacer
   import gv_pkg::*;
+  import gv_arith_pkg::*;
 #(
     parameter int TAG_W = 1
 ) (
@@ -64,12 +65,14 @@ module gv_pacer
 
   // Mantissa product from radix-4 rows of the multiplicand and its triple. The bits of the
   // lowest DROP_COLUMNS columns are left out. They add up to less than 7 * 2^9, so the product
-  // falls short by less than 2^-14 of itself.
+  // falls short by less than 2^-14 of itself. The rows meet in carry-save form and one prefix
+  // add, which synthesizes smaller and faster here than a chain of adds.
   function automatic logic [PRODUCT_W-1:0] truncated_product_radix4(mant_t a, multiple_t single,
                                                                     multiple_t triple);
-    logic [PRODUCT_W-1:0] sum;
+    carry_save_t partial;
     multiple_t row;
-    sum = '0;
+    logic [PRODUCT_W-1:0] kept;
+    partial = '0;
     for (int digit = 0; digit < MANT_W / 2; digit++) begin
       case (a[2*digit+:2])
         2'd0: row = '0;
@@ -77,9 +80,10 @@ module gv_pacer
         2'd2: row = single << 1;
         default: row = triple;
       endcase
-      sum += (PRODUCT_W'(row) << (2 * digit)) & ~PRODUCT_W'((1 << DROP_COLUMNS) - 1);
+      kept = (PRODUCT_W'(row) << (2 * digit)) & ~PRODUCT_W'((1 << DROP_COLUMNS) - 1);
+      partial = add_three(partial.sum, partial.carry, ARITH_W'(kept));
     end
-    return sum;
+    return PRODUCT_W'(fast_add(partial.sum, partial.carry, 1'b0));
   endfunction
 
   // Newton product (rate + 1) * seed, exact, with radix-4 rows of the seed

@@ -835,7 +835,15 @@ A sweep ignores an NP time that lies after its own stamp. That happens when a yo
 wrote the line first, and without the check the wrapped age would set ``np_stale`` for the older
 CE that still has to come. The check takes every age of 2^15 or more for such a time, so a visit
 sets ``np_stale`` only for ages from ``NP_INTERVAL`` up to 2^15. This is where the register's limit
-comes from, because some visit of every QP must fall in that range.
+comes from, because some visit of every QP must fall in that range. The slot does not subtract the
+times it reads. It forms the two ends of the range of times that have aged (now - 2^15 + 1 and now
+less the limit) from flops, and each word the forward can pick is compared with both ends, so the
+read data pass only compare trees and a select on their way to the NP port.
+
+The slot registers ``i_cfg`` once and gives the copy to lane T, the catch-up and the pacer, so no
+path of the unit starts at the configuration port. A write of a dynamic register therefore reaches
+the main slot one cycle after it reaches the rest of the block, which the interface allows because
+an event uses the value in force somewhere between its acceptance and the end of its processing.
 
 Soft RP writes
 ~~~~~~~~~~~~~~
@@ -907,7 +915,11 @@ The write cycle is the only cycle in which the operation can take the result, an
 behind it waits for its issue. So while a window entry can take (``i_first`` of
 ``gv_issue_window``), the window offers that entry and no other, and no alternate. The flags come
 from flops (the cut pipe's write stage against the window lines), so they mask the late ready inputs
-without a select after them. An entry that can take but is not ready costs the slot that cycle.
+without a select after them. Lane T keeps its own copy of the write stage, loaded from the stage
+before it because the pipe shifts every cycle, and forms ``o_main_drop`` again from the window's
+sweep and mark bits, so neither reaches the take flags across the unit's ports. Assertions check
+both copies against the cut path's and the hazard unit's signals. An entry that can take but is
+not ready costs the slot that cycle.
 Only one line is written per cycle and only the oldest entry of a QP is ready, so at most one entry
 can take. The slot also goes ahead of the others at the bank scheduler in that cycle (see Bank
 ports). Without this, a main slot that has an older visit of another QP ready in the take

@@ -300,8 +300,8 @@ its own copy of them, one cycle behind ``i_cfg``, and an op carries only two pha
      - Work
    * - 1
      - ``age``, ``rt - rc``, ``rt - RMAX``, ``F - t_stage`` and the phase. The compares with
-       ``RMAX`` and ``F`` are the signs of these subtractions. This is the only logic on the
-       inputs.
+       ``RMAX`` and ``F`` are the signs of these subtractions, and the two with ``rt`` use prefix
+       adders (``gv_arith_pkg``). This is the only logic on the inputs.
    * - 2
      - ``n2`` from the reciprocal multiply with ``thr * 2^(16+l)`` as an addend,
        ``D1 = rt - RMAX + thr * a1``, and the gap less ``a1`` less one.
@@ -365,7 +365,11 @@ the background and each pair of bits of ``age`` picks 0, ``m``, ``2m`` or ``3m``
 with every op, so it is a Booth multiply. Each pair of multiplier bits picks 0, ``a``, ``2a``,
 ``-a`` or ``-2a``. A negative row is the inverted multiple plus one, and one constant replaces the
 sign extension of all rows. Triples of the two steps, kept in the background, would save the
-Booth logic, but their selects cost more than they save.
+Booth logic, but their selects cost more than they save. We leave the sum of the rows to
+synthesis, which builds its own adder tree. With the rows reduced one after another in carry-save
+form and a prefix add at the end, ``s3_dist_r`` had -11.5 ps of slack instead of +142.4 ps (``make
+synth SYNTH_TOP=gv_catchup`` flat, ``TAG_W`` 13, ``CARRY_ALPHA`` 0), because that chain has one
+full adder level per row.
 
 The rate multiply is kept to 27 bits. ``n * a`` only matters while it is below ``2^20 + 19a``.
 Above that ``D`` is at least ``19a``, so the cap is 19 or more firings back and the result

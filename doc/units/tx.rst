@@ -72,7 +72,10 @@ The products use radix-4 rows, one row per two multiplier bits picking 0, 1, 2 o
 multiplicand. Each has a multiplicand whose triple is at hand: ``TPB`` in the background, the seed
 beside the table, and the ``bytes * TPB`` mantissa one stage before the quotient. The two mantissa
 products leave out the bits of their 9 lowest columns, less than 7 * 2^9 against products of at
-least 2^26.
+least 2^26. Their rows meet in carry-save form and one prefix add (``gv_arith_pkg``), and so do
+the allowance's. With a chain of adds in their place, ``make synth SYNTH_TOP=gv_pacer`` (flat,
+``TAG_W`` 13) gives +117.2 ps of slack and 6,628 cells, against +138.5 ps and 6,390 cells now. The
+worst path ends in the allowance's scaled product in both.
 
 Every step rounds down, so the interval is never above the exact value. Its shortfall is below the
 sum of the relative errors, which are less than 2^-13 for each of the ``bytes``, ``TPB`` and product
@@ -83,7 +86,7 @@ shortfall is at most 0.06 ticks, or 0.08% of the rate, against the 1% requiremen
 2^31 or more saturates at ``0x7FFF_FFFF``, just under 2^15 ticks, to keep ``t_next`` within half the
 stamp wrap. A zero byte count or zero ``TPB`` gives a zero interval, and ``rc = 0`` is taken as 1.
 ``TPB`` passes through two registers, so an operation uses the ``TPB`` of two cycles before it was
-issued.
+issued. In the main slot ``i_cfg`` is registered once more, which makes it three.
 
 The allowance ``max(ALLOW_MIN, (rc * GRANT_BYTES) >> 20)`` comes from ``gv_allowance``, a two-cycle
 pipeline without handshake. It is exact, with ten radix-4 rows of ``GRANT_BYTES`` and its triple,

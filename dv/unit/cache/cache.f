@@ -1,5 +1,6 @@
 // Context cache unit sources
 ../../../rtl/gv_pkg.sv
+../../../rtl/gv_arith_pkg.sv
 ../../../rtl/gv_cache_pkg.sv
 ../../../rtl/gv_ram_1r1w.sv
 ../../../rtl/gv_ram_1rw.sv

@@ -5,6 +5,7 @@ TOP ?= gv_rp_cut
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
 VERILOG_SOURCES = $(RTL_DIR)/gv_pkg.sv \
+                  $(RTL_DIR)/gv_arith_pkg.sv \
                   $(RTL_DIR)/gv_ram_1r1w.sv \
                   $(RTL_DIR)/gv_ram_1rw.sv \
                   $(RTL_DIR)/gv_timer_recip.sv \

@@ -35,10 +35,10 @@ run on. A row that survives is either equivalent, with the reason in
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 340 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 328 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 155 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
-| M056 | gv_allowance | rtl/gv_allowance.sv | 45 | `product += PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | `product -= PRODUCT_W'(pick(i_rc[2*digit+:2], grant_single_r, grant_triple_r)) << (2 * digit);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
-| M057 | gv_pacer | rtl/gv_pacer.sv | 127 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
-| M058 | gv_pacer | rtl/gv_pacer.sv | 118 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
-| M059 | gv_pacer | rtl/gv_pacer.sv | 207 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
+| M056 | gv_allowance | rtl/gv_allowance.sv | 50 | `partial = add_three(partial.sum, partial.carry, row);` | `partial = add_three(partial.sum, partial.carry, -row);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M057 | gv_pacer | rtl/gv_pacer.sv | 131 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M058 | gv_pacer | rtl/gv_pacer.sv | 122 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M059 | gv_pacer | rtl/gv_pacer.sv | 211 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
 | M060 | gv_timer_recip | rtl/gv_timer_recip.sv | 56 | `for (int bit_index = TICK_W - 2; bit_index >= 0; bit_index--) begin` | `for (int bit_index = TICK_W - 2; bit_index > 0; bit_index--) begin` | data | unit/rp | killed by test_timer_recip.test_edges_and_sample | e043ad5 |
 | M061 | gv_timer_recip | rtl/gv_timer_recip.sv | 91 | `busy_r <= 1'b1;` | `busy_r <= 1'b0;` | control | unit/rp | killed by test_timer_recip.test_after_reset | e043ad5 |
 | M062 | gv_wheel_levels | rtl/gv_wheel_levels.sv | 137 | `assign repark_go = !c_valid_r && !repark_empty;` | `assign repark_go = !c_valid_r \|\| !repark_empty;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | 2523c2e |
@@ -48,8 +48,8 @@ run on. A row that survives is either equivalent, with the reason in
 | M066 | gv_wheel_cascade | rtl/gv_wheel_cascade.sv | 145 | `o_move_valid <= 1'b0;` | `o_move_valid <= 1'b1;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | 9731035 |
 | M067 | gv_wheel_cursor | rtl/gv_wheel_cursor.sv | 219 | `end else if (issue && !(advance && !link.next_last)) begin` | `end else if (issue && !(advance && link.next_last)) begin` | control | unit/wheel | killed by test_wheel.test_light_load_timing | 2523c2e |
 | M068 | gv_wheel | rtl/gv_wheel.sv | 100 | `skid_valid_r[port] <= 1'b1;` | `skid_valid_r[port] <= 1'b0;` | control | unit/wheel | killed by test_wheel.test_light_load_timing | c12def7 |
-| M069 | gv_catchup | rtl/gv_catchup.sv | 359 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | equivalent (waived.txt) | 86d9cdc |
-| M070 | gv_catchup | rtl/gv_catchup.sv | 243 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | killed by test_catchup.test_random | 86d9cdc |
+| M069 | gv_catchup | rtl/gv_catchup.sv | 360 | `assign stage_new = (stage_sum > (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | `assign stage_new = (stage_sum >= (COUNT_W + 1)'(TSTAGE_MAX)) ? tstage_t'(TSTAGE_MAX) :` | control | unit/rp | equivalent (waived.txt) | 86d9cdc |
+| M070 | gv_catchup | rtl/gv_catchup.sv | 244 | `s1_age_r <= i_now - i_rp.t_ref;` | `s1_age_r <= i_now + i_rp.t_ref;` | data | unit/rp | killed by test_catchup.test_random | 86d9cdc |
 | M071 | gv_byte_step | rtl/gv_byte_step.sv | 74 | `over_twice = {1'b0, count_r.sum} - {1'b0, i_cfg.byte_thresh, 1'b0};` | `over_twice = {1'b0, count_r.sum} + {1'b0, i_cfg.byte_thresh, 1'b0};` | control | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
 | M072 | gv_byte_step | rtl/gv_byte_step.sv | 89 | `(i_cfg.byte_thresh - 1'b1);` | `(i_cfg.byte_thresh + 1'b1);` | data | unit/rp | killed by test_byte_step.test_random | f3f6e11 |
 | M073 | gv_rp_cut | rtl/gv_rp_cut.sv | 209 | `result.t_stage = '0;` | `result.t_stage = '1;` | data | unit/rp | killed by test_rp_cut.test_reset_build | 220de2e |
@@ -72,15 +72,15 @@ run on. A row that survives is either equivalent, with the reason in
 | M150 | gv_order_lists | rtl/gv_order_lists.sv | 115 | `else if (o_done[s]) go_r[s] <= 1'b0;` | `else if (o_done[s]) go_r[s] <= 1'b1;` | control | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
 | M151 | gv_order_alloc | rtl/gv_order_alloc.sv | 90 | `for (int l = 0; l < LANES; l++) begin` | `for (int l = 0; l <= LANES; l++) begin` | data | unit/order_queue | equivalent (waived.txt) | b69bbe3 |
 | M152 | gv_order_pick | rtl/gv_order_pick.sv | 78 | `eligible = '0;` | `eligible = '1;` | data | unit/order_queue | killed by test_order_queue.test_random_light | b69bbe3 |
-| M153 | gv_lane_t | rtl/gv_lane_t.sv | 306 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | 220de2e |
+| M153 | gv_lane_t | rtl/gv_lane_t.sv | 307 | `sweep_ready_r <= window_credit && park_credit && !reserve;` | `sweep_ready_r <= window_credit && park_credit \|\| !reserve;` | control | unit/cache | killed by test_cache.test_visit_at_full_window | 220de2e |
 | M154 | gv_lane_t_light | rtl/gv_lane_t_light.sv | 607 | `o_cnt.cache_hit = compare_pass && !compare_r.replay && !compare_r.fill;` | `o_cnt.cache_hit = compare_pass \|\| !compare_r.replay && !compare_r.fill;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
 | M155 | gv_ctx_dispatch | rtl/gv_ctx_dispatch.sv | 117 | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy && !i_fatal;` | `assign o_scrub_write = (scrub_state_r == SCRUB_WALK) && !i_tags_busy \|\| !i_fatal;` | control | unit/cache | killed by test_cache.test_create_read | 220de2e |
 | M156 | gv_issue_window | rtl/gv_issue_window.sv | 184 | `primary = primary \| (window_r[entry] & {$bits(entry_t){pick_onehot[entry]}});` | `primary = primary \| (window_r[entry] \| {$bits(entry_t){pick_onehot[entry]}});` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
-| M157 | gv_lane_t | rtl/gv_lane_t.sv | 628 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
+| M157 | gv_lane_t | rtl/gv_lane_t.sv | 702 | `.i_cpl  (!stage_r[CATCH_STAGE].sweep),` | `.i_cpl  (stage_r[CATCH_STAGE].sweep),` | data | unit/cache | killed by test_cache.test_transmit_loop | 220de2e |
 | M158 | gv_rx_intake | rtl/gv_rx_intake.sv | 85 | `cnt_ce_rx_r <= 1'b0;` | `cnt_ce_rx_r <= 1'b1;` | data | unit/rx_intake | killed by test_rx_intake.test_credit_scarce | 995c5e0 |
 | M160 | gv_cut_queue | rtl/gv_cut_queue.sv | 417 | `window_r <= '0;` | `window_r <= '1;` | data | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 220de2e |
-| M120 | gv_catchup | rtl/gv_catchup.sv | 335 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
-| M121 | gv_catchup | rtl/gv_catchup.sv | 152 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
+| M120 | gv_catchup | rtl/gv_catchup.sv | 336 | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '0);` | `assign s3_a2 = s2_hyper_r ? rate_hai_r : (s2_additive_r ? rate_ai_r : '1);` | control | unit/rp | killed by test_catchup.test_random | 86d9cdc |
+| M121 | gv_catchup | rtl/gv_catchup.sv | 153 | `for (int column = 0; column < RATE_W; column++) begin` | `for (int column = 0; column <= RATE_W; column++) begin` | data | unit/rp | equivalent (waived.txt) | 86d9cdc |
 | M122 | gv_rp_cut | rtl/gv_rp_cut.sv | 205 | `if (mul_ride_r.op == RP_OP_CUT) begin` | `if (mul_ride_r.op != RP_OP_CUT) begin` | control | unit/rp | killed by test_rp_cut.test_reset_build | 220de2e |
 | M123 | gv_alpha_decay | rtl/gv_alpha_decay.sv | 419 | `jump_we_r   <= (state_r == BUILD_WALK) && jump_write;` | `jump_we_r   <= (state_r == BUILD_WALK) \|\| jump_write;` | control | unit/rp | killed by the assertion in tb_alpha_exhaustive | 220de2e |
 | M161 | gv_cut_queue | rtl/gv_cut_queue.sv | 443 | `if (window_r[slot].valid && window_r[slot].last) begin` | `if (!(window_r[slot].valid && window_r[slot].last)) begin` | control | unit/cut_queue | killed by test_cut_queue.test_release_beside_push | 220de2e |
@@ -297,6 +297,14 @@ M162 for `gv_cut_queue`, M163 and M164 for the new logic of `gv_cut_link` and M1
 `gv_bank_sched`. The rows of every changed unit with rows (M006, M011, M020, M032, M043, M073 to
 M075, M122, M123, M153 to M157, M160 to M165) were run with `run.py --all --jobs 4` and `--jobs 5`,
 seed 1, on 220de2e. All are killed except M164, which is equivalent (see `waived.txt`).
+
+The pacer's and the allowance's products then took their rows in carry-save form with one prefix
+add from the new `gv_arith_pkg`, the catch-up's first-stage subtractions became prefix adds, lane T
+formed the sweep's age test as compares against a range and kept its own copies of the cut pipe's
+write stage and the marked-visit drop, and the main slot registered its configuration. M056's line
+is gone with the allowance's chain of adds, so the row moved to the line that adds each row into
+the carry-save words, with the row negated, which is the same fault. `run.py --relocate` moved M057
+to M059, M069, M070, M120, M121, M153 and M157 to their new lines.
 
 ## Units in CI
 
