@@ -845,6 +845,13 @@ path of the unit starts at the configuration port. A write of a dynamic register
 the main slot one cycle after it reaches the rest of the block, which the interface allows because
 an event uses the value in force somewhere between its acceptance and the end of its processing.
 
+Laid out alone, the slot does not meet timing yet. ``make synth SYNTH_TOP=gv_main_slot`` (flat)
+gives 28,333 cells and a worst slack of -339.0 ps with 7 failing endpoints, against -489.9 ps and
+188 before these changes. The worst path runs from the NP copy 2 read data (``i_np2_data``) through
+the forward select and the age compares to ``o_np_sweep``, an input-to-output path that needs a
+register before the port. The allowance's scaled product in the pacer (-55.5 ps) and the catch-up's
+``s3_dist_r`` (-6.6 ps) follow.
+
 Soft RP writes
 ~~~~~~~~~~~~~~
 

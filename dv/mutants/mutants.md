@@ -35,7 +35,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 340 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
 | M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 328 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 155 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
-| M056 | gv_allowance | rtl/gv_allowance.sv | 50 | `partial = add_three(partial.sum, partial.carry, row);` | `partial = add_three(partial.sum, partial.carry, -row);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
+| M056 | gv_allowance | rtl/gv_allowance.sv | 50 | `partial = add_three(partial.sum, partial.carry, row);` | `partial = add_three(partial.sum, partial.carry, -row);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | 90f5206 |
 | M057 | gv_pacer | rtl/gv_pacer.sv | 131 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M058 | gv_pacer | rtl/gv_pacer.sv | 122 | `sum += RECIP_WIDE_W'(row) << (2 * digit);` | `sum -= RECIP_WIDE_W'(row) << (2 * digit);` | data | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
 | M059 | gv_pacer | rtl/gv_pacer.sv | 211 | `s1_floor_r <= '{tick: i_now.tick - i_cfg.slack, frac: i_now.frac};` | `s1_floor_r <= '{tick: i_now.tick + i_cfg.slack, frac: i_now.frac};` | data | unit/pacer | killed by test_pacer.test_random_operands | e043ad5 |
@@ -304,7 +304,9 @@ formed the sweep's age test as compares against a range and kept its own copies 
 write stage and the marked-visit drop, and the main slot registered its configuration. M056's line
 is gone with the allowance's chain of adds, so the row moved to the line that adds each row into
 the carry-save words, with the row negated, which is the same fault. `run.py --relocate` moved M057
-to M059, M069, M070, M120, M121, M153 and M157 to their new lines.
+to M059, M069, M070, M120, M121, M153 and M157 to their new lines. M056 was run with
+`run.py --all --jobs 1 M056`, seed 1, on 90f5206, and `test_pacer.test_rate_sweep` kills it. The
+moved rows were not run again.
 
 ## Units in CI
 
