@@ -751,6 +751,6 @@ build 133 and 311. ``gv_scheduler`` holds none. ``gv_cnt_sources`` is laid out a
 holds only wires and constants, because the hierarchical synthesis gives it 111 cells, the buffers
 that ORFS puts between its input and output ports and a tie cell.
 
-``make pnr`` then runs ``make gates``, the test of the synthesized netlist, and fails when that
-fails or when the Makefile has no ``gates`` target. ``syn/pnr.py`` writes the table to
+``make pnr`` then runs ``make gates``, the test of the synthesized netlist (see :doc:`testplan`),
+and fails when that fails. ``syn/pnr.py`` writes the table to
 ``PNR_DIR/pnr_summary.txt``, with the hierarchy checks and every reason a row failed below it.
