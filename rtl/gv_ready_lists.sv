@@ -630,7 +630,9 @@ module gv_ready_lists
       present = present_r[tc];
       slot = (present && victim_in_buffer_r) ? victim_slot_r : read_slot_r[tc];
       o_head_valid[tc] = ((buffer_count_r[tc] != '0) && !spent_r[tc][read_slot_r[tc]]) || present;
-      o_head_dead[tc] = buffer_r[tc][read_slot_r[tc]].dead || present;
+      // The buffer's dead bit is data, so it only counts behind a valid entry
+      o_head_dead[tc] = ((buffer_count_r[tc] != '0) && buffer_r[tc][read_slot_r[tc]].dead)
+          || present;
       o_head_allowance[tc] = buffer_r[tc][read_slot_r[tc]].payload.allowance;
       o_head_qpn[tc] = buffer_r[tc][slot].payload.qpn;
       o_head_incarnation[tc] = buffer_r[tc][slot].payload.incarnation;

@@ -341,7 +341,9 @@ module gv_tc_arb
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
   assign data_free = load_free && !send_cnp;
   assign round = data_free && (eligible != '0) && !credit_any && !waiting_credit;
-  assign grant = data_free && outcome_any[outcome];
+  // The eligible test is redundant with the pick, but it keeps the grant known while the
+  // charged class's flags still come from unreset flops in the cycles after a reset
+  assign grant = data_free && (eligible != '0) && outcome_any[outcome];
 
   // The port's class comes from its own copy of the picks, on its own copy of the eligible
   // classes, so that the fanout of the decision into the debts and the payload stays off the
@@ -378,7 +380,7 @@ module gv_tc_arb
     end
   end
 
-  assign grant_out = data_free_out && outcome_any_out[outcome];
+  assign grant_out = data_free_out && (eligible_out != '0) && outcome_any_out[outcome];
 
   assign o_cnp_req_ready = send_cnp;
   assign o_grant_pop = grant_out;
