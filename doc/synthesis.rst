@@ -166,22 +166,29 @@ unit violations do not add up to the timer's count. The reports it writes are in
 Results
 -------
 
-The last full run is a hierarchical ``make synth`` of the large build on the landed design, with the
-one-cycle and seven-cycle chains of the cut path, the oldest-ready pick of the cut queue, the passes
-of visits and soft completions and the takes of a cut's result in lane T, with their precedence at
-the bank scheduler. It has 233,873 standard cells without macros (27,061 of them flops), 819
-macros, and ``repair_design`` added 46,015 buffers. The worst slack is -695 ps, with 3,708
-violating endpoints and a total negative slack of -2.1 us. Both figures miss their targets. The run
-before these changes gave -786 ps (229,163 cells, 3,948 violating endpoints). The worst path starts
-at the light slot's issue window, runs through the hazard checks, the light slot's pick and the bank
-scheduler, and ends in the main slot's issue window. Paths into the cut queue and the arrays' NP copy
-2 read selects follow within 50 ps. Runs of unchanged logic moved by up to about
-100 ps when other units changed, so differences of that size between runs are not traced to a
-cause here: the wheel's ready lists and the arbiter miss by 70 ps and 20 ps in this run. The small
-build, synthesized from the same design with ``make synth SYNTH_BUILD=small``, has 220,982 cells
-and a worst slack of -695 ps with 3,305 violating endpoints (-785 ps before).
+The last full run is a hierarchical ``make synth`` of the large build on the present design, after
+the timing work for the unit-by-unit layout: the arbiter's pick from a flop-only class order, the
+registered present flags of the ready lists, the arrays' compares against the landed write in the
+output cycle, the main slot's registered configuration and carry-save products, and the glue of the
+top and most of the cache's glue moved into units. It has 240,775 standard cells without macros
+(27,918 of them flops), 819 macros, and ``repair_design`` added 47,445 buffers. The worst slack is
+-682 ps, with 4,196 violating endpoints and a total negative slack of -2.0 us. Both figures miss
+their targets. Every unit outside the context cache now meets the clock, with at least 100 ps to
+spare (the ready lists 168 ps and the arbiter 247 ps, against -70 ps and -20 ps before). In this run
+the flow kept ``gv_ctx_cache`` whole, so its parts share one row (188,712 cells, -682 ps, every
+violating endpoint). The worst path starts at the main slot's issue window, runs through the hazard
+checks, the picks and the bank scheduler's grant, and ends in the cut queue's backlog. The lane T
+issue loop behind it was not changed. The small build was not synthesized again after these
+changes.
 
-The table lists the units of the run by size. Cells are counted before ``repair_design``, and a unit
+The run before these changes had 233,873 cells, a worst slack of -695 ps and 3,708 violating
+endpoints (the small build 220,982 cells, -695 ps and 3,305). Its worst path ran from the light
+slot's issue window through the hazard checks, the light slot's pick and the bank scheduler into the
+main slot's issue window, and paths into the cut queue and the arrays' NP copy 2 read selects
+followed within 50 ps. Runs of unchanged logic moved by up to about 100 ps when other units changed,
+so differences of that size between runs are not traced to a cause here.
+
+The table lists the units of that earlier run by size. Cells are counted before ``repair_design``, and a unit
 name with a dot is a unit whose parent was flattened into the top. The logic of ``gv_ctx_cache``
 outside its parts, the wheel's own logic, the reset tree, the intake, the CNP queue, the timebase and
 the glue fall into the top's row. ``u_ctx_cache.u_miss`` holds the miss unit's table and read side,
@@ -410,10 +417,12 @@ changes have not been through a full ``make synth`` yet. Before them, ``gv_tc_ar
      - 812
      - ``o_stamp``
 
-``gv_regs`` was run with its default parameters, and not with the counter mask of the block, which
-the flow's parameter passing did not take as a 110-bit number.
+``gv_regs`` was run with the defaults it had then, and not with the counter mask of the block,
+which the flow's parameter passing does not take as a 110-bit number. Its defaults are now the
+block's counter sources (``CNT_SOURCES`` and ``CNT_USED_BITS`` in ``gv_pkg``), so the layout runs
+it as it is built.
 
-.. list-table:: Parts of the large build against their shares of the cell budget
+.. list-table:: Parts of the large build against their shares of the cell budget, earlier run
    :header-rows: 1
    :widths: 30 14 14 42
 

@@ -102,8 +102,8 @@ schedules the same way.
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 233,873, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | worst slack -694.8 ps, 3,708 violating endpoints at the slow corner after synthesis and pre-placement buffering (a miss); small build 220,982 cells, -694.8 ps with 3,305 violating endpoints (a miss). The reset is timed like every other input, and its paths met the clock in the run of the reset tree alone | `make synth`, `make synth SYNTH_BUILD=small` |
+| Standard cells, large build | under 120,000 without macros | 240,775, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | large build: worst slack -682.2 ps, 4,196 violating endpoints at the slow corner after synthesis and pre-placement buffering, all in the context cache (a miss); small build, synthesized before the latest changes: 220,982 cells, -694.8 ps with 3,305 violating endpoints (a miss). Unit by unit after layout: see the known issues (`make pnr` fails) | `make synth`, `make synth SYNTH_BUILD=small`, `make pnr` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -142,8 +142,8 @@ from five to four to stay under the 300 s limit. Neither models the light slot's
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 233,873 standard cells against the 120,000 target (`make synth`; 229,163
-  before the one-cycle chain and the passes of visits and completions). The context cache is about
+- The large build has 240,775 standard cells against the 120,000 target (`make synth`; 233,873
+  before the timing work for the layout). The breakdown below is from the run before that work. The context cache is about
   182,200 of them, about 141,300 without the arithmetic inside it, against the cache control's share
   of 45,000. The cache keeps order in two steps: a dispatch stage that every port reaches one cycle
   after acceptance, and behind it the acceptance keys, hazard checks, park queues and order hold of
@@ -154,15 +154,32 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   link takes about 11,000. The other parts against their shares: the scheduler about 33,700 against
   22,000, the arbiter 5,410 against 6,000, and the periphery about 12,500 against 14,000. The
   per-unit table and the parts table are on the Memories and synthesis page.
-- Timing misses 600 MHz after synthesis: a worst slack of -695 ps with 3,708 violating endpoints at
-  the slow corner (`make synth`; -786 ps and then -931 ps in the two runs before). The small build
-  gives 220,982 cells, -695 ps and 3,305 violating endpoints (`make synth SYNTH_BUILD=small`; -785 ps
-  with 2,901 before). The worst path runs from the light slot's issue window through the hazard
-  checks, the light slot's pick and the bank scheduler into the main slot's issue window, inside the
-  context cache, and paths into the cut queue and the NP copy 2 read selects follow within 50 ps.
-  Outside the cache the wheel's ready lists miss by 70 ps and the arbiter by 20 ps in the large
-  build, with no change to their logic (188 ps and 136 ps in the run before). These have not been
-  traced. `make pnr` has not been run.
+- Timing misses 600 MHz after synthesis: a worst slack of -682 ps with 4,196 violating endpoints at
+  the slow corner, all inside the context cache (`make synth`; -695 ps with 3,708 before the timing
+  work for the layout, whose changes brought every unit outside the cache to at least 100 ps of
+  slack). The worst path runs from the main slot's issue window through the hazard checks, the picks
+  and the bank scheduler's grant into the cut queue's backlog. The lane T issue loop (window, hazard
+  checks, pick, scheduler, window update) is the same logic as before: moving the hazard results
+  into flops a cycle early was designed and reviewed, and the review found four cases the design
+  note got wrong, so it was not built. The small build was last synthesized before these changes
+  (220,982 cells, -695 ps, 3,305 violating endpoints).
+- `make pnr` fails. The block is laid out unit by unit (see the Layout section of the Memories and
+  synthesis page for the table). Of 31 rows, 15 were laid out on the present RTL and pass at both
+  corners with no DRC violation or unrouted net: the reset tree, timebase, configuration, register
+  file (large), command path, receive intake (both builds), CNP queue, sweeper, tombstones, counter
+  sources, bank scheduler and dispatch stage are among them. `gv_lane_f` misses setup at WC by 414 ps
+  (44 endpoints) and `gv_ctx_tags` by 15 ps (1 endpoint). `gv_ctx_arrays` stops in detailed
+  placement among its macros (large build), and in the small build hold repair reaches the
+  resizer's cap of 100% buffers with -174 ps left on inputs that go straight into the TX write
+  register, because the SDC's 20 ps minimum input delay meets the unit's own clock tree. The small
+  build's `gv_ctx_tags` stops in macro placement (no valid tiling). The other rows, among them every
+  large unit of the cache (miss unit, hazard checks, cut path, the RP plug-in, main and light slots,
+  park queues) and the wheel and arbiter, were not laid out: one unit of 20,000 to 40,000 cells
+  takes one to several hours, which the run could not fit. Alone before placement
+  (`make synth SYNTH_TOP=...`) the main slot still misses by 339 ps (from `i_np2_data` to
+  `o_np_sweep`), and the RP plug-in failed by 189 ps before the catch-up change, so those rows would
+  fail too. `gv_ctx_cache` keeps 158 cells of its own outside every unit (the take-next compares
+  and the cut's first key), and the hierarchy check fails on them.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 6 of 3,000 cycles are lost and 2 without the flood
