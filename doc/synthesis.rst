@@ -763,3 +763,391 @@ that ORFS puts between its input and output ports and a tie cell.
 ``make pnr`` then runs ``make gates``, the test of the synthesized netlist (see :doc:`testplan`),
 and fails when that fails. ``syn/pnr.py`` writes the table to
 ``PNR_DIR/pnr_summary.txt``, with the hierarchy checks and every reason a row failed below it.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table below is from ``make pnr`` runs on the present design with ``PNR_JOBS`` 3 and
+``PNR_CORES`` 3, read back with ``make pnr-report``. Thirteen of the 31 rows pass at both corners
+with no DRC violation and no unrouted net. The rows with a dash did not finish. ``gv_ctx_tags``
+misses setup at WC by 15 ps on one endpoint and ``gv_lane_f`` by 414 ps on 44 endpoints. Three
+rows stop inside the flow. The large ``gv_ctx_arrays`` fails detailed placement among its 164
+macros (DPL-0036). In the small ``gv_ctx_arrays`` hold repair reaches the resizer's cap with
+16,852 buffers and -174 ps left, on inputs that go straight into the TX write register. The small
+``gv_ctx_tags`` finds no macro placement (MPL-0003, no valid tiling). The remaining rows were not
+laid out. ``gv_ctx_miss``, ``gv_park_arb``, ``gv_ctx_hazard`` and the small ``gv_regs`` were
+stopped unfinished, and the others never started, because a unit of 20,000 to 40,000 cells takes
+one to several hours here. After the runs, the arbiter's grant and the ready lists' dead flags
+changed (``gv_tc_arb`` and ``gv_wheel``, neither laid out). The hierarchy check passes, and the
+parents' check fails on 158 cells that ``gv_ctx_cache`` keeps outside its units (the take-next
+compares and the cut's first key) and one tie cell of the small build's ``gv_top``. ``make gates``
+did not run as part of these runs, so its result is given in :doc:`testplan`.
+
+.. list-table:: Units laid out by ``make pnr``, slack in ps at 1,667 ps
+   :header-rows: 1
+   :widths: 26 10 8 7 8 8 8 8 6 7 8
+
+   * - Unit
+     - Builds
+     - Cells
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Result
+   * - ``gv_reset_tree`` (COPIES 10 GATED 13)
+     - large+small
+     - 69
+     - 0
+     - 590.00
+     - 13.54
+     - 631.40
+     - 15.96
+     - 0
+     - 0
+     - pass
+   * - ``gv_timebase``
+     - large+small
+     - 548
+     - 0
+     - 709.70
+     - 14.09
+     - 970.33
+     - 15.69
+     - 0
+     - 0
+     - pass
+   * - ``gv_cfg_apply``
+     - large+small
+     - 659
+     - 0
+     - 556.83
+     - 9.19
+     - 625.92
+     - 12.30
+     - 0
+     - 0
+     - pass
+   * - ``gv_regs``
+     - large
+     - 9482
+     - 1
+     - 115.67
+     - 40.00
+     - 666.80
+     - 6.06
+     - 0
+     - 0
+     - pass
+   * - ``gv_regs`` (BUILD 0)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_cmd``
+     - large+small
+     - 2233
+     - 0
+     - 468.27
+     - 9.07
+     - 575.23
+     - 7.25
+     - 0
+     - 0
+     - pass
+   * - ``gv_rx_intake``
+     - large
+     - 361
+     - 0
+     - 287.39
+     - 5.28
+     - 490.79
+     - 8.82
+     - 0
+     - 0
+     - pass
+   * - ``gv_rx_intake`` (BUILD 0)
+     - small
+     - 301
+     - 0
+     - 308.28
+     - 1.17
+     - 499.23
+     - 8.33
+     - 0
+     - 0
+     - pass
+   * - ``gv_np``
+     - large+small
+     - 773
+     - 2
+     - 739.56
+     - 6.93
+     - 965.22
+     - 1.95
+     - 0
+     - 0
+     - pass
+   * - ``gv_sweeper``
+     - large+small
+     - 1672
+     - 0
+     - 427.47
+     - 4.57
+     - 835.32
+     - 10.69
+     - 0
+     - 0
+     - pass
+   * - ``gv_tombstones``
+     - large+small
+     - 2900
+     - 0
+     - 158.85
+     - 5.69
+     - 437.93
+     - 7.33
+     - 0
+     - 0
+     - pass
+   * - ``gv_cnt_sources``
+     - large+small
+     - 34
+     - 0
+     - 666.73
+     - 40.00
+     - 666.73
+     - 40.00
+     - 0
+     - 0
+     - pass
+   * - ``gv_ctx_tags``
+     - large
+     - 7051
+     - 24
+     - -15.38
+     - 115.38
+     - 351.14
+     - 38.55
+     - 0
+     - 0
+     - fail
+   * - ``gv_ctx_tags`` (BUILD 0)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_ctx_arrays``
+     - large
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_ctx_arrays`` (BUILD 0)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_ctx_miss`` (CAM_PORTS 4)
+     - large+small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_park_arb``
+     - large+small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_bank_sched``
+     - large+small
+     - 3318
+     - 0
+     - 1.81
+     - 3.85
+     - 361.70
+     - 6.68
+     - 0
+     - 0
+     - pass
+   * - ``gv_ctx_hazard`` (LIGHT_WINDOW 4)
+     - large+small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_ctx_dispatch``
+     - large+small
+     - 887
+     - 0
+     - 320.91
+     - 11.84
+     - 507.44
+     - 13.40
+     - 0
+     - 0
+     - pass
+   * - ``gv_lane_f`` (CUT_DEPTH 16)
+     - large+small
+     - 4816
+     - 0
+     - -414.43
+     - 13.67
+     - 156.11
+     - 6.63
+     - 0
+     - 0
+     - fail
+   * - ``gv_cut_path``
+     - large+small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_rp_cut`` (TAG_W 13)
+     - large+small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_main_slot``
+     - large
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_main_slot`` (NODE_BITS 10)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_lane_t_light`` (WINDOW 4)
+     - large
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_lane_t_light`` (NODE_BITS 10 WINDOW 4)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_wheel``
+     - large
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_wheel`` (BUILD 0 NODES 1024)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_tc_arb``
+     - large
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+   * - ``gv_tc_arb`` (NODE_BITS 10)
+     - small
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - fail
+

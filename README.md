@@ -163,23 +163,23 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   into flops a cycle early was designed and reviewed, and the review found four cases the design
   note got wrong, so it was not built. The small build was last synthesized before these changes
   (220,982 cells, -695 ps, 3,305 violating endpoints).
-- `make pnr` fails. The block is laid out unit by unit (see the Layout section of the Memories and
-  synthesis page for the table). Of 31 rows, 15 were laid out on the present RTL and pass at both
+- `make pnr` fails. The block is laid out unit by unit (the Layout section of the Memories and
+  synthesis page has the table). Of 31 rows, 13 were laid out on the present RTL and pass at both
   corners with no DRC violation or unrouted net: the reset tree, timebase, configuration, register
-  file (large), command path, receive intake (both builds), CNP queue, sweeper, tombstones, counter
-  sources, bank scheduler and dispatch stage are among them. `gv_lane_f` misses setup at WC by 414 ps
+  file (large build), command path, receive intake (both builds), CNP queue, sweeper, tombstones,
+  counter sources, bank scheduler and dispatch stage. `gv_lane_f` misses setup at WC by 414 ps
   (44 endpoints) and `gv_ctx_tags` by 15 ps (1 endpoint). `gv_ctx_arrays` stops in detailed
   placement among its macros (large build), and in the small build hold repair reaches the
-  resizer's cap of 100% buffers with -174 ps left on inputs that go straight into the TX write
-  register, because the SDC's 20 ps minimum input delay meets the unit's own clock tree. The small
-  build's `gv_ctx_tags` stops in macro placement (no valid tiling). The other rows, among them every
-  large unit of the cache (miss unit, hazard checks, cut path, the RP plug-in, main and light slots,
-  park queues) and the wheel and arbiter, were not laid out: one unit of 20,000 to 40,000 cells
-  takes one to several hours, which the run could not fit. Alone before placement
-  (`make synth SYNTH_TOP=...`) the main slot still misses by 339 ps (from `i_np2_data` to
-  `o_np_sweep`), and the RP plug-in failed by 189 ps before the catch-up change, so those rows would
-  fail too. `gv_ctx_cache` keeps 158 cells of its own outside every unit (the take-next compares
-  and the cut's first key), and the hierarchy check fails on them.
+  resizer's cap with -174 ps left on inputs that go straight into the TX write register, because
+  the SDC's 20 ps minimum input delay meets the unit's own clock tree. The small build's
+  `gv_ctx_tags` stops in macro placement (no valid tiling). The other rows, among them every large
+  unit of the cache (miss unit, hazard checks, cut path, RP plug-in, main and light slots, park
+  queues), the wheel, the arbiter and the small register file, were not laid out: a unit of
+  20,000 to 40,000 cells takes one to several hours, which the runs could not fit. Alone before
+  placement (`make synth SYNTH_TOP=...`) the main slot still misses by 339 ps (from `i_np2_data` to
+  `o_np_sweep`), so its rows would fail too. `gv_ctx_cache` keeps 158 cells of its own outside
+  every unit (the take-next compares and the cut's first key), and the parents' check fails on
+  them.
 - The grant port loses slots, which the requirement of one grant per cycle whenever a node is
   eligible does not allow (a lost slot is an idle cycle while a node has been eligible for 16 cycles
   or more). Under a CNP flood over 4 QPs 6 of 3,000 cycles are lost and 2 without the flood
