@@ -358,7 +358,10 @@ differ from the defaults. Since the full run above, the arbiter picks from a cla
 depends on flops only, the ready lists present their victims from a one-hot register, the node pool
 compares every class with its quota in parallel, and ``gv_top`` holds no logic of its own. These
 changes have not been through a full ``make synth`` yet. Before them, ``gv_tc_arb`` alone had 30 ps
-(on ``o_grant_tc``) and ``gv_wheel`` alone 52 ps (on ``o_alloc_ok``).
+(on ``o_grant_tc``) and ``gv_wheel`` alone 52 ps (on ``o_alloc_ok``). The wheel's figure below was taken with a registered
+copy of the quotas in the node pool, which was then removed so that a ``NODE_QUOTA`` write takes
+effect from the next cycle as specified, and the wheel was not synthesized alone again. The
+arbiter's grant and the ready lists' dead flags also gained a qualifying term after these runs.
 
 .. list-table:: Scheduler and periphery alone and flat, slow corner, 1,667 ps
    :header-rows: 1
