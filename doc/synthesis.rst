@@ -174,7 +174,12 @@ top and most of the cache's glue moved into units. It has 240,775 standard cells
 (27,918 of them flops), 819 macros, and ``repair_design`` added 47,445 buffers. The worst slack is
 -682 ps, with 4,196 violating endpoints and a total negative slack of -2.0 us. Both figures miss
 their targets. Every unit outside the context cache now meets the clock, with at least 100 ps to
-spare (the ready lists 168 ps and the arbiter 247 ps, against -70 ps and -20 ps before). In this run
+spare (the ready lists 168 ps and the arbiter 247 ps, against -70 ps and -20 ps before). The
+arbiter's part of that gain came from a pick that was taken out again afterwards (see below), so
+the arbiter is back at the logic of the run before. A second run, with the arbiter's new pick
+and a qualifying term in it and in the ready lists, gave 241,968 cells and -699.7 ps with 4,197
+violating endpoints, within the spread of unchanged logic, and the block was not synthesized again
+after the arbiter went back. In this run
 the flow kept ``gv_ctx_cache`` whole, so its parts share one row (188,712 cells, -682 ps, every
 violating endpoint). The worst path starts at the main slot's issue window, runs through the hazard
 checks, the picks and the bank scheduler's grant, and ends in the cut queue's backlog. The lane T
@@ -354,14 +359,16 @@ the output delay of the alone run. In the block it ends in ``u_tombstones``.
 The scheduler's units and the periphery are laid out one by one, so each of them must meet the port
 budget alone. The table gives them alone and flat (``make synth SYNTH_TOP=<module>
 SYNTH_HIERARCHICAL=0``) on the design as it is now, with the parameters of the block where they
-differ from the defaults. Since the full run above, the arbiter picks from a class order that
-depends on flops only, the ready lists present their victims from a one-hot register, the node pool
+differ from the defaults. Since the full run above, the ready lists present their victims from a
+one-hot register, the node pool
 compares every class with its quota in parallel, and ``gv_top`` holds no logic of its own. These
-changes have not been through a full ``make synth`` yet. Before them, ``gv_tc_arb`` alone had 30 ps
-(on ``o_grant_tc``) and ``gv_wheel`` alone 52 ps (on ``o_alloc_ok``). The wheel's figure below was taken with a registered
+changes have been through the full ``make synth`` above. Before them ``gv_wheel`` alone had 52 ps
+(on ``o_alloc_ok``). The wheel's figure below was taken with a registered
 copy of the quotas in the node pool, which was then removed so that a ``NODE_QUOTA`` write takes
-effect from the next cycle as specified, and the wheel was not synthesized alone again. The
-arbiter's grant and the ready lists' dead flags also gained a qualifying term after these runs.
+effect from the next cycle as specified, and the wheel was not synthesized alone again. The ready
+lists' dead flags also gained a qualifying term after these runs. ``gv_tc_arb`` is as it was before
+this work: a pick from a flop-only class order (165 ps alone) was tried and taken out again,
+because in the gate-level simulation of its netlist the grant valid went X in mid-traffic.
 
 .. list-table:: Scheduler and periphery alone and flat, slow corner, 1,667 ps
    :header-rows: 1
@@ -376,9 +383,9 @@ arbiter's grant and the ready lists' dead flags also gained a qualifying term af
      - 158
      - Read address of the ready lists' link RAM, from the refill choice
    * - ``gv_tc_arb``
-     - 5,897
-     - 165
-     - ``o_tomb_clr_qpn``, from the dead flags
+     - 5,530
+     - 30
+     - ``o_grant_tc``
    * - ``gv_regs``
      - 8,488 and 1 macro
      - 205
@@ -780,8 +787,8 @@ macros (DPL-0036). In the small ``gv_ctx_arrays`` hold repair reaches the resize
 ``gv_ctx_tags`` finds no macro placement (MPL-0003, no valid tiling). The remaining rows were not
 laid out. ``gv_ctx_miss``, ``gv_park_arb``, ``gv_ctx_hazard`` and the small ``gv_regs`` were
 stopped unfinished, and the others never started, because a unit of 20,000 to 40,000 cells takes
-one to several hours here. After the runs, the arbiter's grant and the ready lists' dead flags
-changed (``gv_tc_arb`` and ``gv_wheel``, neither laid out). The hierarchy check passes, and the
+one to several hours here. After the runs, the arbiter went back to its earlier pick and the ready
+lists' dead flags changed (``gv_tc_arb`` and ``gv_wheel``, neither laid out). The hierarchy check passes, and the
 parents' check fails on 158 cells that ``gv_ctx_cache`` keeps outside its units (the take-next
 compares and the cut's first key) and one tie cell of the small build's ``gv_top``. ``make gates``
 did not run as part of these runs, so its result is given in :doc:`testplan`.

@@ -236,12 +236,6 @@ module gv_tc_arb
   assign load_free = ready_r && !i_fatal && (!out_valid_r || taken);
 
   // Flags of this cycle, and the classes from the turn on
-  logic [TC_COUNT-1:0] positive_r;
-  logic [TC_COUNT-1:0] positive_after_round_r;
-  logic [TC_COUNT-1:0] charged_r;
-  logic charge_earned_r;
-  logic charge_positive;
-  logic charge_round;
   logic [TC_COUNT-1:0] positive;
   logic [TC_COUNT-1:0] positive_after_round;
   logic [TC_COUNT-1:0] from_turn_r;
@@ -267,6 +261,8 @@ module gv_tc_arb
   logic [TC_COUNT-1:0] waiting;
   logic [TC_COUNT-1:0] earning;
   logic [TC_COUNT-1:0] dead;
+  logic [TC_COUNT-1:0] credit_pick;
+  logic [TC_COUNT-1:0] round_pick;
   logic [TC_COUNT-1:0] grant_pick;
   logic send_cnp;
   logic credit_any;
@@ -285,105 +281,40 @@ module gv_tc_arb
   assign credit_any = (eligible & positive) != '0;
   assign round_any = (eligible & positive_after_round) != '0;
   assign waiting_credit = (waiting & positive) != '0;
-
-  // Order of the classes: with credit from the turn on, with credit, after a round from the
-  // turn on, after a round, and by index within each tier. A class wins when it is eligible and
-  // no eligible class stands before it in that order.
-  function automatic logic [TC_COUNT-1:0] first_ranked(
-      logic [TC_COUNT-1:0] candidates, logic [TC_COUNT-1:0] credit,
-      logic [TC_COUNT-1:0] after_round, logic [TC_COUNT-1:0] from_turn);
-    logic [TC_COUNT-1:0] ranked;
-    logic [TC_COUNT-1:0][1:0] tier;
-    logic [TC_COUNT-1:0] ahead;
-    logic [TC_COUNT-1:0] pick;
-    for (int tc = 0; tc < TC_COUNT; tc++) begin
-      ranked[tc] = credit[tc] || after_round[tc];
-      tier[tc]   = {!credit[tc], !from_turn[tc]};
-    end
-    for (int tc = 0; tc < TC_COUNT; tc++) begin
-      for (int other = 0; other < TC_COUNT; other++) begin
-        ahead[other] = ranked[other] && ((tier[other] < tier[tc]) ||
-            ((tier[other] == tier[tc]) && (other < tc)));
-      end
-      pick[tc] = candidates[tc] && ranked[tc] && ((candidates & ahead) == '0);
-    end
-    return pick;
-  endfunction
-
-  // The charged class's flags come late from its carry trees, so the pick is made for each of
-  // their three outcomes (credit, credit only after a round, neither) from flops and the
-  // outcome selects at the end. The heads and pauses reach the pick through a few gate levels.
-  localparam int OUTCOMES = 3;
-
-  logic [OUTCOMES-1:0][TC_COUNT-1:0] outcome_credit;
-  logic [OUTCOMES-1:0][TC_COUNT-1:0] outcome_round;
-  logic [OUTCOMES-1:0][TC_COUNT-1:0] outcome_pick;
-  logic [OUTCOMES-1:0] outcome_any;
-  logic charge_after_round;
-  logic [1:0] outcome;
-
-  assign charge_after_round = charge_earned_r ? charge_positive : charge_round;
-  assign outcome = charge_positive ? 2'd0 : (charge_after_round ? 2'd1 : 2'd2);
-
-  always_comb begin
-    for (int index = 0; index < OUTCOMES; index++) begin
-      outcome_credit[index] = (positive_r & ~charged_r) | (charged_r & {TC_COUNT{index == 0}});
-      outcome_round[index] = (positive_after_round_r & ~charged_r) |
-          (charged_r & {TC_COUNT{index == 1}});
-      outcome_pick[index] =
-          first_ranked(eligible, outcome_credit[index], outcome_round[index], from_turn_r);
-      outcome_any[index] = (outcome_pick[index] != '0);
-    end
-  end
-
-  assign grant_pick = outcome_pick[outcome];
+  assign credit_pick = first_from(eligible & positive, from_turn_r);
+  assign round_pick = first_from(eligible & positive_after_round, from_turn_r);
 
   assign send_cnp = load_free && i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0);
   assign data_free = load_free && !send_cnp;
   assign round = data_free && (eligible != '0) && !credit_any && !waiting_credit;
-  // The eligible test is redundant with the pick, but it keeps the grant known while the
-  // charged class's flags still come from unreset flops in the cycles after a reset
-  assign grant = data_free && (eligible != '0) && outcome_any[outcome];
+  assign grant_pick = (credit_pick != '0) ? credit_pick : round_pick;
+  assign grant = data_free && ((eligible & (positive | positive_after_round)) != '0);
 
-  // The port's class comes from its own copy of the picks, on its own copy of the eligible
-  // classes, so that the fanout of the decision into the debts and the payload stays off the
-  // output path
-  (* keep *) logic [TC_COUNT-1:0] eligible_out;
-  logic [OUTCOMES-1:0][TC_COUNT-1:0] outcome_pick_out;
-  tc_t [OUTCOMES-1:0] outcome_tc;
-  logic [TC_COUNT-1:0] pick_out;
-  logic grant_out;
+  // The port's class comes from index trees beside the one-hot picks. They have their own copy
+  // of the eligible classes, kept apart from the decision's, and masks from flops, so that the
+  // fanout of the decision into the debts and the payload stays off the output path.
+  (* keep *)logic [TC_COUNT-1:0] eligible_out;
+  logic [TC_COUNT-1:0] credit_turn;
+  logic [TC_COUNT-1:0] round_turn;
 
   assign eligible_out = i_head_valid & ~(i_xoff | i_head_dead);
+  assign credit_turn  = positive & from_turn_r;
+  assign round_turn   = positive_after_round & from_turn_r;
 
   always_comb begin
-    for (int index = 0; index < OUTCOMES; index++) begin
-      outcome_pick_out[index] =
-          first_ranked(eligible_out, outcome_credit[index], outcome_round[index], from_turn_r);
-      outcome_tc[index] = encode(outcome_pick_out[index]);
+    if ((eligible_out & credit_turn) != '0) begin
+      grant_tc = lowest_index(eligible_out & credit_turn);
+    end else if ((eligible_out & positive) != '0) begin
+      grant_tc = lowest_index(eligible_out & positive);
+    end else if ((eligible_out & round_turn) != '0) begin
+      grant_tc = lowest_index(eligible_out & round_turn);
+    end else begin
+      grant_tc = lowest_index(eligible_out & positive_after_round);
     end
   end
-
-  assign pick_out = outcome_pick_out[outcome];
-  assign grant_tc = outcome_tc[outcome];
-
-  // The pop has its own copy of the free output register as well
-  (* keep *) logic data_free_out;
-  logic [OUTCOMES-1:0] outcome_any_out;
-
-  assign data_free_out = ready_r && !i_fatal && !(out_valid_r && !taken) &&
-      !(i_cnp_req_valid && ((i_xoff & cnp_class_r) == '0));
-
-  always_comb begin
-    for (int index = 0; index < OUTCOMES; index++) begin
-      outcome_any_out[index] = (eligible_out & (outcome_credit[index] | outcome_round[index])) != '0;
-    end
-  end
-
-  assign grant_out = data_free_out && (eligible_out != '0) && outcome_any_out[outcome];
 
   assign o_cnp_req_ready = send_cnp;
-  assign o_grant_pop = grant_out;
+  assign o_grant_pop = grant;
   assign o_grant_tc = grant_tc;
 
   // Discard: any class, paused or not, the lowest first
@@ -441,6 +372,8 @@ module gv_tc_arb
 
   // A grant's allowance reaches its class's debt one cycle late, read back from the output
   // register, which holds the grant in that cycle
+  logic [TC_COUNT-1:0] charged_r;
+  logic charge_earned_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -487,6 +420,8 @@ module gv_tc_arb
   end
 
   debt_t [TC_COUNT-1:0] debt_r;
+  logic  [TC_COUNT-1:0] positive_r;
+  logic  [TC_COUNT-1:0] positive_after_round_r;
 
   // Own value less a quantum, for an earn and for the flag of a round
   sum_t  [TC_COUNT-1:0] own_less;
@@ -508,6 +443,8 @@ module gv_tc_arb
   allow_t charge_quantum;
   sum_t charge_sum;
   sum_t charge_less;
+  logic charge_positive;
+  logic charge_round;
 
   // The charged class's debt and quantum are captured with the grant, so the carry trees start
   // from flops rather than from a select of eight debts
@@ -737,21 +674,6 @@ module gv_tc_arb
 
   a_charge_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(charged_r));
-
-  // The pick is the first class with credit from the turn on, else the first after a round
-  logic [TC_COUNT-1:0] credit_first;
-  logic [TC_COUNT-1:0] round_first;
-
-  assign credit_first = first_from(eligible & positive, from_turn_r);
-  assign round_first  = first_from(eligible & positive_after_round, from_turn_r);
-
-  a_pick_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant_pick == ((credit_first != '0) ? credit_first : round_first));
-
-  a_pick_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pick_out == grant_pick) && (grant_out == grant) && (data_free_out == data_free));
 
   a_round_only_without_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) round |-> !(|(earning & positive)));

@@ -454,17 +454,13 @@ for that cycle.
 
 The decision of a cycle uses two flags per class from flops: the deficit is positive, and it would
 be positive after a round. We store the deficit negated, as a debt, so that the first flag is the
-sign bit of the stored value. The flags and the turn put the classes in one order: credit from
-the turn on, credit, round from the turn on, round, and by index within each tier. The order comes
-from flops, so a class wins when it is eligible and no eligible class stands before it, and the
-heads and pauses reach ``o_grant_pop`` and ``o_grant_tc`` through a few gate levels. The charged
-class's two flags come late from its carry trees, so we build the pick for each of their three
-outcomes (credit, credit only after a round, neither) and let the outcome select at the end. The
-active classes only decide whether a round is earned, which reaches the debts and not the ports.
-The port has its own copy of the picks, the pop and the free output register, over a second copy
-of the eligible classes, so the fanout of the pick into the payload and the debts stays off the
-output path. An assertion checks every cycle that the pick is the one of the first-set-bit picks
-over the classes from the turn on and over all of them, and that both copies agree.
+sign bit of the stored value. Each flag vector goes through two one-hot picks side by side, one over
+the classes from the turn on and one over all of them, so the inputs reach ``o_grant_pop`` through a
+handful of gate levels and no adder sits between them. The active classes only decide whether a
+round is earned, which reaches the debts and not the ports. ``o_grant_tc`` does not encode the pick.
+It comes from four index trees of halves (credit from the turn on, credit, round from the turn on,
+round) over a second copy of the eligible classes, so the fanout of the pick into the payload and
+the debts stays off the output path.
 
 In the cycle of the decision a class can only earn, so each class adds up its debt less its quantum
 beside the decision, which picks that or the debt as it stands. The allowance of a grant is charged
@@ -918,10 +914,10 @@ the configuration take in the block, so paths from inputs show less slack here t
      - 228
      - ``bytes * TPB`` mantissa product into its stage register
    * - ``gv_tc_arb``
-     - 5,897
-     - 452
-     - 165
-     - Dead flags through the discard class to ``o_tomb_clr_qpn``, against the output budget
+     - 5,530
+     - 444
+     - 9
+     - Pause input through the class index tree to ``o_grant_tc``, against the output budget
    * - ``gv_tombstones``
      - 2,839
      - 321
@@ -961,9 +957,9 @@ Limitations
   31 cycles after a destroy, which can cost a grant each time, and makes no progress at all in laps
   that only follow pushes. A lap starts from the list head again after every tombstone insert, and
   every push into a paused class that is not being walked costs a whole lap of reads.
-* The port copies of the arbiter's pick and pop are kept apart from the decision's copies only
-  through ``keep`` attributes, and they carry the paths from the heads to ``o_grant_tc`` and
-  ``o_grant_pop`` (171 ps of slack alone, flat, in ``make synth SYNTH_TOP=gv_tc_arb``).
+* Alone, ``gv_tc_arb`` meets 600 MHz on ``o_grant_tc`` with only 9 ps to spare against the output
+  budget of 30% of the period. The class index comes from its own copy of the eligible classes,
+  which synthesis keeps apart from the decision's copy only through a ``keep`` attribute.
 * The wheel's longest path runs from the ready lists' counts through the refill choice and the list
   head select into the read address of the 32 link RAM tiles. Alone and flat
   (``make synth SYNTH_TOP=gv_wheel SYNTH_HIERARCHICAL=0``) it meets 600 MHz with 158 ps of margin,

@@ -157,7 +157,9 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
 - Timing misses 600 MHz after synthesis: a worst slack of -682 ps with 4,196 violating endpoints at
   the slow corner, all inside the context cache (`make synth`; -695 ps with 3,708 before the timing
   work for the layout, whose changes brought every unit outside the cache to at least 100 ps of
-  slack). The worst path runs from the main slot's issue window through the hazard checks, the picks
+  slack, though the arbiter's part came from a pick that was taken out again because its netlist
+  gave an X grant valid in the gate-level test, so the arbiter is back at -20 ps before placement).
+  The worst path runs from the main slot's issue window through the hazard checks, the picks
   and the bank scheduler's grant into the cut queue's backlog. The lane T issue loop (window, hazard
   checks, pick, scheduler, window update) is the same logic as before: moving the hazard results
   into flops a cycle early was designed and reviewed, and the review found four cases the design

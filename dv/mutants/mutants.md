@@ -33,7 +33,7 @@ run on. A row that survives is either equivalent, with the reason in
 | M047 | gv_sweeper | rtl/gv_sweeper.sv | 135 | `wait_r <= wait_r + 1'b1;` | `wait_r <= wait_r - 1'b1;` | data | unit/sweeper | killed by test_sweeper.test_order_and_schedule | d1d4448 |
 | M052 | gv_ready_lists | rtl/gv_ready_lists.sv | 586 | `walk_next_pushed_r <= 1'b0;` | `walk_next_pushed_r <= 1'b1;` | control | unit/wheel | killed by test_walk.test_walk_dead_mixed | f97ad3f |
 | M053 | gv_ready_lists | rtl/gv_ready_lists.sv | 341 | `spent_r[tc][write_slot] <= 1'b0;` | `spent_r[tc][write_slot] <= 1'b1;` | data | unit/wheel | killed by test_wheel.test_light_load_timing | f97ad3f |
-| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 397 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
+| M054 | gv_tc_arb | rtl/gv_tc_arb.sv | 328 | `if (!i_rst_n) begin` | `if (!(!i_rst_n)) begin` | control | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M055 | gv_tc_arb | rtl/gv_tc_arb.sv | 155 | `generate_bits[index] = generate_bits[index+span] \|` | `generate_bits[index] = generate_bits[index+span] &` | data | unit/tc_arb | killed by test_tc_arb.test_model_random | 2523c2e |
 | M056 | gv_allowance | rtl/gv_allowance.sv | 50 | `partial = add_three(partial.sum, partial.carry, row);` | `partial = add_three(partial.sum, partial.carry, -row);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | 90f5206 |
 | M057 | gv_pacer | rtl/gv_pacer.sv | 131 | `if (value[bit_index]) count = SHIFT_W'(19 - bit_index);` | `if (value[bit_index]) count = SHIFT_W'(19 + bit_index);` | control | unit/pacer | killed by test_pacer.test_rate_sweep | e043ad5 |
