@@ -258,10 +258,10 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   reading the RTL only.
 - Every valid victim is written back, as there is no dirty bit.
 - CI meets its half-hour aim. The last `.ci/run` on a fresh clone with an empty HOME took about
-  12 minutes on an 8-core machine with `JOBS` at its default (8). It printed 13 s for the tools and
-  packages and 679 s for `make ci`: 588 s in `make test` (231 jobs passed, 7 known issues failed as
-  listed), 91 s in `make mutants` (16 of 16 killed), and 74 s for lint, 73 s for elaboration and
-  35 s for the five proofs beside the tests.
+  20 minutes on an 8-core machine with `JOBS` at its default (8), while a synthesis ran beside it.
+  It printed 18 s for the tools and packages and 1,169 s for `make ci`: 1,060 s in `make test` (231
+  jobs passed, 7 known issues failed as listed), 109 s in `make mutants` (16 of 16 killed), and
+  241 s for lint, 267 s for elaboration and 50 s for the five proofs beside the tests.
 - The coverage CI target does not exist yet. `make formal` runs in CI: the ordering-queue proof is
   bounded at depth 14 and the wheel proof at depth 16 (8 nodes, 4 and 8 slots a level), both with
   every cover reached, and the key-order proof shows the compare tree equal to the 12-bit subtract
