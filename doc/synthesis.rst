@@ -167,24 +167,20 @@ Results
 -------
 
 The last full run is a hierarchical ``make synth`` of the large build on the present design, after
-the timing work for the unit-by-unit layout: the arbiter's pick from a flop-only class order, the
-registered present flags of the ready lists, the arrays' compares against the landed write in the
-output cycle, the main slot's registered configuration and carry-save products, and the glue of the
-top and most of the cache's glue moved into units. It has 240,775 standard cells without macros
-(27,918 of them flops), 819 macros, and ``repair_design`` added 47,445 buffers. The worst slack is
--682 ps, with 4,196 violating endpoints and a total negative slack of -2.0 us. Both figures miss
-their targets. Every unit outside the context cache now meets the clock, with at least 100 ps to
-spare (the ready lists 168 ps and the arbiter 247 ps, against -70 ps and -20 ps before). The
-arbiter's part of that gain came from a pick that was taken out again afterwards (see below), so
-the arbiter is back at the logic of the run before. A second run, with the arbiter's new pick
-and a qualifying term in it and in the ready lists, gave 241,968 cells and -699.7 ps with 4,197
-violating endpoints, within the spread of unchanged logic, and the block was not synthesized again
-after the arbiter went back. In this run
-the flow kept ``gv_ctx_cache`` whole, so its parts share one row (188,712 cells, -682 ps, every
-violating endpoint). The worst path starts at the main slot's issue window, runs through the hazard
-checks, the picks and the bank scheduler's grant, and ends in the cut queue's backlog. The lane T
-issue loop behind it was not changed. The small build was not synthesized again after these
-changes.
+the timing work for the unit-by-unit layout: the registered present flags of the ready lists, the
+node pool's parallel quota compares, the arrays' compares against the landed write in the output
+cycle, the main slot's registered configuration and carry-save products, and the glue of the top
+and most of the cache's glue moved into units. It has 241,368 standard cells without macros
+(27,918 of them flops) and 819 macros. The worst slack is -713 ps, with 4,265 violating endpoints
+and a total negative slack of -2.0 us. Both figures miss their targets, and the worst slack is no
+better than before. Every unit outside the context cache now meets the clock with at least 100 ps
+to spare: the ready lists have 156 ps and the arbiter 182 ps, against -70 ps and -20 ps before, with
+the arbiter's logic unchanged. In this run the flow kept ``gv_ctx_cache`` whole, so its parts share
+one row (189,682 cells, -713 ps, every violating endpoint). The worst path starts at the main slot's
+issue window, runs through the hazard checks, the picks and the bank scheduler's grant, and ends in
+the cut queue's backlog. The lane T issue loop behind it was not changed. Two runs in between, with
+a different arbiter pick that was taken out again (see below), gave -682 ps and -700 ps on the same
+cache logic. The small build was not synthesized again after these changes.
 
 The run before these changes had 233,873 cells, a worst slack of -695 ps and 3,708 violating
 endpoints (the small build 220,982 cells, -695 ps and 3,305). Its worst path ran from the light
@@ -359,9 +355,8 @@ the output delay of the alone run. In the block it ends in ``u_tombstones``.
 The scheduler's units and the periphery are laid out one by one, so each of them must meet the port
 budget alone. The table gives them alone and flat (``make synth SYNTH_TOP=<module>
 SYNTH_HIERARCHICAL=0``) on the design as it is now, with the parameters of the block where they
-differ from the defaults. Since the full run above, the ready lists present their victims from a
-one-hot register, the node pool
-compares every class with its quota in parallel, and ``gv_top`` holds no logic of its own. These
+differ from the defaults. In this work the ready lists came to present their victims from a
+one-hot register, the node pool to compare every class with its quota in parallel, and ``gv_top`` to hold no logic of its own. These
 changes have been through the full ``make synth`` above. Before them ``gv_wheel`` alone had 52 ps
 (on ``o_alloc_ok``). The wheel's figure below was taken with a registered
 copy of the quotas in the node pool, which was then removed so that a ``NODE_QUOTA`` write takes

@@ -102,8 +102,8 @@ schedules the same way.
 | Pacing accuracy | within 1% over 2,000 packets, 1% to 100% of line | achieved rate within 0.02% of `rc` at 1%, 10%, 50% and 100% of line, with 64 B and 1 KB packets (table below) | `MeasurePacing*` (`make -C dv/tests measure`), `PerfPacingLine1K`, `PerfPacingLine64`, `PerfPacingTenth` (`make test`) |
 | Closed loop, two senders into one port | each within 10% of half the port | sending shares 0.538 and 0.467 of the port over the last 40,000 of 120,000 cycles, 10,435 B queued on average; 0.504 and 0.501 with 9,706 B over the last 16,000 of 48,000 | `LoopTwoSenders` (`make -C dv/tests measure`, and `make test` for the shorter run) |
 | State per QP | at most 160 bits | 159 bits (static check in `gv_top`) | `make lint` |
-| Standard cells, large build | under 120,000 without macros | 240,775, a miss | `make synth` |
-| Clock | 600 MHz on ASAP7 | large build: worst slack -682.2 ps, 4,196 violating endpoints at the slow corner after synthesis and pre-placement buffering, all in the context cache (a miss); small build, synthesized before the latest changes: 220,982 cells, -694.8 ps with 3,305 violating endpoints (a miss). Unit by unit after layout: see the known issues (`make pnr` fails) | `make synth`, `make synth SYNTH_BUILD=small`, `make pnr` |
+| Standard cells, large build | under 120,000 without macros | 241,368, a miss | `make synth` |
+| Clock | 600 MHz on ASAP7 | large build: worst slack -712.9 ps, 4,265 violating endpoints at the slow corner after synthesis and pre-placement buffering, all in the context cache (a miss); small build, synthesized before the latest changes: 220,982 cells, -694.8 ps with 3,305 violating endpoints (a miss). Unit by unit after layout: see the known issues (`make pnr` fails) | `make synth`, `make synth SYNTH_BUILD=small`, `make pnr` |
 
 Pacing accuracy, achieved rate over `rc` for a backlogged QP on the large build, each point over at
 least 2,000 packets (`make -C dv/tests measure`):
@@ -142,7 +142,7 @@ from five to four to stay under the 300 s limit. Neither models the light slot's
 
 Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` run in CI without failing it.
 
-- The large build has 240,775 standard cells against the 120,000 target (`make synth`; 233,873
+- The large build has 241,368 standard cells against the 120,000 target (`make synth`; 233,873
   before the timing work for the layout). The breakdown below is from the run before that work. The context cache is about
   182,200 of them, about 141,300 without the arithmetic inside it, against the cache control's share
   of 45,000. The cache keeps order in two steps: a dispatch stage that every port reaches one cycle
@@ -154,17 +154,16 @@ Each line gives the issue and its reason. Tests listed in `dv/known_issues.txt` 
   link takes about 11,000. The other parts against their shares: the scheduler about 33,700 against
   22,000, the arbiter 5,410 against 6,000, and the periphery about 12,500 against 14,000. The
   per-unit table and the parts table are on the Memories and synthesis page.
-- Timing misses 600 MHz after synthesis: a worst slack of -682 ps with 4,196 violating endpoints at
+- Timing misses 600 MHz after synthesis: a worst slack of -713 ps with 4,265 violating endpoints at
   the slow corner, all inside the context cache (`make synth`; -695 ps with 3,708 before the timing
-  work for the layout, whose changes brought every unit outside the cache to at least 100 ps of
-  slack, though the arbiter's part came from a pick that was taken out again because its netlist
-  gave an X grant valid in the gate-level test, so the arbiter is back at -20 ps before placement).
-  The worst path runs from the main slot's issue window through the hazard checks, the picks
-  and the bank scheduler's grant into the cut queue's backlog. The lane T issue loop (window, hazard
-  checks, pick, scheduler, window update) is the same logic as before: moving the hazard results
-  into flops a cycle early was designed and reviewed, and the review found four cases the design
-  note got wrong, so it was not built. The small build was last synthesized before these changes
-  (220,982 cells, -695 ps, 3,305 violating endpoints).
+  work for the layout, and -682 ps and -700 ps in two runs in between on the same cache logic). That
+  work brought every unit outside the cache to at least 100 ps of slack (the ready lists from -70 to
+  156 ps, the arbiter from -20 to 182 ps). The worst path runs from the main slot's issue window
+  through the hazard checks, the picks and the bank scheduler's grant into the cut queue's backlog.
+  The lane T issue loop (window, hazard checks, pick, scheduler, window update) is the same logic as
+  before: moving the hazard results into flops a cycle early was designed and reviewed, the review
+  found four cases that the design note got wrong, and it was not built. The small build was last
+  synthesized before these changes (220,982 cells, -695 ps, 3,305 violating endpoints).
 - `make pnr` fails. The block is laid out unit by unit (the Layout section of the Memories and
   synthesis page has the table). Of 31 rows, 13 were laid out on the present RTL and pass at both
   corners with no DRC violation or unrouted net: the reset tree, timebase, configuration, register
