@@ -1526,11 +1526,11 @@ bench's reset of 8 cycles from X. It uses the top's ports only. It creates 40 QP
 back, grants 300 packets of QP 0 against completions, sends 180 CNPs and 90 CE marks, takes the CNP
 requests that the marks ask for, and reads every counter.
 
-These results are from ``make gates`` on the netlist of ``make synth`` of the design before the
-timing changes to the scheduler, the periphery and the arrays' read selects (233,873 cells and 819
-macros), at seed 1, on an 8-core machine that other runs kept busy. It was not run again on the
-netlist of the current design. The
-netlist simulates at about 18 cycles a second.
+These results are from ``make gates`` on the netlist of ``make synth`` of the present design
+(241,368 cells and 819 macros) at seed 1, on an 8-core machine that other runs kept busy. The
+netlist simulates at about 18 cycles a second. A netlist of an intermediate design, whose arbiter
+picked among per-outcome copies selected by flags from unreset flops, failed both checks with
+``o_gnt_valid`` at X, which is why that arbiter was not kept.
 
 .. list-table::
    :header-rows: 1
@@ -1541,13 +1541,13 @@ netlist simulates at about 18 cycles a second.
      - Time
    * - Compile
      - Done
-     - 70 s
+     - 71 s
    * - Reset check
      - Pass, 14 control outputs and 27 payload outputs checked
-     - 82 s
+     - 74 s
    * - ``OrderMarksPastQueuedCuts``
      - Pass
-     - 817 s
+     - 760 s
 
 Cover points
 ------------
